@@ -1,0 +1,1 @@
+-F ebl_hif.f

@@ -1,0 +1,3 @@
+-F ebl_hif.f
+-GNUM_TAGS=128
+-GRDBUF_BYTES=32768

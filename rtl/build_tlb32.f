@@ -1,0 +1,2 @@
+-F ebl_hif.f
+-GTLB_ENTRIES=32

@@ -1,0 +1,2 @@
+-F ebl_hif.f
+-GNUM_VFS=63

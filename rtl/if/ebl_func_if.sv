@@ -1,0 +1,54 @@
+// ============================================================================
+// ebl_func_if.sv : per-function state and function reset
+// ============================================================================
+
+interface ebl_func_if #(
+    parameter int NF = 33
+);
+  import ebl_pkg::*;
+
+  // state from the controller, registered by the function manager
+  logic                     link_up;
+  logic [NF-1:0]            bme;
+  logic [NF-1:0][      2:0] mps;
+  logic [NF-1:0][      2:0] mrrs;
+  logic [NF-1:0]            msix_en;
+  logic [NF-1:0]            msix_mask;
+  logic [NF-1:0][RID_W-1:0] rid;
+
+  // function reset, held until every unit has acknowledged
+  logic [NF-1:0]            quiesce;
+
+  modport mgr(
+      output link_up,
+      output bme,
+      output mps,
+      output mrrs,
+      output msix_en,
+      output msix_mask,
+      output rid,
+      output quiesce
+  );
+
+  modport unit(
+      input link_up,
+      input bme,
+      input mps,
+      input mrrs,
+      input msix_en,
+      input msix_mask,
+      input rid,
+      input quiesce
+  );
+
+  modport monitor(
+      input link_up,
+      input bme,
+      input mps,
+      input mrrs,
+      input msix_en,
+      input msix_mask,
+      input rid,
+      input quiesce
+  );
+endinterface

@@ -1,0 +1,40 @@
+// ============================================================================
+// ebl_inv_if.sv : invalidation broadcast
+// ============================================================================
+
+interface ebl_inv_if #(
+    parameter int NF = 33
+);
+  import ebl_pkg::*;
+
+  // applied by every cache in the cycle it is valid
+  logic                        valid;
+  ebl_inv_kind_e               kind;
+  logic          [ FUNC_W-1:0] func;
+  logic          [PASID_W-1:0] pasid;
+  logic          [  VPN_W-1:0] vpn;
+  logic          [        5:0] order;
+
+  // current epoch per function, flipped with the broadcast
+  logic          [     NF-1:0] epoch;
+
+  modport src(
+      output valid,
+      output kind,
+      output func,
+      output pasid,
+      output vpn,
+      output order,
+      output epoch
+  );
+
+  modport dst(
+      input valid,
+      input kind,
+      input func,
+      input pasid,
+      input vpn,
+      input order,
+      input epoch
+  );
+endinterface

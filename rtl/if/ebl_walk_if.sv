@@ -1,0 +1,66 @@
+// ============================================================================
+// ebl_walk_if.sv : walk requests from the TLB
+// ============================================================================
+
+interface ebl_walk_if #(
+    parameter int NF = 33
+);
+  import ebl_pkg::*;
+
+  logic                         req_valid;
+  logic                         req_ready;
+  logic           [ FUNC_W-1:0] req_func;
+  logic           [PASID_W-1:0] req_pasid;
+  logic           [  VPN_W-1:0] req_vpn;
+  logic           [     NF-1:0] func_busy;
+
+  // result, a fault or the leaf for the demanded page
+  logic                         rsp_valid;
+  logic           [ FUNC_W-1:0] rsp_func;
+  logic           [PASID_W-1:0] rsp_pasid;
+  logic           [  VPN_W-1:0] rsp_vpn;
+  ebl_fault_e                   rsp_fault;
+  ebl_page_size_e               rsp_size;
+  logic           [  PFN_W-1:0] rsp_pfn;
+  logic                         rsp_read;
+  logic                         rsp_write;
+  logic                         rsp_ns;
+
+  modport tlb(
+      output req_valid,
+      input req_ready,
+      output req_func,
+      output req_pasid,
+      output req_vpn,
+      input func_busy,
+      input rsp_valid,
+      input rsp_func,
+      input rsp_pasid,
+      input rsp_vpn,
+      input rsp_fault,
+      input rsp_size,
+      input rsp_pfn,
+      input rsp_read,
+      input rsp_write,
+      input rsp_ns
+  );
+
+  modport walker(
+      input req_valid,
+      output req_ready,
+      input req_func,
+      input req_pasid,
+      input req_vpn,
+      output func_busy,
+      output rsp_valid,
+      output rsp_func,
+      output rsp_pasid,
+      output rsp_vpn,
+      output rsp_fault,
+      output rsp_size,
+      output rsp_pfn,
+      output rsp_read,
+      output rsp_write,
+      output rsp_ns
+  );
+endinterface
