@@ -1,0 +1,762 @@
+==========================================
+Eboli-HIF Host Interface Specification
+==========================================
+
+1 Design
+========
+
+Eboli-HIF is the host interface of a PCIe Gen5 x16 compute card. It sits
+between the transaction-layer application interface of a PCIe controller and
+the GPU fabric. It serves one physical function (PF) and up to 63 SR-IOV
+virtual functions (VFs).
+
+Host requests arrive as TLPs, are checked by the receive parser and reach the
+MMIO target. The target answers from the block's own registers, forwards the
+GPU register window on a 64-bit AXI4 master, or coalesces doorbells. Engine DMA
+enters on a 1,024-bit AXI4 slave with a 48-bit virtual address and a 20-bit
+PASID. The address is translated through a per-function PASID table and a
+four-level page table in host memory, the request is split into TLPs and sent
+to the controller, and read completions are reassembled out of order before
+the data is returned in order per AXI ID. Translation faults are written to a
+fault ring in host memory. Software invalidates cached translations through a
+per-function command ring, and a WAIT command reports when no TLP can use an
+invalidated translation any longer. MSI-X messages signal fault records, WAIT
+completions and requests from the GPU's interrupt port.
+
+The block has one clock (``clk``, 533 MHz) and one synchronous active-low
+reset (``rst_n``). Every port is synchronous to ``clk``.
+
+2 Build parameters
+==================
+
+The parameters of the top module ``ebl_hif`` are listed below. Any other value
+is not supported.
+
+=================  ===========  ==================  =========================================
+Parameter          Default      Legal values        Meaning
+=================  ===========  ==================  =========================================
+``NUM_VFS``        32           0 to 63             Number of VFs; functions are 0 to NUM_VFS
+``TLB_ENTRIES``    64           32, 64, 128         TLB entries
+``NUM_TAGS``       512          128, 512            DMA read tags
+``RDBUF_BYTES``    131072       32768, 131072       Reassembly buffer size in bytes
+=================  ===========  ==================  =========================================
+
+``NUM_TAGS`` 128 is built with ``RDBUF_BYTES`` 32768, and 512 with 131072.
+The shipped builds are the default and the builds with 0 and 63 VFs, with 32
+and 128 TLB entries, and with 128 tags and a 32 KB buffer. The parameters
+``NF``, ``BLK_NUM`` and ``BLK_ID_W`` are derived and must not be overridden.
+
+The fixed sizes are given in the next table.
+
+==========================  =======  ==========================================
+Item                        Value    Note
+==========================  =======  ==========================================
+Internal tags               64       Tags ``NUM_TAGS`` to ``NUM_TAGS+63``
+Internal tags per function  4        Quarantined tags are counted
+DMA descriptors             256      Shared by reads and writes of all functions
+Read order slots            256
+Write order slots           256
+Write data lines            256      128 bytes each
+Parked TLB misses           16       At most 4 per function
+Parallel walks              8        At most 2 per function
+Upper-level cache           32       Entries
+Leaf-line buffer            16       64-byte lines
+Prefetch distance           4        Leaf lines ahead
+Context cache               128      Entries
+MSI-X vectors               16       Per function
+Doorbells                   16       Per function
+==========================  =======  ==========================================
+
+3 Ports
+=======
+
+3.1 Clock, reset and controller receive
+---------------------------------------
+
+Per-segment fields are packed segment-major, so segment *s* of ``rx_hdr`` is
+``rx_hdr[128*s +: 128]``. The receive ports are listed below.
+
+==================  =====  ======  ================================================
+Port                Width  Dir     Description
+==================  =====  ======  ================================================
+``clk``             1      in      Clock, 533 MHz
+``rst_n``           1      in      Synchronous reset, active low
+``rx_valid``        1      in      Beat valid
+``rx_ready``        1      out     Beat accepted when high with ``rx_valid``
+``rx_sop``          2      in      A TLP starts in segment *s*
+``rx_eop``          2      in      A TLP ends in segment *s*
+``rx_last_dw``      8      in      Index of the last payload DW of segment *s*, 4 bits each
+``rx_hdr``          256    in      TLP header of the TLP starting in segment *s*
+``rx_func``         12     in      Target function of that TLP, 6 bits each
+``rx_bar``          6      in      BAR hit of that TLP (0 to 5), 3 bits each
+``rx_data``         1024   in      Payload, segment 0 in bits 511:0
+``rx_np_ready``     1      out     New non-posted requests may be presented
+==================  =====  ======  ================================================
+
+A segment is active when ``rx_sop`` is set for it or a TLP that started
+earlier has not ended. A TLP starts at a segment boundary. Its header travels
+in the header field of its start segment and its payload starts at DW 0 of the
+same segment, so a 64-byte completion fills one segment. Up to two TLPs start
+and two end in one beat. Header DW *i* is in bits ``[32*i +: 32]`` of the
+segment's header field with byte 0 of the DW in bits ``[31:24]``. Payload DW
+*i* of a segment is in bits ``[32*i +: 32]`` of the segment and the byte at
+the lowest address is in bits ``[7:0]`` of the DW. When ``rx_np_ready`` is low
+the controller starts no further non-posted request. Up to four non-posted
+requests that were already committed can still arrive and are accepted.
+``rx_ready`` is low during reset and while the RAMs are initialized.
+
+3.2 Controller transmit and credit limits
+-----------------------------------------
+
+The transmit stream has the receive stream's format. It is listed with the
+credit limits below.
+
+==================  =====  ======  ================================================
+Port                Width  Dir     Description
+==================  =====  ======  ================================================
+``tx_valid``        1      out     Beat valid
+``tx_ready``        1      in      Beat accepted when high with ``tx_valid``
+``tx_sop``          2      out     A TLP starts in segment *s*
+``tx_eop``          2      out     A TLP ends in segment *s*
+``tx_last_dw``      8      out     Index of the last payload DW of segment *s*
+``tx_hdr``          256    out     TLP header per segment
+``tx_data``         1024   out     Payload
+``fc_ph_limit``     8      in      Posted header credit limit
+``fc_pd_limit``     12     in      Posted data credit limit
+``fc_nph_limit``    8      in      Non-posted header credit limit
+``fc_npd_limit``    12     in      Non-posted data credit limit
+``fc_cplh_limit``   8      in      Completion header credit limit
+``fc_cpld_limit``   12     in      Completion data credit limit
+``fc_*_inf``        1      in      The matching limit is infinite
+==================  =====  ======  ================================================
+
+The block keeps a credits-consumed counter per limit, cleared by reset and
+when ``link_up`` rises. A TLP is sent only when it fits every limit of its
+class. A TLP that consumes *n* credits of a counter of width *w* fits when
+``(limit - (consumed + n)) mod 2^w`` is at most ``2^(w-1)``. A TLP consumes
+one header credit and ``ceil(payload bytes / 16)`` data credits. A memory
+read consumes no data credits. The controller never has to stall a TLP for
+credits. ``tx_ready`` may still be low for other reasons.
+
+The gate of a class opens when two TLPs of the largest size of that class fit.
+When fewer than two fit but one does, one TLP is sent and the class is blocked
+until its credits have been charged, so a receiver that advertises room for a
+single maximum TLP is still served.
+
+3.3 Function state, function reset and errors
+---------------------------------------------
+
+Per-function fields are packed function-major, so function *f* of ``cfg_mps``
+is ``cfg_mps[3*f +: 3]``. ``NF`` is ``NUM_VFS + 1``.
+
+===================  =======  ======  ==============================================
+Port                 Width    Dir     Description
+===================  =======  ======  ==============================================
+``link_up``          1        in      Link is up
+``cfg_bme``          NF       in      Bus master enable per function
+``cfg_mps``          3 x NF   in      Max payload size code (128 << code bytes)
+``cfg_mrrs``         3 x NF   in      Max read request size code (128 << code bytes)
+``cfg_msix_en``      NF       in      MSI-X enable per function
+``cfg_msix_mask``    NF       in      MSI-X function mask per function
+``cfg_rid``          16 x NF  in      Requester ID per function
+``flr_req``          NF       in      Function-level reset request, one-cycle pulse
+``flr_done``         NF       out     Function-level reset complete, one-cycle pulse
+``err_valid``        1        out     Error event valid
+``err_ready``        1        in      Error event accepted
+``err_func``         6        out     Function the error is logged against
+``err_code``         5        out     Error code (section 10)
+``err_hdr``          128      out     Header of the TLP that caused the error
+===================  =======  ======  ==============================================
+
+3.4 Engine DMA slave
+--------------------
+
+The DMA slave is an AXI4 slave with the standard channel timing. Its ports are
+listed below.
+
+=====================  =====  ======  ============================================
+Port                   Width  Dir     Description
+=====================  =====  ======  ============================================
+``s_axi_ar*``          \-     in      ``arid`` 8, ``araddr`` 48, ``arlen`` 8, ``arsize`` 3, ``arburst`` 2, ``aruser`` 26
+``s_axi_arready``      1      out
+``s_axi_r*``           \-     out     ``rid`` 8, ``rdata`` 1024, ``rresp`` 2, ``rlast`` 1
+``s_axi_rready``       1      in
+``s_axi_aw*``          \-     in      ``awid`` 8, ``awaddr`` 48, ``awlen`` 8, ``awsize`` 3, ``awburst`` 2, ``awuser`` 26
+``s_axi_awready``      1      out
+``s_axi_w*``           \-     in      ``wdata`` 1024, ``wstrb`` 128, ``wlast`` 1
+``s_axi_wready``       1      out
+``s_axi_b*``           \-     out     ``bid`` 8, ``bresp`` 2
+``s_axi_bready``       1      in
+``dma_rd_avail``       NF     out     Function can accept another read burst
+``dma_wr_avail``       NF     out     Function can accept another write burst
+=====================  =====  ======  ============================================
+
+``AxUSER`` carries ``{function[5:0], PASID[19:0]}``. Bursts are INCR with
+``AxSIZE`` 7 (128 bytes a beat) and 1 to 32 beats that stay inside one 4 KB
+page. ``dma_rd_avail[f]`` is low when function *f* could not accept a maximum
+read burst (no descriptor within its quota or no read slot), and
+``dma_wr_avail[f]`` when it could not accept a maximum write burst (no
+descriptor, no write slot, or fewer than 32 free write lines within its
+quota). A request that arrives anyway waits at the port. An AR or AW whose ID
+has outstanding transactions of another function also waits at the port until
+those have been answered.
+
+3.5 MMIO master and interrupt request
+-------------------------------------
+
+The MMIO master issues single-beat AXI4 transactions of up to 8 bytes. Its
+ports and the interrupt request port are listed below.
+
+=====================  =====  ======  ============================================
+Port                   Width  Dir     Description
+=====================  =====  ======  ============================================
+``m_axi_aw*``          \-     out     ``awid`` 6, ``awaddr`` 17, ``awsize`` 3, ``awuser`` 6
+``m_axi_awready``      1      in
+``m_axi_w*``           \-     out     ``wdata`` 64, ``wstrb`` 8, ``wlast`` 1
+``m_axi_wready``       1      in
+``m_axi_b*``           \-     in      ``bid`` 6, ``bresp`` 2
+``m_axi_bready``       1      out
+``m_axi_ar*``          \-     out     ``arid`` 6, ``araddr`` 17, ``arsize`` 3, ``aruser`` 6
+``m_axi_arready``      1      in
+``m_axi_r*``           \-     in      ``rid`` 6, ``rdata`` 64, ``rresp`` 2, ``rlast`` 1
+``m_axi_rready``       1      out
+``irq_valid``          1      in      Interrupt request valid
+``irq_ready``          1      out     Interrupt request accepted
+``irq_func``           6      in      Function of the request
+``irq_vector``         4      in      MSI-X vector of the request
+=====================  =====  ======  ============================================
+
+``AxID`` and ``AxUSER`` both carry the function. Addresses 0x02000 to
+0x0FFFF are the GPU register window (the BAR0 offset). Address 0x10000 plus
+``4*i`` is doorbell *i*. ``AxLEN`` is always 0 and the AXI burst type INCR is
+implied.
+
+3.6 Behaviour in reset
+----------------------
+
+While ``rst_n`` is low, and until every RAM has been initialized after it
+rises, ``rx_ready``, ``s_axi_arready``, ``s_axi_awready``, ``s_axi_wready``
+and ``irq_ready`` are low and no valid output is asserted. After reset every
+DMA and internal tag is quarantined (section 12), and ``s_axi_arready`` and
+``s_axi_awready`` stay low until that quarantine ends. A transfer offered in
+the first cycle after these conditions end is accepted.
+
+4 Memory map
+============
+
+4.1 BARs
+--------
+
+Each function decodes two BARs, using the controller's BAR hit and target
+function. The table gives the regions.
+
+=====  ===================  ==============================================
+BAR    Offset               Target
+=====  ===================  ==============================================
+0      0x0000 to 0x0FFF     Block registers of the function
+0      0x1000 to 0x10FF     MSI-X table, 16 vectors of 16 bytes
+0      0x1800 to 0x1807     MSI-X pending-bit array
+0      0x2000 to 0xFFFF     GPU register window on the MMIO master
+2      0x000 to 0x03F       Doorbells 0 to 15, 32 bits each
+=====  ===================  ==============================================
+
+Every other offset, every other BAR, and every function above ``NUM_VFS`` is
+unmapped. A function reaches only its own registers, table, window and
+doorbells. A memory read of an unmapped offset is answered with a UR
+completion and a write to one is dropped, both logged (section 10).
+
+A host request to a block register, the MSI-X table or the pending-bit array
+must be one or two DWs inside one aligned 8-byte word. A larger read is
+answered with a CA completion and a larger write is dropped, both logged. A
+two-DW access reaches the two 32-bit registers of that word. Window accesses
+follow the same size rule and are forwarded with their byte enables as
+``WSTRB``. Reserved bits read as zero and ignore writes.
+
+4.2 Function registers
+----------------------
+
+Every function has its own copy of the registers below. Offsets are in BAR0.
+
+=======  ==================  =======  ============  ========================================================
+Offset   Name                Access   Reset         Fields and side effects
+=======  ==================  =======  ============  ========================================================
+0x000    FUNC_ID             RO       \-            [5:0] function number, [13:8] NUM_VFS, [31:16] version 0x0100
+0x010    ERR_STATUS          RW1C     0             One bit per error code (bit *n* for code *n*)
+0x014    ERR_FIRST           RO       0             [4:0] code of the first error, [31] valid
+0x018    ERR_LOST            RW1C     0             [0] an event was lost because the event queue was full
+0x020    ERR_HDR0 to HDR3    RO       0             Header DWs 0 to 3 of the first error
+0x040    DMA_STATUS          RO       0             [8:0] descriptors in use, [16] reset quarantine active
+0x100    PASID_BASE_LO       RW       0             [31:12] PASID table address bits 31:12, [11:0] read as 0
+0x104    PASID_BASE_HI       RW       0             PASID table address bits 63:32
+0x108    PASID_SIZE          RW       0             [4:0] log2 of the number of PASID-table entries, 0 to 20
+0x200    CMD_BASE_LO         RW       0             [31:6] command ring address bits 31:6
+0x204    CMD_BASE_HI         RW       0             Command ring address bits 63:32
+0x208    CMD_SIZE            RW       2             [3:0] log2 of the number of 16-byte commands, 2 to 12
+0x20C    CMD_HEAD            RO       0             [11:0] index of the next command to be completed
+0x210    CMD_TAIL            RW       0             [11:0] index one past the last command written by software
+0x214    CMD_STATUS          RW1C     0             [0] error, [3:1] error kind (RO), [8] parked (RO)
+0x218    CMD_CTRL            RW       0             [0] ring enable
+0x300    FLT_BASE_LO         RW       0             [31:6] fault ring address bits 31:6
+0x304    FLT_BASE_HI         RW       0             Fault ring address bits 63:32
+0x308    FLT_SIZE            RW       2             [3:0] log2 of the number of 16-byte records, 2 to 12
+0x30C    FLT_HEAD            RW       0             [11:0] index of the next record software will read
+0x310    FLT_TAIL            RO       0             [11:0] index of the next record the block will write
+0x314    FLT_STATUS          RW1C     0             [0] overflow, a record was dropped
+0x318    FLT_CTRL            RW       0             [0] ring enable, [1] interrupt enable, [11:8] MSI-X vector
+=======  ==================  =======  ============  ========================================================
+
+ERR_FIRST and the header registers capture the first error logged while
+ERR_FIRST is not valid. Clearing the ERR_STATUS bit of the captured code
+clears ERR_FIRST, so the next error is captured. While CMD_CTRL is clear,
+CMD_HEAD reads 0 and no command is fetched. The command ring holds up to
+``2^CMD_SIZE - 1`` commands and the fault ring up to ``2^FLT_SIZE - 1``
+records. Ring indices wrap at ``2^SIZE``.
+
+4.3 PF global registers
+-----------------------
+
+Function 0 also sees the global registers below. A VF access to offsets
+0x800 to 0xFFF is unmapped.
+
+===================  ============  =======  ================  =============================================
+Offset               Name          Access   Reset             Fields and side effects
+===================  ============  =======  ================  =============================================
+0x800                CPL_TIMEOUT   RW       0x0001_0000       Completion timeout T in cycles, [2:0] read as 0
+0x804                GLOBAL_STATUS RO       \-                [0] RAM initialization done, [1] reset quarantine active
+0x900 + 4*f          DRR_WEIGHT    RW       512               [15:0] quantum of function *f* in bytes, minimum 64
+0xA00 + 4*f          TAG_QUOTA     RW       NUM_TAGS          [9:0] DMA tags function *f* may hold, minimum 32
+0xB00 + 4*f          BLK_QUOTA     RW       BLK_NUM           [11:0] 64-byte buffer blocks, minimum 64
+0xC00 + 4*f          DESC_QUOTA    RW       256               [8:0] descriptors, minimum 1
+0xD00 + 4*f          WLINE_QUOTA   RW       256               [8:0] 128-byte write lines, minimum 32
+===================  ============  =======  ================  =============================================
+
+A quota written below its minimum acts as the minimum. CPL_TIMEOUT values
+below 0x400 act as 0x400. A write of CPL_TIMEOUT restarts the tick divider
+(section 12).
+
+4.4 MSI-X table and pending bits
+--------------------------------
+
+Vector *v* of a function occupies BAR0 offset ``0x1000 + 16*v`` as in the
+PCIe MSI-X table format: message address low (bits 1:0 read as 0), message
+address high, message data and vector control (bit 0 is the mask, set by
+reset). The pending-bit array at 0x1800 holds bit *v* for vector *v* and is
+read-only.
+
+4.5 Doorbells
+-------------
+
+Doorbell *i* of a function is the 32-bit register at BAR2 offset ``4*i``. A
+write stores the value and marks the doorbell dirty. Each dirty doorbell is
+forwarded once, as a 4-byte AXI write of its latest value to MMIO address
+``0x10000 + 4*i`` with the function in ``AWUSER``, and is clean again when
+the forwarding starts. Writes that arrive before the forwarding starts are
+merged into it, so the GPU sees the last value written. A doorbell read
+returns 0 and is answered at once.
+
+5 Translation tables
+====================
+
+5.1 Walk
+--------
+
+Every DMA address is translated. The walk of a 48-bit virtual address *va*
+for function *f* and PASID *p* reads:
+
+1. The PASID-table entry at ``PASID_BASE + 8*p``. A PASID at or above
+   ``2^PASID_SIZE`` faults with PASID_RANGE before any read.
+2. The level-4 entry at ``root + 8*va[47:39]``, then level 3 at
+   ``table + 8*va[38:30]``, level 2 at ``8*va[29:21]`` and level 1 at
+   ``8*va[20:12]``, where *table* is the address in the entry read before.
+
+Each read is an aligned 64-byte line (16 DWs) read with a memory read TLP of
+the function, attribute bits 0. A level-2 leaf maps a 2 MB page and a level-1
+leaf a 4 KB page, or a 64 KB page when its SIZE64K bit is set. Software keeps
+the 16 level-1 entries of a 64 KB page identical.
+
+5.2 Entry formats
+-----------------
+
+PASID-table entries and page-table entries are 64 bits, little-endian in
+host memory. The bits are given below.
+
+=======  ==========  ======================================================
+Bits     Name        Meaning
+=======  ==========  ======================================================
+0        V           Entry valid
+1        LEAF        Entry maps a page (page-table entries only)
+2        R           Reads allowed (leaves only)
+3        W           Writes allowed (leaves only)
+4        NS          Send the DMA with the no-snoop attribute (leaves only)
+5        SIZE64K     64 KB page (level-1 leaves only)
+11:6     \-          Reserved, must be 0
+51:12    ADDR        Next table or page frame address bits 51:12
+63:52    \-          Reserved, must be 0
+=======  ==========  ======================================================
+
+In a PASID-table entry bits 11:1 are reserved as well. In a table pointer
+(V set, LEAF clear) bits 5:2 are reserved. In a 2 MB leaf address bits 20:12
+are reserved, and in a 64 KB leaf address bits 15:12. A set reserved bit is a
+fault.
+
+5.3 Translation faults
+----------------------
+
+A fault answers the DMA request with SLVERR and writes a fault record
+(section 6.3). It is not a PCIe error. The fault codes are listed below.
+
+====  ===============  ========================================================
+Code  Name             Cause
+====  ===============  ========================================================
+1     PASID_RANGE      PASID at or above ``2^PASID_SIZE``
+2     PASID_INV        PASID-table entry with V clear
+3     PASID_RSVD       PASID-table entry with a reserved bit set
+4     PTE_INV          Page-table entry with V clear
+5     PTE_RSVD         Page-table entry with a reserved bit set
+6     LEVEL            Leaf at level 4 or 3
+7     PERM_R           Read of a page without R
+8     PERM_W           Write to a page without W
+9     READ_ERR         A table read ended in UR, CA, poisoned data, a bad completion or a timeout
+10    BME              Bus master enable clear when a table read was needed
+====  ===============  ========================================================
+
+A page-table entry of a leaf line is checked only when an access uses it, so
+a bad entry in a prefetched line faults only the accesses to its own page.
+
+6 Command ring and fault ring
+=============================
+
+6.1 Commands
+------------
+
+A command is 16 bytes. The block fetches commands in aligned 64-byte lines,
+four commands a line, and executes the commands of one function in order.
+
+=====  ========  ================================================================
+DW     Bits      Field
+=====  ========  ================================================================
+0      3:0       Opcode: 1 INV_PASID, 2 INV_RANGE, 3 INV_FUNC, 4 WAIT
+0      4         Interrupt after completion (WAIT only)
+0      7:5       Reserved
+0      11:8      MSI-X vector (WAIT only)
+0      31:12     PASID (INV_PASID, INV_RANGE)
+1      5:0       Order, the range covers ``2^order`` pages (INV_RANGE)
+1      31:0      Status value written on completion (WAIT, replaces the order field)
+2, 3   63:0      Address: first page (INV_RANGE, bits 11:0 zero), status address (WAIT, bits 1:0 zero)
+=====  ========  ================================================================
+
+An INV_RANGE address must be aligned to the range. The commands act as
+follows.
+
+* INV_PASID removes every cached translation, upper-level entry, leaf line
+  and context of the function and PASID.
+* INV_RANGE removes every cached translation of the function and PASID whose
+  page overlaps the range, and every upper-level entry and leaf line that
+  covers it.
+* INV_FUNC removes everything cached for the function.
+* WAIT completes when no TLP can any longer use a translation removed by an
+  earlier command of the ring. It then writes the status value to the status
+  address and, once that write has been accepted by the controller, raises
+  the MSI-X vector if the interrupt bit is set.
+
+An unknown opcode, a set reserved bit, a misaligned range or address, or a
+failed command-line read stops the ring with CMD_STATUS error set and the
+kind in bits 3:1 (1 opcode, 2 reserved bit, 3 read error, 4 range). CMD_HEAD
+then points at the failing command. Clearing the error resumes the ring at
+CMD_HEAD.
+
+6.2 Completion fence
+--------------------
+
+Each function has a current epoch bit. A DMA request takes the epoch of the
+cycle in which its translation was looked up, or in which a walk result was
+delivered to it, and is counted under that epoch until its last TLP has been
+accepted by the controller or it has been answered. An invalidation of a
+function removes its entries and flips its epoch in the same cycle, and may
+start only when no request of the function is counted under the epoch it
+will make current. A WAIT completes when no request of the function is
+counted under the non-current epoch. A ring whose next command must wait is
+parked, and the other rings are served meanwhile. A walk in flight that an
+invalidation covers is restarted and never installs its old result.
+
+6.3 Fault records
+-----------------
+
+A fault record is 16 bytes, written with one memory write of 4 DWs to
+``FLT_BASE + 16*FLT_TAIL``. FLT_TAIL advances after the write has been
+accepted by the controller, and then the vector in FLT_CTRL is raised if the
+interrupt enable is set. When the ring is full (``FLT_TAIL + 1`` equals
+FLT_HEAD modulo the size) or disabled, the record is dropped and FLT_STATUS
+overflow is set.
+
+=====  ========  ==========================================
+DW     Bits      Field
+=====  ========  ==========================================
+0      3:0       Fault code (section 5.3)
+0      4         Access was a write
+0      13:8      Function
+1      19:0      PASID
+2, 3   47:0      Virtual address of the access
+=====  ========  ==========================================
+
+Other bits are zero.
+
+7 DMA
+=====
+
+7.1 Acceptance and checks
+-------------------------
+
+An AR or AW is accepted when its function has a free descriptor within
+DESC_QUOTA, a read or write slot is free, for AW the write lines of the whole
+burst are reserved within WLINE_QUOTA, and its ID has no outstanding
+transaction of another function. Each accepted request is answered exactly
+once. The requests below are answered SLVERR without any TLP, in their turn in
+the function's queue.
+
+* ``AxBURST`` FIXED or WRAP, or ``AxSIZE`` other than 7.
+* A burst that crosses a 4 KB boundary.
+* A function above ``NUM_VFS``, a function with BME clear, or a function in
+  reset.
+* A write whose ``WSTRB`` is not all ones on a beat other than the first and
+  the last, or not contiguous on those two. Its data is taken and dropped.
+
+7.2 Reads
+---------
+
+A read burst is translated once (it lies in one 4 KB page) and split into
+memory reads of at most ``min(MRRS, 512)`` bytes that never cross a naturally
+aligned boundary of that size. The first read starts at the burst's address
+and the last ends at its last byte. Memory reads carry the function's
+requester ID, TC 0 and the no-snoop attribute from the leaf. A read is sent
+only after its tag and its buffer space have been reserved, and the
+completions are accepted at any time and in any order. The data beats of a
+burst are returned on R without interleaving, in acceptance order per ID.
+Each beat is OKAY or SLVERR by the state of the memory read that supplied it.
+
+7.3 Writes
+----------
+
+W beats arrive in AW order. A write is split into memory writes of at most MPS
+bytes that never cross an MPS-aligned boundary, with byte enables from the
+first and last beat's strobes. The B response is sent after the last memory
+write of the burst has been accepted by the controller, in acceptance order
+per ID.
+
+8 TLP forms
+===========
+
+8.1 Accepted
+------------
+
+The block accepts the TLP forms below. Every other type is handled as in
+section 10.
+
+=================  ==================================================================
+Form               Use
+=================  ==================================================================
+MRd 3DW, 4DW       Host reads of BAR0 and BAR2
+MWr 3DW, 4DW       Host writes of BAR0 and BAR2
+CplD               Data for DMA reads, table walks and command-line reads
+Cpl                UR, CA or CRS status for those reads
+=================  ==================================================================
+
+A 4DW header with an address below 4 GB is malformed. A completion may carry
+up to 512 bytes and must end at the end of the request or at a 64-byte
+aligned address.
+
+8.2 Sent
+--------
+
+The block sends the TLP forms below. TC is 0 and TD, EP, TH and the RO and
+IDO attributes are 0. A 3DW header is used for addresses below 4 GB.
+
+=================  =============  ======================  ===========================================
+Form               Length         Byte enables            Use
+=================  =============  ======================  ===========================================
+MRd 3DW, 4DW       1 to 128 DW    from the burst's bytes  DMA read, NS from the leaf
+MRd 3DW, 4DW       16 DW          0xF, 0xF                Table walk read and command-line read
+MWr 3DW, 4DW       1 to 128 DW    from the strobes        DMA write, NS from the leaf
+MWr 3DW, 4DW       1 DW           0xF, 0x0                MSI-X message and WAIT status write
+MWr 3DW, 4DW       4 DW           0xF, 0xF                Fault record
+CplD               1 or 2 DW      \-                      MMIO read data
+Cpl                0              \-                      UR or CA status
+=================  =============  ======================  ===========================================
+
+Tags are 10 bits. DMA reads use tags 0 to ``NUM_TAGS-1`` and table and ring
+reads ``NUM_TAGS`` to ``NUM_TAGS+63``. A completion for a host read carries
+the completer ID of the target function, the request's requester ID, tag, TC
+and attributes, the byte count of the bytes enabled, and the lower address
+bits 6:0 of the first enabled byte.
+
+9 Function reset, BME and link down
+===================================
+
+``flr_req[f]`` starts a function-level reset of *f*. New AXI requests of *f*
+are answered SLVERR, its queued requests are answered SLVERR, and its tags
+are retired and quarantined. Its walks, parked translations, command ring
+work and queued fault records are dropped. Its cached translations,
+contexts, upper-level entries and leaf lines, doorbells, pending interrupts,
+error status and registers return to their reset values. Host requests to
+*f* during the reset are answered UR. ``flr_done[f]`` pulses when all of this
+is done. No other function's state or traffic is touched, and the other
+functions lose no more than the round-robin share of the cycles the reset
+spends.
+
+While ``cfg_bme[f]`` is clear no TLP of *f* is sent. DMA requests are
+answered SLVERR, walks that need a table read fault with BME, and interrupts
+stay pending. When ``link_up`` falls, every function goes through a
+function-level reset and ``flr_done`` pulses for each.
+
+A reset on ``rst_n`` alone returns every register and every queue to its
+reset value and answers nothing that was in flight. Completions for reads
+issued before the reset can still arrive. Every tag is therefore quarantined
+after reset for seventeen ticks (section 12) and such a completion is dropped
+as unexpected and logged. Software must program CPL_TIMEOUT after the reset
+with a value at least as large as the one in use before it.
+
+10 Errors
+=========
+
+10.1 Error codes
+----------------
+
+The codes on ``err_code`` and in ERR_STATUS are listed below. The controller
+maps them to its advanced error reporting.
+
+====  ===================  ===================================================
+Code  Name                 Event
+====  ===================  ===================================================
+1     MALFORMED            Malformed TLP received
+2     UR_REQUEST           Non-posted request answered UR, or posted request of an unsupported type
+3     UNMAPPED_WR          Write to an unmapped offset or an over-size write, dropped
+4     CA_SENT              Request answered CA, or a window write answered with an AXI error
+5     POISONED_REQ         Poisoned request received
+6     CPL_UR               Completion with UR status
+7     CPL_CA               Completion with CA status
+8     CPL_POISONED         Poisoned completion
+9     CPL_TIMEOUT          Completion timeout
+10    CPL_UNEXPECT         Unexpected completion
+11    CPL_BAD              Completion with a wrong byte count, lower address or length, an overlap, or a malformed payload
+12    CPL_CRS              Completion with CRS status
+====  ===================  ===================================================
+
+10.2 Actions
+------------
+
+The action for each error case is given below. An event is logged against the
+function named in the last column.
+
+==============================================  ======================================================  ==================================
+Case                                            Action                                                  Function
+==============================================  ======================================================  ==================================
+Malformed request or completion header          TLP dropped, MALFORMED                                  Controller's target function
+Poisoned MWr to a BAR                           Dropped, POISONED_REQ                                   Target function
+Poisoned MRd                                    Served normally, POISONED_REQ                           Target function
+MRd to an unmapped offset or function           Cpl UR, UR_REQUEST                                      Target function, or 0
+MWr to an unmapped offset or function           Dropped, UNMAPPED_WR                                    Target function, or 0
+Over-size MRd                                   Cpl CA, CA_SENT                                         Target function
+Over-size MWr                                   Dropped, UNMAPPED_WR                                    Target function
+Window read answered SLVERR or DECERR           Cpl CA, CA_SENT                                         Target function
+Window write answered SLVERR or DECERR          CA_SENT                                                 Target function
+IO, configuration, locked or atomic request     Cpl UR, UR_REQUEST                                      Target function
+Message                                         Dropped without logging                                 \-
+Completion with UR, CA or CRS status            Its read retired with SLVERR, CPL_UR, CPL_CA, CPL_CRS   Tag's function
+Poisoned completion                             Its read retired with SLVERR, CPL_POISONED              Tag's function
+Bad completion                                  Its read retired with SLVERR, CPL_BAD                   Tag's function
+Unexpected completion                           Dropped, nothing retired, CPL_UNEXPECT                  Function of the requester ID, or 0
+Completion timeout                              Read retired with SLVERR, CPL_TIMEOUT                   Tag's function
+Translation fault                               SLVERR and a fault record, no PCIe error                \-
+Command ring error                              Ring stopped, CMD_STATUS                                \-
+AXI request error                               SLVERR, no TLP, no PCIe error                           \-
+==============================================  ======================================================  ==================================
+
+A completion is unexpected when its tag is not outstanding, is quarantined,
+or its requester ID is not the RID of the tag's function. A completion is bad
+when its byte count does not match the bytes still outstanding for it, its
+lower address is not the request address plus its offset modulo 128, its
+length does not match its byte count and position, it covers a block already
+received, or it ends other than at the end of the request or a 64-byte
+aligned address. A bad or errored completion retires only its own read, and
+data of a retired read is never written to another read's buffer. A read of a
+table walk or command line that ends in error faults the walk (READ_ERR) or
+stops the ring (read error).
+
+Events are queued to ``err_*``. When the queue is full the event still sets
+ERR_STATUS and first-error capture, and ERR_LOST is set instead of queuing
+it.
+
+11 Deadlines, timeout and quarantine
+====================================
+
+A free-running tick divides the completion timeout T (CPL_TIMEOUT) by eight.
+Every accepted AXI request is stamped with the tick count at acceptance, and
+every tag with its issue tick. A DMA read tag times out eight ticks after its
+request's acceptance, so its request gets SLVERR between 7T/8 and T after
+acceptance. A request still queued at the head of its function when it is
+eight ticks old is answered SLVERR then. Every accepted request is answered
+within T plus 1,000 cycles. A table or ring read times out eight ticks after
+its issue.
+
+A tag retired before its terminating completion has arrived (timeout, FLR,
+link down, a stale walk) is quarantined until seventeen ticks after its issue,
+which is at least 2T. The terminating completion is the one that completes the
+request's byte count or carries UR or CA status. A tag retired after its
+terminating completion, including one retired by a bad completion that was
+terminating, is not quarantined. A completion for a quarantined tag is
+unexpected. The link partner must never return a completion more than 2T after
+the request was issued.
+
+12 Ordering
+===========
+
+12.1 Rules
+----------
+
+The block keeps these orders.
+
+* R data returns in acceptance order per ID. Bursts of different IDs may be
+  returned in any order.
+* A B response is sent after the last memory write of its burst has been
+  accepted by the controller, in acceptance order per ID.
+* Memory writes of one function leave in the function's acceptance order.
+  Writes of different functions may be reordered.
+* An MSI-X message or fault record of a function is sent only after every DMA
+  write of that function accepted before the interrupt request or the fault
+  has been sent or answered SLVERR.
+* A WAIT status write is sent only after no request of the function can use
+  an invalidated translation, and its interrupt only after the status write
+  has been accepted by the controller. A fault record's interrupt follows the
+  record in the same way.
+* CMD_HEAD advances past a command after it has completed. FLT_TAIL advances
+  past a record after the record has been accepted by the controller.
+* Host requests are served in arrival order. A read of the window waits for
+  the B responses of the window writes and the forwarding of the doorbells
+  that its function wrote before it.
+
+12.2 Requests that meet
+-----------------------
+
+Where requests meet on one address or resource the outcome is given below.
+
+================================================  ============================================================
+Case                                              Outcome
+================================================  ============================================================
+DMA read and write to the same host address       Order free (AXI read and write channels are independent)
+DMA writes to one address, one function, one ID   Acceptance order
+DMA writes to one address, other IDs or functions Order free
+Two writes of one doorbell before forwarding      One forwarded write with the last value
+Doorbell write while it is being forwarded        Forwarded again afterwards with the new value
+Invalidation while a walk of the page is in       The walk restarts on a new tag and installs only what it
+flight                                            reads after the invalidation
+Invalidation of one function, WAIT of another     Independent, neither waits for the other
+Host write of PASID_BASE or table memory while    In-flight walks of that function may use either value;
+walks are in flight                               software follows the change with INV_FUNC and WAIT
+MSI-X table write while its vector is pending     The message uses the table contents when it is sent
+Two interrupt requests of one vector while        One message
+pending
+CPL_TIMEOUT write with requests outstanding       Stamps are kept, the new tick period applies from the write
+Late completion of a quarantined tag              Dropped as unexpected, logged, nothing retired
+Completion for a tag retired in the same cycle    The retirement wins and the completion is unexpected
+FLR of one function while another is active       The other function is not stalled beyond its fair share
+================================================  ============================================================

@@ -1,0 +1,206 @@
+=====================================
+Eboli-HIF Unit Interfaces
+=====================================
+
+1 Conventions
+=============
+
+Every unit runs on ``clk`` and resets synchronously on ``rst_n`` low. A
+valid/ready pair transfers in a cycle where both are high, and valid, once
+raised, is held with its payload stable until the transfer. A pulse is high for
+one cycle and is never refused. Functions are numbered 0 (PF) to ``NUM_VFS``.
+``NF`` is ``NUM_VFS + 1``. Types and widths are those of ``ebl_pkg``.
+
+Header DW *i* of a TLP is carried in bits ``[32*i +: 32]`` of a 128-bit header
+field, and each DW is held as drawn in the PCIe base specification, so byte 0
+of the DW is in bits ``[31:24]``. Payload DW *i* of a segment is in bits
+``[32*i +: 32]`` of the segment, and within a payload DW the byte at the lowest
+address is in bits ``[7:0]``. Host memory lines and AXI data use the same
+little-endian byte order.
+
+Every unit except the parser and the function manager has an output
+``flr_ack[NF-1:0]``. It is raised for function *f* once the unit has retired
+all of *f*'s work and returned *f*'s state to reset values while
+``func.quiesce[f]`` is high, and held until quiesce falls.
+
+2 Controller side
+=================
+
+2.1 Receive stream (``ebl_ctl_rx_if``)
+--------------------------------------
+
+A beat moves when ``valid`` and ``ready`` are both high. Segment *s* of a beat
+is active when ``sop[s]`` is set or a TLP that started earlier has not yet
+ended. ``hdr[s]``, ``func[s]`` and ``bar[s]`` are valid with ``sop[s]``.
+``last_dw[s]`` is valid with ``eop[s]`` and gives the index of the last payload
+DW in the segment. A TLP always starts at a segment boundary, its header
+travels in the header field, and its payload starts at DW 0 of the start
+segment. A header-only TLP occupies one segment with ``sop`` and ``eop`` set.
+When ``np_ready`` is low the controller starts no new non-posted request, but
+up to four more non-posted requests can arrive after it falls.
+
+2.2 Transmit stream (``ebl_ctl_tx_if``)
+---------------------------------------
+
+The transmit stream has the receive stream's format without ``func``, ``bar``
+and ``np_ready``. Up to two TLPs start and two end in one beat.
+
+2.3 Credit limits (``ebl_fc_if``)
+---------------------------------
+
+Each class (posted, non-posted, completion) has an 8-bit header and a 12-bit
+data credit limit from the controller, each with an infinite flag. The block
+keeps credits-consumed counters from zero after reset and link up. A TLP that
+needs *n* credits of a type fits when
+``(limit - (consumed + n)) mod 2^w <= 2^(w-1)``, with *w* the counter width.
+
+3 Function state (``ebl_func_if``)
+==================================
+
+The function manager registers ``cfg_*`` into ``link_up``, ``bme``, ``mps``,
+``mrrs``, ``msix_en``, ``msix_mask`` and ``rid``. ``quiesce[f]`` rises on
+``flr_req[f]`` and, for every function, when the link goes down. While it is
+high every unit refuses new work of *f* (AXI requests are answered SLVERR, host
+requests UR). When all ``flr_ack`` rows are set for *f*, the manager pulses
+``flr_done[f]`` and drops ``quiesce[f]`` in the next cycle.
+
+4 Register bus (``ebl_reg_if``)
+===============================
+
+The MMIO target owns the bus and sends each register access to the unit that
+``ebl_pkg::reg_owner`` names. ``req_addr`` is the BAR0 offset and ``req_be``
+enables the bytes of one 32-bit register. After a request is accepted, the
+unit answers with exactly one ``rsp_valid`` pulse one or more cycles later, and
+the host sends no further request on that bus before it. ``rsp_err`` marks an
+offset that the unit does not implement. PF global registers are reached only
+with ``req_func`` 0.
+
+5 Host requests (``ebl_hreq_if``)
+=================================
+
+The parser sends every request TLP with ``kind`` (``HREQ_MRD``, ``HREQ_MWR``,
+or ``HREQ_NP_UR`` and ``HREQ_P_UR`` for types the block does not serve), the
+decoded header, the raw header, ``func`` and ``bar`` from the controller and
+the first two payload DWs in ``data`` (payload DW 0 in ``data[31:0]``). The
+function manager forwards it with ``region`` and ``offset`` filled in, and
+``REGION_NONE`` for an unmapped BAR, offset or function. ``np_ready`` is driven
+by the MMIO target and passed back to the controller.
+
+6 Completions into the buffer (``ebl_cpl_lane_if``)
+====================================================
+
+Lane *s* carries the part of a completion that was in segment *s* of a beat.
+Every piece repeats the decoded header. ``piece`` numbers the segments of one
+completion from 0, ``first`` and ``last`` mark its first and last piece, and
+``last_dw`` is valid on the last piece. Piece *k* holds payload DWs
+``16k`` to ``16k+15``. ``malformed`` on the last piece marks a completion whose
+payload did not match its header, and the buffer treats it as a bad completion
+of its tag. Both lanes move together when ``ready`` is high. The buffer lowers
+``ready`` only while a bank write queue is full.
+
+7 Error events (``ebl_err_ev_if``)
+==================================
+
+An event is a pulse with the function, the error code and the header to log.
+It is never refused. The error logger updates status and first-error capture
+in the cycle it arrives and counts an event that finds its queue full as lost.
+
+8 Transmit sources (``ebl_tx_src_if``, ``ebl_tx_cpl_if``, ``ebl_tag_issue_if``)
+================================================================================
+
+A source raises ``rdy[f]`` while function *f* has a TLP ready. The arbiter
+pulses ``gnt`` with ``gnt_func`` only for a function whose ``rdy`` is high in
+that cycle, and never grants the same source in two consecutive cycles, so a
+source updates ``rdy`` in the cycle after a grant. A source supplies one
+request for every grant, in grant order, on the ``req_*`` valid/ready pair. At
+most ``GNT_DEPTH`` grants of a source wait for their request.
+
+``req_len`` counts DWs. A write carries its payload on ``data`` as 128-byte
+lines aligned to the address, the first line being the one that holds
+``req_addr``, with each byte in its address position, and ``data_last`` on the
+final line. The packer rotates the payload into TLP order. ``done[i]`` pulses
+with the request's ``req_cookie`` when the TLP's header beat is accepted by the
+controller. For every memory read accepted by the controller,
+``ebl_tag_issue_if`` pulses its tag.
+
+MMIO completions bypass the round robin. The MMIO target offers one completion
+at a time with its full header and at most two payload DWs (DW 0 in
+``data[31:0]``).
+
+9 DMA translation (``ebl_xlate_if``)
+====================================
+
+The DMA requester starts at most one lookup per cycle, and the TLB never
+refuses one. Lane 0 answers the lookup started in cycle *t* in cycle *t+2*
+with ``XLATE_HIT`` (frame, no-snoop and the function's epoch sampled in the
+compare cycle *t+1*), ``XLATE_FAULT`` (a permission fault on a hit), or
+``XLATE_PARK`` (parked on a walk) or ``XLATE_RETRY`` (no room, look up again
+later). Lane 1 carries the later result of a parked lookup, ``XLATE_HIT`` or
+``XLATE_FAULT``, with the epoch sampled in its delivery cycle. ``miss_full[f]``
+is set while *f* holds ``MISS_CAP`` parked misses or the miss buffer is full.
+After ``cancel_valid`` for a descriptor, the TLB gives no result for it on
+either lane from the next cycle on and frees its miss-buffer entry.
+
+10 Walks and contexts (``ebl_walk_if``, ``ebl_ctx_if``)
+=======================================================
+
+The TLB sends a walk for {function, PASID, page} when ``req_ready`` is high and
+``func_busy`` is clear for the function. The walker answers each walk once
+with a fault code or the leaf (size, frame of the page aligned to its size,
+read, write, no-snoop), keyed by the request's function, PASID and page. A walk
+made stale by an invalidation restarts inside the walker and is never
+answered with its old result. The TLB installs the leaf and wakes every parked
+lookup whose page lies in the returned page.
+
+A context lookup started in cycle *t* is answered in *t+2*. An invalidation
+and an install in scope of it in the same cycle leave no entry.
+
+11 Invalidation and fence (``ebl_inv_if``, ``ebl_fence_if``)
+============================================================
+
+An invalidation is a pulse applied by the TLB, the context cache, the walker
+and the DMA requester in the cycle it is valid. ``INV_RANGE`` covers the
+naturally aligned ``2^order`` pages from ``vpn``. An entry of any size that
+overlaps the range matches. An install in the same cycle is covered too.
+``epoch[f]`` is the function's current epoch. It toggles together with an
+invalidation of *f* and holds the new value from the next cycle.
+``noncur_idle[f]`` is set while no request of *f* that was translated under
+the other epoch is in flight.
+
+12 Internal tags (``ebl_itag_if``, ``ebl_icpl_if``)
+===================================================
+
+The walker and the invalidation unit request a tag with the function and the
+64-byte line address. ``gnt`` pulses with the tag once its static context is
+written. ``func_full[f]`` is set while *f* holds ``INT_TAG_CAP`` internal tags,
+quarantined ones included, and no request for *f* is made then. The user sends
+the read through its own transmit source with the granted tag and a length of
+16 DWs. Each granted tag is answered by exactly one ``ebl_icpl_if`` pulse with
+the line (byte *i* in ``data[8*i +: 8]``) or an error status, unless the user
+has dropped it first. A dropped tag is retired and gets no answer.
+
+13 Read contexts (``ebl_rdctx_if``)
+===================================
+
+``open`` links a read slot at the tail of its AXI ID's order list in the cycle
+the AR is accepted. ``ctx`` writes the static context of one tag per cycle
+(function, slot, chunk index, byte offset of the chunk in the burst, byte
+count, low address bits and block numbers in address order). ``arm`` follows
+the last context write of a slot and gives its chunk count, or, with
+``arm_error``, answers the whole slot SLVERR without any tag. ``retire`` ends
+one tag with the given reason, and the buffer answers its chunk SLVERR. The
+buffer returns a tag on ``release`` when its context is no longer needed, with
+``release_quarantine`` set if the tag was retired before its terminating
+completion (the one that completed its byte count, or one with UR or CA
+status) arrived. Blocks return on ``free`` and slots on ``slot_free`` after the
+last R beat of the slot.
+
+14 Faults and write order (``ebl_fault_if``, ``ebl_wr_order_if``)
+=================================================================
+
+The DMA requester reports one fault per faulted descriptor to the
+invalidation unit. Per function it counts writes accepted at AW and writes
+retired at the function's queue head (sent or answered SLVERR), in 16-bit
+wrapping counters. A message that must follow the writes before it records
+``accepted[f]`` when it is raised and waits until ``retired[f] - recorded`` is
+not negative as a 16-bit signed value.
