@@ -1,0 +1,172 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests and mutants of ebl_hif
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Settings
+# ----------------------------------------------------------------------------
+SHELL          := /bin/bash
+PYTHON         ?= python3
+VERILATOR      ?= verilator
+SLANG          ?= slang
+RUMUR          ?= rumur
+CC             ?= cc
+VENV           ?= build/venv
+JOBS           ?= $(shell n=$$(nproc); echo $$(( n > 8 ? 8 : n )))
+
+TOP            := ebl_hif
+BUILDS         ?= default vf0 vf63 tlb32 tlb128 tag128
+CHECKERS_F     := rtl/ebl_hif_chk.f
+TB_F           ?= dv/tb/ebl_tb.f
+TB_TOP         ?= ebl_tb
+TB_TEST        ?=
+TEST_LIST      ?= dv/tests/tests.txt
+MODEL_LIMIT_S  := 300
+CI_STEPS       := lint test elab mutants
+
+# Modules that synthesis lint must keep as black boxes (clock gate cell)
+ELAB_BLACKBOX  ?=
+
+include tools/tools.mk
+
+# ----------------------------------------------------------------------------
+# Helpers
+# ----------------------------------------------------------------------------
+# $(call check,LABEL,LOG,COMMAND): one check; writes pass or fail to $@
+define check
+mkdir -p $(dir $@); \
+if ( $(3) ) > $(2) 2>&1; then \
+  echo pass > $@; echo "PASS  $(1)"; \
+else \
+  echo fail > $@; echo "FAIL  $(1)  ($(2))"$$'\n'"$$(tail -n 8 $(2) | sed 's/^/      /')"; \
+fi
+endef
+
+# $(call summary,DIR): counts the checks of DIR, fails on a failure or none
+define summary
+passed=$$(grep -lx pass $(1)/*.result 2>/dev/null | wc -l); \
+total=$$(ls $(1)/*.result 2>/dev/null | wc -l); \
+failed=$$(( total - passed )); [ $$total -gt 0 ] || failed=1; \
+echo "$$passed $$failed" > $(1)/counts; \
+echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+endef
+
+need = for file in $(1); do test -f $$file || { echo "missing $$file"; exit 1; }; done
+
+.PHONY: help lint elab test test-verilator model mutants vectors ci synth pnr \
+        tool-versions clean FORCE
+
+help:
+	@echo "targets: lint elab test test-verilator model mutants vectors ci synth pnr"
+	@echo "         tool-versions clean"
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+lint_command = $(call need,rtl/build_$*.f $(CHECKERS_F)) && \
+  $(VERILATOR) --lint-only -Wall --top-module $(TOP) -F rtl/build_$*.f -F $(CHECKERS_F) && \
+  $(SLANG) -q -Werror --top $(TOP) -F rtl/build_$*.f -F $(CHECKERS_F)
+
+build/lint/%.result: FORCE
+	@$(call check,lint $*,build/lint/$*.log,$(lint_command))
+
+lint:
+	@rm -rf build/lint
+	@$(MAKE) --no-print-directory -O -j$(JOBS) $(BUILDS:%=build/lint/%.result)
+	@$(call summary,build/lint)
+
+# ----------------------------------------------------------------------------
+# Synthesis lint
+# ----------------------------------------------------------------------------
+elab_command = $(ELAB_CHECK) --top $(TOP) --filelist rtl/build_$*.f \
+  --record build/elab/$*.record.json $(ELAB_BLACKBOX:%=--blackbox %)
+
+build/elab/%.result: FORCE
+	@$(call check,elab $*,build/elab/$*.log,$(elab_command))
+
+elab:
+	@rm -rf build/elab
+	@$(MAKE) --no-print-directory -O -j$(JOBS) $(BUILDS:%=build/elab/%.result)
+	@$(call summary,build/elab)
+
+# ----------------------------------------------------------------------------
+# Simulation
+# ----------------------------------------------------------------------------
+test:
+	@$(PYTHON) dv/scripts/run_tests.py --list $(TEST_LIST) --jobs $(JOBS) $(TESTS)
+
+# Warnings are printed but not fatal here: this build only shows that the
+# testbench compiles for coverage, and the RTL is linted by the lint target.
+test-verilator:
+	@$(call need,rtl/build_default.f $(CHECKERS_F) $(TB_F) $(TB_TEST))
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(JOBS) \
+	  --Mdir build/verilator --top-module $(TB_TOP) \
+	  -F rtl/build_default.f -F $(CHECKERS_F) -F $(TB_F) $(TB_TEST)
+
+# ----------------------------------------------------------------------------
+# Protocol models
+# ----------------------------------------------------------------------------
+MODELS := $(wildcard dv/murphi/*.m)
+
+model_command = $(RUMUR) --output build/model/$*.c dv/murphi/$*.m && \
+  $(CC) -std=gnu11 -O2 -mcx16 -o build/model/$* build/model/$*.c -lpthread && \
+  build/model/$*
+
+build/model/%.result: FORCE
+	@$(call check,model $*,build/model/$*.log,timeout $(MODEL_LIMIT_S) bash -c '$(model_command)' \
+	  || { status=$$?; [ $$status -ne 124 ] || printf "\ntime-out after %s s\n" $(MODEL_LIMIT_S); exit $$status; })
+
+model:
+	@rm -rf build/model; mkdir -p build/model
+	@[ -n "$(MODELS)" ] || { echo "FAIL  model: no dv/murphi/*.m"; exit 1; }
+	@$(MAKE) --no-print-directory -O -j$(JOBS) $(MODELS:dv/murphi/%.m=build/model/%.result)
+	@$(call summary,build/model)
+
+# ----------------------------------------------------------------------------
+# Mutants and vectors
+# ----------------------------------------------------------------------------
+mutants:
+	@$(PYTHON) dv/mutants/run.py --list $(TEST_LIST) --jobs $(JOBS) $(MUTANT_ARGS)
+
+$(VENV)/ready:
+	$(PYTHON) -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet cocotbext-pcie==0.2.16
+	touch $@
+
+vectors: $(VENV)/ready
+	@mkdir -p build/vectors
+	$(VENV)/bin/python dv/scripts/gen_tlp_vectors.py --out build/vectors/tlp_vectors.txt
+	@diff -u dv/tests/cases/tlp_vectors.txt build/vectors/tlp_vectors.txt \
+	  && echo "PASS  vectors match dv/tests/cases/tlp_vectors.txt" \
+	  || { echo "FAIL  vectors differ from the committed ones"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Continuous integration
+# ----------------------------------------------------------------------------
+ci:
+	@mkdir -p build/ci; rm -f $(CI_STEPS:%=build/%/counts) build/ci/summary
+	@for step in $(CI_STEPS); do \
+	  echo "==== $$step"; $(MAKE) --no-print-directory $$step || true; \
+	done
+	@passed=0; failed=0; \
+	for step in $(CI_STEPS); do \
+	  if [ -f build/$$step/counts ]; then read p f < build/$$step/counts; \
+	  else echo "FAIL  $$step reported no result"; p=0; f=1; fi; \
+	  echo "$$step: $$p passed, $$f failed"; \
+	  passed=$$(( passed + p )); failed=$$(( failed + f )); \
+	done; \
+	echo "$$passed passed, $$failed failed" | tee build/ci/summary; [ $$failed -eq 0 ]
+
+# ----------------------------------------------------------------------------
+# Implementation
+# ----------------------------------------------------------------------------
+synth pnr:
+	@echo "FAIL  $@: not yet set up"; exit 1
+
+tool-versions:
+	@$(TOOL_VERSIONS); $(VERILATOR) --version; $(SLANG) --version; $(RUMUR) --version
+
+clean:
+	rm -rf build
+
+FORCE:

@@ -1,0 +1,163 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : runs the mutant table against the tests
+# ============================================================================
+"""Applies each mutant of the table to a copy of the tree and runs its test.
+
+A mutant is killed when its test fails by the testbench's own checks
+(EBL_TEST_FAIL, an assertion, $error or the cycle watchdog). A copy that
+does not build, a wall-clock time-out or a test that already fails on the
+unchanged tree kills nothing. The named test is run, or else the unit's
+tests in turn until one kills the mutant.
+"""
+import argparse
+import concurrent.futures
+import os
+import shutil
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "scripts"))
+import run_tests  # noqa: E402
+from draw import COLUMNS, read_table  # noqa: E402
+
+COPIED = ["rtl", "dv", "include"]
+BUILD_LIMIT_S = 300
+
+
+def copy_tree(root, target):
+    if os.path.exists(target):
+        shutil.rmtree(target)
+    os.makedirs(target)
+    for folder in COPIED:
+        if os.path.isdir(os.path.join(root, folder)):
+            shutil.copytree(os.path.join(root, folder), os.path.join(target, folder),
+                            ignore=shutil.ignore_patterns("__pycache__"))
+
+
+def apply(row, copy):
+    path = os.path.join(copy, row["file"])
+    if not os.path.isfile(path):
+        return False
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].replace("\t", "    ").strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def builds(test, copy, log):
+    code, timed_out = run_tests.run_command(run_tests.command_of(test, build_only=True),
+                                            copy, log, BUILD_LIMIT_S)
+    return code == 0 and not timed_out
+
+
+def run_mutant(row, tests, baseline, root, out):
+    """Returns (verdict, detail, killing test or None)."""
+    copy = os.path.join(out, row["id"])
+    copy_tree(root, copy)
+    if not apply(row, copy):
+        return "line-gone", f"{row['file']}:{row['line']} no longer reads as the old text", None
+    logs = os.path.join(copy, "log")
+    os.makedirs(logs)
+    notes = []
+    for test in tests:
+        if not baseline[test.name].passed:
+            notes.append(f"{test.name} fails unmutated")
+            continue
+        if not builds(test, copy, os.path.join(logs, f"{test.name}.build.log")):
+            return "no-build", f"does not build with {test.name}", None
+        result = run_tests.run_test(test, copy, logs)
+        if result.verdict == "fail":
+            return "killed", f"{result.detail}", test.name
+        notes.append(f"{test.name} {result.verdict}")
+    return "survived", "; ".join(notes), None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("ids", nargs="*", help="run only these mutants")
+    parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
+    parser.add_argument("--list", default="dv/tests/tests.txt")
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--out", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=run_tests.default_jobs())
+    parser.add_argument("--update", action="store_true",
+                        help="write the killing test into rows that name none")
+    args = parser.parse_args()
+
+    counts = os.path.join(args.out, "counts")
+    os.makedirs(args.out, exist_ok=True)
+    if os.path.exists(counts):
+        os.remove(counts)
+    rows = read_table(args.table)
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if not rows:
+        print("no mutants in the table")
+        with open(counts, "w") as handle:
+            handle.write("0 0\n")
+        print("0 passed, 0 failed")
+        return 0
+
+    tests = run_tests.read_list(args.list)
+    by_name = {test.name: test for test in tests}
+    chosen = {}
+    for row in rows:
+        if row["test"] != "-":
+            chosen[row["id"]] = [by_name[row["test"]]] if row["test"] in by_name else []
+        else:
+            chosen[row["id"]] = [test for test in tests if test.unit == row["unit"]]
+
+    needed = {test.name: test for group in chosen.values() for test in group}
+    baseline = {result.test.name: result for result in run_tests.run_all(
+        list(needed.values()), args.root, os.path.join(args.out, "baseline"), args.jobs)}
+
+    killed = failed = 0
+    killers = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for row in rows:
+            if not chosen[row["id"]]:
+                print(f"FAIL  {row['id']}  no test for unit {row['unit']} "
+                      f"or test {row['test']}", flush=True)
+                failed += 1
+                continue
+            futures[pool.submit(run_mutant, row, chosen[row["id"]], baseline,
+                                args.root, args.out)] = row
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            verdict, detail, killer = future.result()
+            place = f"{row['file']}:{row['line']} {row['operator']}"
+            if verdict == "killed":
+                killed += 1
+                killers[row["id"]] = killer
+                print(f"PASS  {row['id']}  killed by {killer}  {place}  ({detail})", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL  {row['id']}  {verdict}  {place}  {detail}", flush=True)
+
+    if args.update and killers:
+        every = read_table(args.table)
+        with open(args.table) as handle:
+            header = [line for line in handle.read().splitlines() if line.startswith("#")]
+        with open(args.table, "w") as handle:
+            handle.write("\n".join(header + ["\t".join(COLUMNS)]) + "\n")
+            for row in every:
+                if row["test"] == "-" and row["id"] in killers:
+                    row["test"] = killers[row["id"]]
+                handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+
+    with open(counts, "w") as handle:
+        handle.write(f"{killed} {failed}\n")
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
