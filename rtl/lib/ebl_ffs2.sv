@@ -19,7 +19,7 @@ module ebl_ffs2 #(
 
   logic [      PAD_W-1:0]            padded;
   logic [     GROUPS-1:0]            group_any;
-  logic [     GROUPS-1:0][SUB_W-1:0] group_idx;
+  logic [ (1<<GRP_W)-1:0][SUB_W-1:0] group_idx;
   logic [      GRP_W-1:0]            first_group;
   // upper index bits stay unused when N is not a multiple of the group
   /* verilator lint_off UNUSEDSIGNAL */
@@ -30,9 +30,9 @@ module ebl_ffs2 #(
 
   // first level, inside each group
   always_comb begin
+    group_idx = '0;
     for (int g = 0; g < GROUPS; g++) begin
       group_any[g] = |padded[g*GROUP+:GROUP];
-      group_idx[g] = '0;
       for (int b = GROUP - 1; b >= 0; b--) begin
         if (padded[g*GROUP+b]) begin
           group_idx[g] = SUB_W'(b);

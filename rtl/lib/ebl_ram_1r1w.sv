@@ -83,13 +83,14 @@ module ebl_ram_1r1w #(
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
-    // a read of the address being written returns the old word
+    // a read of the address being written returns the old word, and a read
+    // past the last row returns zero
     always_ff @(posedge clk) begin
       if (we) begin
         mem[waddr] <= wdata;
       end
       if (re) begin
-        rdata <= mem[raddr];
+        rdata <= ({1'b0, raddr} < (ADDR_W + 1)'(DEPTH)) ? mem[raddr] : '0;
       end
     end
   end

@@ -79,7 +79,7 @@ module ebl_ram_1rw #(
         if (we) begin
           mem[addr] <= wdata;
         end else begin
-          rdata <= mem[addr];
+          rdata <= ({1'b0, addr} < (ADDR_W + 1)'(DEPTH)) ? mem[addr] : '0;
         end
       end
     end

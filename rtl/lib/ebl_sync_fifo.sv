@@ -20,11 +20,11 @@ module ebl_sync_fifo #(
     output logic [COUNT_W-1:0] count
 );
 
-  logic [DEPTH-1:0][WIDTH-1:0] entries;
-  logic [PTR_W-1:0]            rd_ptr;
-  logic [PTR_W-1:0]            wr_ptr;
-  logic                        do_push;
-  logic                        do_pop;
+  logic [(1<<PTR_W)-1:0][WIDTH-1:0] entries;
+  logic [     PTR_W-1:0]            rd_ptr;
+  logic [     PTR_W-1:0]            wr_ptr;
+  logic                             do_push;
+  logic                             do_pop;
 
   assign full     = (count == COUNT_W'(DEPTH));
   assign empty    = (count == '0);
