@@ -1,0 +1,142 @@
+// ============================================================================
+// ebl_mmio_chk.sv : assertions of the MMIO target
+// ============================================================================
+
+module ebl_mmio_chk
+  import ebl_pkg::*;
+#(
+    parameter int NF       = 33,
+    parameter int WR_OUT_W = 6
+) (
+    input logic                                                                       clk,
+    input logic                                                                       rst_n,
+    input logic         [                                       NF-1:0]               quiesce,
+    input logic         [                                       NF-1:0]               flr_ack,
+    input logic                                                                       hreq_ready,
+    input logic                                                                       np_ready,
+    input logic                                                                       cpl_valid,
+    input logic                                                                       cpl_ready,
+    input ebl_cpl_hdr_t                                                               cpl_hdr,
+    input logic                                                                       err_valid,
+    input logic         [                                          4:0]               err_code,
+    input logic         [                                          7:0]               bus_req_valid,
+    input logic                                                                       awvalid,
+    input logic                                                                       awready,
+    input logic         [                                MM_ADDR_W-1:0]               awaddr,
+    input logic         [                                  MM_ID_W-1:0]               awid,
+    input logic                                                                       wvalid,
+    input logic                                                                       wready,
+    input logic         [                                MM_STRB_W-1:0]               wstrb,
+    input logic                                                                       arvalid,
+    input logic                                                                       arready,
+    input logic         [                                MM_ADDR_W-1:0]               araddr,
+    input logic         [                                  MM_ID_W-1:0]               arid,
+    input logic                                                                       ar_load,
+    input logic         [                                   FUNC_W-1:0]               rd_func,
+    input logic         [                                       NF-1:0][WR_OUT_W-1:0] wr_out,
+    input logic         [                                       NF-1:0]               live_any,
+    input logic                                                                       db_push,
+    input logic         [$clog2((1 << $clog2(NF * DOORBELLS)) + 1)-1:0]               db_count
+);
+
+  // ==========================================================================
+  // Ports in reset
+  // ==========================================================================
+
+  a_ready_reset :
+  assert property (@(posedge clk) !rst_n |=> !hreq_ready && !np_ready);
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && !cpl_ready |=> cpl_valid && $stable(
+      cpl_hdr
+  ));
+
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      {awaddr, awid}
+  ));
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      wstrb
+  ));
+
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      {araddr, arid}
+  ));
+
+  a_one_bus :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bus_req_valid));
+
+  a_err_code :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_code != 5'(ERR_NONE));
+
+  // ==========================================================================
+  // Ordering and doorbells
+  // ==========================================================================
+
+  // a read leaves only after its function's writes and doorbells
+  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
+
+  a_read_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_load |-> (int'(rd_func) < NF) && (wr_out[rd_func[FIDX_W-1:0]] == '0)
+                && !live_any[rd_func[FIDX_W-1:0]]);
+
+  // every doorbell is queued at most once
+  a_db_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(db_count) <= NF * DOORBELLS);
+
+  for (genvar f = 0; f < NF; f++) begin : g_func
+    a_ack_quiesced :
+    assert property (@(posedge clk) disable iff (!rst_n) flr_ack[f] |-> $past(quiesce[f]));
+
+    a_no_live_quiesced :
+    assert property (@(posedge clk) disable iff (!rst_n) quiesce[f] |=> !live_any[f]);
+  end
+
+  logic unused;
+  assign unused = db_push;
+
+endmodule
+
+bind ebl_mmio ebl_mmio_chk #(
+    .NF      (NF),
+    .WR_OUT_W(WR_OUT_W)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .quiesce      (func.quiesce),
+    .flr_ack      (flr_ack),
+    .hreq_ready   (hreq.ready),
+    .np_ready     (hreq.np_ready),
+    .cpl_valid    (cpl.valid),
+    .cpl_ready    (cpl.ready),
+    .cpl_hdr      (cpl.hdr),
+    .err_valid    (err.valid),
+    .err_code     (err.code),
+    .bus_req_valid(req_valid_q),
+    .awvalid      (axi.awvalid),
+    .awready      (axi.awready),
+    .awaddr       (axi.awaddr),
+    .awid         (axi.awid),
+    .wvalid       (axi.wvalid),
+    .wready       (axi.wready),
+    .wstrb        (axi.wstrb),
+    .arvalid      (axi.arvalid),
+    .arready      (axi.arready),
+    .araddr       (axi.araddr),
+    .arid         (axi.arid),
+    .ar_load      (ar_load),
+    .rd_func      (head.func),
+    .wr_out       (wr_out),
+    .live_any     (live_any),
+    .db_push      (u_db.push),
+    .db_count     (u_db.count)
+);

@@ -1,0 +1,225 @@
+// ============================================================================
+// ebl_mmio_db.sv : doorbell coalescing and forwarding
+// ============================================================================
+
+module ebl_mmio_db
+  import ebl_pkg::*;
+#(
+    parameter int NF = 33
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic [NF-1:0] quiesce,
+
+    // doorbell writes from the host
+    input logic              store_valid,
+    input logic [FUNC_W-1:0] store_func,
+    input logic [  DB_W-1:0] store_index,
+    input logic [      31:0] store_value,
+
+    // functions with a doorbell not yet forwarded
+    output logic [NF-1:0] live_any,
+
+    // a doorbell taken for forwarding, counted as an outstanding write
+    output logic              commit_valid,
+    output logic [FUNC_W-1:0] commit_func,
+
+    // forwarded doorbells towards the AXI master
+    output logic              fwd_valid,
+    input  logic              fwd_ready,
+    output logic [FUNC_W-1:0] fwd_func,
+    output logic [  DB_W-1:0] fwd_index,
+    output logic [      31:0] fwd_value
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int ENTRIES = NF * DOORBELLS;
+  localparam int DEPTH = 1 << $clog2(ENTRIES);
+  localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
+  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+  localparam int ID_W = FUNC_W + DB_W;
+  localparam int OUT_DEPTH = 4;
+  localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int FWD_W = FUNC_W + DB_W + 32;
+
+  function automatic logic [ADDR_W-1:0] slot(input logic [FUNC_W-1:0] fn,
+                                             input logic [DB_W-1:0] index);
+    return ADDR_W'({fn, index});
+  endfunction
+
+  // ==========================================================================
+  // Doorbell state
+  // ==========================================================================
+
+  // live: the stored value still has to be forwarded
+  // queued: the doorbell has an entry in the index queue
+  logic [    NF-1:0][DOORBELLS-1:0] live;
+  logic [    NF-1:0][DOORBELLS-1:0] queued;
+
+  logic                             take_valid;
+  logic [FUNC_W-1:0]                take_func;
+  logic [  DB_W-1:0]                take_index;
+  logic                             take_live;
+  logic                             push;
+  logic                             store_ok;
+
+  assign store_ok = store_valid && ({1'b0, store_func} < FUNC_LIMIT);
+  assign take_live  = take_valid && ({1'b0, take_func} < FUNC_LIMIT)
+                      && (({1'b0, take_func} < FUNC_LIMIT) ? live[take_func[FIDX_W-1:0]][take_index] : 1'b0)
+                      && !(({1'b0, take_func} < FUNC_LIMIT) ? quiesce[take_func[FIDX_W-1:0]] : 1'b0);
+
+  // A store to the doorbell being taken this cycle queues it again, because
+  // the take clears its queued bit and the forwarded value may be the old one.
+  assign push = store_ok && (!(({1'b0, store_func} < FUNC_LIMIT)
+                               ? queued[store_func[FIDX_W-1:0]][store_index] : 1'b0)
+                             || (take_valid && (take_func == store_func)
+                                 && (take_index == store_index)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live   <= '0;
+      queued <= '0;
+    end else begin
+      for (int f = 0; f < NF; f++) begin
+        for (int i = 0; i < DOORBELLS; i++) begin
+          logic hit_take;
+          logic hit_store;
+          hit_take  = take_valid && (take_func == FUNC_W'(f)) && (take_index == DB_W'(i));
+          hit_store = store_ok && (store_func == FUNC_W'(f)) && (store_index == DB_W'(i));
+          queued[f][i] <= (queued[f][i] && !hit_take) || (hit_store && push);
+          live[f][i]   <= ((live[f][i] && !hit_take) || hit_store) && !quiesce[f];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      live_any[f] = |live[f];
+    end
+  end
+
+  // ==========================================================================
+  // Value RAM
+  // ==========================================================================
+
+  logic [31:0] value_rdata;
+
+  ebl_ram_1r1w #(
+      .WIDTH(32),
+      .DEPTH(DEPTH)
+  ) u_values (
+      .clk  (clk),
+      .we   (store_ok),
+      .waddr(slot(store_func, store_index)),
+      .wdata(store_value),
+      .re   (take_live),
+      .raddr(slot(take_func, take_index)),
+      .rdata(value_rdata)
+  );
+
+  // ==========================================================================
+  // Index queue
+  // ==========================================================================
+
+  // Every doorbell is queued at most once, so the queue never overflows.
+  logic [   ADDR_W-1:0] wr_ptr;
+  logic [   ADDR_W-1:0] rd_ptr;
+  logic [  COUNT_W-1:0] count;
+  logic                 pop;
+  logic [     ID_W-1:0] index_rdata;
+  logic                 value_valid;
+  logic [   FUNC_W-1:0] value_func;
+  logic [     DB_W-1:0] value_index;
+  logic [OUT_CNT_W-1:0] out_count;
+  logic                 out_full;
+  logic                 out_empty;
+
+  // one pop in flight per free output slot
+  assign pop = (count != '0) && ((32'(out_count) + 32'(take_valid) + 32'(value_valid)) < OUT_DEPTH);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr <= '0;
+      rd_ptr <= '0;
+      count  <= '0;
+    end else begin
+      if (push) begin
+        wr_ptr <= wr_ptr + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr <= rd_ptr + 1'b1;
+      end
+      if (push && !pop) begin
+        count <= count + 1'b1;
+      end else if (pop && !push) begin
+        count <= count - 1'b1;
+      end
+    end
+  end
+
+  ebl_ram_1r1w #(
+      .WIDTH(ID_W),
+      .DEPTH(DEPTH)
+  ) u_index_queue (
+      .clk  (clk),
+      .we   (push),
+      .waddr(wr_ptr),
+      .wdata({store_func, store_index}),
+      .re   (pop),
+      .raddr(rd_ptr),
+      .rdata(index_rdata)
+  );
+
+  // ==========================================================================
+  // Forwarding pipeline
+  // ==========================================================================
+
+  assign {take_func, take_index} = index_rdata;
+  assign commit_valid = take_live;
+  assign commit_func = take_func;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_valid  <= 1'b0;
+      value_valid <= 1'b0;
+    end else begin
+      take_valid  <= pop;
+      value_valid <= take_live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_live) begin
+      value_func  <= take_func;
+      value_index <= take_index;
+    end
+  end
+
+  ebl_sync_fifo #(
+      .WIDTH(FWD_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .push     (value_valid),
+      .push_data({value_func, value_index, value_rdata}),
+      .full     (out_full),
+      .pop      (fwd_valid && fwd_ready),
+      .pop_data ({fwd_func, fwd_index, fwd_value}),
+      .empty    (out_empty),
+      .count    (out_count)
+  );
+
+  assign fwd_valid = !out_empty;
+
+  logic unused_full;
+  assign unused_full = out_full;
+
+endmodule
