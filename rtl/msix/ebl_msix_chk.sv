@@ -1,0 +1,140 @@
+// ============================================================================
+// ebl_msix_chk.sv : assertions of the MSI-X unit
+// ============================================================================
+
+module ebl_msix_chk
+  import ebl_pkg::*;
+#(
+    parameter int NF = 33
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           init_done,
+    input logic [    NF-1:0]              quiesce,
+    input logic [    NF-1:0]              flr_ack,
+    input logic [    NF-1:0][VECTORS-1:0] eligible,
+    input logic [    NF-1:0][VECTORS-1:0] waiting,
+    input logic [    NF-1:0][VECTORS-1:0] next,
+    input logic [    NF-1:0][VECTORS-1:0] mask,
+    input logic [    NF-1:0]              rdy,
+    input logic                           gnt,
+    input logic [FUNC_W-1:0]              gnt_func,
+    input logic                           req_valid,
+    input logic                           req_ready,
+    input logic [  PA_W-1:0]              req_addr,
+    input logic [FUNC_W-1:0]              req_func,
+    input logic                           data_valid,
+    input logic                           data_ready,
+    input logic                           out_push,
+    input logic                           out_full,
+    input logic                           irq_ready,
+    input logic                           inval_ready,
+    input logic                           reg_req_valid,
+    input logic                           reg_req_ready,
+    input logic                           reg_rsp_valid
+);
+
+  // ==========================================================================
+  // Transmit source
+  // ==========================================================================
+
+  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
+
+  a_gnt_rdy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gnt |-> (int'(gnt_func) < NF) && rdy[gnt_func[FIDX_W-1:0]]);
+
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && !req_ready |=> req_valid && $stable(
+      {req_addr, req_func}
+  ));
+
+  a_data_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) data_valid && !data_ready |=> data_valid);
+
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> !out_full);
+
+  // ==========================================================================
+  // Ready during reset and table sweep
+  // ==========================================================================
+
+  a_ready_init :
+  assert property (@(posedge clk) !init_done |-> !irq_ready && !inval_ready && !reg_req_ready);
+
+  a_rdy_init :
+  assert property (@(posedge clk) !init_done |-> (rdy == '0));
+
+  // ==========================================================================
+  // Register bus
+  // ==========================================================================
+
+  logic outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= 1'b0;
+    end else if (reg_req_valid && reg_req_ready) begin
+      outstanding <= 1'b1;
+    end else if (reg_rsp_valid) begin
+      outstanding <= 1'b0;
+    end
+  end
+
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_rsp_valid |-> outstanding);
+
+  // ==========================================================================
+  // Pending sets
+  // ==========================================================================
+
+  for (genvar f = 0; f < NF; f++) begin : g_func
+    // the next set is only filled while a waiting set exists
+    a_next_needs_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n) (next[f] != '0) |-> (waiting[f] != '0));
+
+    a_reset_clears :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      quiesce[f] |=> (eligible[f] == '0) && (waiting[f] == '0) && (next[f] == '0)
+                     && (mask[f] == '1));
+
+    a_ack_quiesced :
+    assert property (@(posedge clk) disable iff (!rst_n) flr_ack[f] |-> $past(quiesce[f]));
+
+    a_rdy_unmasked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rdy[f] |-> ((eligible[f] & ~mask[f]) != '0) && !quiesce[f]);
+  end
+
+endmodule
+
+bind ebl_msix ebl_msix_chk #(
+    .NF(NF)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .init_done    (init_done),
+    .quiesce      (func.quiesce),
+    .flr_ack      (flr_ack),
+    .eligible     (eligible),
+    .waiting      (waiting),
+    .next         (next),
+    .mask         (mask),
+    .rdy          (tx.rdy),
+    .gnt          (tx.gnt),
+    .gnt_func     (tx.gnt_func),
+    .req_valid    (tx.req_valid),
+    .req_ready    (tx.req_ready),
+    .req_addr     (tx.req_addr),
+    .req_func     (tx.req_func),
+    .data_valid   (tx.data_valid),
+    .data_ready   (tx.data_ready),
+    .out_push     (msg_read_q),
+    .out_full     (out_full),
+    .irq_ready    (irq_port.ready),
+    .inval_ready  (irq_inval.ready),
+    .reg_req_valid(regs.req_valid),
+    .reg_req_ready(regs.req_ready),
+    .reg_rsp_valid(regs.rsp_valid)
+);
