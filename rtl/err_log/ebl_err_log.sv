@@ -1,0 +1,402 @@
+// ============================================================================
+// ebl_err_log.sv : error status, first-error capture and event queue
+// ============================================================================
+
+module ebl_err_log
+  import ebl_pkg::*;
+#(
+    parameter int NF = 33
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+           ebl_func_if.unit               func,
+    output logic             [    NF-1:0] flr_ack,
+           ebl_reg_if.dev                 regs,
+           ebl_err_ev_if.dst              ev_rx,
+           ebl_err_ev_if.dst              ev_mmio,
+           ebl_err_ev_if.dst              ev_cpl0,
+           ebl_err_ev_if.dst              ev_cpl1,
+           ebl_err_ev_if.dst              ev_dma,
+    output logic                          err_valid,
+    input  logic                          err_ready,
+    output logic             [FUNC_W-1:0] err_func,
+    output logic             [       4:0] err_code,
+    output logic             [ HDR_W-1:0] err_hdr
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int SOURCES = 5;
+  localparam int SRC_W = $clog2(SOURCES);
+  localparam int SRC_SLOTS = 1 << SRC_W;
+  localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
+  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
+  localparam int CODE_W = 5;
+  localparam int EVENT_W = FUNC_W + CODE_W + HDR_W;
+  localparam int QUEUE_DEPTH = 4;
+  // at least two rows, so the address has a bit
+  localparam int HDR_DEPTH = (NF > 1) ? (1 << $clog2(NF)) : 2;
+  localparam int HDR_ADDR_W = (HDR_DEPTH > 1) ? $clog2(HDR_DEPTH) : 1;
+
+  // register fields
+  localparam int FIRST_VALID_BIT = 31;
+
+  function automatic logic [ERR_CODES-1:0] code_bit(input logic [CODE_W-1:0] code);
+    return ERR_CODES'(1) << code;
+  endfunction
+
+  // ==========================================================================
+  // Event sources in priority order
+  // ==========================================================================
+
+  logic [SOURCES-1:0]             src_valid;
+  logic [SOURCES-1:0][FUNC_W-1:0] src_func;
+  logic [SOURCES-1:0][CODE_W-1:0] src_code;
+  logic [SOURCES-1:0][ HDR_W-1:0] src_hdr;
+  logic [SOURCES-1:0][FUNC_W-1:0] src_owner;
+  logic [SOURCES-1:0]             src_code_ok;
+
+  assign src_valid = {ev_dma.valid, ev_cpl1.valid, ev_cpl0.valid, ev_mmio.valid, ev_rx.valid};
+  assign src_func  = {ev_dma.func, ev_cpl1.func, ev_cpl0.func, ev_mmio.func, ev_rx.func};
+  assign src_code  = {ev_dma.code, ev_cpl1.code, ev_cpl0.code, ev_mmio.code, ev_rx.code};
+  assign src_hdr   = {ev_dma.hdr, ev_cpl1.hdr, ev_cpl0.hdr, ev_mmio.hdr, ev_rx.hdr};
+
+  // An event for a function that does not exist is logged on the PF, and it
+  // keeps its own function number on the controller's interface.
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      src_owner[s]   = ({1'b0, src_func[s]} < FUNC_LIMIT) ? src_func[s] : '0;
+      src_code_ok[s] = (src_code[s] != CODE_W'(ERR_NONE)) && (int'(src_code[s]) < ERR_CODES);
+    end
+  end
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+
+  logic [        NF-1:0][ERR_CODES-1:0] status;
+  logic [        NF-1:0]                first_valid;
+  logic [        NF-1:0][   CODE_W-1:0] first_code;
+  logic [        NF-1:0][    SRC_W-1:0] first_src;
+  logic [        NF-1:0]                lost;
+  logic [        NF-1:0]                rearm;
+  logic [        NF-1:0]                armed;
+  logic [   SOURCES-1:0]                capture;
+  logic [   SOURCES-1:0]                queue_full;
+  logic [   SOURCES-1:0]                src_live;
+
+  logic                                 req_busy;
+  logic                                 req_write;
+  logic [    FUNC_W-1:0]                req_func;
+  logic [REG_ADDR_W-1:0]                req_addr;
+  logic [          31:0]                req_wdata;
+  logic [           3:0]                req_be;
+  logic                                 req_start;
+  logic                                 req_step;
+
+  assign regs.req_ready = !req_busy;
+  assign req_start      = regs.req_valid && !req_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_busy <= 1'b0;
+      req_step <= 1'b0;
+    end else begin
+      req_step <= req_start;
+      if (req_start) begin
+        req_busy <= 1'b1;
+      end else if (req_step) begin
+        req_busy <= 1'b0;
+      end
+    end
+  end
+
+  // Capture state is sampled with the header read, so that a capture in the
+  // same cycle cannot pair a new code with the old header.
+  logic              snap_valid;
+  logic [CODE_W-1:0] snap_code;
+  logic [ SRC_W-1:0] snap_src;
+  logic [FUNC_W-1:0] start_view;
+
+  assign start_view = regs.req_func;
+
+  always_ff @(posedge clk) begin
+    if (req_start) begin
+      snap_valid <= ({1'b0, start_view} < FUNC_LIMIT) ? first_valid[start_view[FIDX_W-1:0]] : 1'b0;
+      snap_code  <= ({1'b0, start_view} < FUNC_LIMIT) ? first_code[start_view[FIDX_W-1:0]] : '0;
+      snap_src   <= ({1'b0, start_view} < FUNC_LIMIT) ? first_src[start_view[FIDX_W-1:0]] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_start) begin
+      req_write <= regs.req_write;
+      req_func  <= regs.req_func;
+      req_addr  <= regs.req_addr;
+      req_wdata <= regs.req_wdata;
+      req_be    <= regs.req_be;
+    end
+  end
+
+  // byte enables as a bit mask
+  logic [31:0] req_mask;
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      req_mask[8*b+:8] = {8{req_be[b]}};
+    end
+  end
+
+  logic req_func_ok;
+  logic wr_status;
+  logic wr_lost;
+  logic [ERR_CODES-1:0] clear_bits;
+
+  assign req_func_ok = {1'b0, req_func} < FUNC_LIMIT;
+  assign wr_status   = req_step && req_write && req_func_ok && (req_addr == REG_ERR_STATUS);
+  assign wr_lost     = req_step && req_write && req_func_ok && (req_addr == REG_ERR_LOST);
+  assign clear_bits  = wr_status ? ERR_CODES'(req_wdata & req_mask) : '0;
+
+  // ==========================================================================
+  // Status, capture and lost flags
+  // ==========================================================================
+
+  // A W1C write and an event in the same cycle are ordered write first: the
+  // event sets its bit again and a re-armed capture takes the event.
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      rearm[f] = wr_status && (req_func == FUNC_W'(f)) && first_valid[f] &&
+          |(clear_bits & code_bit(first_code[f]));
+      armed[f] = !first_valid[f] || rearm[f];
+    end
+  end
+
+  // quiesced functions keep their reset state
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      src_live[s] = src_valid[s] && src_code_ok[s]
+                    && !(({1'b0, src_owner[s]} < FUNC_LIMIT) ? func.quiesce[src_owner[s][FIDX_W-1:0]] : 1'b0);
+    end
+  end
+
+  // first source in priority order captures for its function
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      capture[s] = src_live[s]
+                   && (({1'b0, src_owner[s]} < FUNC_LIMIT) ? armed[src_owner[s][FIDX_W-1:0]] : 1'b0);
+      for (int r = 0; r < s; r++) begin
+        if (src_live[r] && (src_owner[r] == src_owner[s])) begin
+          capture[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  logic [NF-1:0][ERR_CODES-1:0] status_set;
+  logic [NF-1:0]                lost_set;
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      status_set[f] = '0;
+      lost_set[f]   = 1'b0;
+      for (int s = 0; s < SOURCES; s++) begin
+        if (src_live[s] && (src_owner[s] == FUNC_W'(f))) begin
+          status_set[f] |= code_bit(src_code[s]);
+          lost_set[f] |= queue_full[s];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status      <= '0;
+      first_valid <= '0;
+      first_code  <= '0;
+      first_src   <= '0;
+      lost        <= '0;
+    end else begin
+      for (int f = 0; f < NF; f++) begin
+        logic own_write;
+        own_write = req_func == FUNC_W'(f);
+        if (func.quiesce[f]) begin
+          status[f]      <= '0;
+          first_valid[f] <= 1'b0;
+          lost[f]        <= 1'b0;
+        end else begin
+          status[f] <= (status[f] & ~(own_write ? clear_bits : '0)) | status_set[f];
+          lost[f]   <= (lost[f] && !(own_write && wr_lost && req_be[0] && req_wdata[0]))
+                       || lost_set[f];
+          if (rearm[f]) begin
+            first_valid[f] <= 1'b0;
+          end
+        end
+      end
+
+      // at most one capture per function and cycle
+      for (int s = 0; s < SOURCES; s++) begin
+        if (capture[s]) begin
+          first_valid[src_owner[s][FIDX_W-1:0]] <= 1'b1;
+          first_code[src_owner[s][FIDX_W-1:0]]  <= src_code[s];
+          first_src[src_owner[s][FIDX_W-1:0]]   <= SRC_W'(s);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flr_ack <= '0;
+    end else begin
+      flr_ack <= func.quiesce;
+    end
+  end
+
+  // ==========================================================================
+  // Captured headers, one bank per source
+  // ==========================================================================
+
+  // Each source writes its own bank, so five captures in one cycle need no
+  // arbitration. A register read fetches all banks and keeps the captured one.
+  logic [SRC_SLOTS-1:0][HDR_W-1:0] bank_rdata;
+
+  assign bank_rdata[SRC_SLOTS-1:SOURCES] = '0;
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_bank
+    ebl_ram_1r1w #(
+        .WIDTH(HDR_W),
+        .DEPTH(HDR_DEPTH)
+    ) u_hdr_ram (
+        .clk  (clk),
+        .we   (capture[s]),
+        .waddr(HDR_ADDR_W'(src_owner[s])),
+        .wdata(src_hdr[s]),
+        .re   (req_start),
+        .raddr(HDR_ADDR_W'(regs.req_func)),
+        .rdata(bank_rdata[s])
+    );
+  end
+
+  // ==========================================================================
+  // Read data and response
+  // ==========================================================================
+
+  logic [         31:0] read_data;
+  logic                 read_err;
+  logic [    HDR_W-1:0] first_hdr;
+  logic [   FUNC_W-1:0] view;
+  logic [ERR_CODES-1:0] status_view;
+  logic                 lost_view;
+
+  assign view        = req_func;
+  assign status_view = ({1'b0, view} < FUNC_LIMIT) ? status[view[FIDX_W-1:0]] : '0;
+  assign lost_view   = ({1'b0, view} < FUNC_LIMIT) ? lost[view[FIDX_W-1:0]] : 1'b0;
+  assign first_hdr   = snap_valid ? bank_rdata[snap_src] : '0;
+
+  always_comb begin
+    read_data = '0;
+    read_err  = !req_func_ok;
+    case (req_addr)
+      REG_ERR_STATUS: read_data = 32'(status_view);
+      REG_ERR_FIRST: begin
+        if (snap_valid) begin
+          read_data                  = 32'(snap_code);
+          read_data[FIRST_VALID_BIT] = 1'b1;
+        end
+      end
+      REG_ERR_LOST:   read_data = 32'(lost_view);
+      REG_ERR_HDR0:   read_data = first_hdr[0*32+:32];
+      REG_ERR_HDR1:   read_data = first_hdr[1*32+:32];
+      REG_ERR_HDR2:   read_data = first_hdr[2*32+:32];
+      REG_ERR_HDR3:   read_data = first_hdr[3*32+:32];
+      default:        read_err = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regs.rsp_valid <= 1'b0;
+    end else begin
+      regs.rsp_valid <= req_step;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_step) begin
+      regs.rsp_rdata <= req_write ? '0 : read_data;
+      regs.rsp_err   <= read_err;
+    end
+  end
+
+  // ==========================================================================
+  // Event queues, one per source
+  // ==========================================================================
+
+  logic [  SOURCES-1:0]              queue_empty;
+  logic [  SOURCES-1:0]              queue_pop;
+  logic [SRC_SLOTS-1:0][EVENT_W-1:0] queue_head;
+  logic                              out_load;
+  logic [SRC_SLOTS-1:0]              pick;
+  logic                              pick_valid;
+  logic [    SRC_W-1:0]              pick_idx;
+
+  assign queue_head[SRC_SLOTS-1:SOURCES] = '0;
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_queue
+    logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+
+    ebl_sync_fifo #(
+        .WIDTH(EVENT_W),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (1'b0),
+        .push     (src_valid[s]),
+        .push_data({src_func[s], src_code[s], src_hdr[s]}),
+        .full     (queue_full[s]),
+        .pop      (queue_pop[s]),
+        .pop_data (queue_head[s]),
+        .empty    (queue_empty[s]),
+        .count    (queue_count)
+    );
+
+    logic unused_count;
+    assign unused_count = ^queue_count;
+  end
+
+  ebl_rr_arb #(
+      .N(SRC_SLOTS)
+  ) u_queue_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      ({{(SRC_SLOTS - SOURCES) {1'b0}}, ~queue_empty}),
+      .advance  (out_load),
+      .gnt      (pick),
+      .gnt_valid(pick_valid),
+      .gnt_idx  (pick_idx)
+  );
+
+  assign out_load  = pick_valid && (!err_valid || err_ready);
+  assign queue_pop = out_load ? pick[SOURCES-1:0] : '0;
+
+  // the arbiter is padded to a power of two
+  logic unused_pick;
+  assign unused_pick = ^pick[SRC_SLOTS-1:SOURCES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid <= 1'b0;
+    end else if (!err_valid || err_ready) begin
+      err_valid <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      {err_func, err_code, err_hdr} <= queue_head[pick_idx];
+    end
+  end
+
+endmodule

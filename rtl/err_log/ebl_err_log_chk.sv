@@ -1,0 +1,122 @@
+// ============================================================================
+// ebl_err_log_chk.sv : assertions of the error logger
+// ============================================================================
+
+module ebl_err_log_chk
+  import ebl_pkg::*;
+#(
+    parameter int NF = 33
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [    NF-1:0]                quiesce,
+    input logic [    NF-1:0]                flr_ack,
+    input logic [    NF-1:0][ERR_CODES-1:0] status,
+    input logic [    NF-1:0]                first_valid,
+    input logic [    NF-1:0][          4:0] first_code,
+    input logic                             req_valid,
+    input logic                             req_ready,
+    input logic                             rsp_valid,
+    input logic [       4:0]                src_valid,
+    input logic [       4:0]                queue_full,
+    input logic [       4:0]                queue_pop,
+    input logic [       4:0]                queue_empty,
+    input logic                             err_valid,
+    input logic                             err_ready,
+    input logic [FUNC_W-1:0]                err_func,
+    input logic [       4:0]                err_code,
+    input logic [ HDR_W-1:0]                err_hdr
+);
+
+  // ==========================================================================
+  // Controller event port
+  // ==========================================================================
+
+  a_err_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_valid && !err_ready |=> err_valid && $stable(
+      {err_func, err_code, err_hdr}
+  ));
+
+  a_err_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_valid |-> (err_code != 5'(ERR_NONE)) && (int'(err_code) < ERR_CODES));
+
+  // ==========================================================================
+  // Event queues
+  // ==========================================================================
+
+  a_pop_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_pop & queue_empty) == '0);
+
+  a_one_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_pop));
+
+  // ==========================================================================
+  // Register bus
+  // ==========================================================================
+
+  logic outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= 1'b0;
+    end else if (req_valid && req_ready) begin
+      outstanding <= 1'b1;
+    end else if (rsp_valid) begin
+      outstanding <= 1'b0;
+    end
+  end
+
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> outstanding);
+
+  a_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding && !rsp_valid |-> !req_valid);
+
+  // ==========================================================================
+  // Per-function state
+  // ==========================================================================
+
+  for (genvar f = 0; f < NF; f++) begin : g_func
+    a_reset_clears :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      quiesce[f] |=> (status[f] == '0) && !first_valid[f]);
+
+    a_ack_quiesced :
+    assert property (@(posedge clk) disable iff (!rst_n) flr_ack[f] |-> $past(quiesce[f]));
+
+    // a captured code always has its status bit
+    a_first_has_status :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      first_valid[f] |-> |(status[f] & (ERR_CODES'(1) << first_code[f])));
+  end
+
+  logic unused;
+  assign unused = ^{src_valid, queue_full};
+
+endmodule
+
+bind ebl_err_log ebl_err_log_chk #(
+    .NF(NF)
+) u_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .quiesce    (func.quiesce),
+    .flr_ack    (flr_ack),
+    .status     (status),
+    .first_valid(first_valid),
+    .first_code (first_code),
+    .req_valid  (regs.req_valid),
+    .req_ready  (regs.req_ready),
+    .rsp_valid  (regs.rsp_valid),
+    .src_valid  (src_valid),
+    .queue_full (queue_full),
+    .queue_pop  (queue_pop),
+    .queue_empty(queue_empty),
+    .err_valid  (err_valid),
+    .err_ready  (err_ready),
+    .err_func   (err_func),
+    .err_code   (err_code),
+    .err_hdr    (err_hdr)
+);
