@@ -1,0 +1,409 @@
+// ============================================================================
+// ebl_rx_parser.sv : receive parser and checker
+// ============================================================================
+
+module ebl_rx_parser
+  import ebl_pkg::*;
+#(
+    parameter int NF = 33
+) (
+    input logic                clk,
+    input logic                rst_n,
+          ebl_ctl_rx_if.parser ctl,
+          ebl_func_if.unit     func,
+          ebl_hreq_if.src      hreq,
+          ebl_cpl_lane_if.src  cpl,
+          ebl_err_ev_if.src    err
+);
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  localparam int PIECE_W = 7;
+  localparam int REQ_DEPTH = 8;
+  localparam int EVENT_DEPTH = 4;
+  // entries that can still arrive after the room flag was computed: the
+  // beats in the input and check stages and the beat accepted next
+  localparam int IN_FLIGHT = 3 * SEGS;
+  localparam int REQ_W = 2 + HDR_W + FUNC_W + BAR_W + MM_DATA_W;
+  localparam int EVENT_W = FUNC_W + 5 + HDR_W;
+  localparam int REQ_COUNT_W = $clog2(2 * REQ_DEPTH + 1);
+  localparam int EV_COUNT_W = $clog2(2 * EVENT_DEPTH + 1);
+
+  // what the checks found out about one TLP, kept while it lasts
+  typedef struct packed {
+    logic [HDR_W-1:0]     hdr;
+    logic [FUNC_W-1:0]    func;
+    logic [BAR_W-1:0]     bar;
+    logic                 request;
+    logic                 cpl;
+    ebl_hreq_kind_e       kind;
+    logic                 has_data;
+    logic                 malformed;
+    logic                 poisoned;
+    logic                 unexpected;
+    logic [5:0]           last_piece;
+    logic [DWIDX_W-1:0]   last_dw;
+    logic [MM_DATA_W-1:0] data;
+  } tlp_info_t;
+
+  // input stage
+  logic                                     in_valid_q;
+  logic      [       SEGS-1:0]              in_sop_q;
+  logic      [       SEGS-1:0]              in_eop_q;
+  logic      [       SEGS-1:0][DWIDX_W-1:0] in_last_dw_q;
+  logic      [       SEGS-1:0][  HDR_W-1:0] in_hdr_q;
+  logic      [       SEGS-1:0][ FUNC_W-1:0] in_func_q;
+  logic      [       SEGS-1:0][  BAR_W-1:0] in_bar_q;
+  logic      [     BEAT_W-1:0]              in_data_q;
+
+  // header checks of the two start segments
+  logic      [       SEGS-1:0][        2:0] seg_mps;
+  tlp_info_t [       SEGS-1:0]              start_info;
+
+  // TLP still open at the end of the last beat
+  logic                                     open_q;
+  tlp_info_t                                open_info_q;
+  logic      [    PIECE_W-1:0]              open_piece_q;
+
+  // segments of the beat in the check stage
+  logic      [       SEGS-1:0]              seg_active;
+  tlp_info_t [       SEGS-1:0]              seg_info;
+  logic      [       SEGS-1:0][PIECE_W-1:0] seg_piece;
+  logic      [       SEGS-1:0]              seg_short;
+
+  // route stage
+  logic                                     out_valid_q;
+  logic      [       SEGS-1:0]              out_active_q;
+  logic      [       SEGS-1:0]              out_eop_q;
+  logic      [       SEGS-1:0][PIECE_W-1:0] out_piece_q;
+  logic      [       SEGS-1:0][DWIDX_W-1:0] out_last_dw_q;
+  logic      [       SEGS-1:0]              out_short_q;
+  tlp_info_t [       SEGS-1:0]              out_info_q;
+  logic      [       SEGS-1:0][  SEG_W-1:0] out_data_q;
+
+  logic      [       SEGS-1:0]              lane_valid;
+  logic                                     stall;
+  logic                                     advance;
+  logic      [       SEGS-1:0]              ends;
+  logic      [       SEGS-1:0]              req_push;
+  logic      [       SEGS-1:0][  REQ_W-1:0] req_push_data;
+  logic      [       SEGS-1:0]              ev_push;
+  logic      [       SEGS-1:0][EVENT_W-1:0] ev_push_data;
+  logic      [       SEGS-1:0]              ev_malformed;
+
+  // queues towards the function manager and the error logger
+  logic      [      REQ_W-1:0]              req_head;
+  logic                                     req_empty;
+  logic      [REQ_COUNT_W-1:0]              req_count;
+  logic      [    EVENT_W-1:0]              ev_head;
+  logic                                     ev_empty;
+  logic      [ EV_COUNT_W-1:0]              ev_count;
+  int                                       req_next;
+  int                                       ev_next;
+  logic                                     room_q;
+
+  // ==========================================================================
+  // Input stage
+  // ==========================================================================
+
+  assign ctl.ready    = room_q && !stall;
+  assign ctl.np_ready = hreq.np_ready;
+  assign advance      = !stall;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+      in_sop_q   <= '0;
+      in_eop_q   <= '0;
+    end else if (advance) begin
+      in_valid_q <= ctl.valid && ctl.ready;
+      in_sop_q   <= ctl.sop;
+      in_eop_q   <= ctl.eop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      in_last_dw_q <= ctl.last_dw;
+      in_hdr_q     <= ctl.hdr;
+      in_func_q    <= ctl.func;
+      in_bar_q     <= ctl.bar;
+      in_data_q    <= ctl.data;
+    end
+  end
+
+  // ==========================================================================
+  // Header checks
+  // ==========================================================================
+
+  // A function beyond the build is checked against the PF's MPS, and the
+  // function manager answers it UR.
+  always_comb begin
+    for (int s = 0; s < SEGS; s++) begin
+      seg_mps[s] = func.mps[0];
+      for (int f = 0; f < NF; f++) begin
+        if (in_func_q[s] == FUNC_W'(f)) begin
+          seg_mps[s] = func.mps[f];
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SEGS; s++) begin : g_check
+    ebl_rx_hdr_check u_hdr_chk (
+        .hdr           (in_hdr_q[s]),
+        .mps           (seg_mps[s]),
+        .is_request    (start_info[s].request),
+        .is_cpl        (start_info[s].cpl),
+        .kind          (start_info[s].kind),
+        .has_data      (start_info[s].has_data),
+        .malformed     (start_info[s].malformed),
+        .poisoned_write(start_info[s].poisoned),
+        .unexpected_cpl(start_info[s].unexpected),
+        .last_piece    (start_info[s].last_piece),
+        .last_dw       (start_info[s].last_dw)
+    );
+
+    assign start_info[s].hdr  = in_hdr_q[s];
+    assign start_info[s].func = in_func_q[s];
+    assign start_info[s].bar  = in_bar_q[s];
+    assign start_info[s].data = in_data_q[SEG_W*s+:MM_DATA_W];
+  end
+
+  // ==========================================================================
+  // Straddle split
+  // ==========================================================================
+
+  function automatic logic [PIECE_W-1:0] next_piece(input logic [PIECE_W-1:0] piece);
+    return (piece == '1) ? piece : piece + PIECE_W'(1);
+  endfunction
+
+  // Segment 0 continues the open TLP or starts one. Segment 1 continues the
+  // TLP of segment 0 unless that ended, or starts one. A start inside a TLP
+  // is a controller fault and the new TLP wins.
+  always_comb begin
+    seg_active[0] = in_sop_q[0] || open_q;
+    seg_info[0]   = in_sop_q[0] ? start_info[0] : open_info_q;
+    seg_piece[0]  = in_sop_q[0] ? '0 : next_piece(open_piece_q);
+
+    seg_active[1] = in_sop_q[1] || (seg_active[0] && !in_eop_q[0]);
+    seg_info[1]   = in_sop_q[1] ? start_info[1] : seg_info[0];
+    seg_piece[1]  = in_sop_q[1] ? '0 : next_piece(seg_piece[0]);
+
+    for (int s = 0; s < SEGS; s++) begin
+      if (seg_info[s].has_data) begin
+        seg_short[s] = (seg_piece[s] != PIECE_W'(seg_info[s].last_piece)) ||
+            (in_last_dw_q[s] != seg_info[s].last_dw);
+      end else begin
+        seg_short[s] = seg_piece[s] != '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q       <= 1'b0;
+      open_piece_q <= '0;
+    end else if (advance && in_valid_q) begin
+      if (seg_active[1]) begin
+        open_q       <= !in_eop_q[1];
+        open_piece_q <= seg_piece[1];
+      end else if (seg_active[0]) begin
+        open_q       <= !in_eop_q[0];
+        open_piece_q <= seg_piece[0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && in_valid_q) begin
+      if (seg_active[1]) begin
+        open_info_q <= seg_info[1];
+      end else if (seg_active[0]) begin
+        open_info_q <= seg_info[0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Route stage
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      out_active_q <= '0;
+      out_eop_q    <= '0;
+    end else if (advance) begin
+      out_valid_q  <= in_valid_q;
+      out_active_q <= in_valid_q ? seg_active : '0;
+      out_eop_q    <= in_eop_q & seg_active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      out_piece_q   <= seg_piece;
+      out_last_dw_q <= in_last_dw_q;
+      out_short_q   <= seg_short;
+      out_info_q    <= seg_info;
+      out_data_q    <= in_data_q;
+    end
+  end
+
+  // ==========================================================================
+  // Completions, piece by piece
+  // ==========================================================================
+
+  // A completion whose header failed is dropped whole, one whose payload
+  // did not match is passed on and marked on its last piece.
+  always_comb begin
+    for (int s = 0; s < SEGS; s++) begin
+      lane_valid[s] = out_valid_q && out_active_q[s] && out_info_q[s].cpl &&
+          !out_info_q[s].malformed;
+    end
+  end
+
+  assign stall = (|lane_valid) && !cpl.ready;
+
+  always_comb begin
+    for (int s = 0; s < SEGS; s++) begin
+      cpl.valid[s] = lane_valid[s];
+      cpl.first[s] = out_piece_q[s] == '0;
+      cpl.last[s] = out_eop_q[s];
+      cpl.malformed[s] = out_eop_q[s] && out_short_q[s];
+      cpl.piece[s] = out_piece_q[s][3:0];
+      cpl.last_dw[s] = out_last_dw_q[s];
+      cpl.raw_hdr[s] = out_info_q[s].hdr;
+      cpl.data[s] = out_data_q[s];
+      cpl.hdr[s].completer = out_info_q[s].hdr[63:48];
+      cpl.hdr[s].status = out_info_q[s].hdr[47:45];
+      cpl.hdr[s].bcm = out_info_q[s].hdr[44];
+      cpl.hdr[s].byte_count = out_info_q[s].hdr[43:32];
+      cpl.hdr[s].requester = out_info_q[s].hdr[95:80];
+      cpl.hdr[s].tag = {out_info_q[s].hdr[23], out_info_q[s].hdr[19], out_info_q[s].hdr[79:72]};
+      cpl.hdr[s].lower_addr = out_info_q[s].hdr[70:64];
+      cpl.hdr[s].length = out_info_q[s].hdr[9:0];
+      cpl.hdr[s].ep = out_info_q[s].hdr[14];
+      cpl.hdr[s].tc = out_info_q[s].hdr[22:20];
+      cpl.hdr[s].attr = {out_info_q[s].hdr[18], out_info_q[s].hdr[13], out_info_q[s].hdr[12]};
+    end
+  end
+
+  // ==========================================================================
+  // Requests and error events, one each per TLP at its end
+  // ==========================================================================
+
+  always_comb begin
+    for (int s = 0; s < SEGS; s++) begin
+      ends[s] = out_valid_q && !stall && out_eop_q[s];
+      ev_malformed[s] = out_info_q[s].malformed || out_short_q[s];
+      req_push[s] = ends[s] && out_info_q[s].request && !ev_malformed[s] && !out_info_q[s].poisoned;
+      ev_push[s]      = ends[s] && (ev_malformed[s] || out_info_q[s].poisoned ||
+          out_info_q[s].unexpected);
+      req_push_data[s] = {
+        out_info_q[s].kind,
+        out_info_q[s].hdr,
+        out_info_q[s].func,
+        out_info_q[s].bar,
+        out_info_q[s].data
+      };
+      if (ev_malformed[s]) begin
+        ev_push_data[s] = {out_info_q[s].func, ERR_MALFORMED, out_info_q[s].hdr};
+      end else if (out_info_q[s].poisoned) begin
+        ev_push_data[s] = {out_info_q[s].func, ERR_POISONED_REQ, out_info_q[s].hdr};
+      end else begin
+        ev_push_data[s] = {out_info_q[s].func, ERR_CPL_UNEXPECT, out_info_q[s].hdr};
+      end
+    end
+  end
+
+  ebl_rx_pair_queue #(
+      .WIDTH(REQ_W),
+      .DEPTH(REQ_DEPTH)
+  ) u_req_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (req_push),
+      .push_data(req_push_data),
+      .pop      (hreq.valid && hreq.ready),
+      .pop_data (req_head),
+      .empty    (req_empty),
+      .count    (req_count)
+  );
+
+  ebl_rx_pair_queue #(
+      .WIDTH(EVENT_W),
+      .DEPTH(EVENT_DEPTH)
+  ) u_event_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (ev_push),
+      .push_data(ev_push_data),
+      .pop      (!ev_empty),
+      .pop_data (ev_head),
+      .empty    (ev_empty),
+      .count    (ev_count)
+  );
+
+  // Beats are taken only while both queues can hold every entry already on
+  // its way, so neither queue ever holds up a completion by filling.
+  assign req_next = int'(req_count) + int'(req_push[0]) + int'(req_push[1]) -
+      int'(hreq.valid && hreq.ready);
+  assign ev_next = int'(ev_count) + int'(ev_push[0]) + int'(ev_push[1]) - int'(!ev_empty);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      room_q <= 1'b0;
+    end else begin
+      room_q <= (req_next <= 2 * REQ_DEPTH - IN_FLIGHT) && (ev_next <= 2 * EVENT_DEPTH - IN_FLIGHT);
+    end
+  end
+
+  // ==========================================================================
+  // Host request port
+  // ==========================================================================
+
+  logic [HDR_W-1:0] req_raw;
+
+  assign hreq.valid = !req_empty;
+  assign hreq.kind = ebl_hreq_kind_e'(req_head[REQ_W-1-:2]);
+  assign req_raw = req_head[REQ_W-3-:HDR_W];
+  assign hreq.func = req_head[BAR_W+MM_DATA_W+:FUNC_W];
+  assign hreq.bar = req_head[MM_DATA_W+:BAR_W];
+  assign hreq.data = req_head[MM_DATA_W-1:0];
+  assign hreq.raw_hdr = req_raw;
+  assign hreq.region = REGION_NONE;
+  assign hreq.offset = '0;
+
+  assign hreq.hdr.fmt = req_raw[31:29];
+  assign hreq.hdr.pkt_type = req_raw[28:24];
+  assign hreq.hdr.tc = req_raw[22:20];
+  assign hreq.hdr.attr = {req_raw[18], req_raw[13], req_raw[12]};
+  assign hreq.hdr.td = req_raw[15];
+  assign hreq.hdr.ep = req_raw[14];
+  assign hreq.hdr.length = req_raw[9:0];
+  assign hreq.hdr.requester = req_raw[63:48];
+  assign hreq.hdr.tag = {req_raw[23], req_raw[19], req_raw[47:40]};
+  assign hreq.hdr.last_be = req_raw[39:36];
+  assign hreq.hdr.first_be = req_raw[35:32];
+  assign hreq.hdr.addr      = req_raw[29] ? {req_raw[95:64], req_raw[127:98], 2'b00} :
+      {32'h0, req_raw[95:66], 2'b00};
+
+  // ==========================================================================
+  // Error events
+  // ==========================================================================
+
+  assign err.valid = !ev_empty;
+  assign err.func = ev_head[EVENT_W-1-:FUNC_W];
+  assign err.code = ebl_err_code_e'(ev_head[HDR_W+:5]);
+  assign err.hdr = ev_head[HDR_W-1:0];
+
+  logic unused_parser_inputs;
+  assign unused_parser_inputs = ^{func.link_up, func.bme, func.mrrs, func.msix_en, func.msix_mask,
+                                  func.rid, func.quiesce, req_raw[17:16], req_raw[11:10],
+                                  req_raw[97:96]};
+
+endmodule

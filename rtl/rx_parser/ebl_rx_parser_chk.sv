@@ -1,0 +1,130 @@
+// ============================================================================
+// ebl_rx_parser_chk.sv : assertions of the receive parser
+// ============================================================================
+
+module ebl_rx_parser_chk
+  import ebl_pkg::*;
+#(
+    parameter int REQ_COUNT_W = 5,
+    parameter int EV_COUNT_W  = 4,
+    parameter int REQ_CAP     = 16,
+    parameter int EV_CAP      = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic            rx_valid,
+    input logic            rx_ready,
+    input logic            in_valid_q,
+    input logic [SEGS-1:0] in_sop_q,
+    input logic [SEGS-1:0] in_eop_q,
+    input logic            open_q,
+    input logic [SEGS-1:0] seg_active,
+
+    input logic         [SEGS-1:0]      lane_valid,
+    input logic                         lane_ready,
+    input ebl_cpl_hdr_t [SEGS-1:0]      lane_hdr,
+    input logic         [SEGS-1:0][3:0] lane_piece,
+    input logic         [SEGS-1:0]      lane_last,
+
+    input logic             hreq_valid,
+    input logic             hreq_ready,
+    input logic [HDR_W-1:0] hreq_raw_hdr,
+
+    input logic [       SEGS-1:0] req_push,
+    input logic [       SEGS-1:0] ev_push,
+    input logic [REQ_COUNT_W-1:0] req_count,
+    input logic [ EV_COUNT_W-1:0] ev_count,
+    input logic                   stall
+);
+
+  // ==========================================================================
+  // Controller framing
+  // ==========================================================================
+
+  // a TLP starts only between TLPs
+  a_start_outside :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid_q && open_q |-> !in_sop_q[0]);
+
+  a_start_seg1_outside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid_q && seg_active[0] && !in_eop_q[0] |-> !in_sop_q[1]);
+
+  // ==========================================================================
+  // Completion lanes and host requests
+  // ==========================================================================
+
+  a_lane_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|lane_valid) && !lane_ready |=> lane_valid == $past(
+      lane_valid
+  ) && lane_hdr == $past(
+      lane_hdr
+  ) && lane_piece == $past(
+      lane_piece
+  ) && lane_last == $past(
+      lane_last
+  ));
+
+  a_lane_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) (|lane_valid) && !lane_ready |-> stall);
+
+  a_rx_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) stall |-> !rx_ready);
+
+  a_hreq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hreq_valid && !hreq_ready |=> hreq_valid && $stable(
+      hreq_raw_hdr
+  ));
+
+  // ==========================================================================
+  // Queues
+  // ==========================================================================
+
+  a_req_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(req_count) + int'(req_push[0]) + int'(req_push[1]) <= REQ_CAP);
+
+  a_ev_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(ev_count) + int'(ev_push[0]) + int'(ev_push[1]) <= EV_CAP);
+
+  // no push while the route stage is held
+  a_push_moving :
+  assert property (@(posedge clk) disable iff (!rst_n) stall |-> req_push == '0 && ev_push == '0);
+
+  logic unused_inputs;
+  assign unused_inputs = ^{rx_valid, in_eop_q[1], seg_active[1]};
+
+endmodule
+
+bind ebl_rx_parser ebl_rx_parser_chk #(
+    .REQ_COUNT_W(REQ_COUNT_W),
+    .EV_COUNT_W (EV_COUNT_W),
+    .REQ_CAP    (2 * REQ_DEPTH),
+    .EV_CAP     (2 * EVENT_DEPTH)
+) u_ebl_rx_parser_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rx_valid    (ctl.valid),
+    .rx_ready    (ctl.ready),
+    .in_valid_q  (in_valid_q),
+    .in_sop_q    (in_sop_q),
+    .in_eop_q    (in_eop_q),
+    .open_q      (open_q),
+    .seg_active  (seg_active),
+    .lane_valid  (lane_valid),
+    .lane_ready  (cpl.ready),
+    .lane_hdr    (cpl.hdr),
+    .lane_piece  (cpl.piece),
+    .lane_last   (cpl.last),
+    .hreq_valid  (hreq.valid),
+    .hreq_ready  (hreq.ready),
+    .hreq_raw_hdr(hreq.raw_hdr),
+    .req_push    (req_push),
+    .ev_push     (ev_push),
+    .req_count   (req_count),
+    .ev_count    (ev_count),
+    .stall       (stall)
+);
