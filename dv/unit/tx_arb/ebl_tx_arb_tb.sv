@@ -1,0 +1,903 @@
+// ============================================================================
+// ebl_tx_arb_tb.sv : credit gate and packer test of the transmit arbiter
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module ebl_tx_arb_tb;
+
+  import ebl_pkg::*;
+  import ebl_tx_arb_tb_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int NF = 5;
+  localparam int WATCHDOG_CYCLES = 300000;
+  localparam int PHASE_CYCLES = 60000;
+  localparam int MAX_FAILS = 20;
+
+  // ==========================================================================
+  // Clock, reset and interfaces
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int   cycle;
+  int   fails;
+
+  always #1 clk = ~clk;
+
+  ebl_ctl_tx_if ctl ();
+  ebl_fc_if fc ();
+  ebl_func_if #(.NF(NF)) func ();
+  ebl_reg_if regs ();
+  ebl_tx_src_if #(.NF(NF)) srcs[TX_SOURCES] ();
+  ebl_tx_cpl_if cpl ();
+  ebl_tag_issue_if tag_issue ();
+  logic [NF-1:0] flr_ack;
+
+  ebl_tx_arb #(
+      .NF(NF)
+  ) u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .func      (func),
+      .flr_ack   (flr_ack),
+      .ctl       (ctl),
+      .fc        (fc),
+      .regs      (regs),
+      .src_dma_rd(srcs[0]),
+      .src_dma_wr(srcs[1]),
+      .src_walk  (srcs[2]),
+      .src_ring  (srcs[3]),
+      .src_inv_wr(srcs[4]),
+      .src_msix  (srcs[5]),
+      .cpl       (cpl),
+      .tag_issue (tag_issue)
+  );
+
+  // ==========================================================================
+  // Failures and watchdog
+  // ==========================================================================
+
+  function automatic void fail(input string reason);
+    $display("EBL_TEST_FAIL %s (cycle %0d)", reason, cycle);
+    $error("%s", reason);
+    fails++;
+    if (fails >= MAX_FAILS) begin
+      $display("EBL_TEST_FAIL too many failures");
+      $finish;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= WATCHDOG_CYCLES) begin
+      $display("EBL_TEST_FAIL watchdog");
+      $error("watchdog");
+      $finish;
+    end
+  end
+
+  // ==========================================================================
+  // Test knobs, set by each phase
+  // ==========================================================================
+
+  int                 ready_percent;
+  int                 req_gap_percent;
+  int                 data_gap_percent;
+  int                 return_min;
+  int                 return_max;
+  int                 limit_hdr        [FC_CLASSES];
+  int                 limit_data       [FC_CLASSES];
+  bit                 inf_hdr          [FC_CLASSES];
+  bit                 inf_data         [FC_CLASSES];
+  logic        [15:0] rid_of           [        NF];
+
+  // ==========================================================================
+  // Expected TLPs
+  // ==========================================================================
+
+  request_t           expected         [logic        [63:0]];
+  completion_t        cpl_expected     [         $];
+  int                 sent_tlps;
+  int                 two_start_beats;
+  int                 next_cookie;
+  int                 next_tag;
+
+  // ==========================================================================
+  // Sources
+  // ==========================================================================
+
+  request_t           pending          [TX_SOURCES]          [NF] [$];
+  request_t           granted          [TX_SOURCES]          [ $];
+  request_t           writes           [TX_SOURCES]          [ $];
+  int                 line_index       [TX_SOURCES];
+  int                 grants_seen      [TX_SOURCES]          [NF];
+
+  for (genvar g = 0; g < TX_SOURCES; g++) begin : g_source
+    always @(posedge clk) begin
+      request_t r;
+      if (!rst_n) begin
+        granted[g].delete();
+        writes[g].delete();
+        line_index[g] = 0;
+        srcs[g].rdy        <= '0;
+        srcs[g].req_valid  <= 1'b0;
+        srcs[g].data_valid <= 1'b0;
+      end else begin
+        // grant takes the head of that function
+        if (srcs[g].gnt) begin
+          if (pending[g][srcs[g].gnt_func].size() == 0) begin
+            fail($sformatf("source %0d granted function %0d with nothing ready", g, srcs[g].gnt_func
+                 ));
+          end else begin
+            r = pending[g][srcs[g].gnt_func].pop_front();
+            granted[g].push_back(r);
+            if (r.write) begin
+              writes[g].push_back(r);
+            end
+            grants_seen[g][srcs[g].gnt_func]++;
+          end
+        end
+
+        // request handshake
+        if (srcs[g].req_valid && srcs[g].req_ready) begin
+          void'(granted[g].pop_front());
+        end
+
+        // payload line handshake
+        if (srcs[g].data_valid && srcs[g].data_ready) begin
+          if (line_index[g] + 1 == line_count(writes[g][0])) begin
+            void'(writes[g].pop_front());
+            line_index[g] = 0;
+          end else begin
+            line_index[g] = line_index[g] + 1;
+          end
+        end
+
+        // outputs for the next cycle, valid held until taken
+        for (int f = 0; f < NF; f++) begin
+          srcs[g].rdy[f] <= pending[g][f].size() != 0;
+        end
+        if (granted[g].size() != 0 && (srcs[g].req_valid && !srcs[g].req_ready || $urandom_range(
+                99
+            ) >= req_gap_percent)) begin
+          r = granted[g][0];
+          srcs[g].req_valid    <= 1'b1;
+          srcs[g].req_write    <= r.write;
+          srcs[g].req_func     <= FUNC_W'(r.func);
+          srcs[g].req_addr     <= r.addr;
+          srcs[g].req_len      <= LEN_W'(r.dws);
+          srcs[g].req_first_be <= r.first_be;
+          srcs[g].req_last_be  <= r.last_be;
+          srcs[g].req_tag      <= r.tag;
+          srcs[g].req_ns       <= r.ns;
+          srcs[g].req_cookie   <= r.cookie;
+        end else begin
+          srcs[g].req_valid <= 1'b0;
+        end
+        if (writes[g].size() != 0 && (srcs[g].data_valid && !srcs[g].data_ready || $urandom_range(
+                99
+            ) >= data_gap_percent)) begin
+          srcs[g].data_valid <= 1'b1;
+          srcs[g].data       <= line_data(writes[g][0], line_index[g]);
+          srcs[g].data_last  <= line_index[g] + 1 == line_count(writes[g][0]);
+        end else begin
+          srcs[g].data_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // MMIO completions
+  // ==========================================================================
+
+  completion_t cpl_pending[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl.valid <= 1'b0;
+    end else begin
+      if (cpl.valid && cpl.ready) begin
+        void'(cpl_pending.pop_front());
+      end
+      if (cpl_pending.size() != 0 && (cpl.valid && !cpl.ready || $urandom_range(99) < 50)) begin
+        cpl.valid    <= 1'b1;
+        cpl.hdr      <= cpl_pending[0].hdr;
+        cpl.has_data <= cpl_pending[0].has_data;
+        cpl.data     <= cpl_pending[0].data;
+      end else begin
+        cpl.valid <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Controller: credits, reassembly and checks
+  // ==========================================================================
+
+  typedef struct {
+    int due;
+    int cls;
+    int hdr;
+    int data;
+  } credit_return_t;
+
+  int                     allocated_hdr [FC_CLASSES];
+  int                     allocated_data[FC_CLASSES];
+  int                     consumed_hdr  [FC_CLASSES];
+  int                     consumed_data [FC_CLASSES];
+  int                     in_use_data   [FC_CLASSES];
+  int                     in_use_hdr    [FC_CLASSES];
+  int                     peak_data     [FC_CLASSES];
+  int                     peak_hdr      [FC_CLASSES];
+  credit_return_t         returns       [         $];
+
+  logic                   rx_open;
+  logic           [127:0] rx_hdr;
+  logic           [ 31:0] rx_payload    [         $];
+
+  always_comb begin
+    for (int c = 0; c < FC_CLASSES; c++) begin
+      fc.hdr_limit[c]  = FC_HDR_W'(allocated_hdr[c]);
+      fc.data_limit[c] = FC_DATA_W'(allocated_data[c]);
+      fc.hdr_inf[c]    = inf_hdr[c];
+      fc.data_inf[c]   = inf_data[c];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctl.ready <= 1'b0;
+    end else begin
+      ctl.ready <= $urandom_range(99) < ready_percent;
+    end
+  end
+
+  // expected owner of a header, for the done and tag checks
+  function automatic int owner_of(input logic [127:0] hdr);
+    logic [63:0] addr;
+    if (hdr[28:24] == 5'b01010) begin
+      return -1;
+    end
+    addr = hdr[29] ? {hdr[95:64], hdr[127:98], 2'b00} : {32'h0, hdr[95:66], 2'b00};
+    if (!expected.exists(addr)) begin
+      return -2;
+    end
+    return expected[addr].source;
+  endfunction
+
+  task automatic header_arrives(input int seg, input logic [127:0] hdr);
+    int                 cls;
+    int                 owner;
+    logic        [63:0] addr;
+    request_t           r;
+    completion_t        c;
+
+    // credits, checked the way the controller checks them
+    cls = header_class(hdr);
+    consumed_hdr[cls]  = consumed_hdr[cls] + 1;
+    consumed_data[cls] = consumed_data[cls] + data_credits(hdr);
+    in_use_hdr[cls]    = in_use_hdr[cls] + 1;
+    in_use_data[cls]   = in_use_data[cls] + data_credits(hdr);
+    if (in_use_hdr[cls] > peak_hdr[cls]) begin
+      peak_hdr[cls] = in_use_hdr[cls];
+    end
+    if (in_use_data[cls] > peak_data[cls]) begin
+      peak_data[cls] = in_use_data[cls];
+    end
+    if (!inf_hdr[cls] && !credit_fits(allocated_hdr[cls], consumed_hdr[cls], FC_HDR_W)) begin
+      fail($sformatf("class %0d header credit exceeded", cls));
+    end
+    if (!inf_data[cls] && !credit_fits(allocated_data[cls], consumed_data[cls], FC_DATA_W)) begin
+      fail($sformatf("class %0d data credit exceeded", cls));
+    end
+    returns.push_back('{cycle + $urandom_range(return_max, return_min), cls, 1, data_credits(hdr)});
+
+    // header against the reference
+    owner = owner_of(hdr);
+    if (owner == -1) begin
+      if (cpl_expected.size() == 0) begin
+        fail("unexpected completion");
+      end else begin
+        c = cpl_expected[0];
+        if (hdr[95:0] != completion_header(c) [95:0]) begin
+          fail($sformatf("completion header %h, expected %h", hdr[95:0], completion_header(c) [95:0]
+               ));
+        end
+      end
+    end else if (owner == -2) begin
+      fail($sformatf("TLP with unknown header %h", hdr));
+    end else begin
+      addr = hdr[29] ? {hdr[95:64], hdr[127:98], 2'b00} : {32'h0, hdr[95:66], 2'b00};
+      r = expected[addr];
+      if ((hdr[29] ? hdr : {32'h0, hdr[95:0]}) != request_header(r, rid_of[r.func])) begin
+        fail($sformatf("request header %h, expected %h", hdr, request_header(r, rid_of[r.func])));
+      end
+      if (!srcs_done(owner, seg) || srcs_done_cookie(owner, seg) != r.cookie) begin
+        fail($sformatf("no done for source %0d cookie %h in segment %0d", owner, r.cookie, seg));
+      end
+      if (!r.write && (!tag_issue.valid[seg] || tag_issue.tag[seg] != r.tag)) begin
+        fail($sformatf("no tag issue for tag %0d", r.tag));
+      end
+    end
+  endtask
+
+  task automatic tlp_ends();
+    int                 dws;
+    logic        [63:0] addr;
+    request_t           r;
+    completion_t        c;
+    dws = rx_hdr[30] ? header_dws(rx_hdr) : 0;
+    if (rx_payload.size() != dws) begin
+      fail($sformatf("payload of %0d DWs, header says %0d", rx_payload.size(), dws));
+    end else if (rx_hdr[28:24] == 5'b01010) begin
+      c = cpl_expected.pop_front();
+      for (int i = 0; i < dws; i++) begin
+        if (rx_payload[i] != c.data[32*i+:32]) begin
+          fail($sformatf("completion DW %0d is %h, expected %h", i, rx_payload[i], c.data[32*i+:32]
+               ));
+        end
+      end
+    end else begin
+      addr = rx_hdr[29] ? {rx_hdr[95:64], rx_hdr[127:98], 2'b00} : {32'h0, rx_hdr[95:66], 2'b00};
+      if (expected.exists(addr)) begin
+        r = expected[addr];
+        for (int i = 0; i < dws; i++) begin
+          if (rx_payload[i] != mem_dw(addr + 64'(4 * i))) begin
+            fail($sformatf(
+                 "write to %h DW %0d is %h, expected %h",
+                 addr,
+                 i,
+                 rx_payload[i],
+                 mem_dw(
+                     addr + 64'(4 * i)
+                 )
+                 ));
+            break;
+          end
+        end
+        expected.delete(addr);
+      end
+    end
+    sent_tlps++;
+  endtask
+
+  function automatic logic srcs_done(input int source, input int seg);
+    logic [TX_SOURCES-1:0][SEGS-1:0] done;
+    done = {srcs[5].done, srcs[4].done, srcs[3].done, srcs[2].done, srcs[1].done, srcs[0].done};
+    return done[source][seg];
+  endfunction
+
+  function automatic logic [15:0] srcs_done_cookie(input int source, input int seg);
+    logic [TX_SOURCES-1:0][SEGS-1:0][15:0] cookie;
+    cookie = {
+      srcs[5].done_cookie,
+      srcs[4].done_cookie,
+      srcs[3].done_cookie,
+      srcs[2].done_cookie,
+      srcs[1].done_cookie,
+      srcs[0].done_cookie
+    };
+    return cookie[source][seg];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_open = 1'b0;
+      rx_payload.delete();
+      returns.delete();
+    end else begin
+      // credits come back from the link partner
+      for (int i = returns.size() - 1; i >= 0; i--) begin
+        if (returns[i].due <= cycle) begin
+          allocated_hdr[returns[i].cls]  = allocated_hdr[returns[i].cls] + returns[i].hdr;
+          allocated_data[returns[i].cls] = allocated_data[returns[i].cls] + returns[i].data;
+          in_use_hdr[returns[i].cls]     = in_use_hdr[returns[i].cls] - returns[i].hdr;
+          in_use_data[returns[i].cls]    = in_use_data[returns[i].cls] - returns[i].data;
+          returns.delete(i);
+        end
+      end
+
+      // every done and tag pulse belongs to a header in this beat
+      for (int g = 0; g < TX_SOURCES; g++) begin
+        for (int s = 0; s < SEGS; s++) begin
+          if (srcs_done(g, s)) begin
+            if (!(ctl.valid && ctl.ready && ctl.sop[s])) begin
+              fail($sformatf("done for source %0d without a header", g));
+            end
+          end
+        end
+      end
+      for (int s = 0; s < SEGS; s++) begin
+        if (tag_issue.valid[s] && !(ctl.valid && ctl.ready && ctl.sop[s] && !ctl.hdr[s][30])) begin
+          fail("tag issue without a read header");
+        end
+      end
+
+      if (ctl.valid && ctl.ready) begin
+        if (ctl.sop == 2'b11) begin
+          two_start_beats++;
+        end
+        for (int s = 0; s < SEGS; s++) begin
+          if (ctl.sop[s]) begin
+            if (rx_open) begin
+              fail($sformatf("start in segment %0d inside a TLP", s));
+            end
+            rx_open = 1'b1;
+            rx_hdr  = ctl.hdr[s];
+            rx_payload.delete();
+            header_arrives(s, ctl.hdr[s]);
+          end
+          if (rx_open) begin
+            if (rx_hdr[30]) begin
+              for (int i = 0; i <= (ctl.eop[s] ? int'(ctl.last_dw[s]) : SEG_DW - 1); i++) begin
+                rx_payload.push_back(ctl.data[SEG_W*s+32*i+:32]);
+              end
+            end
+            if (ctl.eop[s]) begin
+              tlp_ends();
+              rx_open = 1'b0;
+            end
+          end else if (ctl.eop[s]) begin
+            fail($sformatf("end in segment %0d outside a TLP", s));
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  function automatic void add_request(input int source, input int func_index, input bit write,
+                                      input logic [63:0] addr, input int dws);
+    request_t r;
+    r.source   = source;
+    r.func     = func_index;
+    r.write    = write;
+    r.addr     = addr;
+    r.dws      = dws;
+    r.first_be = 4'hF;
+    r.last_be  = (dws == 1) ? 4'h0 : 4'hF;
+    r.tag      = write ? 10'h0 : 10'(next_tag);
+    r.ns       = $urandom_range(1);
+    r.cookie   = 16'(next_cookie);
+    next_tag++;
+    next_cookie++;
+    if (expected.exists(addr)) begin
+      fail("test bench reused an address");
+    end
+    expected[addr] = r;
+    pending[source][func_index].push_back(r);
+  endfunction
+
+  function automatic void add_completion(input bit has_data, input int dws);
+    completion_t c;
+    c.hdr            = '0;
+    c.hdr.completer  = 16'h0100;
+    c.hdr.status     = has_data ? CPL_SC : CPL_UR;
+    c.hdr.byte_count = has_data ? BC_W'(4 * dws) : BC_W'(0);
+    c.hdr.requester  = 16'(16'h0010 + $urandom_range(255));
+    c.hdr.tag        = 10'($urandom_range(1023));
+    c.hdr.lower_addr = 7'(4 * $urandom_range(31));
+    c.hdr.length     = has_data ? LEN_W'(dws) : '0;
+    c.hdr.tc         = 3'($urandom_range(7));
+    c.hdr.attr       = 3'($urandom_range(7));
+    c.has_data       = has_data;
+    c.data           = {$urandom(), $urandom()};
+    cpl_pending.push_back(c);
+    cpl_expected.push_back(c);
+  endfunction
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+
+  logic [63:0] next_addr;
+
+  function automatic logic [63:0] fresh_addr(input bit high, input int offset_dw);
+    logic [63:0] addr;
+    // high addresses alternate between bit 32 alone and the top bits
+    if (high) begin
+      addr = next_addr[13] ? 64'hFFFF_FF00_0000_0000 : 64'h0000_0001_0000_0000;
+    end else begin
+      addr = 64'h0000_0000_4000_0000;
+    end
+    addr      = addr + next_addr + 64'(4 * offset_dw);
+    next_addr = next_addr + 64'h2000;
+    return addr;
+  endfunction
+
+  task automatic start_phase(input string name, input int mps_code);
+    $display("phase %s", name);
+    rst_n = 1'b0;
+    for (int s = 0; s < TX_SOURCES; s++) begin
+      for (int f = 0; f < NF; f++) begin
+        pending[s][f].delete();
+        grants_seen[s][f] = 0;
+      end
+    end
+    expected.delete();
+    cpl_pending.delete();
+    cpl_expected.delete();
+    for (int c = 0; c < FC_CLASSES; c++) begin
+      allocated_hdr[c]  = limit_hdr[c];
+      allocated_data[c] = limit_data[c];
+      consumed_hdr[c]   = 0;
+      consumed_data[c]  = 0;
+      in_use_hdr[c]     = 0;
+      in_use_data[c]    = 0;
+      peak_hdr[c]       = 0;
+      peak_data[c]      = 0;
+    end
+    sent_tlps       = 0;
+    two_start_beats = 0;
+    func.link_up    = 1'b0;
+    func.quiesce    = '0;
+    for (int f = 0; f < NF; f++) begin
+      func.bme[f]  = 1'b1;
+      func.mps[f]  = 3'(mps_code);
+      func.mrrs[f] = 3'd2;
+      rid_of[f]    = 16'(16'h0300 + f);
+      func.rid[f]  = rid_of[f];
+    end
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    func.link_up = 1'b1;
+  endtask
+
+  task automatic finish_phase(input string name);
+    int start;
+    bit idle;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      idle = expected.size() == 0 && cpl_expected.size() == 0 && !rx_open;
+    end while (!idle && cycle - start < PHASE_CYCLES);
+    $display(
+        "  %0d TLPs in %0d cycles, %0d beats with two starts, peak credits in use %0d/%0d %0d/%0d %0d/%0d",
+        sent_tlps, cycle - start, two_start_beats, peak_hdr[0], peak_data[0], peak_hdr[1],
+        peak_data[1], peak_hdr[2], peak_data[2]);
+    if (!idle) begin
+      fail($sformatf(
+           "phase %s stalled with %0d requests and %0d completions left",
+           name,
+           expected.size(),
+           cpl_expected.size()
+           ));
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Posted data credits for one maximum TLP only, as a root port with MPS
+  // 256 bytes may advertise: writes must still go, one at a time.
+  task automatic phase_one_posted();
+    limit_hdr  = '{8, 8, 8};
+    limit_data = '{16, 0, 8};
+    inf_hdr    = '{0, 0, 0};
+    inf_data   = '{0, 1, 0};
+    start_phase("one posted TLP of data credit", 1);
+    for (int i = 0; i < 12; i++) begin
+      add_request(TXS_DMA_WR, i % NF, 1'b1, fresh_addr(i % 3 == 0, 0), 64);
+      add_request(TXS_INV_WR, (i + 1) % NF, 1'b1, fresh_addr(1'b0, 0), 64);
+    end
+    for (int i = 0; i < 4; i++) begin
+      add_request(TXS_MSIX, i % NF, 1'b1, fresh_addr(1'b0, 0), 1);
+    end
+    finish_phase("one posted TLP of data credit");
+    if (peak_data[FC_POSTED] != 16) begin
+      fail($sformatf("posted data in use peaked at %0d, expected 16", peak_data[FC_POSTED]));
+    end
+  endtask
+
+  // A single posted header credit.
+  task automatic phase_one_posted_header();
+    limit_hdr  = '{1, 8, 8};
+    limit_data = '{64, 0, 8};
+    inf_hdr    = '{0, 0, 0};
+    inf_data   = '{0, 1, 0};
+    start_phase("one posted header credit", 1);
+    for (int i = 0; i < 8; i++) begin
+      add_request(TXS_DMA_WR, i % NF, 1'b1, fresh_addr(1'b0, 0), 16);
+      add_request(TXS_MSIX, (i + 1) % NF, 1'b1, fresh_addr(1'b0, 0), 1);
+      add_request(TXS_INV_WR, (i + 2) % NF, 1'b1, fresh_addr(1'b1, 0), 4);
+    end
+    finish_phase("one posted header credit");
+    if (peak_hdr[FC_POSTED] != 1) begin
+      fail($sformatf("posted headers in use peaked at %0d, expected 1", peak_hdr[FC_POSTED]));
+    end
+  endtask
+
+  // Data credits for one and a half maximum TLPs.
+  task automatic phase_between_posted();
+    limit_hdr  = '{8, 8, 8};
+    limit_data = '{24, 0, 8};
+    inf_hdr    = '{0, 0, 0};
+    inf_data   = '{0, 1, 0};
+    start_phase("one and a half posted TLPs of data credit", 1);
+    for (int i = 0; i < 12; i++) begin
+      add_request(TXS_DMA_WR, i % NF, 1'b1, fresh_addr(1'b0, 0), 64);
+      add_request(TXS_INV_WR, (i + 1) % NF, 1'b1, fresh_addr(1'b0, 0), 64);
+      add_request(TXS_MSIX, (i + 2) % NF, 1'b1, fresh_addr(1'b0, 0), 1);
+    end
+    finish_phase("one and a half posted TLPs of data credit");
+  endtask
+
+  // A single non-posted header credit: reads go one at a time.
+  task automatic phase_one_nonposted();
+    limit_hdr  = '{8, 1, 8};
+    limit_data = '{256, 0, 8};
+    inf_hdr    = '{0, 0, 0};
+    inf_data   = '{0, 1, 0};
+    start_phase("one non-posted header credit", 1);
+    for (int i = 0; i < 12; i++) begin
+      add_request(TXS_DMA_RD, i % NF, 1'b0, fresh_addr(i % 2 == 0, 0), 128);
+      add_request(TXS_WALK, (i + 2) % NF, 1'b0, fresh_addr(1'b0, 0), 16);
+      add_request(TXS_RING, (i + 3) % NF, 1'b0, fresh_addr(1'b1, 0), 4);
+    end
+    finish_phase("one non-posted header credit");
+    if (peak_hdr[FC_NONPOSTED] != 1) begin
+      fail($sformatf("non-posted headers in use peaked at %0d, expected 1", peak_hdr[FC_NONPOSTED]
+           ));
+    end
+  endtask
+
+  // Room for exactly two maximum TLPs: both may be in flight, never a third.
+  task automatic phase_two_posted();
+    limit_hdr  = '{16, 8, 8};
+    limit_data = '{32, 0, 8};
+    inf_hdr    = '{0, 0, 0};
+    inf_data   = '{0, 1, 0};
+    start_phase("two posted TLPs of data credit", 1);
+    return_min = 30;
+    return_max = 40;
+    for (int i = 0; i < 16; i++) begin
+      add_request(TXS_DMA_WR, i % NF, 1'b1, fresh_addr(1'b0, 0), 64);
+      add_request(TXS_INV_WR, (i + 1) % NF, 1'b1, fresh_addr(1'b0, 0), 64);
+    end
+    finish_phase("two posted TLPs of data credit");
+    if (peak_data[FC_POSTED] != 32) begin
+      fail($sformatf("posted data in use peaked at %0d, expected 32", peak_data[FC_POSTED]));
+    end
+  endtask
+
+  // Completions with one header and one data credit.
+  task automatic phase_one_completion();
+    limit_hdr  = '{8, 8, 1};
+    limit_data = '{64, 0, 1};
+    inf_hdr    = '{0, 0, 0};
+    inf_data   = '{0, 1, 0};
+    start_phase("one completion credit", 0);
+    for (int i = 0; i < 10; i++) begin
+      add_completion(i % 3 != 0, 1 + i % 2);
+      add_request(TXS_DMA_RD, i % NF, 1'b0, fresh_addr(1'b0, 0), 32);
+    end
+    finish_phase("one completion credit");
+    if (peak_hdr[FC_COMPLETION] != 1) begin
+      fail($sformatf("completion headers in use peaked at %0d, expected 1", peak_hdr[FC_COMPLETION]
+           ));
+    end
+  endtask
+
+  // Infinite credits with zero limits.
+  task automatic phase_infinite();
+    limit_hdr  = '{0, 0, 0};
+    limit_data = '{0, 0, 0};
+    inf_hdr    = '{1, 1, 1};
+    inf_data   = '{1, 1, 1};
+    start_phase("infinite credits", 2);
+    for (int i = 0; i < 20; i++) begin
+      add_request(TXS_DMA_WR, i % NF, 1'b1, fresh_addr(i % 2 == 1, i % 32), 1 + (i * 37) % 128);
+      add_request(TXS_DMA_RD, (i + 1) % NF, 1'b0, fresh_addr(1'b0, 0), 128);
+      add_completion(1'b1, 1);
+    end
+    finish_phase("infinite credits");
+  endtask
+
+  // Mixed traffic near small limits, with backpressure and offsets.
+  task automatic phase_mixed();
+    int kind;
+    limit_hdr  = '{4, 3, 2};
+    limit_data = '{40, 0, 2};
+    inf_hdr    = '{0, 0, 0};
+    inf_data   = '{0, 1, 0};
+    start_phase("mixed traffic at small limits", 1);
+    return_min = 2;
+    return_max = 40;
+    for (int i = 0; i < 300; i++) begin
+      kind = $urandom_range(9);
+      case (kind)
+        0, 1, 2:
+        add_request(TXS_DMA_WR, $urandom_range(NF - 1), 1'b1, fresh_addr(
+                    $urandom_range(1), $urandom_range(31)), 1 + $urandom_range(63));
+        3, 4:
+        add_request(TXS_DMA_RD, $urandom_range(NF - 1), 1'b0, fresh_addr(
+                    $urandom_range(1), $urandom_range(31)), 1 + $urandom_range(127));
+        5: add_request(TXS_WALK, $urandom_range(NF - 1), 1'b0, fresh_addr(1'b0, 0), 16);
+        6: add_request(TXS_RING, $urandom_range(NF - 1), 1'b0, fresh_addr(1'b1, 0), 4);
+        7: add_request(TXS_INV_WR, $urandom_range(NF - 1), 1'b1, fresh_addr(1'b0, 0), 4);
+        8: add_request(TXS_MSIX, $urandom_range(NF - 1), 1'b1, fresh_addr(1'b1, 0), 1);
+        default: add_completion($urandom_range(1), 1 + $urandom_range(1));
+      endcase
+    end
+    finish_phase("mixed traffic at small limits");
+  endtask
+
+  // Large credits and no backpressure: two TLPs start in one beat.
+  task automatic phase_full_rate();
+    limit_hdr  = '{64, 64, 64};
+    limit_data = '{1024, 0, 64};
+    inf_hdr    = '{0, 0, 0};
+    inf_data   = '{0, 1, 0};
+    start_phase("full rate", 1);
+    ready_percent    = 100;
+    req_gap_percent  = 0;
+    data_gap_percent = 0;
+    for (int i = 0; i < 40; i++) begin
+      add_request(TXS_DMA_RD, i % NF, 1'b0, fresh_addr(1'b0, 0), 128);
+      add_request(TXS_DMA_WR, i % NF, 1'b1, fresh_addr(1'b0, 0), 64);
+      add_completion(1'b1, 2);
+    end
+    finish_phase("full rate");
+    if (two_start_beats == 0) begin
+      fail("no beat carried two TLP starts");
+    end
+  endtask
+
+  // BME clear holds a function back until it is set.
+  task automatic phase_bme();
+    limit_hdr  = '{16, 16, 8};
+    limit_data = '{256, 0, 8};
+    inf_hdr    = '{0, 0, 0};
+    inf_data   = '{0, 1, 0};
+    start_phase("bus master enable", 1);
+    func.bme[2] = 1'b0;
+    for (int i = 0; i < 10; i++) begin
+      add_request(TXS_DMA_RD, 2, 1'b0, fresh_addr(1'b0, 0), 16);
+      add_request(TXS_DMA_RD, 1, 1'b0, fresh_addr(1'b0, 0), 16);
+    end
+    repeat (400) @(posedge clk);
+    if (grants_seen[TXS_DMA_RD][2] != 0) begin
+      fail("function with BME clear was granted");
+    end
+    if (grants_seen[TXS_DMA_RD][1] != 10) begin
+      fail("function with BME set was held back");
+    end
+    func.bme[2] = 1'b1;
+    finish_phase("bus master enable");
+  endtask
+
+  // Function reset: no grant while quiesced, acknowledge once drained.
+  task automatic phase_function_reset();
+    int granted_before;
+    limit_hdr  = '{16, 16, 8};
+    limit_data = '{256, 0, 8};
+    inf_hdr    = '{0, 0, 0};
+    inf_data   = '{0, 1, 0};
+    start_phase("function reset", 1);
+    for (int i = 0; i < 30; i++) begin
+      add_request(TXS_DMA_WR, 3, 1'b1, fresh_addr(1'b0, 0), 32);
+      add_request(TXS_DMA_RD, 1, 1'b0, fresh_addr(1'b0, 0), 32);
+    end
+    repeat (10) @(posedge clk);
+    func.quiesce[3] = 1'b1;
+    @(posedge clk);
+    granted_before = grants_seen[TXS_DMA_WR][3];
+    repeat (200) @(posedge clk);
+    if (grants_seen[TXS_DMA_WR][3] != granted_before) begin
+      fail("quiesced function was granted");
+    end
+    if (!flr_ack[3]) begin
+      fail("no reset acknowledge for a drained function");
+    end
+    if (flr_ack[1]) begin
+      fail("reset acknowledge for a function not in reset");
+    end
+    func.quiesce[3] = 1'b0;
+    @(posedge clk);
+    if (flr_ack[3]) begin
+      fail("reset acknowledge held after quiesce fell");
+    end
+    finish_phase("function reset");
+  endtask
+
+  // ==========================================================================
+  // Register bus
+  // ==========================================================================
+
+  task automatic reg_access(input bit write, input int func_index, input int addr,
+                            input logic [31:0] wdata, output logic [31:0] rdata, output logic err);
+    regs.req_valid <= 1'b1;
+    regs.req_write <= write;
+    regs.req_func  <= FUNC_W'(func_index);
+    regs.req_addr  <= REG_ADDR_W'(addr);
+    regs.req_wdata <= wdata;
+    regs.req_be    <= 4'hF;
+    do @(posedge clk); while (!regs.req_ready);
+    regs.req_valid <= 1'b0;
+    do @(posedge clk); while (!regs.rsp_valid);
+    rdata = regs.rsp_rdata;
+    err   = regs.rsp_err;
+  endtask
+
+  task automatic phase_registers();
+    logic [31:0] rdata;
+    logic        err;
+    $display("phase weight registers");
+    reg_access(1'b0, 0, int'(REG_DRR_WEIGHT) + 4, '0, rdata, err);
+    if (err || rdata != 32'(DRR_WEIGHT_RESET)) begin
+      fail($sformatf("weight 1 reads %h after reset", rdata));
+    end
+    reg_access(1'b1, 0, int'(REG_DRR_WEIGHT) + 8, 32'hABCD_1234, rdata, err);
+    reg_access(1'b0, 0, int'(REG_DRR_WEIGHT) + 8, '0, rdata, err);
+    if (err || rdata != 32'h0000_1234) begin
+      fail($sformatf("weight 2 reads %h after a write", rdata));
+    end
+    reg_access(1'b0, 0, int'(REG_DRR_WEIGHT) + 4 * NF, '0, rdata, err);
+    if (!err) begin
+      fail("weight of a function beyond the build answered");
+    end
+    reg_access(1'b0, 1, int'(REG_DRR_WEIGHT), '0, rdata, err);
+    if (!err) begin
+      fail("weight register answered a VF");
+    end
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    cycle            = 0;
+    fails            = 0;
+    next_cookie      = 1;
+    next_tag         = 1;
+    next_addr        = '0;
+    rst_n            = 1'b0;
+    regs.req_valid   = 1'b0;
+    regs.req_write   = 1'b0;
+    regs.req_func    = '0;
+    regs.req_addr    = '0;
+    regs.req_wdata   = '0;
+    regs.req_be      = '0;
+    ready_percent    = 80;
+    req_gap_percent  = 30;
+    data_gap_percent = 20;
+    return_min       = 3;
+    return_max       = 25;
+    limit_hdr        = '{8, 8, 8};
+    limit_data       = '{64, 0, 8};
+    inf_hdr          = '{0, 0, 0};
+    inf_data         = '{0, 1, 0};
+
+    phase_one_posted();
+    phase_one_posted_header();
+    phase_between_posted();
+    phase_one_nonposted();
+    phase_two_posted();
+    return_min = 3;
+    return_max = 25;
+    phase_one_completion();
+    phase_infinite();
+    phase_mixed();
+    phase_bme();
+    phase_function_reset();
+    phase_full_rate();
+    phase_registers();
+
+    if (fails == 0) begin
+      $display("EBL_TEST_PASS");
+    end else begin
+      $display("EBL_TEST_FAIL %0d failures", fails);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,612 @@
+// ============================================================================
+// ebl_tx_arb.sv : transmit arbiter and packer
+// ============================================================================
+
+module ebl_tx_arb
+  import ebl_pkg::*;
+#(
+    parameter int NF = 33
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+           ebl_func_if.unit              func,
+    output logic                [NF-1:0] flr_ack,
+           ebl_ctl_tx_if.packer          ctl,
+           ebl_fc_if.arb                 fc,
+           ebl_reg_if.dev                regs,
+           ebl_tx_src_if.arb             src_dma_rd,
+           ebl_tx_src_if.arb             src_dma_wr,
+           ebl_tx_src_if.arb             src_walk,
+           ebl_tx_src_if.arb             src_ring,
+           ebl_tx_src_if.arb             src_inv_wr,
+           ebl_tx_src_if.arb             src_msix,
+           ebl_tx_cpl_if.arb             cpl,
+           ebl_tag_issue_if.arb          tag_issue
+);
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  localparam int SRC_W = $clog2(TX_SOURCES);
+  localparam int WEIGHT_W = 16;
+  localparam int DEFICIT_W = 20;
+  localparam int BYTES_W = 13;
+  localparam int ORDER_DEPTH = 8;
+  localparam int ORDER_W = SRC_W + FUNC_W + 3;
+  localparam int GRANT_W = $clog2(GNT_DEPTH + 1);
+  localparam int INFLIGHT_W = 6;
+  localparam int OTHER_BYTES = 64;
+
+  // sources that send posted requests, the others send non-posted ones
+  localparam logic [TX_SOURCES-1:0] SRC_POSTED =
+      (TX_SOURCES'(1) << TXS_DMA_WR) | (TX_SOURCES'(1) << TXS_INV_WR) |
+      (TX_SOURCES'(1) << TXS_MSIX);
+  // sources charged their byte count, the others a fixed amount
+  localparam logic [TX_SOURCES-1:0] SRC_BYTES =
+      (TX_SOURCES'(1) << TXS_DMA_RD) | (TX_SOURCES'(1) << TXS_DMA_WR);
+
+  // sources as arrays
+  logic [           TX_SOURCES-1:0][        NF-1:0] src_rdy;
+  logic [           TX_SOURCES-1:0]                 src_gnt;
+  logic [           TX_SOURCES-1:0]                 src_req_valid;
+  logic [           TX_SOURCES-1:0]                 src_req_ready;
+  logic [           TX_SOURCES-1:0]                 src_req_write;
+  logic [           TX_SOURCES-1:0][    FUNC_W-1:0] src_req_func;
+  logic [           TX_SOURCES-1:0][      PA_W-1:0] src_req_addr;
+  logic [           TX_SOURCES-1:0][     LEN_W-1:0] src_req_len;
+  logic [           TX_SOURCES-1:0][           3:0] src_req_first_be;
+  logic [           TX_SOURCES-1:0][           3:0] src_req_last_be;
+  logic [           TX_SOURCES-1:0][     TAG_W-1:0] src_req_tag;
+  logic [           TX_SOURCES-1:0]                 src_req_ns;
+  logic [           TX_SOURCES-1:0][  COOKIE_W-1:0] src_req_cookie;
+  logic [           TX_SOURCES-1:0]                 src_data_valid;
+  logic [           TX_SOURCES-1:0]                 src_data_ready;
+  logic [           TX_SOURCES-1:0][    BEAT_W-1:0] src_data;
+  logic [           TX_SOURCES-1:0]                 src_data_last;
+  logic [           TX_SOURCES-1:0][      SEGS-1:0] src_done;
+
+  // pick
+  logic [           FC_CLASSES-1:0]                 gate_two;
+  logic [           FC_CLASSES-1:0]                 gate_one;
+  logic                                             posted_open;
+  logic                                             nonposted_open;
+  logic                                             picked_posted_q;
+  logic                                             picked_nonposted_q;
+  logic [           TX_SOURCES-1:0]                 last_gnt_q;
+  logic [           TX_SOURCES-1:0][   GRANT_W-1:0] waiting_q;
+  logic [           TX_SOURCES-1:0]                 source_open;
+  logic [                   NF-1:0]                 func_open;
+  logic [                   NF-1:0][TX_SOURCES-1:0] rdy_masked;
+  logic                                             pick_valid;
+  logic [               FUNC_W-1:0]                 pick_func;
+  logic [           TX_SOURCES-1:0]                 pick_source;
+  logic [                SRC_W-1:0]                 pick_index;
+  logic [                      2:0]                 pick_size;
+  logic [                   NF-1:0][ DEFICIT_W-1:0] deficit;
+
+  // grant order
+  logic                                             order_full;
+  logic                                             order_empty;
+  logic [              ORDER_W-1:0]                 order_push;
+  logic [              ORDER_W-1:0]                 order_head;
+  logic [$clog2(ORDER_DEPTH+1)-1:0]                 order_count;
+  logic [                SRC_W-1:0]                 order_source;
+  logic [               FUNC_W-1:0]                 order_func;
+  logic [                      2:0]                 order_size;
+
+  // accepted request
+  logic                                             accept;
+  logic                                             accept_write;
+  logic                                             accept_posted;
+  logic                                             accept_counted;
+  logic [                  LEN_W:0]                 accept_dws;
+  logic [            FC_DATA_W-1:0]                 accept_data;
+  logic [              BYTES_W-1:0]                 accept_bytes;
+
+  // packer to beat
+  logic                                             chunk_valid;
+  logic                                             chunk_ready;
+  logic                                             chunk_two;
+  logic                                             chunk_sop;
+  logic [                 SEGS-1:0]                 chunk_eop;
+  logic [              DWIDX_W-1:0]                 chunk_last_dw;
+  logic [                HDR_W-1:0]                 chunk_hdr;
+  logic [               BEAT_W-1:0]                 chunk_data;
+  logic [                SRC_W-1:0]                 chunk_source;
+  logic [               FUNC_W-1:0]                 chunk_func;
+  logic [             COOKIE_W-1:0]                 chunk_cookie;
+  logic                                             chunk_read;
+  logic [                TAG_W-1:0]                 chunk_tag;
+
+  // completion and header acceptance
+  logic                                             cpl_open;
+  logic                                             cpl_taken;
+  logic [                 SEGS-1:0]                 done_valid;
+  logic [                 SEGS-1:0][     SRC_W-1:0] done_source;
+  logic [                 SEGS-1:0][    FUNC_W-1:0] done_func;
+  logic [                 SEGS-1:0][  COOKIE_W-1:0] done_cookie;
+  logic [                 SEGS-1:0]                 done_read;
+  logic [                 SEGS-1:0][     TAG_W-1:0] done_tag;
+
+  // registers and function reset
+  logic [                   NF-1:0][  WEIGHT_W-1:0] weight_q;
+  logic [                      5:0]                 weight_index;
+  logic                                             weight_hit;
+  logic [                   NF-1:0][INFLIGHT_W-1:0] inflight_q;
+
+  // ==========================================================================
+  // Sources as arrays
+  // ==========================================================================
+
+  assign src_rdy[TXS_DMA_RD] = src_dma_rd.rdy;
+  assign src_rdy[TXS_DMA_WR] = src_dma_wr.rdy;
+  assign src_rdy[TXS_WALK] = src_walk.rdy;
+  assign src_rdy[TXS_RING] = src_ring.rdy;
+  assign src_rdy[TXS_INV_WR] = src_inv_wr.rdy;
+  assign src_rdy[TXS_MSIX] = src_msix.rdy;
+
+  assign src_req_valid = {
+    src_msix.req_valid,
+    src_inv_wr.req_valid,
+    src_ring.req_valid,
+    src_walk.req_valid,
+    src_dma_wr.req_valid,
+    src_dma_rd.req_valid
+  };
+  assign src_req_write = {
+    src_msix.req_write,
+    src_inv_wr.req_write,
+    src_ring.req_write,
+    src_walk.req_write,
+    src_dma_wr.req_write,
+    src_dma_rd.req_write
+  };
+  assign src_req_func = {
+    src_msix.req_func,
+    src_inv_wr.req_func,
+    src_ring.req_func,
+    src_walk.req_func,
+    src_dma_wr.req_func,
+    src_dma_rd.req_func
+  };
+  assign src_req_addr = {
+    src_msix.req_addr,
+    src_inv_wr.req_addr,
+    src_ring.req_addr,
+    src_walk.req_addr,
+    src_dma_wr.req_addr,
+    src_dma_rd.req_addr
+  };
+  assign src_req_len = {
+    src_msix.req_len,
+    src_inv_wr.req_len,
+    src_ring.req_len,
+    src_walk.req_len,
+    src_dma_wr.req_len,
+    src_dma_rd.req_len
+  };
+  assign src_req_first_be = {
+    src_msix.req_first_be,
+    src_inv_wr.req_first_be,
+    src_ring.req_first_be,
+    src_walk.req_first_be,
+    src_dma_wr.req_first_be,
+    src_dma_rd.req_first_be
+  };
+  assign src_req_last_be = {
+    src_msix.req_last_be,
+    src_inv_wr.req_last_be,
+    src_ring.req_last_be,
+    src_walk.req_last_be,
+    src_dma_wr.req_last_be,
+    src_dma_rd.req_last_be
+  };
+  assign src_req_tag = {
+    src_msix.req_tag,
+    src_inv_wr.req_tag,
+    src_ring.req_tag,
+    src_walk.req_tag,
+    src_dma_wr.req_tag,
+    src_dma_rd.req_tag
+  };
+  assign src_req_ns = {
+    src_msix.req_ns,
+    src_inv_wr.req_ns,
+    src_ring.req_ns,
+    src_walk.req_ns,
+    src_dma_wr.req_ns,
+    src_dma_rd.req_ns
+  };
+  assign src_req_cookie = {
+    src_msix.req_cookie,
+    src_inv_wr.req_cookie,
+    src_ring.req_cookie,
+    src_walk.req_cookie,
+    src_dma_wr.req_cookie,
+    src_dma_rd.req_cookie
+  };
+  assign src_data_valid = {
+    src_msix.data_valid,
+    src_inv_wr.data_valid,
+    src_ring.data_valid,
+    src_walk.data_valid,
+    src_dma_wr.data_valid,
+    src_dma_rd.data_valid
+  };
+  assign src_data = {
+    src_msix.data, src_inv_wr.data, src_ring.data, src_walk.data, src_dma_wr.data, src_dma_rd.data
+  };
+  assign src_data_last = {
+    src_msix.data_last,
+    src_inv_wr.data_last,
+    src_ring.data_last,
+    src_walk.data_last,
+    src_dma_wr.data_last,
+    src_dma_rd.data_last
+  };
+
+  assign src_dma_rd.gnt = src_gnt[TXS_DMA_RD];
+  assign src_dma_wr.gnt = src_gnt[TXS_DMA_WR];
+  assign src_walk.gnt = src_gnt[TXS_WALK];
+  assign src_ring.gnt = src_gnt[TXS_RING];
+  assign src_inv_wr.gnt = src_gnt[TXS_INV_WR];
+  assign src_msix.gnt = src_gnt[TXS_MSIX];
+  assign src_dma_rd.gnt_func = pick_func;
+  assign src_dma_wr.gnt_func = pick_func;
+  assign src_walk.gnt_func = pick_func;
+  assign src_ring.gnt_func = pick_func;
+  assign src_inv_wr.gnt_func = pick_func;
+  assign src_msix.gnt_func = pick_func;
+  assign src_dma_rd.req_ready = src_req_ready[TXS_DMA_RD];
+  assign src_dma_wr.req_ready = src_req_ready[TXS_DMA_WR];
+  assign src_walk.req_ready = src_req_ready[TXS_WALK];
+  assign src_ring.req_ready = src_req_ready[TXS_RING];
+  assign src_inv_wr.req_ready = src_req_ready[TXS_INV_WR];
+  assign src_msix.req_ready = src_req_ready[TXS_MSIX];
+  assign src_dma_rd.data_ready = src_data_ready[TXS_DMA_RD];
+  assign src_dma_wr.data_ready = src_data_ready[TXS_DMA_WR];
+  assign src_walk.data_ready = src_data_ready[TXS_WALK];
+  assign src_ring.data_ready = src_data_ready[TXS_RING];
+  assign src_inv_wr.data_ready = src_data_ready[TXS_INV_WR];
+  assign src_msix.data_ready = src_data_ready[TXS_MSIX];
+  assign src_dma_rd.done = src_done[TXS_DMA_RD];
+  assign src_dma_wr.done = src_done[TXS_DMA_WR];
+  assign src_walk.done = src_done[TXS_WALK];
+  assign src_ring.done = src_done[TXS_RING];
+  assign src_inv_wr.done = src_done[TXS_INV_WR];
+  assign src_msix.done = src_done[TXS_MSIX];
+  assign src_dma_rd.done_cookie = done_cookie;
+  assign src_dma_wr.done_cookie = done_cookie;
+  assign src_walk.done_cookie = done_cookie;
+  assign src_ring.done_cookie = done_cookie;
+  assign src_inv_wr.done_cookie = done_cookie;
+  assign src_msix.done_cookie = done_cookie;
+
+  // the function is taken from the grant order, the line count from the length
+  logic unused_source_fields;
+  assign unused_source_fields = ^{src_req_func, src_data_last};
+
+  // ==========================================================================
+  // Pick masks
+  // ==========================================================================
+
+  // With room for two maximum TLPs a class is open every cycle. With room
+  // for one only, the cycle after a pick of that class is skipped, because
+  // the gate does not yet include that pick.
+  assign posted_open = gate_two[FC_POSTED] || (gate_one[FC_POSTED] && !picked_posted_q);
+  assign nonposted_open = gate_two[FC_NONPOSTED] || (gate_one[FC_NONPOSTED] && !picked_nonposted_q);
+
+  always_comb begin
+    for (int s = 0; s < TX_SOURCES; s++) begin
+      source_open[s] = (SRC_POSTED[s] ? posted_open : nonposted_open) && !last_gnt_q[s] &&
+          (waiting_q[s] < GRANT_W'(GNT_DEPTH)) && !order_full;
+    end
+    for (int f = 0; f < NF; f++) begin
+      func_open[f] = func.link_up && func.bme[f] && !func.quiesce[f];
+      for (int s = 0; s < TX_SOURCES; s++) begin
+        rdy_masked[f][s] = src_rdy[s][f] && func_open[f] && source_open[s];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Deficit round robin
+  // ==========================================================================
+
+  ebl_tx_drr #(
+      .NF       (NF),
+      .WEIGHT_W (WEIGHT_W),
+      .DEFICIT_W(DEFICIT_W),
+      .BYTES_W  (BYTES_W)
+  ) u_drr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rdy         (rdy_masked),
+      .weight      (weight_q),
+      .flush       (func.quiesce),
+      .charge_valid(accept),
+      .charge_func (order_func),
+      .charge_bytes(accept_bytes),
+      .pick_valid  (pick_valid),
+      .pick_func   (pick_func),
+      .pick_source (pick_source),
+      .deficit     (deficit)
+  );
+
+  assign src_gnt = pick_valid ? pick_source : '0;
+
+  always_comb begin
+    pick_index = '0;
+    for (int s = 0; s < TX_SOURCES; s++) begin
+      if (pick_source[s]) begin
+        pick_index = SRC_W'(s);
+      end
+    end
+    pick_size = '0;
+    for (int f = 0; f < NF; f++) begin
+      if (pick_func == FUNC_W'(f)) begin
+        pick_size = func.mps[f];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      picked_posted_q    <= 1'b0;
+      picked_nonposted_q <= 1'b0;
+      last_gnt_q         <= '0;
+    end else begin
+      picked_posted_q    <= pick_valid && |(pick_source & SRC_POSTED);
+      picked_nonposted_q <= pick_valid && |(pick_source & ~SRC_POSTED);
+      last_gnt_q         <= src_gnt;
+    end
+  end
+
+  // grants waiting for their request, per source
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      for (int s = 0; s < TX_SOURCES; s++) begin
+        waiting_q[s] <= waiting_q[s] + GRANT_W'(src_gnt[s]) -
+            GRANT_W'(src_req_valid[s] && src_req_ready[s]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Grant order
+  // ==========================================================================
+
+  assign order_push = {pick_index, pick_func, pick_size};
+
+  ebl_sync_fifo #(
+      .WIDTH(ORDER_W),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .push     (pick_valid),
+      .push_data(order_push),
+      .full     (order_full),
+      .pop      (accept),
+      .pop_data (order_head),
+      .empty    (order_empty),
+      .count    (order_count)
+  );
+
+  assign {order_source, order_func, order_size} = order_head;
+
+  logic unused_order_count;
+  assign unused_order_count = ^order_count;
+
+  // ==========================================================================
+  // Packer
+  // ==========================================================================
+
+  ebl_tx_packer #(
+      .NF   (NF),
+      .SRC_W(SRC_W)
+  ) u_packer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rid          (func.rid),
+      .order_valid  (!order_empty),
+      .order_source (order_source),
+      .order_func   (order_func),
+      .req_valid    (src_req_valid),
+      .req_ready    (src_req_ready),
+      .req_write    (src_req_write),
+      .req_addr     (src_req_addr),
+      .req_len      (src_req_len),
+      .req_first_be (src_req_first_be),
+      .req_last_be  (src_req_last_be),
+      .req_tag      (src_req_tag),
+      .req_ns       (src_req_ns),
+      .req_cookie   (src_req_cookie),
+      .data_valid   (src_data_valid),
+      .data_ready   (src_data_ready),
+      .data         (src_data),
+      .accept       (accept),
+      .accept_write (accept_write),
+      .accept_dws   (accept_dws),
+      .chunk_valid  (chunk_valid),
+      .chunk_ready  (chunk_ready),
+      .chunk_two    (chunk_two),
+      .chunk_sop    (chunk_sop),
+      .chunk_eop    (chunk_eop),
+      .chunk_last_dw(chunk_last_dw),
+      .chunk_hdr    (chunk_hdr),
+      .chunk_data   (chunk_data),
+      .chunk_source (chunk_source),
+      .chunk_func   (chunk_func),
+      .chunk_cookie (chunk_cookie),
+      .chunk_read   (chunk_read),
+      .chunk_tag    (chunk_tag)
+  );
+
+  ebl_tx_beat #(
+      .SRC_W(SRC_W)
+  ) u_beat (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .chunk_valid  (chunk_valid),
+      .chunk_ready  (chunk_ready),
+      .chunk_two    (chunk_two),
+      .chunk_sop    (chunk_sop),
+      .chunk_eop    (chunk_eop),
+      .chunk_last_dw(chunk_last_dw),
+      .chunk_hdr    (chunk_hdr),
+      .chunk_data   (chunk_data),
+      .chunk_source (chunk_source),
+      .chunk_func   (chunk_func),
+      .chunk_cookie (chunk_cookie),
+      .chunk_read   (chunk_read),
+      .chunk_tag    (chunk_tag),
+      .cpl          (cpl),
+      .cpl_open     (cpl_open),
+      .cpl_taken    (cpl_taken),
+      .ctl          (ctl),
+      .done_valid   (done_valid),
+      .done_source  (done_source),
+      .done_func    (done_func),
+      .done_cookie  (done_cookie),
+      .done_read    (done_read),
+      .done_tag     (done_tag)
+  );
+
+  always_comb begin
+    for (int i = 0; i < SEGS; i++) begin
+      for (int s = 0; s < TX_SOURCES; s++) begin
+        src_done[s][i] = done_valid[i] && done_source[i] == SRC_W'(s);
+      end
+      tag_issue.valid[i] = done_valid[i] && done_read[i];
+      tag_issue.tag[i]   = done_tag[i];
+    end
+  end
+
+  // ==========================================================================
+  // Credits
+  // ==========================================================================
+
+  // data credits of a write: 16 bytes each, length 0 meaning 1024 DWs
+  always_comb begin
+    accept_posted  = 1'b0;
+    accept_counted = 1'b0;
+    for (int s = 0; s < TX_SOURCES; s++) begin
+      if (order_source == SRC_W'(s)) begin
+        accept_posted  = SRC_POSTED[s];
+        accept_counted = SRC_BYTES[s];
+      end
+    end
+  end
+
+  assign accept_data = accept_write ? FC_DATA_W'((accept_dws + (LEN_W + 1)'(3)) >> 2) : '0;
+  assign accept_bytes = accept_counted ? BYTES_W'({accept_dws, 2'b00}) : BYTES_W'(OTHER_BYTES);
+
+  // A completion stays in the packer for a cycle at least, so the gate has
+  // always charged the previous one and one TLP of room is enough.
+  assign cpl_open = gate_two[FC_COMPLETION] || gate_one[FC_COMPLETION];
+
+  ebl_tx_credit #(
+      .NF(NF)
+  ) u_credit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link_up      (func.link_up),
+      .mps          (func.mps),
+      .hdr_limit    (fc.hdr_limit),
+      .data_limit   (fc.data_limit),
+      .hdr_inf      (fc.hdr_inf),
+      .data_inf     (fc.data_inf),
+      .pick_valid   (pick_valid),
+      .pick_posted  (|(pick_source & SRC_POSTED)),
+      .pick_size    (pick_size),
+      .accept_valid (accept),
+      .accept_posted(accept_posted),
+      .accept_size  (order_size),
+      .accept_data  (accept_data),
+      .cpl_valid    (cpl_taken),
+      .cpl_data     (cpl.has_data),
+      .gate_two     (gate_two),
+      .gate_one     (gate_one)
+  );
+
+  // ==========================================================================
+  // Weight registers
+  // ==========================================================================
+
+  assign weight_index = regs.req_addr[7:2];
+  assign weight_hit   = (regs.req_addr[REG_ADDR_W-1:8] == REG_DRR_WEIGHT[REG_ADDR_W-1:8]) &&
+      (int'(weight_index) < NF) && (regs.req_func == '0);
+  assign regs.req_ready = 1'b1;
+
+  // weights are PF registers, so only a reset of the PF restores them
+  always_ff @(posedge clk) begin
+    if (!rst_n || func.quiesce[0]) begin
+      for (int f = 0; f < NF; f++) begin
+        weight_q[f] <= DRR_WEIGHT_RESET;
+      end
+    end else if (regs.req_valid && regs.req_write && weight_hit) begin
+      for (int f = 0; f < NF; f++) begin
+        if (weight_index == 6'(f)) begin
+          if (regs.req_be[0]) begin
+            weight_q[f][7:0] <= regs.req_wdata[7:0];
+          end
+          if (regs.req_be[1]) begin
+            weight_q[f][15:8] <= regs.req_wdata[15:8];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regs.rsp_valid <= 1'b0;
+      regs.rsp_err   <= 1'b0;
+      regs.rsp_rdata <= '0;
+    end else begin
+      regs.rsp_valid <= regs.req_valid;
+      regs.rsp_err   <= regs.req_valid && !weight_hit;
+      regs.rsp_rdata <= '0;
+      for (int f = 0; f < NF; f++) begin
+        if (regs.req_valid && !regs.req_write && weight_hit && weight_index == 6'(f)) begin
+          regs.rsp_rdata <= 32'(weight_q[f]);
+        end
+      end
+    end
+  end
+
+  logic unused_reg_fields;
+  assign unused_reg_fields = ^{regs.req_addr[1:0], regs.req_be[3:2], regs.req_wdata[31:16]};
+
+  // ==========================================================================
+  // Function reset
+  // ==========================================================================
+
+  // TLPs of a function between its pick and the acceptance of its header
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+    end else begin
+      for (int f = 0; f < NF; f++) begin
+        inflight_q[f] <= inflight_q[f] + INFLIGHT_W'(pick_valid && pick_func == FUNC_W'(f)) -
+            INFLIGHT_W'(done_valid[0] && done_func[0] == FUNC_W'(f)) -
+            INFLIGHT_W'(done_valid[1] && done_func[1] == FUNC_W'(f));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      flr_ack[f] = func.quiesce[f] && inflight_q[f] == '0;
+    end
+  end
+
+  logic unused_func_fields;
+  assign unused_func_fields = ^{func.mrrs, func.msix_en, func.msix_mask};
+
+endmodule

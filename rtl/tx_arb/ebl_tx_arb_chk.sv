@@ -1,0 +1,255 @@
+// ============================================================================
+// ebl_tx_arb_chk.sv : assertions of the transmit arbiter
+// ============================================================================
+
+module ebl_tx_arb_chk
+  import ebl_pkg::*;
+#(
+    parameter int NF      = 33,
+    parameter int GRANT_W = $clog2(GNT_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                 link_up,
+    input logic [FC_CLASSES-1:0][ FC_HDR_W-1:0] hdr_limit,
+    input logic [FC_CLASSES-1:0][FC_DATA_W-1:0] data_limit,
+    input logic [FC_CLASSES-1:0]                hdr_inf,
+    input logic [FC_CLASSES-1:0]                data_inf,
+
+    input logic                           tx_valid,
+    input logic                           tx_ready,
+    input logic [  SEGS-1:0]              tx_sop,
+    input logic [  SEGS-1:0]              tx_eop,
+    input logic [  SEGS-1:0][DWIDX_W-1:0] tx_last_dw,
+    input logic [  SEGS-1:0][  HDR_W-1:0] tx_hdr,
+    input logic [BEAT_W-1:0]              tx_data,
+
+    input logic [TX_SOURCES-1:0][     NF-1:0] src_rdy,
+    input logic [TX_SOURCES-1:0]              src_gnt,
+    input logic [    FUNC_W-1:0]              pick_func,
+    input logic [TX_SOURCES-1:0]              src_req_valid,
+    input logic [TX_SOURCES-1:0]              src_req_ready,
+    input logic [TX_SOURCES-1:0]              src_data_valid,
+    input logic [TX_SOURCES-1:0]              src_data_ready,
+    input logic [TX_SOURCES-1:0]              src_data_last,
+    input logic [TX_SOURCES-1:0][ FUNC_W-1:0] src_req_func,
+    input logic [TX_SOURCES-1:0][GRANT_W-1:0] waiting_q,
+
+    input logic [       2:0] order_source,
+    input logic [FUNC_W-1:0] order_func,
+    input logic              order_full,
+    input logic              order_empty,
+    input logic              accept,
+
+    input logic cpl_valid,
+    input logic cpl_ready,
+    input logic cpl_open,
+
+    input logic [NF-1:0][19:0] deficit,
+    input logic [NF-1:0][ 5:0] inflight_q,
+    input logic [NF-1:0]       bme,
+    input logic [NF-1:0]       quiesce
+);
+
+  // ==========================================================================
+  // Controller stream
+  // ==========================================================================
+
+  logic open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else if (tx_valid && tx_ready) begin
+      if (tx_sop[1] || !tx_eop[0]) begin
+        open_q <= !tx_eop[1];
+      end else begin
+        open_q <= 1'b0;
+      end
+    end
+  end
+
+  a_tx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_valid && !tx_ready |=> tx_valid && $stable(
+      tx_sop
+  ) && $stable(
+      tx_eop
+  ) && $stable(
+      tx_hdr
+  ) && $stable(
+      tx_last_dw
+  ));
+
+  // segment 0 is always used, a TLP in progress continues without a gap
+  a_tx_seg0_active :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> tx_sop[0] || open_q);
+
+  a_tx_no_sop_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && open_q |-> !tx_sop[0]);
+
+  a_tx_seg1_continues :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && !tx_eop[0] |-> !tx_sop[1]);
+
+  a_tx_seg1_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_valid && tx_eop[0] && tx_eop[1] |-> tx_sop[1]);
+
+  // ==========================================================================
+  // Sources
+  // ==========================================================================
+
+  for (genvar s = 0; s < TX_SOURCES; s++) begin : g_source
+    a_gnt_rdy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      src_gnt[s] |-> src_rdy[s][pick_func] && bme[pick_func] && !quiesce[pick_func]);
+
+    a_gnt_spaced :
+    assert property (@(posedge clk) disable iff (!rst_n) src_gnt[s] |=> !src_gnt[s]);
+
+    a_gnt_depth :
+    assert property (@(posedge clk) disable iff (!rst_n) waiting_q[s] <= GRANT_W'(GNT_DEPTH));
+
+    a_req_after_gnt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      src_req_valid[s] && src_req_ready[s] |-> waiting_q[s] != '0);
+  end
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(src_gnt));
+
+  a_req_func :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept |-> src_req_func[order_source] == order_func);
+
+  a_order_push :
+  assert property (@(posedge clk) disable iff (!rst_n) |src_gnt |-> !order_full);
+
+  a_order_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !order_empty);
+
+  a_one_data_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(src_data_valid & src_data_ready));
+
+  a_cpl_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl_ready |-> cpl_open);
+
+  logic unused_data_last;
+  assign unused_data_last = ^{src_data_last, tx_data};
+
+  // ==========================================================================
+  // Credits of every TLP sent
+  // ==========================================================================
+
+  // Counted here from the headers on the wire, independently of the gates.
+  logic          [FC_CLASSES-1:0][ FC_HDR_W-1:0] hdr_sent_q;
+  logic          [FC_CLASSES-1:0][FC_DATA_W-1:0] data_sent_q;
+  logic          [FC_CLASSES-1:0][ FC_HDR_W-1:0] hdr_sent;
+  logic          [FC_CLASSES-1:0][FC_DATA_W-1:0] data_sent;
+  logic          [FC_CLASSES-1:0]                over_limit;
+  logic          [      SEGS-1:0]                sent_data;
+  logic          [      SEGS-1:0][         10:0] sent_dws;
+  ebl_fc_class_e [      SEGS-1:0]                sent_class;
+
+  always_comb begin
+    for (int s = 0; s < SEGS; s++) begin
+      sent_data[s] = tx_hdr[s][30];
+      sent_dws[s] = (tx_hdr[s][9:0] == '0) ? 11'd1024 : {1'b0, tx_hdr[s][9:0]};
+      sent_class[s] = (tx_hdr[s][28:24] == TYPE_CPL) ? FC_COMPLETION :
+          (sent_data[s] ? FC_POSTED : FC_NONPOSTED);
+    end
+  end
+
+  always_comb begin
+    hdr_sent   = hdr_sent_q;
+    data_sent  = data_sent_q;
+    over_limit = '0;
+    for (int s = 0; s < SEGS; s++) begin
+      if (tx_valid && tx_ready && tx_sop[s]) begin
+        hdr_sent[sent_class[s]] = hdr_sent[sent_class[s]] + 1'b1;
+        if (sent_data[s]) begin
+          data_sent[sent_class[s]] = data_sent[sent_class[s]] +
+              FC_DATA_W'((sent_dws[s] + 11'd3) >> 2);
+        end
+        if (!hdr_inf[sent_class[s]] && (hdr_limit[sent_class[s]] - hdr_sent[sent_class[s]]) >
+            FC_HDR_W'(1 << (FC_HDR_W - 1))) begin
+          over_limit[sent_class[s]] = 1'b1;
+        end
+        if (!data_inf[sent_class[s]] && (data_limit[sent_class[s]] - data_sent[sent_class[s]]) >
+            FC_DATA_W'(1 << (FC_DATA_W - 1))) begin
+          over_limit[sent_class[s]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_up) begin
+      hdr_sent_q  <= '0;
+      data_sent_q <= '0;
+    end else begin
+      hdr_sent_q  <= hdr_sent;
+      data_sent_q <= data_sent;
+    end
+  end
+
+  a_credit_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) over_limit == '0);
+
+  // ==========================================================================
+  // Deficits and function reset
+  // ==========================================================================
+
+  for (genvar f = 0; f < NF; f++) begin : g_func
+    // never below -2^18 nor above the largest weight
+    a_deficit_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      deficit[f][19] ? deficit[f][19:18] == 2'b11 : deficit[f] <= 20'hFFFF);
+
+    a_inflight_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n) inflight_q[f] != '1);
+  end
+
+endmodule
+
+bind ebl_tx_arb ebl_tx_arb_chk #(
+    .NF(NF)
+) u_ebl_tx_arb_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .link_up       (func.link_up),
+    .hdr_limit     (fc.hdr_limit),
+    .data_limit    (fc.data_limit),
+    .hdr_inf       (fc.hdr_inf),
+    .data_inf      (fc.data_inf),
+    .tx_valid      (ctl.valid),
+    .tx_ready      (ctl.ready),
+    .tx_sop        (ctl.sop),
+    .tx_eop        (ctl.eop),
+    .tx_last_dw    (ctl.last_dw),
+    .tx_hdr        (ctl.hdr),
+    .tx_data       (ctl.data),
+    .src_rdy       (src_rdy),
+    .src_gnt       (src_gnt),
+    .pick_func     (pick_func),
+    .src_req_valid (src_req_valid),
+    .src_req_ready (src_req_ready),
+    .src_data_valid(src_data_valid),
+    .src_data_ready(src_data_ready),
+    .src_data_last (src_data_last),
+    .src_req_func  (src_req_func),
+    .waiting_q     (waiting_q),
+    .order_source  (order_source),
+    .order_func    (order_func),
+    .order_full    (order_full),
+    .order_empty   (order_empty),
+    .accept        (accept),
+    .cpl_valid     (cpl.valid),
+    .cpl_ready     (cpl.ready),
+    .cpl_open      (cpl_open),
+    .deficit       (deficit),
+    .inflight_q    (inflight_q),
+    .bme           (func.bme),
+    .quiesce       (func.quiesce)
+);

@@ -1,0 +1,309 @@
+// ============================================================================
+// ebl_tx_beat.sv : segment queue and transmit beat packing
+// ============================================================================
+
+module ebl_tx_beat
+  import ebl_pkg::*;
+#(
+    parameter int SRC_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // segments of request TLPs
+    input  logic                chunk_valid,
+    output logic                chunk_ready,
+    input  logic                chunk_two,
+    input  logic                chunk_sop,
+    input  logic [    SEGS-1:0] chunk_eop,
+    input  logic [ DWIDX_W-1:0] chunk_last_dw,
+    input  logic [   HDR_W-1:0] chunk_hdr,
+    input  logic [  BEAT_W-1:0] chunk_data,
+    input  logic [   SRC_W-1:0] chunk_source,
+    input  logic [  FUNC_W-1:0] chunk_func,
+    input  logic [COOKIE_W-1:0] chunk_cookie,
+    input  logic                chunk_read,
+    input  logic [   TAG_W-1:0] chunk_tag,
+
+    // MMIO completion
+           ebl_tx_cpl_if.arb cpl,
+    input  logic             cpl_open,
+    output logic             cpl_taken,
+
+    ebl_ctl_tx_if.packer ctl,
+
+    // headers accepted by the controller
+    output logic [SEGS-1:0]               done_valid,
+    output logic [SEGS-1:0][   SRC_W-1:0] done_source,
+    output logic [SEGS-1:0][  FUNC_W-1:0] done_func,
+    output logic [SEGS-1:0][COOKIE_W-1:0] done_cookie,
+    output logic [SEGS-1:0]               done_read,
+    output logic [SEGS-1:0][   TAG_W-1:0] done_tag
+);
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  typedef struct packed {
+    logic                sop;
+    logic                eop;
+    logic [DWIDX_W-1:0]  last_dw;
+    logic [HDR_W-1:0]    hdr;
+    logic [SEG_W-1:0]    data;
+    logic                request;
+    logic [SRC_W-1:0]    source;
+    logic [FUNC_W-1:0]   func;
+    logic [COOKIE_W-1:0] cookie;
+    logic                read;
+    logic [TAG_W-1:0]    tag;
+  } segment_t;
+
+  localparam int QUEUE_DEPTH = 5;
+  localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int PUSH_ROOM = QUEUE_DEPTH - SEGS;
+
+  typedef enum logic [1:0] {
+    PICK_NONE,
+    PICK_HEAD,
+    PICK_NEXT,
+    PICK_CPL
+  } pick_e;
+
+  segment_t [QUEUE_DEPTH-1:0] queue_q;
+  segment_t [QUEUE_DEPTH-1:0] queue_next;
+  logic     [    COUNT_W-1:0] kept;
+  logic     [    COUNT_W-1:0] count_q;
+  segment_t [       SEGS-1:0] push_segment;
+  logic     [            1:0] push_count;
+  logic     [            1:0] pop_count;
+
+  logic                       cpl_valid_q;
+  segment_t                   cpl_q;
+  segment_t                   cpl_segment;
+  logic     [      HDR_W-1:0] cpl_header;
+
+  logic                       open_q;
+  logic                       out_load;
+  pick_e                      pick0;
+  pick_e                      pick1;
+  logic                       formed;
+  logic                       open_next;
+  segment_t [       SEGS-1:0] out_next;
+  segment_t [       SEGS-1:0] out_q;
+  logic                       out_valid_q;
+  logic     [       SEGS-1:0] out_active_q;
+
+  // ==========================================================================
+  // Segment queue
+  // ==========================================================================
+
+  assign chunk_ready = count_q <= COUNT_W'(PUSH_ROOM);
+
+  always_comb begin
+    push_segment[0]         = '0;
+    push_segment[0].sop     = chunk_sop;
+    push_segment[0].eop     = chunk_eop[0];
+    push_segment[0].last_dw = chunk_last_dw;
+    push_segment[0].hdr     = chunk_hdr;
+    push_segment[0].data    = chunk_data[SEG_W-1:0];
+    push_segment[0].request = 1'b1;
+    push_segment[0].source  = chunk_source;
+    push_segment[0].func    = chunk_func;
+    push_segment[0].cookie  = chunk_cookie;
+    push_segment[0].read    = chunk_read;
+    push_segment[0].tag     = chunk_tag;
+    push_segment[1]         = push_segment[0];
+    push_segment[1].sop     = 1'b0;
+    push_segment[1].eop     = chunk_eop[1];
+    push_segment[1].data    = chunk_data[BEAT_W-1:SEG_W];
+  end
+
+  assign push_count = (chunk_valid && chunk_ready) ? (chunk_two ? 2'd2 : 2'd1) : 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_q - COUNT_W'(pop_count) + COUNT_W'(push_count);
+    end
+  end
+
+  // entries shift down by the pops, pushes land behind what remains
+  always_comb begin
+    kept = count_q - COUNT_W'(pop_count);
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      queue_next[i] = queue_q[i];
+      if (COUNT_W'(i) < kept) begin
+        if (pop_count == 2'd1) begin
+          queue_next[i] = queue_q[(i+1)%QUEUE_DEPTH];
+        end else if (pop_count == 2'd2) begin
+          queue_next[i] = queue_q[(i+2)%QUEUE_DEPTH];
+        end
+      end else if (COUNT_W'(i) == kept) begin
+        queue_next[i] = push_segment[0];
+      end else if (COUNT_W'(i) == kept + COUNT_W'(1)) begin
+        queue_next[i] = push_segment[1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    queue_q <= queue_next;
+  end
+
+  // ==========================================================================
+  // MMIO completion
+  // ==========================================================================
+
+  always_comb begin
+    cpl_header          = '0;
+    cpl_header[31:29]   = cpl.has_data ? FMT_3DW_DATA : FMT_3DW_NODATA;
+    cpl_header[28:24]   = TYPE_CPL;
+    cpl_header[23]      = cpl.hdr.tag[9];
+    cpl_header[22:20]   = cpl.hdr.tc;
+    cpl_header[19]      = cpl.hdr.tag[8];
+    cpl_header[18]      = cpl.hdr.attr[ATTR_IDO];
+    cpl_header[14]      = cpl.hdr.ep;
+    cpl_header[13]      = cpl.hdr.attr[ATTR_RO];
+    cpl_header[12]      = cpl.hdr.attr[ATTR_NS];
+    cpl_header[9:0]     = cpl.hdr.length;
+    cpl_header[63:48]   = cpl.hdr.completer;
+    cpl_header[47:45]   = cpl.hdr.status;
+    cpl_header[44]      = cpl.hdr.bcm;
+    cpl_header[43:32]   = cpl.hdr.byte_count;
+    cpl_header[95:80]   = cpl.hdr.requester;
+    cpl_header[79:72]   = cpl.hdr.tag[7:0];
+    cpl_header[70:64]   = cpl.hdr.lower_addr;
+    cpl_segment         = '0;
+    cpl_segment.sop     = 1'b1;
+    cpl_segment.eop     = 1'b1;
+    cpl_segment.last_dw = cpl.has_data ? DWIDX_W'(cpl.hdr.length - LEN_W'(1)) : '0;
+    cpl_segment.hdr     = cpl_header;
+    cpl_segment.data    = SEG_W'(cpl.data);
+  end
+
+  assign cpl.ready = !cpl_valid_q && cpl_open;
+  assign cpl_taken = cpl.valid && cpl.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_valid_q <= 1'b0;
+    end else if (cpl_taken) begin
+      cpl_valid_q <= 1'b1;
+    end else if (out_load && (pick0 == PICK_CPL || pick1 == PICK_CPL)) begin
+      cpl_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpl_taken) begin
+      cpl_q <= cpl_segment;
+    end
+  end
+
+  // ==========================================================================
+  // Beat forming
+  // ==========================================================================
+
+  // A TLP in progress must continue in segment 0, and a TLP that does not
+  // end in segment 0 must continue in segment 1, so a beat is formed only
+  // when every segment it needs is queued. The completion takes the first
+  // free start slot.
+  always_comb begin
+    pick0 = PICK_NONE;
+    pick1 = PICK_NONE;
+    if (open_q || !cpl_valid_q) begin
+      if (count_q != '0) begin
+        if (queue_q[0].eop) begin
+          pick0 = PICK_HEAD;
+          if (cpl_valid_q) begin
+            pick1 = PICK_CPL;
+          end else if (count_q >= COUNT_W'(2)) begin
+            pick1 = PICK_NEXT;
+          end
+        end else if (count_q >= COUNT_W'(2)) begin
+          pick0 = PICK_HEAD;
+          pick1 = PICK_NEXT;
+        end
+      end
+    end else begin
+      pick0 = PICK_CPL;
+      if (count_q != '0) begin
+        pick1 = PICK_HEAD;
+      end
+    end
+  end
+
+  assign formed   = pick0 != PICK_NONE;
+  assign out_load = !out_valid_q || ctl.ready;
+
+  always_comb begin
+    pop_count = '0;
+    if (out_load) begin
+      pop_count = 2'(pick0 == PICK_HEAD) + 2'(pick1 == PICK_HEAD) + 2'(pick1 == PICK_NEXT);
+    end
+  end
+
+  always_comb begin
+    out_next  = '0;
+    open_next = 1'b0;
+    case (pick0)
+      PICK_HEAD: out_next[0] = queue_q[0];
+      PICK_CPL:  out_next[0] = cpl_q;
+      default:   out_next[0] = '0;
+    endcase
+    case (pick1)
+      PICK_HEAD: out_next[1] = queue_q[0];
+      PICK_NEXT: out_next[1] = queue_q[1];
+      PICK_CPL:  out_next[1] = cpl_q;
+      default:   out_next[1] = '0;
+    endcase
+    if (pick1 == PICK_HEAD || pick1 == PICK_NEXT) begin
+      open_next = !out_next[1].eop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      out_active_q <= '0;
+      open_q       <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q  <= formed;
+      out_active_q <= {pick1 != PICK_NONE, pick0 != PICK_NONE};
+      if (formed) begin
+        open_q <= open_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      out_q <= out_next;
+    end
+  end
+
+  // ==========================================================================
+  // Controller and cpl_header acceptance
+  // ==========================================================================
+
+  assign ctl.valid = out_valid_q;
+  assign ctl.data  = {out_q[1].data, out_q[0].data};
+
+  always_comb begin
+    for (int s = 0; s < SEGS; s++) begin
+      ctl.sop[s]     = out_active_q[s] && out_q[s].sop;
+      ctl.eop[s]     = out_active_q[s] && out_q[s].eop;
+      ctl.last_dw[s] = out_q[s].last_dw;
+      ctl.hdr[s]     = out_q[s].hdr;
+      done_valid[s]  = out_valid_q && ctl.ready && ctl.sop[s] && out_q[s].request;
+      done_source[s] = out_q[s].source;
+      done_func[s]   = out_q[s].func;
+      done_cookie[s] = out_q[s].cookie;
+      done_read[s]   = out_q[s].read;
+      done_tag[s]    = out_q[s].tag;
+    end
+  end
+
+endmodule
