@@ -1,0 +1,187 @@
+// ============================================================================
+// ebl_cpl_buf_order.sv : read order lists per AXI ID
+// ============================================================================
+
+module ebl_cpl_buf_order
+  import ebl_pkg::*;
+#(
+    parameter int DONE_SRCS = SEGS + 1,
+    parameter int IDS       = 1 << DMA_ID_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // slot linked at the tail of its ID
+    input logic                open_valid,
+    input logic [  SLOT_W-1:0] open_slot,
+    input logic [DMA_ID_W-1:0] open_id,
+
+    // slot reserved or answered whole
+    input logic              arm_valid,
+    input logic [SLOT_W-1:0] arm_slot,
+    input logic [       5:0] arm_chunks,
+    input logic              arm_error,
+
+    // chunks finished, complete or retired
+    input logic [DONE_SRCS-1:0]             done,
+    input logic [DONE_SRCS-1:0][SLOT_W-1:0] done_slot,
+
+    // slot handed to the drain
+    input  logic              pick_ready,
+    output logic              pick_valid,
+    output logic [SLOT_W-1:0] pick_slot,
+    output logic [       5:0] pick_chunks,
+    output logic              pick_error
+);
+
+  localparam int DONE_CNT_W = $clog2(DONE_SRCS + 1);
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+
+  logic [RD_SLOTS-1:0]               slot_head;
+  logic [RD_SLOTS-1:0]               slot_armed;
+  logic [RD_SLOTS-1:0]               slot_error;
+  logic [RD_SLOTS-1:0][         5:0] slot_chunks;
+  logic [RD_SLOTS-1:0][         5:0] slot_done;
+  logic [RD_SLOTS-1:0][DMA_ID_W-1:0] slot_id;
+  logic [RD_SLOTS-1:0][  SLOT_W-1:0] slot_next;
+  logic [     IDS-1:0][  SLOT_W-1:0] id_tail;
+  logic [     IDS-1:0]               id_busy;
+  logic [RD_SLOTS-1:0]               ready_q;
+
+  // ==========================================================================
+  // Pick, round robin over ready heads
+  // ==========================================================================
+
+  logic [RD_SLOTS-1:0]               pick_req;
+  // the index is enough, the one-hot grant is left unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RD_SLOTS-1:0]               pick_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              pick_found;
+  logic [  SLOT_W-1:0]               pick_idx;
+  logic                              pick_take;
+
+  // ready_q is a cycle old. The head bit masks a slot picked last cycle and
+  // the armed bit one opened again last cycle.
+  assign pick_req = ready_q & slot_head & slot_armed & {RD_SLOTS{pick_ready}};
+
+  ebl_rr_arb #(
+      .N(RD_SLOTS)
+  ) u_pick_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (pick_req),
+      .advance  (pick_take),
+      .gnt      (pick_gnt),
+      .gnt_valid(pick_found),
+      .gnt_idx  (pick_idx)
+  );
+
+  assign pick_take = pick_found;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+    end else begin
+      pick_valid <= pick_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_take) begin
+      pick_slot   <= pick_idx;
+      pick_chunks <= slot_chunks[pick_idx];
+      pick_error  <= slot_error[pick_idx];
+    end
+  end
+
+  // ==========================================================================
+  // List update, the picked slot leaves its ID the cycle after the pick
+  // ==========================================================================
+
+  logic [DMA_ID_W-1:0] pop_id;
+  logic                pop_last;
+  logic                open_empty;
+
+  assign pop_id     = slot_id[pick_slot];
+  assign pop_last   = (id_tail[pop_id] == pick_slot);
+  assign open_empty = !id_busy[open_id] || (pick_valid && pop_last && pop_id == open_id);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_head <= '0;
+      id_busy   <= '0;
+    end else begin
+      if (pick_take) begin
+        slot_head[pick_idx] <= 1'b0;
+      end
+      if (pick_valid) begin
+        if (pop_last) begin
+          id_busy[pop_id] <= 1'b0;
+        end else begin
+          slot_head[slot_next[pick_slot]] <= 1'b1;
+        end
+      end
+      if (open_valid) begin
+        id_busy[open_id] <= 1'b1;
+        if (open_empty) begin
+          slot_head[open_slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (open_valid) begin
+      slot_id[open_slot] <= open_id;
+      id_tail[open_id]   <= open_slot;
+      if (!open_empty) begin
+        slot_next[id_tail[open_id]] <= open_slot;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Chunk counts
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_armed  <= '0;
+      slot_error  <= '0;
+      slot_chunks <= '0;
+      slot_done   <= '0;
+      ready_q     <= '0;
+    end else begin
+      for (int s = 0; s < RD_SLOTS; s++) begin
+        logic [DONE_CNT_W-1:0] hits;
+
+        hits = '0;
+        for (int e = 0; e < DONE_SRCS; e++) begin
+          if (done[e] && done_slot[e] == SLOT_W'(s)) begin
+            hits = hits + 1'b1;
+          end
+        end
+
+        if (open_valid && open_slot == SLOT_W'(s)) begin
+          slot_armed[s] <= 1'b0;
+          slot_error[s] <= 1'b0;
+          slot_done[s]  <= '0;
+        end else begin
+          slot_done[s] <= slot_done[s] + 6'(hits);
+        end
+        if (arm_valid && arm_slot == SLOT_W'(s)) begin
+          slot_armed[s]  <= 1'b1;
+          slot_error[s]  <= arm_error;
+          slot_chunks[s] <= arm_error ? 6'd0 : arm_chunks;
+        end
+
+        ready_q[s] <= slot_armed[s] && (slot_error[s] || slot_done[s] == slot_chunks[s]);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,509 @@
+// ============================================================================
+// ebl_cpl_buf_tags.sv : dynamic tag state and completion decisions
+// ============================================================================
+
+module ebl_cpl_buf_tags
+  import ebl_pkg::*;
+#(
+    parameter int NUM_TAGS  = 512,
+    parameter int BLK_ID_W  = 11,
+    parameter int CTX_DEPTH = NUM_TAGS + INT_TAGS,
+    parameter int CTX_IDX_W = $clog2(CTX_DEPTH),
+    parameter int DMA_IDX_W = $clog2(NUM_TAGS),
+    parameter int ITAG_W    = $clog2(INT_TAGS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // dynamic state reads for the stage before the update
+    input logic [     SEGS-1:0][CTX_IDX_W-1:0] read_tag,
+    input logic [CTX_IDX_W-1:0]                read_retire_tag,
+
+    // checked lanes
+    input logic [SEGS-1:0]                                   c_valid,
+    input logic [SEGS-1:0]                                   c_first,
+    input logic [SEGS-1:0]                                   c_last,
+    input logic [SEGS-1:0]                                   c_malformed,
+    input logic [SEGS-1:0][               3:0]               c_piece,
+    input logic [SEGS-1:0][     CTX_IDX_W-1:0]               c_tag,
+    input logic [SEGS-1:0]                                   c_in_range,
+    input logic [SEGS-1:0][               2:0]               c_status,
+    input logic [SEGS-1:0]                                   c_poisoned,
+    input logic [SEGS-1:0]                                   c_rid_ok,
+    input logic [SEGS-1:0][        FUNC_W-1:0]               c_rid_func,
+    input logic [SEGS-1:0]                                   c_place_ok,
+    input logic [SEGS-1:0][CHUNK_MAX_BLKS-1:0]               c_claim,
+    input logic [SEGS-1:0][CHUNK_MAX_BLKS-1:0]               c_expect,
+    input logic [SEGS-1:0][               3:0]               c_first_blk,
+    input logic [SEGS-1:0][               6:0]               c_pieces,
+    input logic [SEGS-1:0]                                   c_extra,
+    input logic [SEGS-1:0]                                   c_internal,
+    input logic [SEGS-1:0]                                   c_dest,
+    input logic [SEGS-1:0][        SLOT_W-1:0]               c_slot,
+    input logic [SEGS-1:0][        FUNC_W-1:0]               c_func,
+    input logic [SEGS-1:0][CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] c_blocks,
+    input logic [SEGS-1:0][         HDR_W-1:0]               c_raw_hdr,
+
+    // checked retirement
+    input logic                        rc_valid,
+    input logic        [CTX_IDX_W-1:0] rc_tag,
+    input logic                        rc_in_range,
+    input ebl_retire_e                 rc_reason,
+    input logic                        rc_internal,
+    input logic                        rc_dest,
+    input logic        [   SLOT_W-1:0] rc_slot,
+    input logic        [   FUNC_W-1:0] rc_func,
+
+    // allocation and release of tags
+    input logic                                ctx_valid,
+    input logic [CTX_IDX_W-1:0]                ctx_tag,
+    input logic [     SEGS-1:0]                release_now,
+    input logic [     SEGS-1:0][CTX_IDX_W-1:0] release_now_tag,
+
+    // drain look-up of a finished tag
+    input  logic [DMA_IDX_W-1:0] drain_tag,
+    output logic                 drain_okay,
+    output logic                 drain_quarantine,
+
+    // block writes
+    output logic [SEGS-1:0][1:0]               d_write,
+    output logic [SEGS-1:0][1:0][BLK_ID_W-1:0] d_write_block,
+
+    // error events
+    output logic          [SEGS-1:0]             d_err_valid,
+    output logic          [SEGS-1:0][FUNC_W-1:0] d_err_func,
+    output ebl_err_code_e [SEGS-1:0]             d_err_code,
+    output logic          [SEGS-1:0][ HDR_W-1:0] d_err_hdr,
+
+    // tags finished, source 0 is the retire lane and 1 + s is lane s
+    output logic             [SEGS:0]             d_done,
+    output logic             [SEGS:0]             d_done_internal,
+    output logic             [SEGS:0][SLOT_W-1:0] d_done_slot,
+    output logic             [SEGS:0][ITAG_W-1:0] d_done_itag,
+    output ebl_icpl_status_e [SEGS:0]             d_done_status,
+    output logic             [SEGS:0]             d_done_silent,
+    output logic             [SEGS:0]             d_done_quarantine,
+    output logic             [SEGS:0]             d_done_dest,
+    output logic             [SEGS:0][FUNC_W-1:0] d_done_func
+);
+
+  localparam int SOURCES = SEGS + 1;
+  localparam int SRC_RETIRE = 0;
+
+  typedef enum logic [1:0] {
+    TAG_FREE     = 2'd0,
+    TAG_ACTIVE   = 2'd1,
+    TAG_COMPLETE = 2'd2,
+    TAG_RETIRED  = 2'd3
+  } tag_state_e;
+
+  typedef struct packed {
+    tag_state_e                state;
+    logic [CHUNK_MAX_BLKS-1:0] recv;
+    logic                      err;
+    logic                      term;
+  } tag_dyn_t;
+
+  localparam tag_dyn_t DYN_FRESH = '{state: TAG_ACTIVE, recv: '0, err: 1'b0, term: 1'b0};
+
+  // ==========================================================================
+  // Dynamic state and its read stage
+  // ==========================================================================
+
+  tag_dyn_t            dyn_q  [CTX_DEPTH];
+  tag_dyn_t [SEGS-1:0] c_dyn;
+  tag_dyn_t            rc_dyn;
+
+  tag_dyn_t [SEGS-1:0] b_dyn;
+  tag_dyn_t            rb_dyn;
+
+  // The table is not a power of two deep, so the reads select by compare
+  // and a tag past the end reads as free.
+  always_comb begin
+    b_dyn  = '0;
+    rb_dyn = '0;
+    for (int t = 0; t < CTX_DEPTH; t++) begin
+      for (int l = 0; l < SEGS; l++) begin
+        if (read_tag[l] == CTX_IDX_W'(t)) begin
+          b_dyn[l] = dyn_q[t];
+        end
+      end
+      if (read_retire_tag == CTX_IDX_W'(t)) begin
+        rb_dyn = dyn_q[t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    c_dyn  <= b_dyn;
+    rc_dyn <= rb_dyn;
+  end
+
+  tag_state_e drain_state;
+  logic       drain_err;
+  logic       drain_term;
+
+  assign drain_state      = dyn_q[CTX_IDX_W'(drain_tag)].state;
+  assign drain_err        = dyn_q[CTX_IDX_W'(drain_tag)].err;
+  assign drain_term       = dyn_q[CTX_IDX_W'(drain_tag)].term;
+  assign drain_okay       = (drain_state == TAG_COMPLETE) && !drain_err;
+  assign drain_quarantine = (drain_state == TAG_RETIRED) && !drain_term;
+
+  // ==========================================================================
+  // Forwarding of the last cycle's writes
+  // ==========================================================================
+
+  logic     [  SOURCES-1:0]                last_we;
+  logic     [  SOURCES-1:0][CTX_IDX_W-1:0] last_tag;
+  tag_dyn_t [  SOURCES-1:0]                last_val;
+  logic     [     SEGS-1:0]                last_release;
+  logic     [     SEGS-1:0][CTX_IDX_W-1:0] last_release_tag;
+  logic                                    last_ctx;
+  logic     [CTX_IDX_W-1:0]                last_ctx_tag;
+
+  function automatic tag_dyn_t forward(
+      input logic [CTX_IDX_W-1:0] tag, input tag_dyn_t stored, input logic [SOURCES-1:0] we,
+      input logic [SOURCES-1:0][CTX_IDX_W-1:0] we_tag, input tag_dyn_t [SOURCES-1:0] we_val,
+      input logic [SEGS-1:0] rel, input logic [SEGS-1:0][CTX_IDX_W-1:0] rel_tag, input logic alloc,
+      input logic [CTX_IDX_W-1:0] alloc_tag);
+    tag_dyn_t value;
+    value = stored;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (we[s] && we_tag[s] == tag) begin
+        value = we_val[s];
+      end
+    end
+    for (int l = 0; l < SEGS; l++) begin
+      if (rel[l] && rel_tag[l] == tag) begin
+        value.state = TAG_FREE;
+      end
+    end
+    if (alloc && alloc_tag == tag) begin
+      value = DYN_FRESH;
+    end
+    return value;
+  endfunction
+
+  // ==========================================================================
+  // Retire lane, applied first
+  // ==========================================================================
+
+  tag_dyn_t         ret_cur;
+  tag_dyn_t         ret_new;
+  logic             ret_we;
+  logic             ret_done;
+  ebl_icpl_status_e ret_status;
+
+  always_comb begin
+    ret_cur = forward(
+      rc_tag,
+      rc_dyn,
+      last_we,
+      last_tag,
+      last_val,
+      last_release,
+      last_release_tag,
+      last_ctx,
+      last_ctx_tag
+    );
+    ret_new = ret_cur;
+    ret_we = 1'b0;
+    ret_done = 1'b0;
+    if (rc_valid && rc_in_range) begin
+      if (ret_cur.state == TAG_ACTIVE) begin
+        ret_new.state = TAG_RETIRED;
+        ret_new.err   = 1'b1;
+        ret_we        = 1'b1;
+        ret_done      = 1'b1;
+      end else if (ret_cur.state == TAG_COMPLETE && !rc_internal) begin
+        // data already in, but the contract answers a retired chunk SLVERR
+        ret_new.err = 1'b1;
+        ret_we      = 1'b1;
+      end
+    end
+    ret_status = (rc_reason == RET_TIMEOUT) ? ICPL_TIMEOUT : ICPL_FLUSH;
+  end
+
+  // ==========================================================================
+  // Completion lanes, lane 0 before lane 1
+  // ==========================================================================
+
+  logic                                  cont_accept_q;
+  logic                                  cont_write_q;
+  tag_dyn_t         [SEGS-1:0]           lane_cur;
+  tag_dyn_t         [SEGS-1:0]           lane_new;
+  logic             [SEGS-1:0]           lane_we;
+  logic             [SEGS-1:0]           lane_done;
+  ebl_icpl_status_e [SEGS-1:0]           lane_status;
+  logic             [SEGS-1:0]           lane_accept_out;
+  logic             [SEGS-1:0]           lane_write_out;
+  logic             [SEGS-1:0][1:0]      lane_write;
+  logic             [SEGS-1:0][1:0][2:0] lane_write_idx;
+  logic             [SEGS-1:0]           lane_event;
+  ebl_err_code_e    [SEGS-1:0]           lane_code;
+
+  always_comb begin
+    logic accept_in;
+    logic write_in;
+
+    accept_in = cont_accept_q;
+    write_in  = cont_write_q;
+    lane_new  = '0;
+    lane_we   = '0;
+
+    for (int l = 0; l < SEGS; l++) begin
+      logic       tag_ok;
+      logic       takes;
+      logic       may_write;
+      logic       retire_bad;
+      logic [4:0] main_idx;
+      logic [4:0] extra_idx;
+
+      // same-tag merge with the sources already applied this cycle
+      lane_cur[l] = forward(
+        c_tag[l],
+        c_dyn[l],
+        last_we,
+        last_tag,
+        last_val,
+        last_release,
+        last_release_tag,
+        last_ctx,
+        last_ctx_tag
+      );
+      if (ret_we && rc_tag == c_tag[l]) begin
+        lane_cur[l] = ret_new;
+      end
+      for (int p = 0; p < l; p++) begin
+        if (lane_we[p] && c_tag[p] == c_tag[l]) begin
+          lane_cur[l] = lane_new[p];
+        end
+      end
+
+      lane_new[l]        = lane_cur[l];
+      lane_we[l]         = 1'b0;
+      lane_done[l]       = 1'b0;
+      lane_status[l]     = ICPL_OK;
+      lane_event[l]      = 1'b0;
+      lane_code[l]       = ERR_NONE;
+      lane_write[l]      = '0;
+      lane_write_idx[l]  = '0;
+      lane_accept_out[l] = 1'b0;
+      lane_write_out[l]  = 1'b0;
+      takes              = 1'b0;
+      may_write          = 1'b0;
+      retire_bad         = 1'b0;
+      tag_ok             = c_in_range[l] && (lane_cur[l].state == TAG_ACTIVE) && c_rid_ok[l];
+
+      if (c_valid[l] && c_first[l]) begin
+        if (!tag_ok) begin
+          lane_event[l] = 1'b1;
+          lane_code[l]  = ERR_CPL_UNEXPECT;
+        end else if (c_status[l] != CPL_SC) begin
+          // reserved status values count as UR
+          retire_bad    = 1'b1;
+          lane_event[l] = 1'b1;
+          if (c_status[l] == CPL_CA) begin
+            lane_code[l]   = ERR_CPL_CA;
+            lane_status[l] = ICPL_CA;
+          end else if (c_status[l] == CPL_CRS) begin
+            lane_code[l]   = ERR_CPL_CRS;
+            lane_status[l] = ICPL_BAD;
+          end else begin
+            lane_code[l]   = ERR_CPL_UR;
+            lane_status[l] = ICPL_UR;
+          end
+          lane_new[l].term = (c_status[l] != CPL_CRS);
+        end else if ((c_malformed[l] && c_last[l]) || !c_place_ok[l] ||
+                     ((c_claim[l] & lane_cur[l].recv) != '0)) begin
+          retire_bad     = 1'b1;
+          lane_event[l]  = 1'b1;
+          lane_code[l]   = ERR_CPL_BAD;
+          lane_status[l] = ICPL_BAD;
+        end else if (c_poisoned[l]) begin
+          retire_bad       = 1'b1;
+          lane_event[l]    = 1'b1;
+          lane_code[l]     = ERR_CPL_POISONED;
+          lane_status[l]   = ICPL_POISON;
+          lane_new[l].term = ((lane_cur[l].recv | c_claim[l]) == c_expect[l]);
+        end else begin
+          takes            = 1'b1;
+          may_write        = 1'b1;
+          lane_new[l].recv = lane_cur[l].recv | c_claim[l];
+          lane_we[l]       = 1'b1;
+        end
+      end else if (c_valid[l]) begin
+        if (accept_in && lane_cur[l].state == TAG_ACTIVE) begin
+          if (c_last[l] && c_malformed[l]) begin
+            retire_bad     = 1'b1;
+            lane_event[l]  = 1'b1;
+            lane_code[l]   = ERR_CPL_BAD;
+            lane_status[l] = ICPL_BAD;
+          end else begin
+            takes     = 1'b1;
+            may_write = write_in;
+          end
+        end
+      end
+
+      if (retire_bad) begin
+        lane_new[l].state = TAG_RETIRED;
+        lane_new[l].err   = 1'b1;
+        lane_we[l]        = 1'b1;
+        lane_done[l]      = 1'b1;
+      end
+
+      // the last piece of a completion that fills the map finishes the tag
+      if (takes && c_last[l] && lane_new[l].recv == c_expect[l]) begin
+        lane_new[l].state = TAG_COMPLETE;
+        lane_new[l].term  = 1'b1;
+        lane_we[l]        = 1'b1;
+        lane_done[l]      = 1'b1;
+      end
+
+      // piece k completes block k of the completion, the last piece may
+      // also hold the whole of the next one
+      main_idx  = 5'(c_first_blk[l]) + 5'(c_piece[l]);
+      extra_idx = main_idx + 5'd1;
+      if (takes && may_write && !c_internal[l]) begin
+        lane_write[l][0] = (7'(c_piece[l]) < c_pieces[l]) && (main_idx < 5'd8);
+        lane_write[l][1] = c_last[l] && c_extra[l] && (7'(c_piece[l]) + 7'd1 == c_pieces[l]) &&
+            (extra_idx < 5'd8);
+      end
+      lane_write_idx[l][0] = main_idx[2:0];
+      lane_write_idx[l][1] = extra_idx[2:0];
+
+      lane_accept_out[l] = takes && !c_last[l];
+      lane_write_out[l] = takes && may_write && !c_last[l] && (7'(c_piece[l]) + 7'd1 < c_pieces[l]);
+
+      if (c_valid[l]) begin
+        accept_in = lane_accept_out[l];
+        write_in  = lane_write_out[l];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cont_accept_q <= 1'b0;
+      cont_write_q  <= 1'b0;
+    end else if (c_valid[1]) begin
+      cont_accept_q <= lane_accept_out[1];
+      cont_write_q  <= lane_write_out[1];
+    end else if (c_valid[0]) begin
+      cont_accept_q <= lane_accept_out[0];
+      cont_write_q  <= lane_write_out[0];
+    end
+  end
+
+  // ==========================================================================
+  // State update
+  // ==========================================================================
+
+  logic     [SOURCES-1:0]                src_we;
+  logic     [SOURCES-1:0][CTX_IDX_W-1:0] src_tag;
+  tag_dyn_t [SOURCES-1:0]                src_val;
+
+  always_comb begin
+    src_we[SRC_RETIRE]  = ret_we;
+    src_tag[SRC_RETIRE] = rc_tag;
+    src_val[SRC_RETIRE] = ret_new;
+    for (int l = 0; l < SEGS; l++) begin
+      src_we[l+1]  = lane_we[l];
+      src_tag[l+1] = c_tag[l];
+      src_val[l+1] = lane_new[l];
+    end
+  end
+
+  // A new allocation wins over a release, and both over completions, whose
+  // later source already holds the merged value.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < CTX_DEPTH; t++) begin
+        dyn_q[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < CTX_DEPTH; t++) begin
+        for (int s = 0; s < SOURCES; s++) begin
+          if (src_we[s] && src_tag[s] == CTX_IDX_W'(t)) begin
+            dyn_q[t] <= src_val[s];
+          end
+        end
+        for (int l = 0; l < SEGS; l++) begin
+          if (release_now[l] && release_now_tag[l] == CTX_IDX_W'(t)) begin
+            dyn_q[t].state <= TAG_FREE;
+          end
+        end
+        if (ctx_valid && ctx_tag == CTX_IDX_W'(t)) begin
+          dyn_q[t] <= DYN_FRESH;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_we      <= '0;
+      last_release <= '0;
+      last_ctx     <= 1'b0;
+    end else begin
+      last_we      <= src_we;
+      last_release <= release_now;
+      last_ctx     <= ctx_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_tag         <= src_tag;
+    last_val         <= src_val;
+    last_release_tag <= release_now_tag;
+    last_ctx_tag     <= ctx_tag;
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d_write     <= '0;
+      d_err_valid <= '0;
+      d_done      <= '0;
+    end else begin
+      d_write     <= lane_write;
+      d_err_valid <= lane_event;
+      d_done      <= {lane_done, ret_done};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < SEGS; l++) begin
+      for (int k = 0; k < 2; k++) begin
+        d_write_block[l][k] <= c_blocks[l][lane_write_idx[l][k]];
+      end
+      d_err_code[l] <= lane_code[l];
+      d_err_func[l] <= (lane_code[l] == ERR_CPL_UNEXPECT) ? c_rid_func[l] : c_func[l];
+      d_err_hdr[l]  <= c_raw_hdr[l];
+    end
+
+    d_done_internal[SRC_RETIRE]   <= rc_internal;
+    d_done_slot[SRC_RETIRE]       <= rc_slot;
+    d_done_itag[SRC_RETIRE]       <= rc_tag[ITAG_W-1:0];
+    d_done_status[SRC_RETIRE]     <= ret_status;
+    d_done_silent[SRC_RETIRE]     <= (rc_reason == RET_STALE);
+    d_done_quarantine[SRC_RETIRE] <= !ret_new.term;
+    d_done_dest[SRC_RETIRE]       <= rc_dest;
+    d_done_func[SRC_RETIRE]       <= rc_func;
+    for (int l = 0; l < SEGS; l++) begin
+      d_done_internal[l+1]   <= c_internal[l];
+      d_done_slot[l+1]       <= c_slot[l];
+      d_done_itag[l+1]       <= c_tag[l][ITAG_W-1:0];
+      d_done_status[l+1]     <= lane_status[l];
+      d_done_silent[l+1]     <= 1'b0;
+      d_done_quarantine[l+1] <= (lane_new[l].state == TAG_RETIRED) && !lane_new[l].term;
+      d_done_dest[l+1]       <= c_dest[l];
+      d_done_func[l+1]       <= c_func[l];
+    end
+  end
+
+endmodule
