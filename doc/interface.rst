@@ -322,7 +322,7 @@ Function 0 also sees the global registers below. A VF access to offsets
 Offset               Name          Access   Reset             Fields and side effects
 ===================  ============  =======  ================  =============================================
 0x800                CPL_TIMEOUT   RW       0x0001_0000       Completion timeout T in cycles, [2:0] read as 0
-0x804                GLOBAL_STATUS RO       \-                [0] RAM initialization done, [1] reset quarantine active
+0x804                GLOBAL_STATUS RO       \-                [0] link up, [1] a function reset is in progress, [2] MMIO master busy
 0x900 + 4*f          DRR_WEIGHT    RW       512               [15:0] quantum of function *f* in bytes, minimum 64
 0xA00 + 4*f          TAG_QUOTA     RW       NUM_TAGS          [9:0] DMA tags function *f* may hold, minimum 32
 0xB00 + 4*f          BLK_QUOTA     RW       BLK_NUM           [11:0] 64-byte buffer blocks, minimum 64
@@ -351,8 +351,9 @@ write stores the value and marks the doorbell dirty. Each dirty doorbell is
 forwarded once, as a 4-byte AXI write of its latest value to MMIO address
 ``0x10000 + 4*i`` with the function in ``AWUSER``, and is clean again when
 the forwarding starts. Writes that arrive before the forwarding starts are
-merged into it, so the GPU sees the last value written. A doorbell read
-returns 0 and is answered at once.
+merged into it, so the GPU sees the last value written. A doorbell write must
+enable all four bytes. A doorbell write with some but not all bytes enabled is
+dropped and logged as UNMAPPED_WR. A doorbell read returns 0.
 
 5 Translation tables
 ====================
@@ -585,9 +586,11 @@ Cpl                0              \-                      UR or CA status
 
 Tags are 10 bits. DMA reads use tags 0 to ``NUM_TAGS-1`` and table and ring
 reads ``NUM_TAGS`` to ``NUM_TAGS+63``. A completion for a host read carries
-the completer ID of the target function, the request's requester ID, tag, TC
-and attributes, the byte count of the bytes enabled, and the lower address
-bits 6:0 of the first enabled byte.
+the completer ID of the target function (the PF's for a function above
+``NUM_VFS``), the request's requester ID, tag, TC and attributes, the byte
+count of the bytes enabled, and the lower address bits 6:0 of the first
+enabled byte. A UR completion of a request other than a memory read carries a
+byte count of 4 and a lower address of 0.
 
 9 Function reset, BME and link down
 ===================================
@@ -629,8 +632,8 @@ Code  Name                 Event
 ====  ===================  ===================================================
 1     MALFORMED            Malformed TLP received
 2     UR_REQUEST           Non-posted request answered UR, or posted request of an unsupported type
-3     UNMAPPED_WR          Write to an unmapped offset or an over-size write, dropped
-4     CA_SENT              Request answered CA, or a window write answered with an AXI error
+3     UNMAPPED_WR          Write to an unmapped offset, dropped
+4     CA_SENT              Read answered CA, or an over-size write dropped
 5     POISONED_REQ         Poisoned request received
 6     CPL_UR               Completion with UR status
 7     CPL_CA               Completion with CA status
@@ -652,13 +655,13 @@ Case                                            Action                          
 ==============================================  ======================================================  ==================================
 Malformed request or completion header          TLP dropped, MALFORMED                                  Controller's target function
 Poisoned MWr to a BAR                           Dropped, POISONED_REQ                                   Target function
-Poisoned MRd                                    Served normally, POISONED_REQ                           Target function
+Poisoned MRd                                    Served normally, not logged                             \-
 MRd to an unmapped offset or function           Cpl UR, UR_REQUEST                                      Target function, or 0
 MWr to an unmapped offset or function           Dropped, UNMAPPED_WR                                    Target function, or 0
 Over-size MRd                                   Cpl CA, CA_SENT                                         Target function
-Over-size MWr                                   Dropped, UNMAPPED_WR                                    Target function
+Over-size MWr                                   Dropped, CA_SENT                                        Target function
 Window read answered SLVERR or DECERR           Cpl CA, CA_SENT                                         Target function
-Window write answered SLVERR or DECERR          CA_SENT                                                 Target function
+Window write answered SLVERR or DECERR          Not logged, the write is complete at the link           \-
 IO, configuration, locked or atomic request     Cpl UR, UR_REQUEST                                      Target function
 Message                                         Dropped without logging                                 \-
 Completion with UR, CA or CRS status            Its read retired with SLVERR, CPL_UR, CPL_CA, CPL_CRS   Tag's function
@@ -682,9 +685,13 @@ data of a retired read is never written to another read's buffer. A read of a
 table walk or command line that ends in error faults the walk (READ_ERR) or
 stops the ring (read error).
 
-Events are queued to ``err_*``. When the queue is full the event still sets
-ERR_STATUS and first-error capture, and ERR_LOST is set instead of queuing
-it.
+Events are queued to ``err_*`` in one queue per source, so events of
+different sources may reach the port in any order. When a queue is full the
+event still sets ERR_STATUS and first-error capture, and ERR_LOST is set
+instead of queuing it. Events of one cycle are captured in the order receive
+parser, MMIO target, completion lanes 0 and 1, DMA requester. A W1C write of
+ERR_STATUS in the same cycle as an event takes effect first. Events of a
+function in reset reach the port but leave its status untouched.
 
 11 Deadlines, timeout and quarantine
 ====================================

@@ -21,7 +21,8 @@ little-endian byte order.
 Every unit except the parser and the function manager has an output
 ``flr_ack[NF-1:0]``. It is raised for function *f* once the unit has retired
 all of *f*'s work and returned *f*'s state to reset values while
-``func.quiesce[f]`` is high, and held until quiesce falls.
+``func.quiesce[f]`` is high, and held until quiesce falls. It must fall in the cycle after quiesce falls,
+so the manager never takes a stale acknowledge.
 
 2 Controller side
 =================
@@ -94,15 +95,17 @@ Every piece repeats the decoded header. ``piece`` numbers the segments of one
 completion from 0, ``first`` and ``last`` mark its first and last piece, and
 ``last_dw`` is valid on the last piece. Piece *k* holds payload DWs
 ``16k`` to ``16k+15``. ``malformed`` on the last piece marks a completion whose
-payload did not match its header, and the buffer treats it as a bad completion
-of its tag. Both lanes move together when ``ready`` is high. The buffer lowers
-``ready`` only while a bank write queue is full.
+payload did not match its header. The parser logs it as malformed, and the
+buffer retires its tag without a second event. Both lanes move together when
+``ready`` is high. The buffer lowers ``ready`` when any bank write queue holds
+half its entries, because the beats already in the parser and the buffer's
+input stages must still find room.
 
 7 Error events (``ebl_err_ev_if``)
 ==================================
 
 An event is a pulse with the function, the error code and the header to log.
-It is never refused. The error logger updates status and first-error capture
+It is never refused and never carries ``ERR_NONE``. The error logger updates status and first-error capture
 in the cycle it arrives and counts an event that finds its queue full as lost.
 
 8 Transmit sources (``ebl_tx_src_if``, ``ebl_tx_cpl_if``, ``ebl_tag_issue_if``)
@@ -118,7 +121,8 @@ most ``GNT_DEPTH`` grants of a source wait for their request.
 ``req_len`` counts DWs. A write carries its payload on ``data`` as 128-byte
 lines aligned to the address, the first line being the one that holds
 ``req_addr``, with each byte in its address position, and ``data_last`` on the
-final line. The packer rotates the payload into TLP order. ``done[i]`` pulses
+final line. The payload may be offered before, with or after its request. The
+packer rotates the payload into TLP order. ``done[i]`` pulses
 with the request's ``req_cookie`` when the TLP's header beat is accepted by the
 controller. For every memory read accepted by the controller,
 ``ebl_tag_issue_if`` pulses its tag.
@@ -177,7 +181,9 @@ quarantined ones included, and no request for *f* is made then. The user sends
 the read through its own transmit source with the granted tag and a length of
 16 DWs. Each granted tag is answered by exactly one ``ebl_icpl_if`` pulse with
 the line (byte *i* in ``data[8*i +: 8]``) or an error status, unless the user
-has dropped it first. A dropped tag is retired and gets no answer.
+has dropped it first. A dropped tag is retired and gets no answer. A tag
+retired by timeout is answered ``ICPL_TIMEOUT`` and one retired by a function
+reset ``ICPL_FLUSH``.
 
 13 Read contexts (``ebl_rdctx_if``)
 ===================================
@@ -185,7 +191,11 @@ has dropped it first. A dropped tag is retired and gets no answer.
 ``open`` links a read slot at the tail of its AXI ID's order list in the cycle
 the AR is accepted. ``ctx`` writes the static context of one tag per cycle
 (function, slot, chunk index, byte offset of the chunk in the burst, byte
-count, low address bits and block numbers in address order). ``arm`` follows
+count, low address bits and block numbers in address order). The context
+writes of one slot come in chunk order and are not interleaved with the DMA
+context writes of another slot, because the drain follows the tag list built
+in that order. Internal context writes may come between them. Consecutive
+blocks of a chunk are in consecutive banks (bank is block number modulo 8). ``arm`` follows
 the last context write of a slot and gives its chunk count, or, with
 ``arm_error``, answers the whole slot SLVERR without any tag. ``retire`` ends
 one tag with the given reason, and the buffer answers its chunk SLVERR. The
