@@ -106,21 +106,9 @@ test-verilator:
 # ----------------------------------------------------------------------------
 # Protocol models
 # ----------------------------------------------------------------------------
-MODELS := $(wildcard dv/murphi/*.m)
-
-model_command = $(RUMUR) --output build/model/$*.c dv/murphi/$*.m && \
-  $(CC) -std=gnu11 -O2 -mcx16 -o build/model/$* build/model/$*.c -lpthread && \
-  build/model/$*
-
-build/model/%.result: FORCE
-	@$(call check,model $*,build/model/$*.log,timeout $(MODEL_LIMIT_S) bash -c '$(model_command)' \
-	  || { status=$$?; [ $$status -ne 124 ] || printf "\ntime-out after %s s\n" $(MODEL_LIMIT_S); exit $$status; })
-
+# Each model needs its own deadlock mode, so the models' runner is used
 model:
-	@rm -rf build/model; mkdir -p build/model
-	@[ -n "$(MODELS)" ] || { echo "FAIL  model: no dv/murphi/*.m"; exit 1; }
-	@$(MAKE) --no-print-directory -O -j$(JOBS) $(MODELS:dv/murphi/%.m=build/model/%.result)
-	@$(call summary,build/model)
+	@dv/murphi/run_models.sh
 
 # ----------------------------------------------------------------------------
 # Mutants and vectors
