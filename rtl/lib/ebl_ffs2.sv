@@ -26,6 +26,10 @@ module ebl_ffs2 #(
   logic [GRP_W+SUB_W-1:0]            full_idx;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  if ((GROUP & (GROUP - 1)) != 0) begin : g_group_check
+    $error("ebl_ffs2 GROUP must be a power of two");
+  end
+
   assign padded = PAD_W'(vec);
 
   // first level, inside each group
