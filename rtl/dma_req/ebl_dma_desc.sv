@@ -1,0 +1,489 @@
+// ============================================================================
+// ebl_dma_desc.sv : descriptor pool, function queues and head pick
+// ============================================================================
+
+module ebl_dma_desc
+  import ebl_pkg::*;
+#(
+    parameter int NF       = 33,
+    parameter int DESC_D_W = 84,
+    parameter int XRES_W   = 45,
+    parameter int WINFO_W  = 24
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [        NF-1:0] bme,
+    input logic [        NF-1:0] quiesce,
+    input logic [TICK_CNT_W-1:0] tick_count,
+
+    // allocation and acceptance
+    output logic                       desc_found,
+    output logic [    DESC_W-1:0]      desc_index,
+    input  logic                       desc_alloc,
+    input  logic [    FUNC_W-1:0]      desc_alloc_func,
+    output logic [        NF-1:0][8:0] desc_used,
+    input  logic                       acc_valid,
+    input  logic [    DESC_W-1:0]      acc_desc,
+    input  logic [    FUNC_W-1:0]      acc_func,
+    input  logic                       acc_write,
+    input  logic                       acc_err,
+    input  logic [TICK_CNT_W-1:0]      acc_stamp,
+    input  logic [  DESC_D_W-1:0]      acc_data,
+
+    // translation results
+    input  logic [         1:0]             res_valid,
+    input  logic [         1:0][DESC_W-1:0] res_desc,
+    input  logic [         1:0]             res_hit,
+    input  logic [         1:0]             res_epoch,
+    input  logic [         1:0][XRES_W-1:0] res_data,
+    input  logic [DESC_NUM-1:0]             x_done,
+    input  logic [DESC_NUM-1:0]             x_idle,
+    output logic [         1:0]             fence_inc,
+    output logic [         1:0][FUNC_W-1:0] fence_inc_func,
+
+    // write data complete
+    input logic               dd_valid,
+    input logic [ DESC_W-1:0] dd_desc,
+    input logic [WINFO_W-1:0] dd_info,
+
+    // descriptors leaving their queue
+    output logic [1:0]             ret_valid,
+    output logic [1:0][DESC_W-1:0] ret_desc,
+
+    // read head to the read engine
+    input  logic              rd_engine_free,
+    input  logic              rd_pop,
+    input  logic              rd_return,
+    input  logic [FUNC_W-1:0] rd_done_func,
+    input  logic [    NF-1:0] rd_unblock,
+    output logic              rd_pick_valid,
+
+    // write head to the write engine
+    input  logic [NF-1:0] wr_idle,
+    output logic          wr_pick_valid,
+
+    // picked head, shared by both engines
+    output logic [    FUNC_W-1:0] pick_func,
+    output logic                  pick_err,
+    output logic                  pick_xdone,
+    output logic [TICK_CNT_W-1:0] pick_stamp,
+    output logic                  pick_epoch,
+    output logic                  pick_counted,
+    output logic [  DESC_D_W-1:0] pick_data,
+    output logic [    XRES_W-1:0] pick_xres,
+    output logic [   WINFO_W-1:0] pick_winfo,
+
+    output logic [NF-1:0] queues_empty
+);
+
+  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
+
+  // upper function bits are zero for a valid function
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [FIDX_W-1:0] fi(input logic [FUNC_W-1:0] f);
+    return ({1'b0, f} < (FUNC_W + 1)'(NF)) ? FIDX_W'(f) : '0;
+  endfunction
+
+  function automatic logic fbit(input logic [NF-1:0] vec, input logic [FUNC_W-1:0] f);
+    return vec[fi(f)];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Descriptor state
+  // ==========================================================================
+
+  logic [DESC_NUM-1:0]                 in_use;
+  logic [DESC_NUM-1:0]                 retired;
+  logic [DESC_NUM-1:0]                 err;
+  logic [DESC_NUM-1:0]                 data_done;
+  logic [DESC_NUM-1:0]                 epoch;
+  logic [DESC_NUM-1:0]                 counted;
+  logic [DESC_NUM-1:0]                 xbank;
+  logic [DESC_NUM-1:0][    FUNC_W-1:0] owner;
+  logic [DESC_NUM-1:0][TICK_CNT_W-1:0] stamp;
+  logic [DESC_NUM-1:0][    DESC_W-1:0] next;
+
+  ebl_ffs2 #(
+      .N    (DESC_NUM),
+      .GROUP(16)
+  ) u_alloc_ffs (
+      .vec  (~in_use),
+      .found(desc_found),
+      .idx  (desc_index)
+  );
+
+  // one descriptor freed a cycle
+  logic              free_found;
+  logic [DESC_W-1:0] free_desc;
+
+  ebl_ffs2 #(
+      .N    (DESC_NUM),
+      .GROUP(16)
+  ) u_free_ffs (
+      .vec  (in_use & retired & x_idle),
+      .found(free_found),
+      .idx  (free_desc)
+  );
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      fence_inc[k]      = res_valid[k] && res_hit[k];
+      fence_inc_func[k] = owner[res_desc[k]];
+    end
+  end
+
+  // ==========================================================================
+  // Function queues
+  // ==========================================================================
+
+  localparam int RD = 0;
+  localparam int WR = 1;
+
+  logic [1:0][    NF-1:0][    DESC_W-1:0] head;
+  logic [1:0][    NF-1:0][    DESC_W-1:0] tail;
+  logic [1:0][    NF-1:0][           8:0] count;
+  logic [1:0][    NF-1:0]                 head_xr;
+  logic [1:0][    NF-1:0]                 head_dd;
+  logic [1:0][    NF-1:0][TICK_CNT_W-1:0] head_stamp;
+
+  logic [1:0]                             pop;
+  logic [1:0][FUNC_W-1:0]                 pop_func;
+  logic [1:0][DESC_W-1:0]                 pop_head;
+  logic [1:0][DESC_W-1:0]                 pop_next;
+
+  always_comb begin
+    for (int q = 0; q < 2; q++) begin
+      pop_head[q] = head[q][fi(pop_func[q])];
+      pop_next[q] = next[pop_head[q]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count   <= '0;
+      head_xr <= '0;
+      head_dd <= '0;
+    end else begin
+      for (int q = 0; q < 2; q++) begin
+        for (int f = 0; f < NF; f++) begin
+          logic                  popping;
+          logic                  pushing;
+          logic                  changed;
+          logic [    DESC_W-1:0] head_next;
+          logic                  xr_next;
+          logic                  dd_next;
+          logic [TICK_CNT_W-1:0] stamp_next;
+
+          popping    = pop[q] && pop_func[q] == FUNC_W'(f);
+          pushing    = acc_valid && acc_func == FUNC_W'(f) && acc_write == (q == WR);
+          changed    = 1'b0;
+          head_next  = head[q][f];
+          xr_next    = head_xr[q][f];
+          dd_next    = head_dd[q][f];
+          stamp_next = head_stamp[q][f];
+
+          if (popping && count[q][f] > 9'd1) begin
+            changed    = 1'b1;
+            head_next  = pop_next[q];
+            xr_next    = x_done[pop_next[q]] || err[pop_next[q]];
+            dd_next    = data_done[pop_next[q]];
+            stamp_next = stamp[pop_next[q]];
+          end else if (pushing && (count[q][f] == '0 || (popping && count[q][f] == 9'd1))) begin
+            changed    = 1'b1;
+            head_next  = acc_desc;
+            xr_next    = acc_err;
+            dd_next    = 1'b0;
+            stamp_next = acc_stamp;
+          end
+
+          // results landing on the new or the old head
+          for (int k = 0; k < 2; k++) begin
+            if (res_valid[k] && res_desc[k] == head_next) begin
+              xr_next = 1'b1;
+            end
+          end
+          if (dd_valid && dd_desc == head_next) begin
+            dd_next = 1'b1;
+          end
+
+          if (pushing) begin
+            tail[q][f] <= acc_desc;
+          end
+          count[q][f]      <= count[q][f] + 9'(pushing) - 9'(popping);
+          head[q][f]       <= head_next;
+          head_xr[q][f]    <= xr_next;
+          head_dd[q][f]    <= dd_next;
+          head_stamp[q][f] <= stamp_next;
+          if (!changed && count[q][f] == '0 && !pushing) begin
+            head_xr[q][f] <= 1'b0;
+            head_dd[q][f] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // links at the tail
+  always_ff @(posedge clk) begin
+    if (acc_valid) begin
+      if (count[acc_write][fi(acc_func)] != '0) begin
+        next[tail[acc_write][fi(acc_func)]] <= acc_desc;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      queues_empty[f] = (count[RD][f] == '0) && (count[WR][f] == '0);
+    end
+  end
+
+  // ==========================================================================
+  // Per-descriptor flags
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_use    <= '0;
+      retired   <= '0;
+      data_done <= '0;
+      counted   <= '0;
+      desc_used <= '0;
+    end else begin
+      if (desc_alloc) begin
+        in_use[desc_index]    <= 1'b1;
+        retired[desc_index]   <= 1'b0;
+        data_done[desc_index] <= 1'b0;
+        counted[desc_index]   <= 1'b0;
+      end
+      if (free_found) begin
+        in_use[free_desc] <= 1'b0;
+      end
+      for (int f = 0; f < NF; f++) begin
+        desc_used[f] <= desc_used[f]
+                      + 9'(desc_alloc && desc_alloc_func == FUNC_W'(f))
+                      - 9'(free_found && owner[free_desc] == FUNC_W'(f));
+      end
+      for (int q = 0; q < 2; q++) begin
+        if (pop[q]) begin
+          retired[pop_head[q]] <= 1'b1;
+        end
+      end
+      if (dd_valid) begin
+        data_done[dd_desc] <= 1'b1;
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (res_valid[k]) begin
+          counted[res_desc[k]] <= res_hit[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acc_valid) begin
+      owner[acc_desc] <= acc_func;
+      err[acc_desc]   <= acc_err;
+      stamp[acc_desc] <= acc_stamp;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (res_valid[k]) begin
+        epoch[res_desc[k]] <= res_epoch[k];
+        xbank[res_desc[k]] <= 1'(k);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      ret_valid[k] = pop[k];
+      ret_desc[k]  = pop_head[k];
+    end
+  end
+
+  // ==========================================================================
+  // Head pick
+  // ==========================================================================
+
+  logic [    NF-1:0] rd_busy;
+  logic [    NF-1:0] rd_blocked;
+  logic [    NF-1:0] wr_busy;
+  logic [    NF-1:0] rd_cand;
+  logic [    NF-1:0] wr_cand;
+  logic              rd_gnt_valid;
+  logic [FUNC_W-1:0] rd_gnt_idx;
+  logic              wr_gnt_valid;
+  logic [FUNC_W-1:0] wr_gnt_idx;
+  logic              take_rd;
+  logic              take_wr;
+  logic              prefer_wr;
+  logic [FIDX_W-1:0] rd_gnt_index;
+  logic [FIDX_W-1:0] wr_gnt_index;
+
+  assign rd_gnt_idx = FUNC_W'(rd_gnt_index);
+  assign wr_gnt_idx = FUNC_W'(wr_gnt_index);
+  logic rd_inflight;
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      logic urgent_rd;
+      logic urgent_wr;
+      urgent_rd  = quiesce[f] || !bme[f]
+                || ((tick_count - head_stamp[RD][f]) >= TICK_CNT_W'(TIMEOUT_TICKS));
+      urgent_wr  = quiesce[f] || !bme[f]
+                || ((tick_count - head_stamp[WR][f]) >= TICK_CNT_W'(TIMEOUT_TICKS));
+      rd_cand[f] = (count[RD][f] != '0) && !rd_busy[f]
+                && (head_xr[RD][f] || urgent_rd) && (!rd_blocked[f] || urgent_rd);
+      wr_cand[f] = (count[WR][f] != '0) && !wr_busy[f] && wr_idle[f]
+                && head_dd[WR][f] && (head_xr[WR][f] || urgent_wr);
+    end
+  end
+
+  // unused outputs of the library block are left open
+  /* verilator lint_off PINCONNECTEMPTY */
+  ebl_rr_arb #(
+      .N(NF)
+  ) u_rd_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (rd_cand),
+      .advance  (take_rd),
+      .gnt      (),
+      .gnt_valid(rd_gnt_valid),
+      .gnt_idx  (rd_gnt_index)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // unused outputs of the library block are left open
+  /* verilator lint_off PINCONNECTEMPTY */
+  ebl_rr_arb #(
+      .N(NF)
+  ) u_wr_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (wr_cand),
+      .advance  (take_wr),
+      .gnt      (),
+      .gnt_valid(wr_gnt_valid),
+      .gnt_idx  (wr_gnt_index)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign take_rd = rd_gnt_valid && rd_engine_free && !rd_inflight && (!wr_gnt_valid || !prefer_wr);
+  assign take_wr = wr_gnt_valid && !take_rd;
+  assign pop[WR] = take_wr;
+  assign pop_func[WR] = wr_gnt_idx;
+  assign pop[RD] = rd_pop;
+  assign pop_func[RD] = rd_done_func;
+
+  logic [DESC_W-1:0] sel_desc;
+  logic [FUNC_W-1:0] sel_func;
+
+  assign sel_func = take_rd ? rd_gnt_idx : wr_gnt_idx;
+  assign sel_desc = take_rd ? head[RD][fi(rd_gnt_idx)] : head[WR][fi(wr_gnt_idx)];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_busy       <= '0;
+      rd_blocked    <= '0;
+      wr_busy       <= '0;
+      prefer_wr     <= 1'b0;
+      rd_inflight   <= 1'b0;
+      rd_pick_valid <= 1'b0;
+      wr_pick_valid <= 1'b0;
+    end else begin
+      rd_pick_valid <= take_rd;
+      wr_pick_valid <= take_wr;
+      rd_inflight   <= take_rd;
+      if (take_rd || take_wr) begin
+        prefer_wr <= take_rd;
+      end
+      if (take_rd) begin
+        rd_busy[rd_gnt_index] <= 1'b1;
+      end
+      if (take_wr) begin
+        wr_busy[wr_gnt_index] <= 1'b1;
+      end
+      if (wr_pick_valid) begin
+        wr_busy[fi(pick_func)] <= 1'b0;
+      end
+      if (rd_pop || rd_return) begin
+        rd_busy[fi(rd_done_func)] <= 1'b0;
+      end
+      rd_blocked <= rd_blocked & ~rd_unblock;
+      if (rd_return) begin
+        rd_blocked[fi(rd_done_func)] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_rd || take_wr) begin
+      pick_func    <= sel_func;
+      pick_err     <= err[sel_desc];
+      pick_xdone   <= x_done[sel_desc];
+      pick_stamp   <= stamp[sel_desc];
+      pick_epoch   <= epoch[sel_desc];
+      pick_counted <= counted[sel_desc];
+    end
+  end
+
+  // ==========================================================================
+  // Descriptor RAMs
+  // ==========================================================================
+
+  logic [1:0][XRES_W-1:0] xres_rdata;
+  logic                   pick_xbank;
+
+  always_ff @(posedge clk) begin
+    if (take_rd || take_wr) begin
+      pick_xbank <= xbank[sel_desc];
+    end
+  end
+
+  ebl_ram_1r1w #(
+      .WIDTH(DESC_D_W),
+      .DEPTH(DESC_NUM)
+  ) u_head_ram (
+      .clk  (clk),
+      .we   (acc_valid),
+      .waddr(acc_desc),
+      .wdata(acc_data),
+      .re   (take_rd || take_wr),
+      .raddr(sel_desc),
+      .rdata(pick_data)
+  );
+
+  ebl_ram_1r1w #(
+      .WIDTH(WINFO_W),
+      .DEPTH(DESC_NUM)
+  ) u_winfo_ram (
+      .clk  (clk),
+      .we   (dd_valid),
+      .waddr(dd_desc),
+      .wdata(dd_info),
+      .re   (take_wr),
+      .raddr(sel_desc),
+      .rdata(pick_winfo)
+  );
+
+  for (genvar k = 0; k < 2; k++) begin : g_xres
+    ebl_ram_1r1w #(
+        .WIDTH(XRES_W),
+        .DEPTH(DESC_NUM)
+    ) u_xres_ram (
+        .clk  (clk),
+        .we   (res_valid[k]),
+        .waddr(res_desc[k]),
+        .wdata(res_data[k]),
+        .re   (take_rd || take_wr),
+        .raddr(sel_desc),
+        .rdata(xres_rdata[k])
+    );
+  end
+
+  assign pick_xres = xres_rdata[pick_xbank];
+
+endmodule

@@ -1,0 +1,392 @@
+// ============================================================================
+// ebl_dma_front.sv : AXI address acceptance and request checks
+// ============================================================================
+
+module ebl_dma_front
+  import ebl_pkg::*;
+#(
+    parameter int NF       = 33,
+    parameter int NUM_VFS  = 32,
+    parameter int DESC_D_W = 84
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // read and write address channels
+    input  logic                  arvalid,
+    output logic                  arready,
+    input  logic [  DMA_ID_W-1:0] arid,
+    input  logic [DMA_ADDR_W-1:0] araddr,
+    input  logic [ AXI_LEN_W-1:0] arlen,
+    input  logic [           2:0] arsize,
+    input  logic [           1:0] arburst,
+    input  logic [DMA_USER_W-1:0] aruser,
+    input  logic                  awvalid,
+    output logic                  awready,
+    input  logic [  DMA_ID_W-1:0] awid,
+    input  logic [DMA_ADDR_W-1:0] awaddr,
+    input  logic [ AXI_LEN_W-1:0] awlen,
+    input  logic [           2:0] awsize,
+    input  logic [           1:0] awburst,
+    input  logic [DMA_USER_W-1:0] awuser,
+    output logic [        NF-1:0] rd_avail,
+    output logic [        NF-1:0] wr_avail,
+
+    // function state and limits
+    input logic [        NF-1:0]      bme,
+    input logic [        NF-1:0]      quiesce,
+    input logic                       reset_quar,
+    input logic [TICK_CNT_W-1:0]      tick_count,
+    input logic [        NF-1:0][8:0] desc_quota,
+    input logic [        NF-1:0][8:0] desc_used,
+    input logic                       desc_found,
+    input logic [    DESC_W-1:0]      desc_index,
+    input logic [        NF-1:0][8:0] wline_quota,
+    input logic [        NF-1:0][8:0] wline_rsv,
+    input logic [           8:0]      wline_rsv_total,
+    input logic                       wq_room,
+    input logic                       reject_room,
+
+    // responses given back
+    input logic                bdone_valid,
+    input logic [DMA_ID_W-1:0] bdone_id,
+    input logic                bdone_reject,
+    input logic                slot_free_valid,
+    input logic [  SLOT_W-1:0] slot_free,
+
+    // accepted request, descriptor taken in the same cycle
+    output logic                  desc_alloc,
+    output logic [    FUNC_W-1:0] desc_alloc_func,
+    output logic                  acc_valid,
+    output logic [    DESC_W-1:0] acc_desc,
+    output logic [    FUNC_W-1:0] acc_func,
+    output logic                  acc_write,
+    output logic                  acc_err,
+    output logic [TICK_CNT_W-1:0] acc_stamp,
+    output logic [  DESC_D_W-1:0] acc_data,
+
+    // read slot opened at the buffer
+    output logic                 open_valid,
+    output logic [   SLOT_W-1:0] open_slot,
+    output logic [ DMA_ID_W-1:0] open_id,
+    output logic [AXI_LEN_W-1:0] open_len,
+    output logic [          6:0] open_addr,
+    output logic [   FUNC_W-1:0] open_func,
+    output logic                 reject_arm,
+
+    // write data order and line reservation
+    output logic                 wq_push,
+    output logic [   DESC_W-1:0] wq_desc,
+    output logic [AXI_LEN_W-1:0] wq_len,
+    output logic [          6:0] wq_offset,
+    output logic                 wq_sink,
+    output logic                 wq_reject,
+    output logic [ DMA_ID_W-1:0] wq_id,
+    output logic                 lrsv_valid,
+    output logic [   FUNC_W-1:0] lrsv_func,
+    output logic [          8:0] lrsv_count,
+
+    // write order counters
+    output logic [NF-1:0][15:0] wr_accepted
+);
+
+  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
+
+  // upper function bits are zero for a valid function
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [FIDX_W-1:0] fi(input logic [FUNC_W-1:0] f);
+    return ({1'b0, f} < (FUNC_W + 1)'(NF)) ? FIDX_W'(f) : '0;
+  endfunction
+
+  function automatic logic fbit(input logic [NF-1:0] vec, input logic [FUNC_W-1:0] f);
+    return vec[fi(f)];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Address skid buffers
+  // ==========================================================================
+
+  localparam int AX_W = DMA_ID_W + DMA_ADDR_W + AXI_LEN_W + 3 + 2 + DMA_USER_W;
+  localparam int REJ_MAX = 4;
+
+  typedef struct packed {
+    logic [DMA_ID_W-1:0]   id;
+    logic [DMA_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0]  len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic [DMA_USER_W-1:0] user;
+  } ax_t;
+
+  ax_t  ar_in;
+  ax_t  aw_in;
+  ax_t  ar;
+  ax_t  aw;
+  logic ar_full;
+  logic aw_full;
+  logic ar_empty;
+  logic aw_empty;
+  logic ar_take;
+  logic aw_take;
+
+  assign ar_in   = '{arid, araddr, arlen, arsize, arburst, aruser};
+  assign aw_in   = '{awid, awaddr, awlen, awsize, awburst, awuser};
+  assign arready = !ar_full && !reset_quar;
+  assign awready = !aw_full && !reset_quar;
+
+  // unused outputs of the library block are left open
+  /* verilator lint_off PINCONNECTEMPTY */
+  ebl_sync_fifo #(
+      .WIDTH(AX_W),
+      .DEPTH(2)
+  ) u_ar_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .push     (arvalid && arready),
+      .push_data(ar_in),
+      .full     (ar_full),
+      .pop      (ar_take),
+      .pop_data (ar),
+      .empty    (ar_empty),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // unused outputs of the library block are left open
+  /* verilator lint_off PINCONNECTEMPTY */
+  ebl_sync_fifo #(
+      .WIDTH(AX_W),
+      .DEPTH(2)
+  ) u_aw_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .push     (awvalid && awready),
+      .push_data(aw_in),
+      .full     (aw_full),
+      .pop      (aw_take),
+      .pop_data (aw),
+      .empty    (aw_empty),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ==========================================================================
+  // ID ownership and slots
+  // ==========================================================================
+
+  logic [RD_SLOTS-1:0]               slot_map;
+  logic                              slot_found;
+  logic [  SLOT_W-1:0]               slot_index;
+  logic [RD_SLOTS-1:0][DMA_ID_W-1:0] slot_id;
+  logic [       255:0][         8:0] rd_id_count;
+  logic [       255:0][  FUNC_W-1:0] rd_id_func;
+  logic [       255:0][         8:0] wr_id_count;
+  logic [       255:0][  FUNC_W-1:0] wr_id_func;
+  logic [         8:0]               wr_out;
+  logic [         2:0]               reject_out;
+
+  ebl_ffs2 #(
+      .N    (RD_SLOTS),
+      .GROUP(16)
+  ) u_slot_ffs (
+      .vec  (slot_map),
+      .found(slot_found),
+      .idx  (slot_index)
+  );
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  // a burst of 128-byte beats must stay inside its 4 KB page
+  function automatic logic shape_bad(input logic [4:0] line, input logic [AXI_LEN_W-1:0] len,
+                                     input logic [2:0] size, input logic [1:0] burst);
+    return burst != BURST_INCR || size != 3'(DMA_SIZE) || (9'(line) + 9'(len)) > 9'd31;
+  endfunction
+
+  logic [FUNC_W-1:0] ar_func;
+  logic [FUNC_W-1:0] aw_func;
+  logic              ar_known;
+  logic              aw_known;
+  logic              ar_reject;
+  logic              aw_reject;
+  logic              ar_err;
+  logic              aw_err;
+  logic              ar_id_ok;
+  logic              aw_id_ok;
+  logic              ar_desc_ok;
+  logic              aw_desc_ok;
+  logic              aw_lines_ok;
+  logic              ar_ready;
+  logic              aw_ready;
+  logic              prefer_aw;
+  logic [       8:0] aw_lines;
+
+  assign ar_func  = ar.user[DMA_USER_W-1-:FUNC_W];
+  assign aw_func  = aw.user[DMA_USER_W-1-:FUNC_W];
+  assign ar_known = (int'(ar_func) <= NUM_VFS);
+  assign aw_known = (int'(aw_func) <= NUM_VFS);
+  assign aw_lines = 9'(aw.len) + 1'b1;
+
+  always_comb begin
+    ar_reject = !ar_known || fbit(quiesce, ar_func);
+    aw_reject = !aw_known || fbit(quiesce, aw_func);
+    ar_err = shape_bad(ar.addr[11:7], ar.len, ar.size, ar.burst) || !fbit(bme, ar_func);
+    aw_err = shape_bad(aw.addr[11:7], aw.len, aw.size, aw.burst) || !fbit(bme, aw_func);
+
+    ar_id_ok = (rd_id_count[ar.id] == '0) || (rd_id_func[ar.id] == ar_func);
+    aw_id_ok = (wr_id_count[aw.id] == '0) || (!aw_reject && wr_id_func[aw.id] == aw_func);
+    ar_desc_ok = desc_found && (desc_used[fi(ar_func)] < desc_quota[fi(ar_func)]);
+    aw_desc_ok = desc_found && (desc_used[fi(aw_func)] < desc_quota[fi(aw_func)]);
+    aw_lines_ok = aw_err ||
+        ((10'(wline_rsv[fi(aw_func)]) + 10'(aw_lines) <= 10'(wline_quota[fi(aw_func)])) &&
+         (10'(wline_rsv_total) + 10'(aw_lines) <= 10'(WLINES)));
+
+    ar_ready = !ar_empty && slot_found && ar_id_ok && (ar_reject ? reject_room : ar_desc_ok);
+    aw_ready = !aw_empty && wq_room && aw_id_ok && (wr_out < 9'(WR_SLOTS))
+            && (aw_reject ? (reject_out < 3'(REJ_MAX)) : (aw_desc_ok && aw_lines_ok));
+
+    ar_take = ar_ready && (!aw_ready || !prefer_aw);
+    aw_take = aw_ready && !ar_take;
+  end
+
+  assign desc_alloc      = (ar_take && !ar_reject) || (aw_take && !aw_reject);
+  assign desc_alloc_func = ar_take ? ar_func : aw_func;
+
+  // ==========================================================================
+  // Acceptance
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_aw   <= 1'b0;
+      slot_map    <= '1;
+      rd_id_count <= '0;
+      wr_id_count <= '0;
+      wr_out      <= '0;
+      reject_out  <= '0;
+      wr_accepted <= '0;
+    end else begin
+      if (ar_take || aw_take) begin
+        prefer_aw <= ar_take;
+      end
+
+      // read slots and read ID owners
+      if (ar_take) begin
+        slot_map[slot_index] <= 1'b0;
+        slot_id[slot_index]  <= ar.id;
+        rd_id_func[ar.id]    <= ar_func;
+      end
+      if (slot_free_valid) begin
+        slot_map[slot_free] <= 1'b1;
+      end
+      for (int i = 0; i < 256; i++) begin
+        logic inc;
+        logic dec;
+        inc = ar_take && ar.id == DMA_ID_W'(i);
+        dec = slot_free_valid && slot_id[slot_free] == DMA_ID_W'(i);
+        if (inc && !dec) begin
+          rd_id_count[i] <= rd_id_count[i] + 1'b1;
+        end else if (dec && !inc) begin
+          rd_id_count[i] <= rd_id_count[i] - 1'b1;
+        end
+      end
+
+      // write ID owners and outstanding writes
+      if (aw_take) begin
+        wr_id_func[aw.id] <= aw_func;
+      end
+      for (int i = 0; i < 256; i++) begin
+        logic inc;
+        logic dec;
+        inc = aw_take && aw.id == DMA_ID_W'(i);
+        dec = bdone_valid && bdone_id == DMA_ID_W'(i);
+        if (inc && !dec) begin
+          wr_id_count[i] <= wr_id_count[i] + 1'b1;
+        end else if (dec && !inc) begin
+          wr_id_count[i] <= wr_id_count[i] - 1'b1;
+        end
+      end
+      wr_out     <= wr_out + 9'(aw_take) - 9'(bdone_valid);
+      reject_out <= reject_out + 3'(aw_take && aw_reject) - 3'(bdone_valid && bdone_reject);
+
+      for (int f = 0; f < NF; f++) begin
+        if (aw_take && !aw_reject && aw_func == FUNC_W'(f)) begin
+          wr_accepted[f] <= wr_accepted[f] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // accepted request to the queues, one cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_valid  <= 1'b0;
+      open_valid <= 1'b0;
+      reject_arm <= 1'b0;
+    end else begin
+      acc_valid  <= desc_alloc;
+      open_valid <= ar_take;
+      reject_arm <= ar_take && ar_reject;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_take) begin
+      acc_desc  <= desc_index;
+      acc_func  <= ar_func;
+      acc_write <= 1'b0;
+      acc_err   <= ar_err;
+      acc_stamp <= tick_count;
+      acc_data  <= {ar.addr, ar.user[PASID_W-1:0], ar.len, slot_index};
+      open_slot <= slot_index;
+      open_id   <= ar.id;
+      open_len  <= ar.len;
+      open_addr <= ar.addr[6:0];
+      open_func <= ar_func;
+    end else if (aw_take) begin
+      acc_desc  <= desc_index;
+      acc_func  <= aw_func;
+      acc_write <= 1'b1;
+      acc_err   <= aw_err;
+      acc_stamp <= tick_count;
+      acc_data  <= {aw.addr, aw.user[PASID_W-1:0], aw.len, aw.id};
+    end
+  end
+
+  // write data order and line reservation, in the cycle of acceptance
+  assign wq_push    = aw_take;
+  assign wq_desc    = desc_index;
+  assign wq_len     = aw.len;
+  assign wq_offset  = aw.addr[6:0];
+  assign wq_sink    = aw_reject || aw_err;
+  assign wq_reject  = aw_reject;
+  assign wq_id      = aw.id;
+  assign lrsv_valid = aw_take && !aw_reject && !aw_err;
+  assign lrsv_func  = aw_func;
+  assign lrsv_count = aw_lines;
+
+  // ==========================================================================
+  // Availability
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_avail <= '0;
+      wr_avail <= '0;
+    end else begin
+      for (int f = 0; f < NF; f++) begin
+        logic desc_room;
+        desc_room = desc_found && (desc_used[f] < desc_quota[f]) && !quiesce[f] && !reset_quar;
+        rd_avail[f] <= desc_room && slot_found;
+        wr_avail[f] <= desc_room && wq_room && (wr_out < 9'(WR_SLOTS))
+                    && (10'(wline_rsv[f]) + 10'(BURST_MAX_TAGS) <= 10'(wline_quota[f]))
+                    && (10'(wline_rsv_total) + 10'(BURST_MAX_TAGS) <= 10'(WLINES));
+      end
+    end
+  end
+
+endmodule
