@@ -1,0 +1,524 @@
+// ============================================================================
+// ebl_inval_chk.sv : invalidation unit assertions
+// ============================================================================
+
+module ebl_inval_chk
+  import ebl_pkg::*;
+#(
+    parameter int NF           = 33,
+    // must match the unit's own values
+    parameter int EPOCH_SETTLE = 4,
+    parameter int GNT_LATENCY  = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NF-1:0] quiesce,
+    input logic [NF-1:0] bme,
+    input logic [NF-1:0] flr_ack,
+
+    // register bus
+    input logic reg_req_valid,
+    input logic reg_req_ready,
+    input logic reg_rsp_valid,
+
+    // internal tags
+    input logic              itag_req_valid,
+    input logic [FUNC_W-1:0] itag_req_func,
+    input logic [  PA_W-1:0] itag_req_addr,
+    input logic              itag_gnt,
+    input logic [ TAG_W-1:0] itag_gnt_tag,
+    input logic              itag_drop_valid,
+    input logic [ TAG_W-1:0] itag_drop_tag,
+    input logic [    NF-1:0] itag_func_full,
+    input logic              icpl_valid,
+    input logic [ TAG_W-1:0] icpl_tag,
+
+    // ring reads
+    input logic [      NF-1:0] ring_rdy,
+    input logic                ring_gnt,
+    input logic [  FUNC_W-1:0] ring_gnt_func,
+    input logic                ring_req_valid,
+    input logic                ring_req_ready,
+    input logic [  FUNC_W-1:0] ring_req_func,
+    input logic [    PA_W-1:0] ring_req_addr,
+    input logic [   TAG_W-1:0] ring_req_tag,
+    input logic [COOKIE_W-1:0] ring_req_cookie,
+
+    // posted writes
+    input logic [      NF-1:0] wr_rdy,
+    input logic                wr_gnt,
+    input logic [  FUNC_W-1:0] wr_gnt_func,
+    input logic                wr_req_valid,
+    input logic                wr_req_ready,
+    input logic [  FUNC_W-1:0] wr_req_func,
+    input logic [    PA_W-1:0] wr_req_addr,
+    input logic [   LEN_W-1:0] wr_req_len,
+    input logic [COOKIE_W-1:0] wr_req_cookie,
+    input logic                wr_data_valid,
+    input logic                wr_data_ready,
+
+    // invalidation and fence
+    input logic              inv_valid,
+    input logic [FUNC_W-1:0] inv_func,
+    input logic [    NF-1:0] inv_epoch,
+    input logic [    NF-1:0] noncur_idle,
+
+    // interrupts and faults
+    input logic              irq_valid,
+    input logic              irq_ready,
+    input logic [FUNC_W-1:0] irq_func,
+    input logic [ VEC_W-1:0] irq_vector,
+    input logic              fault_ready,
+
+    // execution state
+    input logic                           read_valid,
+    input logic [$clog2(NF>1?NF : 2)-1:0] read_func,
+    input logic                           select_valid,
+    input logic [$clog2(NF>1?NF : 2)-1:0] select_func,
+    input logic                           decode_valid,
+    input logic [$clog2(NF>1?NF : 2)-1:0] decode_func,
+    input logic [                 NF-1:0] wait_ready,
+    input logic [                 NF-1:0] wait_sent,
+    input logic                           wait_valid,
+    input logic [             FUNC_W-1:0] wait_func,
+
+    // fault ring state
+    input logic                                 take_valid,
+    input logic [$clog2(NF>1?NF : 2)-1:0]       take_func,
+    input logic [                 NF-1:0]       flt_enable,
+    input logic [                 NF-1:0][11:0] flt_mask,
+    input logic [                 NF-1:0][11:0] flt_head,
+    input logic [                 NF-1:0][11:0] flt_tail,
+    input logic [                 NF-1:0]       flt_advance,
+    input logic [                 NF-1:0]       flt_inflight,
+
+    // queues
+    input logic send_push,
+    input logic send_full,
+    input logic send_pop,
+    input logic send_empty,
+    input logic out_push,
+    input logic out_full,
+    input logic out_pop,
+    input logic out_empty,
+    input logic [3:0] irq_queued
+);
+
+  localparam int TAG_SLOTS = 64;
+  localparam int SINCE_W = 4;
+
+  function automatic logic bit_of(input logic [NF-1:0] vec, input logic [FUNC_W-1:0] idx);
+    logic value;
+    value = 1'b0;
+    for (int f = 0; f < NF; f++) begin
+      if (idx == FUNC_W'(f)) begin
+        value = vec[f];
+      end
+    end
+    return value;
+  endfunction
+
+  // ==========================================================================
+  // Fence
+  // ==========================================================================
+
+  // trusted_idle is set by a sample of noncur_idle taken at least
+  // EPOCH_SETTLE cycles after the last flip. The flag stays valid until the
+  // next flip because the idle flag cannot fall without one.
+  logic [NF-1:0][SINCE_W-1:0] since_flip;
+  logic [NF-1:0]              trusted_idle;
+  logic [NF-1:0]              flip;
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      flip[f] = inv_valid && (inv_func == FUNC_W'(f));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < NF; f++) begin
+      if (!rst_n) begin
+        since_flip[f]   <= '1;
+        trusted_idle[f] <= 1'b0;
+      end else if (flip[f]) begin
+        since_flip[f]   <= '0;
+        trusted_idle[f] <= 1'b0;
+      end else begin
+        if (since_flip[f] != '1) begin
+          since_flip[f] <= since_flip[f] + 1'b1;
+        end
+        if ((int'(since_flip[f]) + 1 >= EPOCH_SETTLE) && noncur_idle[f]) begin
+          trusted_idle[f] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_flip_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_valid |-> bit_of(
+      trusted_idle, inv_func
+  ));
+
+  a_wait_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_valid |-> bit_of(
+      trusted_idle, wait_func
+  ));
+
+  a_epoch_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 inv_epoch == ($past(
+      inv_epoch
+  ) ^ $past(
+      flip
+  )));
+
+  // ==========================================================================
+  // One command in execution per function
+  // ==========================================================================
+
+  logic [NF-1:0][2:0] in_execution;
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      in_execution[f] = 3'(read_valid && (int'(read_func) == f))
+          + 3'(select_valid && (int'(select_func) == f))
+          + 3'(decode_valid && (int'(decode_func) == f))
+          + 3'(wait_ready[f]) + 3'(wait_sent[f]);
+    end
+  end
+
+  for (genvar f = 0; f < NF; f++) begin : g_func
+    a_one_command :
+    assert property (@(posedge clk) disable iff (!rst_n) in_execution[f] <= 3'd1);
+
+    a_ack_needs_quiesce :
+    assert property (@(posedge clk) disable iff (!rst_n) flr_ack[f] |-> quiesce[f]);
+
+    a_ring_rdy_allowed :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_rdy[f] |-> bme[f] && !quiesce[f]);
+
+    a_wr_rdy_allowed :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_rdy[f] |-> bme[f] && !quiesce[f]);
+
+    a_tail_after_write :
+    assert property (@(posedge clk) disable iff (!rst_n) flt_advance[f] |-> $past(flt_inflight[f]));
+  end
+
+  // ==========================================================================
+  // Fault ring
+  // ==========================================================================
+
+  logic [FUNC_W-1:0] take_id;
+  logic [      11:0] take_tail;
+  logic [      11:0] take_head;
+  logic [      11:0] take_mask;
+  logic              take_enable;
+
+  always_comb begin
+    take_id     = FUNC_W'(take_func);
+    take_tail   = '0;
+    take_head   = '0;
+    take_mask   = '0;
+    take_enable = 1'b0;
+    for (int f = 0; f < NF; f++) begin
+      if (take_id == FUNC_W'(f)) begin
+        take_tail   = flt_tail[f];
+        take_head   = flt_head[f];
+        take_mask   = flt_mask[f];
+        take_enable = flt_enable[f];
+      end
+    end
+  end
+
+  // a record is written only into a free slot, so FLT_TAIL never passes FLT_HEAD
+  a_flt_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_valid |-> take_enable && (((take_tail + 1'b1) & take_mask) != take_head));
+
+  // ==========================================================================
+  // Internal tags
+  // ==========================================================================
+
+  logic [TAG_SLOTS-1:0]             tag_owned;
+  logic [TAG_SLOTS-1:0][FUNC_W-1:0] tag_func;
+  logic [   FUNC_W-1:0]             pending_func;
+  logic [       NF-1:0][       1:0] owned_count;
+  logic [       NF-1:0]             acked_with_tag;
+
+  // the request being answered, as the grant pairs with it
+  always_ff @(posedge clk) begin
+    if (itag_req_valid) begin
+      pending_func <= itag_req_func;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_owned <= '0;
+    end else begin
+      if (icpl_valid) begin
+        tag_owned[icpl_tag[5:0]] <= 1'b0;
+      end
+      if (itag_drop_valid) begin
+        tag_owned[itag_drop_tag[5:0]] <= 1'b0;
+      end
+      if (itag_gnt) begin
+        tag_owned[itag_gnt_tag[5:0]] <= 1'b1;
+        tag_func[itag_gnt_tag[5:0]]  <= itag_req_valid ? itag_req_func : pending_func;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      owned_count[f]    = '0;
+      acked_with_tag[f] = 1'b0;
+      for (int t = 0; t < TAG_SLOTS; t++) begin
+        if (tag_owned[t] && (tag_func[t] == FUNC_W'(f))) begin
+          owned_count[f]    = owned_count[f] + 2'(owned_count[f] != 2'd3);
+          acked_with_tag[f] = flr_ack[f];
+        end
+      end
+    end
+  end
+
+  // a tag may be granted again in the cycle its answer arrives
+  a_gnt_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itag_gnt |-> !tag_owned[itag_gnt_tag[5:0]] || (icpl_valid && (icpl_tag == itag_gnt_tag)));
+
+  // internal tags lie above the DMA range, which has at least 128 tags
+  a_gnt_internal :
+  assert property (@(posedge clk) disable iff (!rst_n) itag_gnt |-> itag_gnt_tag >= TAG_W'(128));
+
+  // a grant follows a request presented at most GNT_LATENCY cycles before
+  logic [2:0] req_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_age <= '1;
+    end else if (itag_req_valid) begin
+      req_age <= '0;
+    end else if (req_age != '1) begin
+      req_age <= req_age + 1'b1;
+    end
+  end
+
+  a_gnt_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itag_gnt |-> itag_req_valid || (int'(req_age) < GNT_LATENCY));
+
+  a_drop_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itag_drop_valid |-> tag_owned[itag_drop_tag[5:0]]);
+
+  a_answer_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) icpl_valid |-> tag_owned[icpl_tag[5:0]]);
+
+  a_no_drop_of_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(itag_drop_valid && icpl_valid && (itag_drop_tag == icpl_tag)));
+
+  a_read_tag_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_req_valid |-> tag_owned[ring_req_tag[5:0]]);
+
+  a_req_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) itag_req_valid |-> !bit_of(
+      itag_func_full, itag_req_func
+  ));
+
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itag_req_valid && !itag_gnt ##1 itag_req_valid |-> $stable(
+      itag_req_func
+  ) && $stable(
+      itag_req_addr
+  ));
+
+  a_line_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itag_req_valid |-> itag_req_addr[BLK_SHIFT-1:0] == '0);
+
+  for (genvar f = 0; f < NF; f++) begin : g_tags
+    a_one_tag :
+    assert property (@(posedge clk) disable iff (!rst_n) owned_count[f] <= 2'd1);
+
+    // every granted tag is answered or dropped before the reset is acknowledged
+    a_ack_without_tag :
+    assert property (@(posedge clk) disable iff (!rst_n) !acked_with_tag[f]);
+  end
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+
+  a_ring_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_req_valid && !ring_req_ready |=> ring_req_valid && $stable(
+      ring_req_func
+  ) && $stable(
+      ring_req_addr
+  ) && $stable(
+      ring_req_tag
+  ) && $stable(
+      ring_req_cookie
+  ));
+
+  a_wr_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(
+      wr_req_func
+  ) && $stable(
+      wr_req_addr
+  ) && $stable(
+      wr_req_len
+  ) && $stable(
+      wr_req_cookie
+  ));
+
+  a_wr_data_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_data_valid && !wr_data_ready |=> wr_data_valid);
+
+  a_irq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_valid && !irq_ready |=> irq_valid && $stable(
+      irq_func
+  ) && $stable(
+      irq_vector
+  ));
+
+  a_ring_gnt_rdy :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_gnt |-> bit_of(
+      ring_rdy, ring_gnt_func
+  ));
+
+  a_wr_gnt_rdy :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_gnt |-> bit_of(wr_rdy, wr_gnt_func));
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !reg_req_ready);
+
+  a_fault_not_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !fault_ready);
+
+  // one response per accepted register request
+  logic reg_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reg_open <= 1'b0;
+    end else if (reg_req_valid && reg_req_ready) begin
+      reg_open <= 1'b1;
+    end else if (reg_rsp_valid) begin
+      reg_open <= 1'b0;
+    end
+  end
+
+  a_reg_rsp_once :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_rsp_valid |-> reg_open);
+
+  a_reg_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_req_valid && reg_req_ready |-> !reg_open);
+
+  // ==========================================================================
+  // Queues
+  // ==========================================================================
+
+  a_send_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) send_push |-> !send_full || send_pop);
+
+  a_send_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) send_pop |-> !send_empty);
+
+  a_out_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> !out_full || out_pop);
+
+  a_out_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) out_pop |-> !out_empty);
+
+  a_irq_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_queued <= 4'd8);
+
+endmodule
+
+bind ebl_inval ebl_inval_chk #(
+    .NF(NF)
+) u_inval_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .quiesce        (func.quiesce),
+    .bme            (func.bme),
+    .flr_ack        (flr_ack),
+    .reg_req_valid  (regs.req_valid),
+    .reg_req_ready  (regs.req_ready),
+    .reg_rsp_valid  (regs.rsp_valid),
+    .itag_req_valid (itag.req_valid),
+    .itag_req_func  (itag.req_func),
+    .itag_req_addr  (itag.req_addr),
+    .itag_gnt       (itag.gnt),
+    .itag_gnt_tag   (itag.gnt_tag),
+    .itag_drop_valid(itag.drop_valid),
+    .itag_drop_tag  (itag.drop_tag),
+    .itag_func_full (itag.func_full),
+    .icpl_valid     (icpl.valid),
+    .icpl_tag       (icpl.tag),
+    .ring_rdy       (tx_ring.rdy),
+    .ring_gnt       (tx_ring.gnt),
+    .ring_gnt_func  (tx_ring.gnt_func),
+    .ring_req_valid (tx_ring.req_valid),
+    .ring_req_ready (tx_ring.req_ready),
+    .ring_req_func  (tx_ring.req_func),
+    .ring_req_addr  (tx_ring.req_addr),
+    .ring_req_tag   (tx_ring.req_tag),
+    .ring_req_cookie(tx_ring.req_cookie),
+    .wr_rdy         (tx_wr.rdy),
+    .wr_gnt         (tx_wr.gnt),
+    .wr_gnt_func    (tx_wr.gnt_func),
+    .wr_req_valid   (tx_wr.req_valid),
+    .wr_req_ready   (tx_wr.req_ready),
+    .wr_req_func    (tx_wr.req_func),
+    .wr_req_addr    (tx_wr.req_addr),
+    .wr_req_len     (tx_wr.req_len),
+    .wr_req_cookie  (tx_wr.req_cookie),
+    .wr_data_valid  (tx_wr.data_valid),
+    .wr_data_ready  (tx_wr.data_ready),
+    .inv_valid      (inv.valid),
+    .inv_func       (inv.func),
+    .inv_epoch      (inv.epoch),
+    .noncur_idle    (fence.noncur_idle),
+    .irq_valid      (irq.valid),
+    .irq_ready      (irq.ready),
+    .irq_func       (irq.func),
+    .irq_vector     (irq.vector),
+    .fault_ready    (fault.ready),
+    .read_valid     (u_exec.read_valid),
+    .read_func      (u_exec.read_func),
+    .select_valid   (u_exec.select_valid),
+    .select_func    (u_exec.select_func),
+    .decode_valid   (u_exec.decode_valid),
+    .decode_func    (u_exec.decode_func),
+    .wait_ready     (u_txwr.wait_ready),
+    .wait_sent      (u_txwr.wait_sent),
+    .wait_valid     (wait_valid),
+    .wait_func      (wait_func),
+    .take_valid     (take_valid),
+    .take_func      (take_func),
+    .flt_enable     (flt_enable),
+    .flt_mask       (flt_mask),
+    .flt_head       (flt_head),
+    .flt_tail       (flt_tail),
+    .flt_advance    (flt_advance),
+    .flt_inflight   (u_fault.inflight),
+    .send_push      (u_fetch.sum_valid),
+    .send_full      (u_fetch.out_full),
+    .send_pop       (u_fetch.tx.req_valid && u_fetch.tx.req_ready),
+    .send_empty     (u_fetch.out_empty),
+    .out_push       (u_txwr.sum_valid),
+    .out_full       (u_txwr.out_full),
+    .out_pop        (u_txwr.out_pop),
+    .out_empty      (u_txwr.out_empty),
+    .irq_queued     (u_txwr.irq_count)
+);

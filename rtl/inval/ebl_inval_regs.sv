@@ -1,0 +1,398 @@
+// ============================================================================
+// ebl_inval_regs.sv : command and fault ring registers
+// ============================================================================
+
+module ebl_inval_regs
+  import ebl_pkg::*;
+#(
+    parameter  int NF     = 33,
+    localparam int IDX_W  = 12,
+    localparam int BASE_W = PA_W - BLK_SHIFT
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic [NF-1:0] quiesce,
+
+    ebl_reg_if.dev regs,
+
+    // command ring
+    output logic         [    NF-1:0][BASE_W-1:0] cmd_base,
+    output logic         [    NF-1:0][ IDX_W-1:0] cmd_mask,
+    output logic         [    NF-1:0][ IDX_W-1:0] cmd_head,
+    output logic         [    NF-1:0][ IDX_W-1:0] cmd_tail,
+    output logic         [    NF-1:0]             cmd_pending,
+    output logic         [    NF-1:0]             cmd_live,
+    output logic         [    NF-1:0]             line_flush,
+    input  logic         [    NF-1:0]             cmd_advance,
+    input  logic         [    NF-1:0]             cmd_parked,
+    input  logic                                  exec_err_valid,
+    input  logic         [FUNC_W-1:0]             exec_err_func,
+    input  ebl_cmd_err_e                          exec_err_kind,
+    input  logic                                  read_err_valid,
+    input  logic         [FUNC_W-1:0]             read_err_func,
+
+    // fault ring
+    output logic [NF-1:0][BASE_W-1:0] flt_base,
+    output logic [NF-1:0][ IDX_W-1:0] flt_mask,
+    output logic [NF-1:0][ IDX_W-1:0] flt_head,
+    output logic [NF-1:0][ IDX_W-1:0] flt_tail,
+    output logic [NF-1:0]             flt_enable,
+    output logic [NF-1:0]             flt_irq_en,
+    output logic [NF-1:0][ VEC_W-1:0] flt_vector,
+    input  logic [NF-1:0]             flt_advance,
+    input  logic [NF-1:0]             flt_overflow_set
+);
+
+  // ==========================================================================
+  // Field helpers
+  // ==========================================================================
+
+  localparam int SIZE_W = 4;
+  localparam logic [SIZE_W-1:0] SIZE_MIN = 4'd2;
+  localparam logic [SIZE_W-1:0] SIZE_MAX = 4'd12;
+  localparam int BASE_LO_W = 32 - BLK_SHIFT;
+
+  function automatic logic [SIZE_W-1:0] size_clamp(input logic [SIZE_W-1:0] size);
+    if (size < SIZE_MIN) begin
+      return SIZE_MIN;
+    end
+    if (size > SIZE_MAX) begin
+      return SIZE_MAX;
+    end
+    return size;
+  endfunction
+
+  function automatic logic [IDX_W-1:0] size_mask(input logic [SIZE_W-1:0] size);
+    logic [IDX_W-1:0] mask;
+    for (int i = 0; i < IDX_W; i++) begin
+      mask[i] = (SIZE_W'(i) < size);
+    end
+    return mask;
+  endfunction
+
+  // ==========================================================================
+  // Register state
+  // ==========================================================================
+
+  logic         [NF-1:0][SIZE_W-1:0] cmd_size;
+  logic         [NF-1:0]             cmd_enable;
+  logic         [NF-1:0]             cmd_error;
+  ebl_cmd_err_e [NF-1:0]             cmd_kind;
+  logic         [NF-1:0][SIZE_W-1:0] flt_size;
+  logic         [NF-1:0]             flt_overflow;
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      cmd_mask[f]    = size_mask(cmd_size[f]);
+      flt_mask[f]    = size_mask(flt_size[f]);
+      cmd_pending[f] = ((cmd_head[f] ^ cmd_tail[f]) & cmd_mask[f]) != '0;
+      cmd_live[f]    = cmd_enable[f] && !cmd_error[f] && !quiesce[f];
+    end
+  end
+
+  // ==========================================================================
+  // Bus sequence
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    BUS_IDLE,
+    BUS_VIEW,
+    BUS_RESP
+  } bus_state_e;
+
+  bus_state_e                  bus_state;
+  logic                        bus_write;
+  logic       [    FUNC_W-1:0] bus_func;
+  logic       [REG_ADDR_W-1:0] bus_addr;
+  logic       [          31:0] bus_wdata;
+  logic       [           3:0] bus_be;
+  logic                        bus_func_ok;
+  logic                        bus_quiesced;
+  logic       [          31:0] bus_mask;
+
+  assign regs.req_ready = rst_n && (bus_state == BUS_IDLE);
+  assign bus_func_ok    = int'(bus_func) < NF;
+
+  always_comb begin
+    bus_quiesced = 1'b0;
+    for (int f = 0; f < NF; f++) begin
+      if (bus_func == FUNC_W'(f)) begin
+        bus_quiesced = quiesce[f];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      bus_mask[8*b+:8] = {8{bus_be[b]}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bus_state <= BUS_IDLE;
+    end else begin
+      case (bus_state)
+        BUS_IDLE: begin
+          if (regs.req_valid) begin
+            bus_state <= BUS_VIEW;
+          end
+        end
+        BUS_VIEW: bus_state <= BUS_RESP;
+        default:  bus_state <= BUS_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (regs.req_valid && regs.req_ready) begin
+      bus_write <= regs.req_write;
+      bus_func  <= regs.req_func;
+      bus_addr  <= regs.req_addr;
+      bus_wdata <= regs.req_wdata;
+      bus_be    <= regs.req_be;
+    end
+  end
+
+  // ==========================================================================
+  // Function view
+  // ==========================================================================
+
+  // The addressed function's fields are registered first, so the response
+  // mux sees one function and not NF of them.
+  logic         [BASE_W-1:0] view_cmd_base;
+  logic         [SIZE_W-1:0] view_cmd_size;
+  logic         [ IDX_W-1:0] view_cmd_head;
+  logic         [ IDX_W-1:0] view_cmd_tail;
+  logic                      view_cmd_error;
+  ebl_cmd_err_e              view_cmd_kind;
+  logic                      view_cmd_parked;
+  logic                      view_cmd_enable;
+  logic         [BASE_W-1:0] view_flt_base;
+  logic         [SIZE_W-1:0] view_flt_size;
+  logic         [ IDX_W-1:0] view_flt_head;
+  logic         [ IDX_W-1:0] view_flt_tail;
+  logic                      view_flt_overflow;
+  logic                      view_flt_enable;
+  logic                      view_flt_irq_en;
+  logic         [ VEC_W-1:0] view_flt_vector;
+  always_ff @(posedge clk) begin
+    if (bus_state == BUS_VIEW) begin
+      view_cmd_base     <= '0;
+      view_cmd_size     <= '0;
+      view_cmd_head     <= '0;
+      view_cmd_tail     <= '0;
+      view_cmd_error    <= 1'b0;
+      view_cmd_kind     <= CMD_ERR_NONE;
+      view_cmd_parked   <= 1'b0;
+      view_cmd_enable   <= 1'b0;
+      view_flt_base     <= '0;
+      view_flt_size     <= '0;
+      view_flt_head     <= '0;
+      view_flt_tail     <= '0;
+      view_flt_overflow <= 1'b0;
+      view_flt_enable   <= 1'b0;
+      view_flt_irq_en   <= 1'b0;
+      view_flt_vector   <= '0;
+      for (int f = 0; f < NF; f++) begin
+        if (bus_func == FUNC_W'(f)) begin
+          view_cmd_base     <= cmd_base[f];
+          view_cmd_size     <= cmd_size[f];
+          view_cmd_head     <= cmd_head[f];
+          view_cmd_tail     <= cmd_tail[f];
+          view_cmd_error    <= cmd_error[f];
+          view_cmd_kind     <= cmd_kind[f];
+          view_cmd_parked   <= cmd_parked[f];
+          view_cmd_enable   <= cmd_enable[f];
+          view_flt_base     <= flt_base[f];
+          view_flt_size     <= flt_size[f];
+          view_flt_head     <= flt_head[f];
+          view_flt_tail     <= flt_tail[f];
+          view_flt_overflow <= flt_overflow[f];
+          view_flt_enable   <= flt_enable[f];
+          view_flt_irq_en   <= flt_irq_en[f];
+          view_flt_vector   <= flt_vector[f];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Decode and read data
+  // ==========================================================================
+
+  logic [31:0] read_value;
+  logic        addr_hit;
+  logic [31:0] merged;
+  logic        write_ok;
+
+  always_comb begin
+    addr_hit   = 1'b1;
+    read_value = '0;
+    case (bus_addr)
+      REG_CMD_BASE_LO: read_value = {view_cmd_base[BASE_LO_W-1:0], 6'b0};
+      REG_CMD_BASE_HI: read_value = view_cmd_base[BASE_W-1:BASE_LO_W];
+      REG_CMD_SIZE:    read_value = 32'(view_cmd_size);
+      REG_CMD_HEAD:    read_value = 32'(view_cmd_head);
+      REG_CMD_TAIL:    read_value = 32'(view_cmd_tail);
+      REG_CMD_STATUS:  read_value = {23'b0, view_cmd_parked, 4'b0, view_cmd_kind, view_cmd_error};
+      REG_CMD_CTRL:    read_value = 32'(view_cmd_enable);
+      REG_FLT_BASE_LO: read_value = {view_flt_base[BASE_LO_W-1:0], 6'b0};
+      REG_FLT_BASE_HI: read_value = view_flt_base[BASE_W-1:BASE_LO_W];
+      REG_FLT_SIZE:    read_value = 32'(view_flt_size);
+      REG_FLT_HEAD:    read_value = 32'(view_flt_head);
+      REG_FLT_TAIL:    read_value = 32'(view_flt_tail);
+      REG_FLT_STATUS:  read_value = 32'(view_flt_overflow);
+      REG_FLT_CTRL: begin
+        read_value = {20'b0, view_flt_vector, 6'b0, view_flt_irq_en, view_flt_enable};
+      end
+      default:         addr_hit = 1'b0;
+    endcase
+  end
+
+  assign merged = (read_value & ~bus_mask) | (bus_wdata & bus_mask);
+  assign write_ok   = (bus_state == BUS_RESP) && bus_write && bus_func_ok && addr_hit
+      && !bus_quiesced;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regs.rsp_valid <= 1'b0;
+    end else begin
+      regs.rsp_valid <= (bus_state == BUS_RESP);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bus_state == BUS_RESP) begin
+      regs.rsp_rdata <= bus_write ? '0 : read_value;
+      regs.rsp_err   <= !bus_func_ok || !addr_hit;
+    end
+  end
+
+  // ==========================================================================
+  // Per-function update
+  // ==========================================================================
+
+  logic [NF-1:0] write_sel;
+  logic [NF-1:0] exec_err_sel;
+  logic [NF-1:0] read_err_sel;
+  logic          error_clear;
+
+  assign error_clear = bus_wdata[0] && bus_be[0];
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      write_sel[f]    = write_ok && (bus_func == FUNC_W'(f));
+      exec_err_sel[f] = exec_err_valid && (exec_err_func == FUNC_W'(f));
+      read_err_sel[f] = read_err_valid && (read_err_func == FUNC_W'(f));
+    end
+  end
+
+  // command ring
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < NF; f++) begin
+      if (!rst_n || quiesce[f]) begin
+        cmd_base[f]   <= '0;
+        cmd_size[f]   <= SIZE_MIN;
+        cmd_head[f]   <= '0;
+        cmd_tail[f]   <= '0;
+        cmd_enable[f] <= 1'b0;
+        cmd_error[f]  <= 1'b0;
+        cmd_kind[f]   <= CMD_ERR_NONE;
+        line_flush[f] <= 1'b0;
+      end else begin
+        line_flush[f] <= 1'b0;
+
+        if (write_sel[f]) begin
+          case (bus_addr)
+            REG_CMD_BASE_LO: begin
+              cmd_base[f][BASE_LO_W-1:0] <= merged[31:BLK_SHIFT];
+              line_flush[f]              <= 1'b1;
+            end
+            REG_CMD_BASE_HI: begin
+              cmd_base[f][BASE_W-1:BASE_LO_W] <= merged;
+              line_flush[f]                   <= 1'b1;
+            end
+            REG_CMD_SIZE: begin
+              cmd_size[f]   <= size_clamp(merged[SIZE_W-1:0]);
+              line_flush[f] <= 1'b1;
+            end
+            REG_CMD_TAIL: cmd_tail[f] <= merged[IDX_W-1:0] & cmd_mask[f];
+            REG_CMD_CTRL: begin
+              cmd_enable[f] <= merged[0];
+              line_flush[f] <= 1'b1;
+            end
+            REG_CMD_STATUS: begin
+              if (error_clear) begin
+                cmd_error[f]  <= 1'b0;
+                cmd_kind[f]   <= CMD_ERR_NONE;
+                line_flush[f] <= 1'b1;
+              end
+            end
+            default: ;
+          endcase
+        end
+
+        if (!cmd_enable[f]) begin
+          cmd_head[f] <= '0;
+        end else if (cmd_advance[f]) begin
+          cmd_head[f] <= (cmd_head[f] + 1'b1) & cmd_mask[f];
+        end
+
+        // a new error wins over a clear in the same cycle
+        if (exec_err_sel[f]) begin
+          cmd_error[f] <= 1'b1;
+          cmd_kind[f]  <= exec_err_kind;
+        end else if (read_err_sel[f]) begin
+          cmd_error[f] <= 1'b1;
+          cmd_kind[f]  <= CMD_ERR_READ;
+        end
+      end
+    end
+  end
+
+  // fault ring
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < NF; f++) begin
+      if (!rst_n || quiesce[f]) begin
+        flt_base[f]     <= '0;
+        flt_size[f]     <= SIZE_MIN;
+        flt_head[f]     <= '0;
+        flt_tail[f]     <= '0;
+        flt_overflow[f] <= 1'b0;
+        flt_enable[f]   <= 1'b0;
+        flt_irq_en[f]   <= 1'b0;
+        flt_vector[f]   <= '0;
+      end else begin
+        if (write_sel[f]) begin
+          case (bus_addr)
+            REG_FLT_BASE_LO: flt_base[f][BASE_LO_W-1:0] <= merged[31:BLK_SHIFT];
+            REG_FLT_BASE_HI: flt_base[f][BASE_W-1:BASE_LO_W] <= merged;
+            REG_FLT_SIZE:    flt_size[f] <= size_clamp(merged[SIZE_W-1:0]);
+            REG_FLT_HEAD:    flt_head[f] <= merged[IDX_W-1:0] & flt_mask[f];
+            REG_FLT_STATUS: begin
+              if (error_clear) begin
+                flt_overflow[f] <= 1'b0;
+              end
+            end
+            REG_FLT_CTRL: begin
+              flt_enable[f] <= merged[0];
+              flt_irq_en[f] <= merged[1];
+              flt_vector[f] <= merged[8+:VEC_W];
+            end
+            default: ;
+          endcase
+        end
+
+        if (flt_advance[f]) begin
+          flt_tail[f] <= (flt_tail[f] + 1'b1) & flt_mask[f];
+        end
+
+        if (flt_overflow_set[f]) begin
+          flt_overflow[f] <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
