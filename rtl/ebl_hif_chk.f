@@ -1,0 +1,12 @@
+rx_parser/ebl_rx_parser_chk.sv
+func_mgr/ebl_func_mgr_chk.sv
+mmio/ebl_mmio_chk.sv
+msix/ebl_msix_chk.sv
+err_log/ebl_err_log_chk.sv
+dma_req/ebl_dma_req_chk.sv
+cpl_buf/ebl_cpl_buf_chk.sv
+tlb/ebl_tlb_chk.sv
+ctx_cache/ebl_ctx_cache_chk.sv
+walker/ebl_walker_chk.sv
+inval/ebl_inval_chk.sv
+tx_arb/ebl_tx_arb_chk.sv
