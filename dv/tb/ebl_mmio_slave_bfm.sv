@@ -1,0 +1,203 @@
+// ============================================================================
+// ebl_mmio_slave_bfm.sv : GPU register slave behind the MMIO master
+// ============================================================================
+
+module ebl_mmio_slave_bfm
+  import ebl_pkg::*;
+  import ebl_ref_pkg::*;
+  import ebl_tb_pkg::*;
+#(
+  parameter int NF = 33
+) (
+  input  logic                  clk,
+  input  logic                  rst_n,
+
+  input  logic                  awvalid,
+  output logic                  awready,
+  input  logic [MM_ID_W-1:0]    awid,
+  input  logic [MM_ADDR_W-1:0]  awaddr,
+  input  logic [2:0]            awsize,
+  input  logic [MM_USER_W-1:0]  awuser,
+  input  logic                  wvalid,
+  output logic                  wready,
+  input  logic [MM_DATA_W-1:0]  wdata,
+  input  logic [MM_STRB_W-1:0]  wstrb,
+  input  logic                  wlast,
+  output logic                  bvalid,
+  input  logic                  bready,
+  output logic [MM_ID_W-1:0]    bid,
+  output logic [1:0]            bresp,
+  input  logic                  arvalid,
+  output logic                  arready,
+  input  logic [MM_ID_W-1:0]    arid,
+  input  logic [MM_ADDR_W-1:0]  araddr,
+  input  logic [2:0]            arsize,
+  input  logic [MM_USER_W-1:0]  aruser,
+  output logic                  rvalid,
+  input  logic                  rready,
+  output logic [MM_ID_W-1:0]    rid,
+  output logic [MM_DATA_W-1:0]  rdata,
+  output logic [1:0]            rresp,
+  output logic                  rlast
+);
+
+  // ==========================================================================
+  // Register memory and logs
+  // ==========================================================================
+
+  typedef struct {
+    longint                  cycle;
+    int                      id;
+    bit [MM_ADDR_W-1:0]      addr;
+    int                      size;
+    int                      func;
+    bit [MM_DATA_W-1:0]      data;
+    bit [MM_STRB_W-1:0]      strb;
+    bit [1:0]                resp;
+  } access_t;
+
+  bit [63:0] regs[bit [31:0]];
+  bit [1:0]  error_at[bit [31:0]];
+  access_t   write_log[$];
+  access_t   read_log[$];
+  access_t   aw_wait[$];
+  access_t   w_wait[$];
+  access_t   b_pending[$];
+  access_t   r_pending[$];
+  longint    b_due[$];
+  longint    r_due[$];
+
+  function automatic bit [31:0] key_of(int func, bit [MM_ADDR_W-1:0] addr);
+    return {8'(func), 7'h0, addr[MM_ADDR_W-1:3], 3'b000};
+  endfunction
+
+  function automatic bit [63:0] read_reg(int func, bit [MM_ADDR_W-1:0] addr);
+    bit [31:0] key;
+    key = key_of(func, addr);
+    if (regs.exists(key)) return regs[key];
+    return {16'hC0DE, 8'(func), 8'h00, 15'h0, addr[MM_ADDR_W-1:3], 3'b000};
+  endfunction
+
+  function automatic void set_error(int func, bit [MM_ADDR_W-1:0] addr, bit [1:0] resp);
+    error_at[key_of(func, addr)] = resp;
+  endfunction
+
+  function automatic void check_address(string what, bit [MM_ADDR_W-1:0] addr, int size, int func);
+    if (size > 3) fail($sformatf("MMIO %s of size %0d", what, size));
+    if ((addr & ((1 << size) - 1)) != 0)
+      fail($sformatf("MMIO %s at %h not aligned to size %0d", what, addr, size));
+    if (func >= NF) fail($sformatf("MMIO %s with AxUSER %0d above the last function", what, func));
+  endfunction
+
+  function automatic void flush();
+    aw_wait.delete();
+    w_wait.delete();
+    b_pending.delete();
+    r_pending.delete();
+    b_due.delete();
+    r_due.delete();
+  endfunction
+
+  // ==========================================================================
+  // Writes
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (awvalid || wvalid || arvalid) fail("MMIO master request valid in reset");
+      flush();
+      bvalid <= 1'b0;
+    end else begin
+      if (awvalid && awready) begin
+        access_t item;
+        item.cycle = cycle;
+        item.id    = int'(awid);
+        item.addr  = awaddr;
+        item.size  = int'(awsize);
+        item.func  = int'(awuser);
+        check_address("write", awaddr, item.size, item.func);
+        aw_wait.push_back(item);
+      end
+      if (wvalid && wready) begin
+        access_t item;
+        item.data = wdata;
+        item.strb = wstrb;
+        if (!wlast) fail("MMIO write beat without WLAST");
+        w_wait.push_back(item);
+      end
+      while (aw_wait.size() != 0 && w_wait.size() != 0) begin
+        access_t item;
+        access_t beat;
+        bit [31:0] key;
+        bit [63:0] value;
+        item = aw_wait.pop_front();
+        beat = w_wait.pop_front();
+        item.data = beat.data;
+        item.strb = beat.strb;
+        key = key_of(item.func, item.addr);
+        item.resp = error_at.exists(key) ? error_at[key] : AXI_OKAY;
+        value = read_reg(item.func, item.addr);
+        for (int i = 0; i < 8; i++) if (item.strb[i]) value[8 * i +: 8] = item.data[8 * i +: 8];
+        if (item.resp == AXI_OKAY) regs[key] = value;
+        write_log.push_back(item);
+        b_pending.push_back(item);
+        b_due.push_back(cycle + $urandom_range(mm_latency_max, mm_latency_min));
+      end
+      if (bvalid && bready) begin
+        void'(b_pending.pop_front());
+        void'(b_due.pop_front());
+      end
+      bvalid <= b_pending.size() != 0 && b_due[0] <= cycle;
+      if (b_pending.size() != 0) begin
+        bid   <= MM_ID_W'(b_pending[0].id);
+        bresp <= b_pending[0].resp;
+      end
+    end
+    awready <= $urandom_range(99, 0) < mm_ready_pct;
+    wready  <= $urandom_range(99, 0) < mm_ready_pct;
+  end
+
+  // ==========================================================================
+  // Reads
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rvalid <= 1'b0;
+    end else begin
+      if (arvalid && arready) begin
+        access_t item;
+        bit [31:0] key;
+        item.cycle = cycle;
+        item.id    = int'(arid);
+        item.addr  = araddr;
+        item.size  = int'(arsize);
+        item.func  = int'(aruser);
+        check_address("read", araddr, item.size, item.func);
+        key = key_of(item.func, item.addr);
+        item.resp = error_at.exists(key) ? error_at[key] : AXI_OKAY;
+        item.data = read_reg(item.func, item.addr);
+        read_log.push_back(item);
+        r_pending.push_back(item);
+        r_due.push_back(cycle + $urandom_range(mm_latency_max, mm_latency_min));
+      end
+      if (rvalid && rready) begin
+        void'(r_pending.pop_front());
+        void'(r_due.pop_front());
+      end
+      rvalid <= r_pending.size() != 0 && r_due[0] <= cycle;
+      if (r_pending.size() != 0) begin
+        rid   <= MM_ID_W'(r_pending[0].id);
+        rdata <= r_pending[0].data;
+        rresp <= r_pending[0].resp;
+        rlast <= 1'b1;
+      end
+    end
+    arready <= $urandom_range(99, 0) < mm_ready_pct;
+  end
+
+  function automatic int open_count();
+    return aw_wait.size() + w_wait.size() + b_pending.size() + r_pending.size();
+  endfunction
+
+endmodule

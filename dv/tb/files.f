@@ -1,0 +1,11 @@
+-F rtl/ebl_hif.f
+-F rtl/ebl_hif_chk.f
+dv/model/ebl_ref_pkg.sv
+dv/tb/ebl_tb_pkg.sv
+dv/tb/ebl_ctl_bfm.sv
+dv/tb/ebl_rc_bfm.sv
+dv/tb/ebl_dma_bfm.sv
+dv/tb/ebl_mmio_slave_bfm.sv
+dv/tb/ebl_irq_bfm.sv
+dv/tb/ebl_drv_bfm.sv
+dv/tb/tb_top.sv
