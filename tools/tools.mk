@@ -26,6 +26,22 @@ export EBL_SIM_ERROR_PATTERN = $(SIM_ERROR_PATTERN)
 ELAB_CHECK         := $(PYTHON) tools/elab_check.py
 
 # ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+# Called as: $(SYNTH_UNIT) --top TOP --filelist F --sdc SDC --out DIR, and
+# $(SYNTH_UNIT) --table DIR TOPS for the summary. The cells and defines
+# reach synth.tcl through the environment.
+SYNTH_UNIT         := $(PYTHON) tools/synth_unit.py
+SYNTH_THREADS      ?= 2
+
+export SYNTH_LIBS        = $(SYNTH_STD_LIBS)
+export SYNTH_MACRO_LIBS  = $(SYNTH_MACROS:%=$(SYNTH_LIB_DIR)/%.lib)
+export SYNTH_LEFS        = $(SYNTH_TECH_LEFS) $(SYNTH_MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
+export SYNTH_DONT_USE    = $(SYNTH_DONT_USE_CELLS)
+export SYNTH_DEFINES     = $(SYNTH_RTL_DEFINES)
+export SYNTH_THREADS
+
+# ----------------------------------------------------------------------------
 # Versions
 # ----------------------------------------------------------------------------
 TOOL_VERSIONS      := poppy --version; gatesyn --version; eqcheck --version; laypnr --version

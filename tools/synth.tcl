@@ -1,0 +1,157 @@
+# ============================================================================
+# synth.tcl : gatesyn synthesis and timing reports of one top
+# ============================================================================
+# Run as: gatesyn tools/synth.tcl TOP FILELIST OUTDIR SDC
+# The cells come from the environment: SYNTH_LIBS, SYNTH_MACRO_LIBS,
+# SYNTH_LEFS, SYNTH_DONT_USE, SYNTH_DEFINES and SYNTH_THREADS.
+
+# ----------------------------------------------------------------------------
+# Arguments
+# ----------------------------------------------------------------------------
+if {[llength $argv] != 4} {
+    puts "ERROR: usage: gatesyn tools/synth.tcl TOP FILELIST OUTDIR SDC"
+    exit 3
+}
+lassign $argv top filelist outdir sdc
+
+proc setting {name {default ""}} {
+    if {[info exists ::env($name)] && [string trim $::env($name)] ne ""} {
+        return [string trim $::env($name)]
+    }
+    if {$default eq ""} {
+        puts "ERROR: $name is not set"
+        exit 3
+    }
+    return $default
+}
+
+set std_libs    [setting SYNTH_LIBS]
+set macro_libs  [setting SYNTH_MACRO_LIBS]
+set lefs        [setting SYNTH_LEFS]
+set dont_use    [setting SYNTH_DONT_USE]
+set defines     [setting SYNTH_DEFINES]
+set threads     [setting SYNTH_THREADS 1]
+
+# ----------------------------------------------------------------------------
+# File list
+# ----------------------------------------------------------------------------
+# Reads the subset of the .f format that the project uses: sources, -F and
+# -f lists, -G parameters, -D defines and +incdir+ folders.
+set sources    {}
+set parameters {}
+set includes   {}
+
+proc read_list {path relative} {
+    if {![file isfile $path]} {
+        puts "ERROR: missing file list $path"
+        exit 3
+    }
+    set channel [open $path r]
+    set text [read $channel]
+    close $channel
+    set base [expr {$relative ? [file dirname $path] : [pwd]}]
+
+    foreach line [split $text \n] {
+        regsub {(//|#).*$} $line {} line
+        foreach word $line {
+            if {[info exists pending]} {
+                read_list [file join [expr {$pending eq "-F" ? [file dirname $path] : [pwd]}] $word] \
+                    [expr {$pending eq "-F"}]
+                unset pending
+            } elseif {$word in {-F -f}} {
+                set pending $word
+            } elseif {[string match -G* $word]} {
+                lappend ::parameters [string range $word 2 end]
+            } elseif {[string match -D* $word]} {
+                lappend ::defines [string range $word 2 end]
+            } elseif {[string match +incdir+* $word]} {
+                foreach dir [lrange [split $word +] 2 end] {
+                    if {$dir ne ""} { lappend ::includes [file join $base $dir] }
+                }
+            } elseif {[string match -* $word] || [string match +* $word]} {
+                puts "ERROR: $path: option $word is not understood"
+                exit 3
+            } else {
+                lappend ::sources [file normalize [file join $base $word]]
+            }
+        }
+    }
+}
+
+read_list $filelist 1
+
+# The macros come from their Liberty models, so their simulation models
+# must not be among the sources.
+set macro_names {}
+foreach lib $macro_libs {
+    lappend macro_names [file rootname [file tail $lib]]
+}
+foreach source $sources {
+    if {[file rootname [file tail $source]] in $macro_names} {
+        puts "ERROR: $source is a simulation model of a macro"
+        exit 3
+    }
+}
+
+# A unit that is not yet in the file list fails here with a plain message.
+set declared 0
+foreach source $sources {
+    if {![file isfile $source]} {
+        puts "ERROR: missing source $source"
+        exit 3
+    }
+    set channel [open $source r]
+    set text [read $channel]
+    close $channel
+    if {[regexp -line "^\\s*module\\s+$top\\M" $text]} {
+        set declared 1
+    }
+}
+if {!$declared} {
+    puts "ERROR: module $top is declared in no file of $filelist"
+    exit 3
+}
+
+# ----------------------------------------------------------------------------
+# Libraries
+# ----------------------------------------------------------------------------
+# Standard cells first, since the first library sets the units.
+read_liberty -dont_use $dont_use $std_libs
+read_liberty $macro_libs
+read_lef $lefs
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+set read_options [list -top $top -ignore_assertions]
+foreach define $defines {
+    lappend read_options -define $define
+}
+foreach parameter $parameters {
+    lappend read_options -parameter $parameter
+}
+foreach dir $includes {
+    lappend read_options -include $dir
+}
+read_rtl {*}$read_options {*}$sources
+
+set_design_rules -same_polarity
+set_thread_count $threads
+
+# ----------------------------------------------------------------------------
+# Constraints and synthesis
+# ----------------------------------------------------------------------------
+read_sdc $sdc
+synthesize
+
+# ----------------------------------------------------------------------------
+# Results
+# ----------------------------------------------------------------------------
+file mkdir $outdir
+write_netlist $outdir/netlist.v
+report_results                     > $outdir/results.txt
+report_cell_usage                  > $outdir/cells.txt
+report_memories                    > $outdir/memories.txt
+report_estimate -path_count 4      > $outdir/estimate.txt
+report_checks -path_count 3        > $outdir/timing.txt
+report_checks -path_count 100 -format end > $outdir/endpoints.txt
