@@ -27,6 +27,29 @@ CI_STEPS       := lint test elab mutants
 # Modules that synthesis lint must keep as black boxes (clock gate cell)
 ELAB_BLACKBOX  ?=
 
+# Synthesis: unit tops, then the whole block, at the slow corner
+SYNTH_BUILD    ?= default
+SYNTH_UNITS    ?= ebl_rx_parser ebl_func_mgr ebl_mmio ebl_msix ebl_err_log \
+                  ebl_dma_req ebl_cpl_buf ebl_tlb ebl_ctx_cache ebl_walker \
+                  ebl_inval ebl_tx_arb
+SYNTH_WHOLE    ?= $(TOP)
+SYNTH_JOBS     ?= $(shell n=$$(nproc); echo $$(( n > 8 ? 4 : (n + 1) / 2 )))
+SYNTH_LIMIT_S  ?= 3600
+SYNTH_SDC      ?= syn/ebl_hif.sdc
+SYNTH_RTL_DEFINES := EBL_RAM_MACROS
+
+PLATFORM_DIR   ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_LIB_DIR  := $(PLATFORM_DIR)/lib/NLDM
+SYNTH_STD_LIBS := $(SYNTH_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                  $(SYNTH_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  $(SYNTH_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                  $(SYNTH_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                  $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+SYNTH_MACROS   := fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+SYNTH_TECH_LEFS := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
+                  $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+SYNTH_DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
 include tools/tools.mk
 
 # ----------------------------------------------------------------------------
@@ -148,7 +171,22 @@ ci:
 # ----------------------------------------------------------------------------
 # Implementation
 # ----------------------------------------------------------------------------
-synth pnr:
+synth_command = $(SYNTH_UNIT) --top $* --filelist rtl/build_$(SYNTH_BUILD).f \
+  --sdc $(SYNTH_SDC) --out build/synth/$* --limit $(SYNTH_LIMIT_S)
+
+build/synth/%.result: FORCE
+	@$(call check,synth $*,build/synth/$*.log,$(synth_command))
+
+# The whole block is listed first, because it takes longest.
+synth:
+	@rm -rf build/synth; mkdir -p build/synth
+	@test -d "$(PLATFORM_DIR)/lib" || { echo "FAIL  synth: no platform at '$(PLATFORM_DIR)'"; exit 1; }
+	@$(MAKE) --no-print-directory -O -j$(SYNTH_JOBS) \
+	  $(addprefix build/synth/,$(addsuffix .result,$(SYNTH_WHOLE) $(SYNTH_UNITS)))
+	@echo; $(SYNTH_UNIT) --table build/synth $(SYNTH_WHOLE) $(SYNTH_UNITS) || true
+	@echo; $(call summary,build/synth)
+
+pnr:
 	@echo "FAIL  $@: not yet set up"; exit 1
 
 tool-versions:

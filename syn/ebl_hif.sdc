@@ -1,7 +1,8 @@
 # ============================================================================
 # ebl_hif.sdc : clock and port timing of ebl_hif
 # ============================================================================
-# Times are in ps, the unit of the ASAP7 libraries.
+# Times are in ps, the unit of the ASAP7 libraries. Unit tops are synthesized
+# with this file too, so each unit port gets the budget of a top-level port.
 
 # ----------------------------------------------------------------------------
 # Clock
