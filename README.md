@@ -1,0 +1,93 @@
+# Eboli-HIF
+
+Eboli-HIF is the host interface of a PCIe Gen5 x16 GPU compute card. It sits
+between the transaction-layer application interface of a licensed PCIe
+controller and the GPU fabric, serves one PF and up to 63 SR-IOV VFs, and
+translates engine DMA through PASID-tagged page tables in host memory. The RTL
+is SystemVerilog in `rtl/`, the testbench in `dv/`, the documents in `doc/`.
+
+```
+                 +---------------------------------------------------------------+
+   controller    |                           ebl_hif                             |   GPU fabric
+   receive  ---->| rx_parser --> func_mgr --> mmio ------------------------------+|--> MMIO AXI4 master
+                 |     |                        |  \--> register buses          ||
+                 |     | completions            v                              ||
+                 |     +-----------------> cpl_buf ---------------------------- +|--> DMA AXI4 R
+                 |                          ^    \--> walker, inval (lines)     ||
+                 |                          | contexts, retire                  ||
+   engine DMA -->|------------------------> dma_req <--> tlb <--> walker <--> ctx_cache
+   AR AW W B     |                          |  ^           ^        ^           ||
+                 |                          |  |   inv     |        |           ||
+                 |                          |  +---------- inval ---+           ||
+                 |                          v               |                   ||
+   controller <--| tx_arb <-- DMA reads/writes, walks, rings, faults, msix <----+|<-- interrupt request
+   transmit      |   ^ credits           err_log --> error events               |
+                 +---------------------------------------------------------------+
+```
+
+## Features
+
+- Receive parser that splits two TLPs a beat and checks every header field.
+- PF and VF BAR decode, per-function register copies, function-level reset
+  that quiesces, drains and retires one function's work.
+- MMIO target with an AXI4 master, read-after-write and read-after-doorbell
+  ordering, and doorbell coalescing.
+- MSI-X tables and pending bits per function, gated behind earlier DMA writes.
+- DMA requester with per-function queues, whole-burst reservation of 10-bit
+  tags and 64-byte buffer blocks, MRRS and MPS splitting, completion timeout
+  and tag quarantine.
+- Completion reassembly in a 128 KB banked buffer, completions in any order,
+  in-order R per AXI ID.
+- 64-entry TLB with two-cycle lookup, hit under miss and pseudo-LRU, eight
+  parallel table walks with an upper-level cache, a leaf-line buffer and
+  sequential prefetch.
+- Per-function command rings with INV_PASID, INV_RANGE, INV_FUNC and a WAIT
+  fence, and fault rings with MSI-X notification.
+- Credit-gated transmit arbiter with deficit-weighted round robin across
+  functions.
+
+## Build parameters
+
+| Parameter     | Default | Shipped builds            |
+|---------------|---------|---------------------------|
+| `NUM_VFS`     | 32      | 0, 32, 63                 |
+| `TLB_ENTRIES` | 64      | 32, 64, 128               |
+| `NUM_TAGS`    | 512     | 128 (with 32 KB), 512     |
+| `RDBUF_BYTES` | 131072  | 32768, 131072             |
+
+The file lists are `rtl/ebl_hif.f` (design), `rtl/ebl_hif_chk.f` (bound
+checkers) and `rtl/build_<name>.f` (default, vf0, vf63, tlb32, tlb128,
+tag128). The register header for software is `include/ebl_hif_regs.h`.
+
+## Running
+
+The test command is `make ci`, which runs lint, the tests, the synthesis lint
+and the mutants and ends with a line `N passed, N failed`. The targets are:
+
+| Target       | What it does                                                        |
+|--------------|---------------------------------------------------------------------|
+| `make lint`  | Verilator `-Wall` and slang on every shipped build                  |
+| `make elab`  | synthesis lint: no latch, loop, undriven or multiply driven net     |
+| `make test`  | every test in `dv/tests/tests.txt` in the simulator                 |
+| `make model` | the Murphi protocol models (outside CI)                             |
+| `make mutants` | the mutant table `dv/mutants/mutants.tsv`                         |
+| `make synth` | synthesis and timing of each unit                                   |
+
+The team tools and the step each runs are described in `tools/README.rst`.
+
+## Documents
+
+- `doc/interface.rst`: the specification of ports, registers, tables, rings,
+  errors, deadlines and ordering.
+- `doc/architecture.rst` and `doc/unit_interfaces.rst`: the microarchitecture
+  and the contracts between units.
+- `doc/design_review.rst`: review findings, fixes and the tests that cover them.
+- `doc/protocol_models.rst`: the Murphi models of the fence and the tag
+  lifecycle and the rules they fixed.
+- `doc/verification.rst` and `doc/known_issues.rst`: what was run, the
+  measured results, and what is missing or failing.
+
+## Measured results
+
+See `doc/verification.rst` for the figures and the make target that measured
+each one.
