@@ -70,7 +70,11 @@ module ebl_ram_1rw #(
       end
     end
 
-    assign rdata = WIDTH'(row_rdata[row_sel_q]);
+    // rows padded to a power of two so the select never leaves the array
+    logic [(1<<ROW_W)-1:0][COLS*MACRO_W-1:0] row_rdata_pad;
+
+    assign row_rdata_pad = $bits(row_rdata_pad)'(row_rdata);
+    assign rdata         = WIDTH'(row_rdata_pad[row_sel_q]);
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
