@@ -28,6 +28,8 @@ module ebl_func_mgr
 );
 
   localparam int SIZE_CODE_W = 3;
+  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
+  localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
 
   // ==========================================================================
   // Function state from the controller
@@ -72,11 +74,9 @@ module ebl_func_mgr
   assign reset_start  = flr_req | {NF{link_falling}};
 
   always_comb begin
-    for (int f = 0; f < NF; f++) begin
-      all_acked[f] = 1'b1;
-      for (int u = 0; u < ACK_UNITS; u++) begin
-        all_acked[f] &= flr_ack[u][f];
-      end
+    all_acked = '1;
+    for (int u = 0; u < ACK_UNITS; u++) begin
+      all_acked &= flr_ack[u];
     end
   end
 
@@ -114,14 +114,7 @@ module ebl_func_mgr
 
   assign func_known = (int'(hreq_in.func) <= NUM_VFS);
 
-  always_comb begin
-    func_quiesced = 1'b0;
-    for (int f = 0; f < NF; f++) begin
-      if (hreq_in.func == FUNC_W'(f)) begin
-        func_quiesced = quiesce[f];
-      end
-    end
-  end
+  assign func_quiesced = ({1'b0, hreq_in.func} < FUNC_LIMIT) ? quiesce[hreq_in.func[FIDX_W-1:0]] : 1'b0;
 
   always_comb begin
     region = REGION_NONE;

@@ -30,8 +30,12 @@ module ebl_mmio
 
   localparam int QUEUE_DEPTH = 16;
   localparam int QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
-  // free entries below which the controller must stop non-posted requests
-  localparam int NP_FREE_MIN = 8;
+  localparam int NP_DEPTH = 16;
+  localparam int NP_COUNT_W = $clog2(NP_DEPTH + 1);
+  // Non-posted requests that can still arrive after np_ready falls: those
+  // the parser holds (at most 9) and the function manager's register.
+  localparam int NP_UPSTREAM = 10;
+  localparam int SEQ_W = QCOUNT_W + 1;
   localparam int WR_OUT_W = 6;
   localparam int BUS_SLOTS = 1 << $bits(ebl_reg_unit_e);
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
@@ -66,7 +70,12 @@ module ebl_mmio
     logic [MM_DATA_W-1:0] data;
   } entry_t;
 
-  localparam int ENTRY_W = $bits(entry_t);
+  // a non-posted request waits for the posted requests that came before it
+  typedef struct packed {
+    logic [SEQ_W-1:0] posted_seq;
+    entry_t           entry;
+  } np_entry_t;
+
 
   // ==========================================================================
   // Byte count and lower address
@@ -115,14 +124,38 @@ module ebl_mmio
   // Request queue
   // ==========================================================================
 
-  logic                  run;
-  logic                  queue_full;
-  logic                  queue_empty;
-  logic                  queue_pop;
-  logic   [QCOUNT_W-1:0] queue_count;
-  entry_t                in_entry;
-  entry_t                head;
-  logic                  push;
+  logic                       run;
+  logic                       head_from_np;
+  logic                       head_valid;
+  logic                       queue_pop;
+  entry_t                     in_entry;
+  entry_t                     head;
+  logic                       in_np;
+
+  // posted queue
+  logic                       posted_full;
+  logic                       posted_empty;
+  logic                       posted_push;
+  logic                       posted_pop;
+  logic      [  QCOUNT_W-1:0] posted_count;
+  entry_t                     posted_head;
+  logic      [     SEQ_W-1:0] posted_pushed;
+  logic      [     SEQ_W-1:0] posted_popped;
+
+  // non-posted queue
+  logic                       np_full;
+  logic                       np_empty;
+  logic                       np_push;
+  logic                       np_pop;
+  logic      [NP_COUNT_W-1:0] np_count;
+  np_entry_t                  np_head;
+  logic                       np_turn;
+  logic                       pick_np;
+  logic                       serving_np_q;
+  int                         np_next;
+
+  assign in_np   = (hreq.kind == HREQ_MRD) || (hreq.kind == HREQ_NP_UR);
+  assign np_next = int'(np_count) + int'(np_push) - int'(np_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -130,12 +163,13 @@ module ebl_mmio
       hreq.np_ready <= 1'b0;
     end else begin
       run           <= 1'b1;
-      hreq.np_ready <= run && ((QUEUE_DEPTH - int'(queue_count)) > NP_FREE_MIN);
+      hreq.np_ready <= run && ((NP_DEPTH - np_next) > NP_UPSTREAM);
     end
   end
 
-  assign hreq.ready = run && !queue_full;
-  assign push       = hreq.valid && hreq.ready;
+  assign hreq.ready  = run && (in_np ? !np_full : !posted_full);
+  assign posted_push = hreq.valid && hreq.ready && !in_np;
+  assign np_push     = hreq.valid && hreq.ready && in_np;
 
   always_comb begin
     in_entry = '0;
@@ -154,38 +188,70 @@ module ebl_mmio
   end
 
   ebl_sync_fifo #(
-      .WIDTH(ENTRY_W),
+      .WIDTH($bits(entry_t)),
       .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
+  ) u_posted (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .push     (push),
+      .push     (posted_push),
       .push_data(in_entry),
-      .full     (queue_full),
-      .pop      (queue_pop),
-      .pop_data (head),
-      .empty    (queue_empty),
-      .count    (queue_count)
+      .full     (posted_full),
+      .pop      (posted_pop),
+      .pop_data (posted_head),
+      .empty    (posted_empty),
+      .count    (posted_count)
   );
 
+  ebl_sync_fifo #(
+      .WIDTH($bits(np_entry_t)),
+      .DEPTH(NP_DEPTH)
+  ) u_nonposted (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .push     (np_push),
+      .push_data({posted_pushed, in_entry}),
+      .full     (np_full),
+      .pop      (np_pop),
+      .pop_data (np_head),
+      .empty    (np_empty),
+      .count    (np_count)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      posted_pushed <= '0;
+      posted_popped <= '0;
+    end else begin
+      posted_pushed <= posted_pushed + SEQ_W'(posted_push);
+      posted_popped <= posted_popped + SEQ_W'(posted_pop);
+    end
+  end
+
+  logic unused_posted_count;
+  assign unused_posted_count = ^posted_count;
+
   // live entries per function, for the reset acknowledge
-  localparam int QLIVE_W = QCOUNT_W;
+  localparam int QLIVE_W = $clog2(QUEUE_DEPTH + NP_DEPTH + 1);
 
   logic [NF-1:0][QLIVE_W-1:0] queued_live;
+  logic                       live_add;
+  logic                       live_sub;
+  logic                       live_same;
+
+  assign live_add  = (posted_push || np_push) && (hreq.region != REGION_NONE);
+  assign live_sub  = queue_pop && (head.region != REGION_NONE);
+  assign live_same = hreq.func == head.func;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queued_live <= '0;
     end else begin
       for (int f = 0; f < NF; f++) begin
-        logic add;
-        logic sub;
-        add = push && (hreq.region != REGION_NONE) && (hreq.func == FUNC_W'(f));
-        sub = queue_pop && (head.region != REGION_NONE) && (head.func == FUNC_W'(f));
-        if (add && !sub) begin
+        if (live_add && (hreq.func == FUNC_W'(f)) && !(live_sub && live_same)) begin
           queued_live[f] <= queued_live[f] + 1'b1;
-        end else if (sub && !add) begin
+        end else if (live_sub && (head.func == FUNC_W'(f)) && !(live_add && live_same)) begin
           queued_live[f] <= queued_live[f] - 1'b1;
         end
       end
@@ -200,29 +266,13 @@ module ebl_mmio
   logic              head_quiesced;
   logic              head_read;
   logic              head_np;
-  logic [      15:0] head_requester;
-  logic [ TAG_W-1:0] head_tag;
-  logic [       2:0] head_tc;
-  logic [       2:0] head_attr;
-  logic [ LEN_W-1:0] head_length;
   logic              head_be_zero;
 
   assign head_view = head.func;
   assign head_quiesced  = ({1'b0, head_view} < FUNC_LIMIT) ? func.quiesce[head_view[FIDX_W-1:0]] : 1'b0;
   assign head_read = head.kind == HREQ_MRD;
   assign head_np = (head.kind == HREQ_MRD) || (head.kind == HREQ_NP_UR);
-  assign head_requester = head.raw[HDR_REQ+:RID_W];
-  assign head_tag = {head.raw[HDR_T9], head.raw[HDR_T8], head.raw[HDR_TAG+:8]};
-  assign head_tc = head.raw[HDR_TC+:3];
-  assign head_length = head.raw[0+:LEN_W];
   assign head_be_zero = (head.first_be == 4'h0) && (!head.two_dw || (head.last_be == 4'h0));
-
-  always_comb begin
-    head_attr           = '0;
-    head_attr[ATTR_NS]  = head.raw[HDR_NS];
-    head_attr[ATTR_RO]  = head.raw[HDR_RO];
-    head_attr[ATTR_IDO] = head.raw[HDR_IDO];
-  end
 
   // doorbells take whole DWs only
   logic head_db_ok;
@@ -233,18 +283,33 @@ module ebl_mmio
   // Dispatcher
   // ==========================================================================
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     ST_HEAD,
     ST_DB,
     ST_REG,
     ST_REG_REQ,
     ST_REG_RSP,
-    ST_REG_DONE,
-    ST_RD_HOLD,
-    ST_RD_ADDR,
-    ST_RD_DATA,
-    ST_RD_DONE
+    ST_REG_DONE
   } state_e;
+
+  typedef enum logic [2:0] {
+    RD_IDLE,
+    RD_HOLD,
+    RD_ADDR,
+    RD_DATA,
+    RD_DONE
+  } rd_state_e;
+
+  // window read, taken off the queue so later posted requests can pass it
+  rd_state_e                                      rd_state;
+  entry_t                                         rd_q;
+  logic                                           rd_busy;
+  logic                                           rd_quiesced;
+  logic                                           rd_done_go;
+  logic                                           rd_cpl_load;
+  logic                                           rd_failed_q;
+  logic            [           1:0][        31:0] rd_data_q;
+  logic                                           head_held;
 
   state_e                                         state;
   logic                                           go_reg;
@@ -255,7 +320,6 @@ module ebl_mmio
   logic                                           part;
   logic                                           access_err;
   logic            [           1:0][        31:0] read_data;
-  logic                                           read_failed;
 
   // completion and error stages
   logic                                           cpl_free;
@@ -292,10 +356,30 @@ module ebl_mmio
   logic                                           local_err;
   logic            [          31:0]               global_status;
 
-  assign part_addr  = head.offset[REG_ADDR_W-1:0] + REG_ADDR_W'({part, 2'b00});
-  assign part_be    = part ? head.last_be : head.first_be;
-  assign part_wdata = head.data[32*part+:32];
-  assign part_owner = reg_owner(part_addr, head.func == '0);
+  // Posted requests pass a non-posted one that has to wait, so a stalled
+  // read never holds writes back. Non-posted requests keep their order and
+  // never pass an older posted request.
+  assign np_turn = !np_empty && (np_head.posted_seq == posted_popped);
+  assign pick_np = np_turn && !rd_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      serving_np_q <= 1'b0;
+    end else if (state == ST_HEAD) begin
+      serving_np_q <= pick_np;
+    end
+  end
+
+  assign head_from_np = (state == ST_HEAD) ? pick_np : serving_np_q;
+  assign head         = head_from_np ? np_head.entry : posted_head;
+  assign head_valid   = head_from_np || !posted_empty;
+  assign posted_pop   = queue_pop && !head_from_np;
+  assign np_pop       = queue_pop && head_from_np;
+
+  assign part_addr    = head.offset[REG_ADDR_W-1:0] + REG_ADDR_W'({part, 2'b00});
+  assign part_be      = part ? head.last_be : head.first_be;
+  assign part_wdata   = head.data[32*part+:32];
+  assign part_owner   = reg_owner(part_addr, head.func == '0);
 
   // local registers
   always_comb begin
@@ -330,7 +414,7 @@ module ebl_mmio
 
     case (state)
       ST_HEAD: begin
-        if (!queue_empty) begin
+        if (head_valid && !head_held) begin
           if (head_quiesced && (head.region != REGION_NONE)) begin
             // queued before the function reset, dropped without a trace
             queue_pop = 1'b1;
@@ -387,7 +471,8 @@ module ebl_mmio
               win_write = 1'b1;
               queue_pop = win_write_taken;
             end else begin
-              go_read = 1'b1;
+              go_read   = 1'b1;
+              queue_pop = 1'b1;
             end
           end else begin
             go_reg = 1'b1;
@@ -423,27 +508,61 @@ module ebl_mmio
         end
       end
 
-      ST_RD_DONE: begin
-        if (head_quiesced) begin
-          queue_pop = 1'b1;
-        end else if (cpl_free) begin
-          queue_pop  = 1'b1;
-          cpl_load   = 1'b1;
-          cpl_status = read_failed ? CPL_CA : CPL_SC;
-          cpl_data   = !read_failed;
-          err_load   = read_failed;
-          err_code   = ERR_CA_SENT;
-        end
-      end
-
       default: ;
     endcase
   end
 
-  // a read waits for its function's earlier writes and doorbells
-  assign rd_clear = ({1'b0, head_view} < FUNC_LIMIT)
-                    ? ((wr_out[head_view[FIDX_W-1:0]] == '0) && !live_any[head_view[FIDX_W-1:0]]) : 1'b0;
-  assign ar_load = (state == ST_RD_HOLD) && rd_clear;
+  // ==========================================================================
+  // Window read
+  // ==========================================================================
+
+  // A read waits for its function's earlier writes and doorbells. Until it
+  // has passed that wait, later posted requests of its function are held,
+  // so that a stream of them cannot keep the read waiting.
+  assign rd_busy = rd_state != RD_IDLE;
+  assign rd_quiesced = ({1'b0, rd_q.func} < FUNC_LIMIT) ? func.quiesce[rd_q.func[FIDX_W-1:0]] : 1'b0;
+  assign rd_clear    = ({1'b0, rd_q.func} < FUNC_LIMIT)
+                     ? ((wr_out[rd_q.func[FIDX_W-1:0]] == '0) && !live_any[rd_q.func[FIDX_W-1:0]]) : 1'b0;
+  assign ar_load = (rd_state == RD_HOLD) && rd_clear;
+  assign r_taken = (rd_state == RD_DATA) && axi.rvalid;
+  assign head_held = (rd_state == RD_HOLD) && (head.func == rd_q.func);
+
+  // the dispatcher's own event goes first
+  assign rd_done_go = (rd_state == RD_DONE) && (rd_quiesced || (cpl_free && !err_load));
+  assign rd_cpl_load = rd_done_go && !rd_quiesced;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_state <= RD_IDLE;
+    end else begin
+      case (rd_state)
+        RD_IDLE: if (go_read) rd_state <= RD_HOLD;
+        RD_HOLD: if (ar_load) rd_state <= RD_ADDR;
+        RD_ADDR: if (axi.arready) rd_state <= RD_DATA;
+        RD_DATA: if (r_taken) rd_state <= RD_DONE;
+        RD_DONE: if (rd_done_go) rd_state <= RD_IDLE;
+        default: rd_state <= RD_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (go_read) begin
+      rd_q <= head;
+    end
+  end
+
+  // a single window DW comes on its address lane
+  always_ff @(posedge clk) begin
+    if (r_taken) begin
+      rd_failed_q <= axi.rresp[1];
+      if (rd_q.two_dw) begin
+        rd_data_q <= axi.rdata;
+      end else begin
+        rd_data_q[0] <= axi.rdata[32*rd_q.offset[2]+:32];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -459,8 +578,6 @@ module ebl_mmio
           access_err <= 1'b0;
           if (go_reg) begin
             state <= ST_REG;
-          end else if (go_read) begin
-            state <= ST_RD_HOLD;
           end else if (go_db) begin
             state <= ST_DB;
           end
@@ -509,48 +626,15 @@ module ebl_mmio
           end
         end
 
-        ST_RD_HOLD: begin
-          if (ar_load) begin
-            state <= ST_RD_ADDR;
-          end
-        end
-
-        ST_RD_ADDR: begin
-          if (axi.arready) begin
-            state <= ST_RD_DATA;
-          end
-        end
-
-        ST_RD_DATA: begin
-          if (r_taken) begin
-            state <= ST_RD_DONE;
-          end
-        end
-
-        ST_RD_DONE: begin
-          if (queue_pop) begin
-            state <= ST_HEAD;
-          end
-        end
-
         default: state <= ST_HEAD;
       endcase
     end
   end
 
-  // read data, a single window DW comes on its address lane
-  assign r_taken     = (state == ST_RD_DATA) && axi.rvalid;
   assign capture_bus = (state == ST_REG_RSP) && bus_rsp[req_owner_q];
 
   always_ff @(posedge clk) begin
-    if (r_taken) begin
-      read_failed <= axi.rresp[1];
-      if (head.two_dw) begin
-        read_data <= axi.rdata;
-      end else begin
-        read_data[0] <= axi.rdata[32*head.offset[2]+:32];
-      end
-    end else if (capture_bus) begin
+    if (capture_bus) begin
       read_data[part] <= bus_rdata[req_owner_q];
     end else if (capture_local) begin
       read_data[part] <= local_data;
@@ -600,16 +684,41 @@ module ebl_mmio
   // Completions
   // ==========================================================================
 
-  logic [ RID_W-1:0] head_completer;
-  logic [FUNC_W-1:0] cpl_func;
+  entry_t                       src;
+  logic                         src_load;
+  ebl_cpl_status_e              src_status;
+  logic                         src_data;
+  logic                         src_err;
+  ebl_err_code_e                src_code;
+  logic            [       2:0] src_attr;
+  logic            [ RID_W-1:0] src_completer;
+  logic            [FUNC_W-1:0] cpl_func;
 
-  assign head_completer = ({1'b0, head_view} < FUNC_LIMIT) ? func.rid[head_view[FIDX_W-1:0]] : func.rid[0];
+  // the dispatcher and the window read never load in the same cycle
+  assign src        = rd_cpl_load ? rd_q : head;
+  assign src_load   = cpl_load || rd_cpl_load;
+  assign src_status = rd_cpl_load ? (rd_failed_q ? CPL_CA : CPL_SC) : cpl_status;
+  assign src_data   = rd_cpl_load ? !rd_failed_q : cpl_data;
+  assign src_err    = err_load || (rd_cpl_load && rd_failed_q);
+  assign src_code   = rd_cpl_load ? ERR_CA_SENT : err_code;
+
+  logic unused_source_fields;
+  assign unused_source_fields = ^{src.data, src.region, src.oversize, src.poisoned};
+
+  assign src_completer = ({1'b0, src.func} < FUNC_LIMIT) ? func.rid[src.func[FIDX_W-1:0]] : func.rid[0];
   assign cpl_free = !cpl.valid;
+
+  always_comb begin
+    src_attr           = '0;
+    src_attr[ATTR_NS]  = src.raw[HDR_NS];
+    src_attr[ATTR_RO]  = src.raw[HDR_RO];
+    src_attr[ATTR_IDO] = src.raw[HDR_IDO];
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cpl.valid <= 1'b0;
-    end else if (cpl_load) begin
+    end else if (src_load) begin
       cpl.valid <= 1'b1;
     end else if (cpl.ready) begin
       cpl.valid <= 1'b0;
@@ -619,21 +728,25 @@ module ebl_mmio
   // A completion for an unsupported type has a byte count of 4 and a lower
   // address of 0, as for any completion of a request other than a memory read.
   always_ff @(posedge clk) begin
-    if (cpl_load) begin
-      cpl.hdr.completer <= head_completer;
-      cpl.hdr.status    <= cpl_status;
+    if (src_load) begin
+      cpl.hdr.completer <= src_completer;
+      cpl.hdr.status    <= src_status;
       cpl.hdr.bcm       <= 1'b0;
-      cpl.hdr.requester <= head_requester;
-      cpl.hdr.tag       <= head_tag;
-      cpl.hdr.tc        <= head_tc;
-      cpl.hdr.attr      <= head_attr;
+      cpl.hdr.requester <= src.raw[HDR_REQ+:RID_W];
+      cpl.hdr.tag       <= {src.raw[HDR_T9], src.raw[HDR_T8], src.raw[HDR_TAG+:8]};
+      cpl.hdr.tc        <= src.raw[HDR_TC+:3];
+      cpl.hdr.attr      <= src_attr;
       cpl.hdr.ep        <= 1'b0;
-      cpl.hdr.length    <= cpl_data ? (head.two_dw ? LEN_W'(2) : LEN_W'(1)) : '0;
-      cpl.has_data      <= cpl_data;
-      cpl.data          <= (cpl_data && (state != ST_HEAD)) ? read_data : '0;
-      if (head.kind == HREQ_MRD) begin
-        cpl.hdr.byte_count <= read_bytes(head_length, head.first_be, head.last_be);
-        cpl.hdr.lower_addr <= {head.offset[LA_W-1:2], low_byte(head.first_be)};
+      cpl.hdr.length    <= src_data ? (src.two_dw ? LEN_W'(2) : LEN_W'(1)) : '0;
+      cpl.has_data      <= src_data;
+      if (rd_cpl_load) begin
+        cpl.data <= src_data ? rd_data_q : '0;
+      end else begin
+        cpl.data <= (src_data && (state != ST_HEAD)) ? read_data : '0;
+      end
+      if (src.kind == HREQ_MRD) begin
+        cpl.hdr.byte_count <= read_bytes(src.raw[0+:LEN_W], src.first_be, src.last_be);
+        cpl.hdr.lower_addr <= {src.offset[LA_W-1:2], low_byte(src.first_be)};
       end else begin
         cpl.hdr.byte_count <= BC_W'(4);
         cpl.hdr.lower_addr <= '0;
@@ -649,15 +762,15 @@ module ebl_mmio
     if (!rst_n) begin
       err.valid <= 1'b0;
     end else begin
-      err.valid <= err_load;
+      err.valid <= src_err;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (err_load) begin
-      err.func <= head.func;
-      err.code <= err_code;
-      err.hdr  <= head.raw;
+    if (src_err) begin
+      err.func <= src.func;
+      err.code <= src_code;
+      err.hdr  <= src.raw;
     end
   end
 
@@ -717,10 +830,10 @@ module ebl_mmio
       .db_commit     (db_commit),
       .db_commit_func(db_commit_func),
       .rd_load       (ar_load),
-      .rd_func       (head.func),
-      .rd_offset     (head.offset),
-      .rd_two_dw     (head.two_dw),
-      .rd_wait_data  (state == ST_RD_DATA),
+      .rd_func       (rd_q.func),
+      .rd_offset     (rd_q.offset),
+      .rd_two_dw     (rd_q.two_dw),
+      .rd_wait_data  (rd_state == RD_DATA),
       .wr_out        (wr_out),
       .busy          (axi_busy)
   );
@@ -746,14 +859,15 @@ module ebl_mmio
     end else begin
       for (int f = 0; f < NF; f++) begin
         flr_ack[f] <= func.quiesce[f] && (queued_live[f] == '0) && (wr_out[f] == '0)
-                      && !live_any[f] && !(cpl.valid && (cpl_func == FUNC_W'(f)));
+                      && !live_any[f] && !(cpl.valid && (cpl_func == FUNC_W'(f)))
+                      && !(rd_busy && (rd_q.func == FUNC_W'(f)));
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cpl_load) begin
-      cpl_func <= head.func;
+    if (src_load) begin
+      cpl_func <= src.func;
     end
   end
 

@@ -134,7 +134,7 @@ bind ebl_mmio ebl_mmio_chk #(
     .araddr       (axi.araddr),
     .arid         (axi.arid),
     .ar_load      (ar_load),
-    .rd_func      (head.func),
+    .rd_func      (rd_q.func),
     .wr_out       (wr_out),
     .live_any     (live_any),
     .db_push      (u_db.push),

@@ -26,7 +26,12 @@ module ebl_rx_parser
   // entries that can still arrive after the room flag was computed: the
   // beats in the input and check stages and the beat accepted next
   localparam int IN_FLIGHT = 3 * SEGS;
-  localparam int REQ_W = 2 + HDR_W + FUNC_W + BAR_W + MM_DATA_W;
+  // non-posted requests held here before rx_np_ready falls
+  localparam int NP_HOLD = 4;
+  localparam int NP_COUNT_W = $clog2(2 * REQ_DEPTH + IN_FLIGHT + 1);
+  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
+  localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
+  localparam int REQ_W = 1 + 2 + HDR_W + FUNC_W + BAR_W + MM_DATA_W;
   localparam int EVENT_W = FUNC_W + 5 + HDR_W;
   localparam int REQ_COUNT_W = $clog2(2 * REQ_DEPTH + 1);
   localparam int EV_COUNT_W = $clog2(2 * EVENT_DEPTH + 1);
@@ -35,7 +40,9 @@ module ebl_rx_parser
   typedef struct packed {
     logic [HDR_W-1:0]     hdr;
     logic [FUNC_W-1:0]    func;
+    logic [FUNC_W-1:0]    log_func;
     logic [BAR_W-1:0]     bar;
+    logic                 nonposted;
     logic                 request;
     logic                 cpl;
     ebl_hreq_kind_e       kind;
@@ -57,9 +64,11 @@ module ebl_rx_parser
   logic      [       SEGS-1:0][ FUNC_W-1:0] in_func_q;
   logic      [       SEGS-1:0][  BAR_W-1:0] in_bar_q;
   logic      [     BEAT_W-1:0]              in_data_q;
+  logic      [       SEGS-1:0]              in_np_q;
 
   // header checks of the two start segments
   logic      [       SEGS-1:0][        2:0] seg_mps;
+  logic      [       SEGS-1:0][ FUNC_W-1:0] seg_rid_func;
   tlp_info_t [       SEGS-1:0]              start_info;
 
   // TLP still open at the end of the last beat
@@ -101,16 +110,38 @@ module ebl_rx_parser
   logic                                     ev_empty;
   logic      [ EV_COUNT_W-1:0]              ev_count;
   int                                       req_next;
-  int                                       ev_next;
   logic                                     room_q;
+  logic                                     req_pop;
+  logic      [       SEGS-1:0]              ev_room;
+
+  // non-posted requests between the port and the function manager
+  logic      [       SEGS-1:0]              port_np;
+  logic      [       SEGS-1:0]              np_leave;
+  logic      [ NP_COUNT_W-1:0]              np_count_q;
+  logic      [ NP_COUNT_W-1:0]              np_count_next;
+  logic                                     np_room_q;
 
   // ==========================================================================
   // Input stage
   // ==========================================================================
 
   assign ctl.ready    = room_q && !stall;
-  assign ctl.np_ready = hreq.np_ready;
+  assign ctl.np_ready = np_room_q && hreq.np_ready;
   assign advance      = !stall;
+
+  // Everything that is neither a posted request nor a completion is counted
+  // as non-posted, malformed types included, because each counted TLP is
+  // uncounted exactly once when it leaves.
+  function automatic logic nonposted(input logic has_data, input logic [4:0] pkt_type);
+    return !((pkt_type == TYPE_MEM) && has_data) && (pkt_type[4:3] != TYPE_MSG[4:3]) &&
+        (pkt_type != TYPE_CPL) && (pkt_type != TYPE_CPL_LK);
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < SEGS; s++) begin
+      port_np[s] = ctl.sop[s] && nonposted(ctl.hdr[s][30], ctl.hdr[s][28:24]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -131,6 +162,7 @@ module ebl_rx_parser
       in_func_q    <= ctl.func;
       in_bar_q     <= ctl.bar;
       in_data_q    <= ctl.data;
+      in_np_q      <= port_np;
     end
   end
 
@@ -142,10 +174,22 @@ module ebl_rx_parser
   // function manager answers it UR.
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
-      seg_mps[s] = func.mps[0];
-      for (int f = 0; f < NF; f++) begin
-        if (in_func_q[s] == FUNC_W'(f)) begin
-          seg_mps[s] = func.mps[f];
+      if ({1'b0, in_func_q[s]} < FUNC_LIMIT) begin
+        seg_mps[s] = func.mps[in_func_q[s][FIDX_W-1:0]];
+      end else begin
+        seg_mps[s] = func.mps[0];
+      end
+    end
+  end
+
+  // A completion has no target function, so its errors are logged against
+  // the function whose requester ID it carries, or the PF.
+  always_comb begin
+    for (int s = 0; s < SEGS; s++) begin
+      seg_rid_func[s] = '0;
+      for (int f = NF - 1; f >= 0; f--) begin
+        if (in_hdr_q[s][95:80] == func.rid[f]) begin
+          seg_rid_func[s] = FUNC_W'(f);
         end
       end
     end
@@ -166,9 +210,12 @@ module ebl_rx_parser
         .last_dw       (start_info[s].last_dw)
     );
 
-    assign start_info[s].hdr  = in_hdr_q[s];
+    assign start_info[s].hdr = in_hdr_q[s];
     assign start_info[s].func = in_func_q[s];
-    assign start_info[s].bar  = in_bar_q[s];
+    assign start_info[s].log_func = (start_info[s].cpl || start_info[s].unexpected) ?
+        seg_rid_func[s] : in_func_q[s];
+    assign start_info[s].bar = in_bar_q[s];
+    assign start_info[s].nonposted = in_np_q[s];
     assign start_info[s].data = in_data_q[SEG_W*s+:MM_DATA_W];
   end
 
@@ -304,6 +351,7 @@ module ebl_rx_parser
       ev_push[s]      = ends[s] && (ev_malformed[s] || out_info_q[s].poisoned ||
           out_info_q[s].unexpected);
       req_push_data[s] = {
+        out_info_q[s].nonposted,
         out_info_q[s].kind,
         out_info_q[s].hdr,
         out_info_q[s].func,
@@ -311,12 +359,13 @@ module ebl_rx_parser
         out_info_q[s].data
       };
       if (ev_malformed[s]) begin
-        ev_push_data[s] = {out_info_q[s].func, ERR_MALFORMED, out_info_q[s].hdr};
+        ev_push_data[s] = {out_info_q[s].log_func, ERR_MALFORMED, out_info_q[s].hdr};
       end else if (out_info_q[s].poisoned) begin
-        ev_push_data[s] = {out_info_q[s].func, ERR_POISONED_REQ, out_info_q[s].hdr};
+        ev_push_data[s] = {out_info_q[s].log_func, ERR_POISONED_REQ, out_info_q[s].hdr};
       end else begin
-        ev_push_data[s] = {out_info_q[s].func, ERR_CPL_UNEXPECT, out_info_q[s].hdr};
+        ev_push_data[s] = {out_info_q[s].log_func, ERR_CPL_UNEXPECT, out_info_q[s].hdr};
       end
+      np_leave[s] = ends[s] && out_info_q[s].nonposted && !req_push[s];
     end
   end
 
@@ -328,7 +377,7 @@ module ebl_rx_parser
       .rst_n    (rst_n),
       .push     (req_push),
       .push_data(req_push_data),
-      .pop      (hreq.valid && hreq.ready),
+      .pop      (req_pop),
       .pop_data (req_head),
       .empty    (req_empty),
       .count    (req_count)
@@ -340,7 +389,7 @@ module ebl_rx_parser
   ) u_event_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (ev_push),
+      .push     (ev_push & ev_room),
       .push_data(ev_push_data),
       .pop      (!ev_empty),
       .pop_data (ev_head),
@@ -348,17 +397,44 @@ module ebl_rx_parser
       .count    (ev_count)
   );
 
-  // Beats are taken only while both queues can hold every entry already on
-  // its way, so neither queue ever holds up a completion by filling.
-  assign req_next = int'(req_count) + int'(req_push[0]) + int'(req_push[1]) -
-      int'(hreq.valid && hreq.ready);
-  assign ev_next = int'(ev_count) + int'(ev_push[0]) + int'(ev_push[1]) - int'(!ev_empty);
+  assign req_pop  = hreq.valid && hreq.ready;
+
+  // Beats are taken while the request queue can hold every entry already on
+  // its way. Non-posted requests are bounded by rx_np_ready, so only posted
+  // requests that cannot drain ever lower rx_ready.
+  assign req_next = int'(req_count) + int'(req_push[0]) + int'(req_push[1]) - int'(req_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       room_q <= 1'b0;
     end else begin
-      room_q <= (req_next <= 2 * REQ_DEPTH - IN_FLIGHT) && (ev_next <= 2 * EVENT_DEPTH - IN_FLIGHT);
+      room_q <= req_next <= 2 * REQ_DEPTH - IN_FLIGHT;
+    end
+  end
+
+  // An event that finds the queue full is dropped instead of holding the link.
+  assign ev_room[0] = int'(ev_count) < 2 * EVENT_DEPTH;
+  assign ev_room[1] = int'(ev_count) + int'(ev_push[0] && ev_room[0]) < 2 * EVENT_DEPTH;
+
+  // ==========================================================================
+  // Non-posted flow control
+  // ==========================================================================
+
+  // The controller can still send four non-posted requests after
+  // rx_np_ready falls, and two more reach the count in the cycle it is
+  // computed, so the parser holds at most NP_HOLD + 5 of them.
+  assign np_count_next = np_count_q + NP_COUNT_W'(port_np[0] && ctl.valid && ctl.ready)
+                       + NP_COUNT_W'(port_np[1] && ctl.valid && ctl.ready)
+                       - NP_COUNT_W'(np_leave[0]) - NP_COUNT_W'(np_leave[1])
+                       - NP_COUNT_W'(req_pop && req_head[REQ_W-1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      np_count_q <= '0;
+      np_room_q  <= 1'b0;
+    end else begin
+      np_count_q <= np_count_next;
+      np_room_q  <= np_count_next < NP_COUNT_W'(NP_HOLD);
     end
   end
 
@@ -369,8 +445,8 @@ module ebl_rx_parser
   logic [HDR_W-1:0] req_raw;
 
   assign hreq.valid = !req_empty;
-  assign hreq.kind = ebl_hreq_kind_e'(req_head[REQ_W-1-:2]);
-  assign req_raw = req_head[REQ_W-3-:HDR_W];
+  assign hreq.kind = ebl_hreq_kind_e'(req_head[REQ_W-2-:2]);
+  assign req_raw = req_head[REQ_W-4-:HDR_W];
   assign hreq.func = req_head[BAR_W+MM_DATA_W+:FUNC_W];
   assign hreq.bar = req_head[MM_DATA_W+:BAR_W];
   assign hreq.data = req_head[MM_DATA_W-1:0];

@@ -8,7 +8,9 @@ module ebl_rx_parser_chk
     parameter int REQ_COUNT_W = 5,
     parameter int EV_COUNT_W  = 4,
     parameter int REQ_CAP     = 16,
-    parameter int EV_CAP      = 8
+    parameter int EV_CAP      = 8,
+    parameter int NP_COUNT_W  = 5,
+    parameter int NP_MAX      = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,6 +37,7 @@ module ebl_rx_parser_chk
     input logic [       SEGS-1:0] ev_push,
     input logic [REQ_COUNT_W-1:0] req_count,
     input logic [ EV_COUNT_W-1:0] ev_count,
+    input logic [ NP_COUNT_W-1:0] np_count,
     input logic                   stall
 );
 
@@ -94,6 +97,10 @@ module ebl_rx_parser_chk
   a_push_moving :
   assert property (@(posedge clk) disable iff (!rst_n) stall |-> req_push == '0 && ev_push == '0);
 
+  // the controller keeps to rx_np_ready
+  a_np_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(np_count) <= NP_MAX);
+
   logic unused_inputs;
   assign unused_inputs = ^{rx_valid, in_eop_q[1], seg_active[1]};
 
@@ -103,7 +110,9 @@ bind ebl_rx_parser ebl_rx_parser_chk #(
     .REQ_COUNT_W(REQ_COUNT_W),
     .EV_COUNT_W (EV_COUNT_W),
     .REQ_CAP    (2 * REQ_DEPTH),
-    .EV_CAP     (2 * EVENT_DEPTH)
+    .EV_CAP     (2 * EVENT_DEPTH),
+    .NP_COUNT_W (NP_COUNT_W),
+    .NP_MAX     (NP_HOLD + 5)
 ) u_ebl_rx_parser_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -123,8 +132,9 @@ bind ebl_rx_parser ebl_rx_parser_chk #(
     .hreq_ready  (hreq.ready),
     .hreq_raw_hdr(hreq.raw_hdr),
     .req_push    (req_push),
-    .ev_push     (ev_push),
+    .ev_push     (ev_push & ev_room),
     .req_count   (req_count),
     .ev_count    (ev_count),
+    .np_count    (np_count_q),
     .stall       (stall)
 );

@@ -37,6 +37,8 @@ module ebl_tx_arb
   localparam int GRANT_W = $clog2(GNT_DEPTH + 1);
   localparam int INFLIGHT_W = 6;
   localparam int OTHER_BYTES = 64;
+  localparam int FUNC_IDX_W = (NF > 1) ? $clog2(NF) : 1;
+  localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
 
   // sources that send posted requests, the others send non-posted ones
   localparam logic [TX_SOURCES-1:0] SRC_POSTED =
@@ -343,13 +345,9 @@ module ebl_tx_arb
         pick_index = SRC_W'(s);
       end
     end
-    pick_size = '0;
-    for (int f = 0; f < NF; f++) begin
-      if (pick_func == FUNC_W'(f)) begin
-        pick_size = func.mps[f];
-      end
-    end
   end
+
+  assign pick_size = ({1'b0, pick_func} < FUNC_LIMIT) ? func.mps[pick_func[FUNC_IDX_W-1:0]] : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
