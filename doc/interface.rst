@@ -102,8 +102,13 @@ segment's header field with byte 0 of the DW in bits ``[31:24]``. Payload DW
 *i* of a segment is in bits ``[32*i +: 32]`` of the segment and the byte at
 the lowest address is in bits ``[7:0]`` of the DW. When ``rx_np_ready`` is low
 the controller starts no further non-posted request. Up to four non-posted
-requests that were already committed can still arrive and are accepted.
-``rx_ready`` is low during reset and while the RAMs are initialized.
+requests that were already committed can still arrive and are accepted
+without lowering ``rx_ready``. ``rx_ready`` is low during reset and while the
+RAMs are initialized, while posted requests cannot drain because the MMIO
+master's write channel or a register bus holds them back, and while a bank
+write queue of the reassembly buffer is full. Non-posted requests and read
+data never lower it, so the GPU fabric must accept MMIO writes without
+waiting for DMA read data.
 
 3.2 Controller transmit and credit limits
 -----------------------------------------
@@ -653,7 +658,7 @@ function named in the last column.
 ==============================================  ======================================================  ==================================
 Case                                            Action                                                  Function
 ==============================================  ======================================================  ==================================
-Malformed request or completion header          TLP dropped, MALFORMED                                  Controller's target function
+Malformed request                               TLP dropped, MALFORMED                                  Controller's target function
 Poisoned MWr to a BAR                           Dropped, POISONED_REQ                                   Target function
 Poisoned MRd                                    Served normally, not logged                             \-
 MRd to an unmapped offset or function           Cpl UR, UR_REQUEST                                      Target function, or 0
@@ -663,11 +668,12 @@ Over-size MWr                                   Dropped, CA_SENT                
 Window read answered SLVERR or DECERR           Cpl CA, CA_SENT                                         Target function
 Window write answered SLVERR or DECERR          Not logged, the write is complete at the link           \-
 IO, configuration, locked or atomic request     Cpl UR, UR_REQUEST                                      Target function
-Message                                         Dropped without logging                                 \-
+Message                                         Dropped, UR_REQUEST                                     Target function
 Completion with UR, CA or CRS status            Its read retired with SLVERR, CPL_UR, CPL_CA, CPL_CRS   Tag's function
 Poisoned completion                             Its read retired with SLVERR, CPL_POISONED              Tag's function
 Bad completion                                  Its read retired with SLVERR, CPL_BAD                   Tag's function
 Unexpected completion                           Dropped, nothing retired, CPL_UNEXPECT                  Function of the requester ID, or 0
+Malformed or locked completion                  Dropped, MALFORMED or CPL_UNEXPECT                      Function of the requester ID, or 0
 Completion timeout                              Read retired with SLVERR, CPL_TIMEOUT                   Tag's function
 Translation fault                               SLVERR and a fault record, no PCIe error                \-
 Command ring error                              Ring stopped, CMD_STATUS                                \-
@@ -737,9 +743,12 @@ The block keeps these orders.
   record in the same way.
 * CMD_HEAD advances past a command after it has completed. FLT_TAIL advances
   past a record after the record has been accepted by the controller.
-* Host requests are served in arrival order. A read of the window waits for
-  the B responses of the window writes and the forwarding of the doorbells
-  that its function wrote before it.
+* Non-posted host requests are served in arrival order and never pass an
+  earlier posted request. A posted request may pass a window read that is
+  waiting for its data, and the read may then return either value. A read of
+  the window waits for the B responses of the window writes and the
+  forwarding of the doorbells that its function wrote before it, and later
+  posted requests of its function are held until that wait is over.
 
 12.2 Requests that meet
 -----------------------
