@@ -16,7 +16,6 @@ package ebl_pkg;
   localparam int PAGE_SHIFT = 12;
   localparam int VPN_W = VA_W - PAGE_SHIFT;
   localparam int PFN_W = 40;
-  localparam int PFN_MSB = PAGE_SHIFT + PFN_W - 1;
 
   // tags and blocks
   localparam int TAG_W = 10;
@@ -37,7 +36,6 @@ package ebl_pkg;
   localparam int SLOT_W = 8;
   localparam int WLINES = 256;
   localparam int WLINE_W = 8;
-  localparam int WLINE_BYTES = 128;
 
   // translation
   localparam int MISS_ENTRIES = 16;
@@ -186,7 +184,6 @@ package ebl_pkg;
   } ebl_axi_burst_e;
 
   // MMIO master address map, function in AxUSER
-  localparam logic [MM_ADDR_W-1:0] MM_WINDOW_BASE = 17'h0_2000;
   localparam logic [MM_ADDR_W-1:0] MM_DOORBELL_BASE = 17'h1_0000;
 
   // ==========================================================================
@@ -266,7 +263,6 @@ package ebl_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_BLK_QUOTA = 13'hB00;
   localparam logic [REG_ADDR_W-1:0] REG_DESC_QUOTA = 13'hC00;
   localparam logic [REG_ADDR_W-1:0] REG_WLINE_QUOTA = 13'hD00;
-  localparam logic [REG_ADDR_W-1:0] REG_PF_GLOBAL_BASE = 13'h800;
   localparam logic [REG_ADDR_W-1:0] REG_PF_GLOBAL_END = 13'hDFF;
 
   // MSI-X table and pending bits
@@ -293,7 +289,6 @@ package ebl_pkg;
     REG_UNIT_NONE  = 3'd7
   } ebl_reg_unit_e;
 
-  localparam int REG_UNITS = 7;
 
   function automatic ebl_reg_unit_e reg_owner(input logic [REG_ADDR_W-1:0] addr, input logic is_pf);
     ebl_reg_unit_e owner;
@@ -372,8 +367,11 @@ package ebl_pkg;
     PAGE_2M  = 2'd2
   } ebl_page_size_e;
 
-  // levels: 4 is the root (VA[47:39]), 1 holds 4 KB and 64 KB leaves
+  // levels: 4 is the root (VA[47:39]), 1 holds 4 KB and 64 KB leaves. The
+  // depth is used by the testbench only, so the unused warning is waived.
+  /* verilator lint_off UNUSEDPARAM */
   localparam int LEVELS = 4;
+  /* verilator lint_on UNUSEDPARAM */
 
   typedef enum logic [3:0] {
     FLT_NONE        = 4'd0,
