@@ -76,7 +76,7 @@ endef
 
 need = for file in $(1); do test -f $$file || { echo "missing $$file"; exit 1; }; done
 
-.PHONY: help lint elab test test-verilator model mutants vectors ci synth pnr \
+.PHONY: help lint elab test test-verilator model mutants mutant-equiv vectors ci synth pnr \
         tool-versions clean FORCE
 
 help:
@@ -125,6 +125,17 @@ test-verilator:
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(JOBS) \
 	  --Mdir build/verilator --top-module $(TB_TOP) \
 	  -F rtl/build_default.f -F $(CHECKERS_F) -F $(TB_F) $(TB_TEST)
+
+# Proofs that surviving mutants are equivalent, outside CI
+EQUIV_PROOFS := $(wildcard dv/mutants/equiv/*.eqy)
+
+mutant-equiv:
+	@$(PYTHON) dv/mutants/run.py --copy-only
+	@status=0; for proof in $(EQUIV_PROOFS); do \
+	  id=$$(basename $$proof .eqy); rm -rf build/equiv/$$id; mkdir -p build/equiv; \
+	  if eqy -f $$proof -d build/equiv/$$id > build/equiv/$$id.log 2>&1 && \
+	     grep -q "DONE (PASS" build/equiv/$$id.log; then echo "PASS  $$id equivalent"; \
+	  else echo "FAIL  $$id  (build/equiv/$$id.log)"; status=1; fi; done; exit $$status
 
 # ----------------------------------------------------------------------------
 # Protocol models

@@ -89,6 +89,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=run_tests.default_jobs())
     parser.add_argument("--update", action="store_true",
                         help="write the killing test into rows that name none")
+    parser.add_argument("--copy-only", action="store_true",
+                        help="only lay out the copies of the proved-equivalent mutants")
     args = parser.parse_args()
 
     counts = os.path.join(args.out, "counts")
@@ -103,6 +105,21 @@ def main():
         with open(counts, "w") as handle:
             handle.write("0 0\n")
         print("0 passed, 0 failed")
+        return 0
+
+    # equivalent mutants carry their proof in the test column and are not run
+    proved = [row for row in rows if row["test"].startswith("equivalent:")]
+    rows = [row for row in rows if not row["test"].startswith("equivalent:")]
+    for row in proved:
+        print(f"EQUIV {row['id']}  {row['file']}:{row['line']} {row['operator']}  "
+              f"{row['test']}", flush=True)
+    if args.copy_only:
+        for row in proved:
+            copy = os.path.join(args.out, row["id"])
+            copy_tree(args.root, copy)
+            if not apply(row, copy):
+                print(f"FAIL  {row['id']}  line gone", flush=True)
+                return 1
         return 0
 
     tests = run_tests.read_list(args.list)
