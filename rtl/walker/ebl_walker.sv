@@ -1,0 +1,264 @@
+// ============================================================================
+// ebl_walker.sv : table walker
+// ============================================================================
+
+module ebl_walker
+  import ebl_pkg::*;
+#(
+    parameter int NF = 33
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+           ebl_func_if.unit            func,
+    output logic              [NF-1:0] flr_ack,
+           ebl_reg_if.dev              regs,
+           ebl_walk_if.walker          walk,
+           ebl_ctx_if.walker           ctx,
+           ebl_itag_if.user            itag,
+           ebl_icpl_if.dst             icpl,
+           ebl_tx_src_if.src           tx,
+           ebl_inv_if.dst              inv
+);
+
+  localparam int SLOTS = WALKS + PREFETCH_AHEAD;
+  localparam int SLOT_IDX_W = $clog2(SLOTS);
+  localparam int CLEAR_W = (NF > 1) ? $clog2(NF) : 1;
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  logic             [        NF-1:0][PA_W-PAGE_SHIFT-1:0] pasid_base;
+  logic             [        NF-1:0][                4:0] pasid_size;
+
+  // function reset, one function cleared a cycle
+  logic             [        NF-1:0]                      cleared_q;
+  logic                                                   clear_valid;
+  logic             [   CLEAR_W-1:0]                      clear_index;
+  logic             [    FUNC_W-1:0]                      clear_func;
+  logic             [        NF-1:0]                      func_active;
+
+  // caches
+  logic             [    FUNC_W-1:0]                      upper_lookup_func;
+  logic             [   PASID_W-1:0]                      upper_lookup_pasid;
+  logic             [     VPN_W-1:0]                      upper_lookup_vpn;
+  logic                                                   upper_hit;
+  logic             [           2:0]                      upper_hit_level;
+  logic             [     PFN_W-1:0]                      upper_hit_table;
+  logic                                                   upper_install_valid;
+  logic             [           2:0]                      upper_install_level;
+  logic             [     PFN_W-1:0]                      upper_install_table;
+  logic                                                   leaf_hit;
+  logic             [          63:0]                      leaf_hit_pte;
+  logic                                                   leaf_install_valid;
+  logic             [    FUNC_W-1:0]                      install_func;
+  logic             [   PASID_W-1:0]                      install_pasid;
+  logic             [     VPN_W-4:0]                      install_line_number;
+
+  // prefetch
+  logic                                                   use_valid;
+  logic             [    FUNC_W-1:0]                      use_func;
+  logic             [   PASID_W-1:0]                      use_pasid;
+  logic             [     VPN_W-4:0]                      use_line_number;
+  logic                                                   launch_valid;
+  logic                                                   launch_ready;
+  logic             [    FUNC_W-1:0]                      launch_func;
+  logic             [   PASID_W-1:0]                      launch_pasid;
+  logic             [     VPN_W-1:0]                      launch_vpn;
+
+  // reads
+  logic             [     SLOTS-1:0]                      read_start;
+  logic             [     SLOTS-1:0]                      read_abort;
+  logic             [     SLOTS-1:0][         FUNC_W-1:0] slot_func;
+  logic             [     SLOTS-1:0][           PA_W-7:0] slot_line;
+  logic             [     SLOTS-1:0]                      read_idle;
+  logic                                                   done_valid;
+  logic             [SLOT_IDX_W-1:0]                      done_slot;
+  ebl_icpl_status_e                                       done_status;
+  logic             [     SEG_W-1:0]                      done_line;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  ebl_walker_regs #(
+      .NF(NF)
+  ) u_regs (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .regs       (regs),
+      .clear_valid(clear_valid),
+      .clear_func (clear_func),
+      .pasid_base (pasid_base),
+      .pasid_size (pasid_size)
+  );
+
+  // ==========================================================================
+  // Walk slots
+  // ==========================================================================
+
+  ebl_walker_slots #(
+      .NF     (NF),
+      .SLOTS  (SLOTS),
+      .DEMANDS(WALKS)
+  ) u_slots (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .walk               (walk),
+      .ctx                (ctx),
+      .inv                (inv),
+      .bme                (func.bme),
+      .quiesce            (func.quiesce),
+      .pasid_base         (pasid_base),
+      .pasid_size         (pasid_size),
+      .upper_lookup_func  (upper_lookup_func),
+      .upper_lookup_pasid (upper_lookup_pasid),
+      .upper_lookup_vpn   (upper_lookup_vpn),
+      .upper_hit          (upper_hit),
+      .upper_hit_level    (upper_hit_level),
+      .upper_hit_table    (upper_hit_table),
+      .upper_install_valid(upper_install_valid),
+      .upper_install_level(upper_install_level),
+      .upper_install_table(upper_install_table),
+      .leaf_hit           (leaf_hit),
+      .leaf_hit_pte       (leaf_hit_pte),
+      .leaf_install_valid (leaf_install_valid),
+      .install_func       (install_func),
+      .install_pasid      (install_pasid),
+      .install_line_number(install_line_number),
+      .use_valid          (use_valid),
+      .use_func           (use_func),
+      .use_pasid          (use_pasid),
+      .use_line_number    (use_line_number),
+      .launch_valid       (launch_valid),
+      .launch_ready       (launch_ready),
+      .launch_func        (launch_func),
+      .launch_pasid       (launch_pasid),
+      .launch_vpn         (launch_vpn),
+      .read_start         (read_start),
+      .read_abort         (read_abort),
+      .slot_func          (slot_func),
+      .slot_line          (slot_line),
+      .read_idle          (read_idle),
+      .done_valid         (done_valid),
+      .done_slot          (done_slot),
+      .done_status        (done_status),
+      .done_line          (done_line),
+      .func_active        (func_active)
+  );
+
+  // ==========================================================================
+  // Caches
+  // ==========================================================================
+
+  ebl_walker_upper u_upper (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lookup_func       (upper_lookup_func),
+      .lookup_pasid      (upper_lookup_pasid),
+      .lookup_prefix     (upper_lookup_vpn[VPN_W-1:9]),
+      .hit               (upper_hit),
+      .hit_level         (upper_hit_level),
+      .hit_table         (upper_hit_table),
+      .install_valid     (upper_install_valid),
+      .install_func      (install_func),
+      .install_pasid     (install_pasid),
+      .install_level     (upper_install_level),
+      .install_vpn_prefix(install_line_number[VPN_W-4:6]),
+      .install_table     (upper_install_table),
+      .inv               (inv),
+      .clear_valid       (clear_valid),
+      .clear_func        (clear_func)
+  );
+
+  ebl_walker_leaf u_leaf (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lookup_func        (upper_lookup_func),
+      .lookup_pasid       (upper_lookup_pasid),
+      .lookup_vpn         (upper_lookup_vpn),
+      .hit                (leaf_hit),
+      .hit_pte            (leaf_hit_pte),
+      .install_valid      (leaf_install_valid),
+      .install_func       (install_func),
+      .install_pasid      (install_pasid),
+      .install_line_number(install_line_number),
+      .install_line       (done_line),
+      .inv                (inv),
+      .clear_valid        (clear_valid),
+      .clear_func         (clear_func)
+  );
+
+  ebl_walker_prefetch #(
+      .NF(NF)
+  ) u_prefetch (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .use_valid      (use_valid),
+      .use_func       (use_func),
+      .use_pasid      (use_pasid),
+      .use_line_number(use_line_number),
+      .launch_valid   (launch_valid),
+      .launch_ready   (launch_ready),
+      .launch_func    (launch_func),
+      .launch_pasid   (launch_pasid),
+      .launch_vpn     (launch_vpn),
+      .inv            (inv),
+      .quiesce        (func.quiesce)
+  );
+
+  // ==========================================================================
+  // Table reads
+  // ==========================================================================
+
+  ebl_walker_reader #(
+      .NF     (NF),
+      .SLOTS  (SLOTS),
+      .DEMANDS(WALKS)
+  ) u_reader (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (read_start),
+      .abort      (read_abort),
+      .slot_func  (slot_func),
+      .slot_line  (slot_line),
+      .idle       (read_idle),
+      .done_valid (done_valid),
+      .done_slot  (done_slot),
+      .done_status(done_status),
+      .done_line  (done_line),
+      .quiesce    (func.quiesce),
+      .itag       (itag),
+      .icpl       (icpl),
+      .tx         (tx)
+  );
+
+  // ==========================================================================
+  // Function reset
+  // ==========================================================================
+
+  ebl_ffs2 #(
+      .N(NF)
+  ) u_clear_ffs (
+      .vec  (func.quiesce & ~cleared_q),
+      .found(clear_valid),
+      .idx  (clear_index)
+  );
+
+  assign clear_func = FUNC_W'(clear_index);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cleared_q <= '0;
+    end else begin
+      for (int f = 0; f < NF; f++) begin
+        cleared_q[f] <= func.quiesce[f]
+            && (cleared_q[f] || (clear_valid && clear_func == FUNC_W'(f)));
+      end
+    end
+  end
+
+  // the caches and registers are cleared, and no slot holds work of the function
+  assign flr_ack = cleared_q & func.quiesce & ~func_active;
+
+endmodule

@@ -1,0 +1,43 @@
+// ============================================================================
+// ebl_walker_check.sv : checks of one table entry
+// ============================================================================
+
+module ebl_walker_check
+  import ebl_pkg::*;
+(
+    input  logic           [ 2:0] level,
+    input  logic           [63:0] entry,
+    output ebl_fault_e            fault,
+    output ebl_page_size_e        size
+);
+
+  // the first failing check names the fault
+  always_comb begin
+    fault = FLT_NONE;
+    size  = PAGE_4K;
+    if (!entry[PTE_V]) begin
+      fault = FLT_PTE_INV;
+    end else if ((entry & PTE_RSVD_MASK) != '0) begin
+      fault = FLT_PTE_RSVD;
+    end else if (level >= 3'd3 && entry[PTE_LEAF]) begin
+      fault = FLT_LEVEL;
+    end else if (level == 3'd1 && !entry[PTE_LEAF]) begin
+      fault = FLT_LEVEL;
+    end else if (!entry[PTE_LEAF]) begin
+      if ((entry & PTE_TABLE_RSVD) != '0) begin
+        fault = FLT_PTE_RSVD;
+      end
+    end else if (level == 3'd2) begin
+      size = PAGE_2M;
+      if (entry[PTE_SIZE64K] || (entry & PTE_2M_RSVD) != '0) begin
+        fault = FLT_PTE_RSVD;
+      end
+    end else if (entry[PTE_SIZE64K]) begin
+      size = PAGE_64K;
+      if ((entry & PTE_64K_RSVD) != '0) begin
+        fault = FLT_PTE_RSVD;
+      end
+    end
+  end
+
+endmodule

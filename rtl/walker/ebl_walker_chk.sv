@@ -1,0 +1,248 @@
+// ============================================================================
+// ebl_walker_chk.sv : table walker assertions
+// ============================================================================
+
+module ebl_walker_chk
+  import ebl_pkg::*;
+#(
+    parameter int NF = 33
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NF-1:0] quiesce,
+    input logic [NF-1:0] flr_ack,
+    input logic [NF-1:0] func_active,
+
+    // walks
+    input logic               walk_req_valid,
+    input logic               walk_req_ready,
+    input logic [ FUNC_W-1:0] walk_req_func,
+    input logic [PASID_W-1:0] walk_req_pasid,
+    input logic [  VPN_W-1:0] walk_req_vpn,
+    input logic [     NF-1:0] func_busy,
+    input logic               walk_rsp_valid,
+    input logic [ FUNC_W-1:0] walk_rsp_func,
+    input logic [PASID_W-1:0] walk_rsp_pasid,
+    input logic [  VPN_W-1:0] walk_rsp_vpn,
+
+    // internal tags
+    input logic              tag_req_valid,
+    input logic [FUNC_W-1:0] tag_req_func,
+    input logic [  PA_W-1:0] tag_req_addr,
+    input logic              tag_gnt,
+    input logic              tag_drop_valid,
+    input logic [ TAG_W-1:0] tag_drop_tag,
+    input logic [    NF-1:0] tag_func_full,
+    input logic              cpl_valid,
+    input logic [ TAG_W-1:0] cpl_tag,
+
+    // transmit source
+    input logic [    NF-1:0] tx_rdy,
+    input logic              tx_gnt,
+    input logic [FUNC_W-1:0] tx_gnt_func,
+    input logic              tx_req_valid,
+    input logic [ LEN_W-1:0] tx_req_len,
+    input logic [       5:0] tx_req_offset
+);
+
+  // the walker holds a request in its input register beside its slots
+  localparam int OPEN = WALKS + 1;
+  localparam int CNT_W = $clog2(OPEN + 1);
+
+  // failures are counted for a testbench's verdict
+  int                            failures = 0;
+
+  logic [ OPEN-1:0]              open_valid_q;
+  logic [ OPEN-1:0][ FUNC_W-1:0] open_func_q;
+  logic [ OPEN-1:0][PASID_W-1:0] open_pasid_q;
+  logic [ OPEN-1:0][  VPN_W-1:0] open_vpn_q;
+  logic                          answer_known;
+  logic                          open_room;
+  logic [CNT_W-1:0]              open_count   [NF];
+
+  function automatic void failed(string name);
+    failures++;
+    $error("%m: %s", name);
+  endfunction
+
+  function automatic logic func_bit(input logic [NF-1:0] vec, input logic [FUNC_W-1:0] index);
+    logic bit_value;
+    bit_value = 1'b0;
+    for (int f = 0; f < NF; f++) begin
+      if (index == FUNC_W'(f)) begin
+        bit_value = vec[f];
+      end
+    end
+    return bit_value;
+  endfunction
+
+  // ==========================================================================
+  // Every walk is answered once, unless its function is reset
+  // ==========================================================================
+
+  always_comb begin
+    answer_known = 1'b0;
+    open_room    = 1'b0;
+    for (int i = 0; i < OPEN; i++) begin
+      if (open_valid_q[i] && open_func_q[i] == walk_rsp_func && open_pasid_q[i] == walk_rsp_pasid
+          && open_vpn_q[i] == walk_rsp_vpn) begin
+        answer_known = 1'b1;
+      end
+      if (!open_valid_q[i]) begin
+        open_room = 1'b1;
+      end
+    end
+    for (int f = 0; f < NF; f++) begin
+      open_count[f] = '0;
+      for (int i = 0; i < OPEN; i++) begin
+        if (open_valid_q[i] && open_func_q[i] == FUNC_W'(f)) begin
+          open_count[f] = open_count[f] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_valid_q <= '0;
+    end else begin
+      logic taken;
+      logic removed;
+      taken   = 1'b0;
+      removed = 1'b0;
+      for (int i = 0; i < OPEN; i++) begin
+        if (open_valid_q[i] && func_bit(quiesce, open_func_q[i])) begin
+          open_valid_q[i] <= 1'b0;
+        end else if (!removed && walk_rsp_valid && open_valid_q[i]
+                     && open_func_q[i] == walk_rsp_func && open_pasid_q[i] == walk_rsp_pasid
+                     && open_vpn_q[i] == walk_rsp_vpn) begin
+          open_valid_q[i] <= 1'b0;
+          removed = 1'b1;
+        end else if (!taken && !open_valid_q[i] && walk_req_valid && walk_req_ready && !func_bit(
+                quiesce, walk_req_func
+            )) begin
+          open_valid_q[i] <= 1'b1;
+          open_func_q[i]  <= walk_req_func;
+          open_pasid_q[i] <= walk_req_pasid;
+          open_vpn_q[i]   <= walk_req_vpn;
+          taken = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_answer_once :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid && !func_bit(
+      quiesce, walk_rsp_func
+  ) |-> answer_known)
+  else failed("a_answer_once");
+
+  a_open_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_req_valid && walk_req_ready |-> open_room)
+  else failed("a_open_room");
+
+  a_walk_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_req_valid && walk_req_ready |-> !func_bit(
+      func_busy, walk_req_func
+  ))
+  else failed("a_walk_not_busy");
+
+  for (genvar f = 0; f < NF; f++) begin : g_func
+    a_walk_cap :
+    assert property (@(posedge clk) disable iff (!rst_n) open_count[f] <= CNT_W'(WALK_CAP))
+    else failed("a_walk_cap");
+
+    a_ack_clean :
+    assert property (@(posedge clk) disable iff (!rst_n) flr_ack[f] |-> quiesce[f] && !func_active[f])
+    else failed("a_ack_clean");
+  end
+
+  // ==========================================================================
+  // Internal tags
+  // ==========================================================================
+
+  a_tag_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_req_valid |-> !func_bit(
+      tag_func_full, tag_req_func
+  ) && !func_bit(
+      quiesce, tag_req_func
+  ))
+  else failed("a_tag_allowed");
+
+  // held until the grant, or withdrawn because the function filled up or is reset
+  a_tag_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_req_valid && !tag_gnt |=> (tag_req_valid && $stable(
+      {tag_req_func, tag_req_addr}
+  )) || func_bit(
+      tag_func_full, $past(tag_req_func)
+  ) || func_bit(
+      quiesce, $past(tag_req_func)
+  ))
+  else failed("a_tag_held");
+
+  a_gnt_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_gnt |-> tag_req_valid)
+  else failed("a_gnt_requested");
+
+  a_tag_line :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_req_valid |-> tag_req_addr[5:0] == '0)
+  else failed("a_tag_line");
+
+  a_no_drop_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_drop_valid |-> !(cpl_valid && cpl_tag == tag_drop_tag))
+  else failed("a_no_drop_answered");
+
+  // ==========================================================================
+  // Transmit source
+  // ==========================================================================
+
+  a_grant_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_gnt |-> func_bit(tx_rdy, tx_gnt_func))
+  else failed("a_grant_ready");
+
+  a_read_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_req_valid |-> tx_req_len == LEN_W'(SEG_DW) && tx_req_offset == '0)
+  else failed("a_read_shape");
+
+endmodule
+
+bind ebl_walker ebl_walker_chk #(
+    .NF(NF)
+) u_walker_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .quiesce       (func.quiesce),
+    .flr_ack       (flr_ack),
+    .func_active   (func_active),
+    .walk_req_valid(walk.req_valid),
+    .walk_req_ready(walk.req_ready),
+    .walk_req_func (walk.req_func),
+    .walk_req_pasid(walk.req_pasid),
+    .walk_req_vpn  (walk.req_vpn),
+    .func_busy     (walk.func_busy),
+    .walk_rsp_valid(walk.rsp_valid),
+    .walk_rsp_func (walk.rsp_func),
+    .walk_rsp_pasid(walk.rsp_pasid),
+    .walk_rsp_vpn  (walk.rsp_vpn),
+    .tag_req_valid (itag.req_valid),
+    .tag_req_func  (itag.req_func),
+    .tag_req_addr  (itag.req_addr),
+    .tag_gnt       (itag.gnt),
+    .tag_drop_valid(itag.drop_valid),
+    .tag_drop_tag  (itag.drop_tag),
+    .tag_func_full (itag.func_full),
+    .cpl_valid     (icpl.valid),
+    .cpl_tag       (icpl.tag),
+    .tx_rdy        (tx.rdy),
+    .tx_gnt        (tx.gnt),
+    .tx_gnt_func   (tx.gnt_func),
+    .tx_req_valid  (tx.req_valid),
+    .tx_req_len    (tx.req_len),
+    .tx_req_offset (tx.req_addr[5:0])
+);

@@ -1,0 +1,376 @@
+// ============================================================================
+// ebl_walker_reader.sv : table line reads, internal tags and completions
+// ============================================================================
+
+module ebl_walker_reader
+  import ebl_pkg::*;
+#(
+    parameter int NF         = 33,
+    parameter int SLOTS      = 12,
+    parameter int DEMANDS    = 8,
+    parameter int SLOT_IDX_W = $clog2(SLOTS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // per slot: start a read of the line, or give it up
+    input logic [SLOTS-1:0]             start,
+    input logic [SLOTS-1:0]             abort,
+    input logic [SLOTS-1:0][FUNC_W-1:0] slot_func,
+    input logic [SLOTS-1:0][  PA_W-7:0] slot_line,
+
+    // slots whose read holds no tag and owes no request
+    output logic [SLOTS-1:0] idle,
+
+    // completion of a slot's read, one cycle after the line arrived
+    output logic                              done_valid,
+    output logic             [SLOT_IDX_W-1:0] done_slot,
+    output ebl_icpl_status_e                  done_status,
+    output logic             [     SEG_W-1:0] done_line,
+
+    input logic [NF-1:0] quiesce,
+
+    ebl_itag_if.user  itag,
+    ebl_icpl_if.dst   icpl,
+    ebl_tx_src_if.src tx
+);
+
+  typedef enum logic [2:0] {
+    R_IDLE,
+    R_TAG,
+    R_ASK,
+    R_TX,
+    R_GRANTED,
+    R_SENT,
+    R_DROP
+  } read_state_e;
+
+  read_state_e [     SLOTS-1:0]            state_q;
+  read_state_e [     SLOTS-1:0]            state_next;
+  logic        [     SLOTS-1:0][TAG_W-1:0] tag_q;
+  logic        [     SLOTS-1:0]            aborted_q;
+
+  logic        [    FUNC_W-1:0]            ask_func;
+  logic        [      PA_W-7:0]            ask_line;
+  logic        [    FUNC_W-1:0]            head_func;
+  logic        [      PA_W-7:0]            head_line;
+  logic        [     TAG_W-1:0]            head_tag;
+  logic        [     TAG_W-1:0]            drop_tag;
+
+  // tag request, one at a time
+  logic                                    ask_valid_q;
+  logic        [SLOT_IDX_W-1:0]            ask_slot_q;
+  logic        [     SLOTS-1:0]            tag_wanted;
+  logic        [     SLOTS-1:0]            tag_pick;
+  logic        [     SLOTS-1:0]            demand_mask;
+  logic                                    pick_valid;
+  logic        [SLOT_IDX_W-1:0]            pick_index;
+  logic                                    withdraw;
+
+  // transmit grants in order
+  logic        [     SLOTS-1:0]            granted;
+  logic                                    grant_found;
+  logic        [SLOT_IDX_W-1:0]            grant_index;
+  logic        [     SLOTS-1:0]            grant_candidates;
+  logic                                    fifo_empty;
+  logic        [SLOT_IDX_W-1:0]            fifo_head;
+  logic                                    sent;
+
+  // completions and drops
+  logic        [     SLOTS-1:0]            cpl_match;
+  logic        [     SLOTS-1:0]            drop_wanted;
+  logic                                    drop_found;
+  logic        [SLOT_IDX_W-1:0]            drop_index;
+
+  function automatic logic func_bit(input logic [NF-1:0] vec, input logic [FUNC_W-1:0] index);
+    logic bit_value;
+    bit_value = 1'b0;
+    for (int f = 0; f < NF; f++) begin
+      if (index == FUNC_W'(f)) begin
+        bit_value = vec[f];
+      end
+    end
+    return bit_value;
+  endfunction
+
+  // fields of the slots named by the tag request, the grant FIFO and the drop
+  always_comb begin
+    ask_func  = '0;
+    ask_line  = '0;
+    head_func = '0;
+    head_line = '0;
+    head_tag  = '0;
+    drop_tag  = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (ask_slot_q == SLOT_IDX_W'(s)) begin
+        ask_func = slot_func[s];
+        ask_line = slot_line[s];
+      end
+      if (fifo_head == SLOT_IDX_W'(s)) begin
+        head_func = slot_func[s];
+        head_line = slot_line[s];
+        head_tag  = tag_q[s];
+      end
+      if (drop_index == SLOT_IDX_W'(s)) begin
+        drop_tag = tag_q[s];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      idle[s]        = state_q[s] == R_IDLE;
+      demand_mask[s] = s < DEMANDS;
+    end
+  end
+
+  // ==========================================================================
+  // Internal tags
+  // ==========================================================================
+
+  // demand walks ask first, and a function at its tag cap asks for nothing
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      tag_wanted[s] = state_q[s] == R_TAG && !abort[s] && !func_bit(itag.func_full, slot_func[s]) &&
+          !func_bit(quiesce, slot_func[s]);
+    end
+    tag_pick = (|(tag_wanted & demand_mask)) ? (tag_wanted & demand_mask) : tag_wanted;
+  end
+
+  ebl_ffs2 #(
+      .N(SLOTS)
+  ) u_tag_ffs (
+      .vec  (tag_pick),
+      .found(pick_valid),
+      .idx  (pick_index)
+  );
+
+  // A request is held until its grant. It is withdrawn when its function
+  // enters reset, because the tag manager serves no new work of it, or
+  // reaches its tag cap through the other user of the pool, and the slot
+  // asks again later.
+  assign withdraw = ask_valid_q && (func_bit(
+      quiesce, ask_func
+  ) || func_bit(
+      itag.func_full, ask_func
+  ));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ask_valid_q <= 1'b0;
+      ask_slot_q  <= '0;
+    end else if (ask_valid_q) begin
+      if (itag.gnt || withdraw) begin
+        ask_valid_q <= 1'b0;
+      end
+    end else if (pick_valid) begin
+      ask_valid_q <= 1'b1;
+      ask_slot_q  <= pick_index;
+    end
+  end
+
+  assign itag.req_valid = ask_valid_q && !withdraw;
+  assign itag.req_func  = ask_func;
+  assign itag.req_addr  = {ask_line, 6'b000000};
+
+  // ==========================================================================
+  // Transmit source
+  // ==========================================================================
+
+  always_comb begin
+    tx.rdy = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (state_q[s] == R_TX) begin
+        for (int f = 0; f < NF; f++) begin
+          if (slot_func[s] == FUNC_W'(f)) begin
+            tx.rdy[f] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // a grant takes the lowest ready slot of its function, aborted or not,
+  // because every grant is owed one request
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      grant_candidates[s] = state_q[s] == R_TX && slot_func[s] == tx.gnt_func;
+    end
+  end
+
+  ebl_ffs2 #(
+      .N(SLOTS)
+  ) u_grant_ffs (
+      .vec  (grant_candidates),
+      .found(grant_found),
+      .idx  (grant_index)
+  );
+
+  always_comb begin
+    granted = '0;
+    if (tx.gnt && grant_found) begin
+      granted[grant_index] = 1'b1;
+    end
+  end
+
+  // The arbiter holds at most GNT_DEPTH grants open, so the FIFO never
+  // fills and its level is not needed.
+  /* verilator lint_off PINCONNECTEMPTY */
+  ebl_sync_fifo #(
+      .WIDTH(SLOT_IDX_W),
+      .DEPTH(GNT_DEPTH)
+  ) u_grant_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .push     (tx.gnt && grant_found),
+      .push_data(grant_index),
+      .full     (),
+      .pop      (sent),
+      .pop_data (fifo_head),
+      .empty    (fifo_empty),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign tx.req_valid    = !fifo_empty;
+  assign sent            = tx.req_valid && tx.req_ready;
+  assign tx.req_write    = 1'b0;
+  assign tx.req_func     = head_func;
+  assign tx.req_addr     = {head_line, 6'b000000};
+  assign tx.req_len      = LEN_W'(SEG_DW);
+  assign tx.req_first_be = 4'hF;
+  assign tx.req_last_be  = 4'hF;
+  assign tx.req_tag      = head_tag;
+  assign tx.req_ns       = 1'b0;
+  assign tx.req_cookie   = COOKIE_W'(fifo_head);
+  assign tx.data_valid   = 1'b0;
+  assign tx.data         = '0;
+  assign tx.data_last    = 1'b0;
+
+  // ==========================================================================
+  // Completions and drops
+  // ==========================================================================
+
+  // A completion is matched in the cycle it arrives, so a tag that has been
+  // answered is never dropped afterwards.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      cpl_match[s] = icpl.valid && icpl.tag == tag_q[s]
+          && (state_q[s] == R_SENT || state_q[s] == R_DROP);
+      drop_wanted[s] = state_q[s] == R_DROP && !cpl_match[s];
+    end
+  end
+
+  ebl_ffs2 #(
+      .N(SLOTS)
+  ) u_drop_ffs (
+      .vec  (drop_wanted),
+      .found(drop_found),
+      .idx  (drop_index)
+  );
+
+  assign itag.drop_valid = drop_found;
+  assign itag.drop_tag   = drop_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid <= 1'b0;
+    end else begin
+      done_valid <= |(cpl_match & ~aborted_q & ~abort);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (icpl.valid) begin
+      done_status <= icpl.status;
+      done_line   <= icpl.data;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (cpl_match[s]) begin
+        done_slot <= SLOT_IDX_W'(s);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read state per slot
+  // ==========================================================================
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      state_next[s] = state_q[s];
+      case (state_q[s])
+        R_IDLE: begin
+          if (start[s]) begin
+            state_next[s] = R_TAG;
+          end
+        end
+        R_TAG: begin
+          if (abort[s]) begin
+            state_next[s] = R_IDLE;
+          end else if (!ask_valid_q && pick_valid && pick_index == SLOT_IDX_W'(s)) begin
+            state_next[s] = R_ASK;
+          end
+        end
+        R_ASK: begin
+          if (itag.gnt) begin
+            state_next[s] = (abort[s] || aborted_q[s]) ? R_DROP : R_TX;
+          end else if (withdraw) begin
+            state_next[s] = (abort[s] || aborted_q[s]) ? R_IDLE : R_TAG;
+          end
+        end
+        R_TX: begin
+          if (granted[s]) begin
+            state_next[s] = R_GRANTED;
+          end else if (abort[s]) begin
+            state_next[s] = R_DROP;
+          end
+        end
+        R_GRANTED: begin
+          if (sent && fifo_head == SLOT_IDX_W'(s)) begin
+            state_next[s] = (abort[s] || aborted_q[s]) ? R_DROP : R_SENT;
+          end
+        end
+        R_SENT: begin
+          if (cpl_match[s]) begin
+            state_next[s] = R_IDLE;
+          end else if (abort[s]) begin
+            state_next[s] = R_DROP;
+          end
+        end
+        R_DROP: begin
+          if (cpl_match[s] || (itag.drop_valid && drop_index == SLOT_IDX_W'(s))) begin
+            state_next[s] = R_IDLE;
+          end
+        end
+        default: state_next[s] = R_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q   <= '{default: R_IDLE};
+      aborted_q <= '0;
+    end else begin
+      state_q <= state_next;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (state_next[s] == R_IDLE) begin
+          aborted_q[s] <= 1'b0;
+        end else if (abort[s]) begin
+          aborted_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (state_q[s] == R_ASK && itag.gnt) begin
+        tag_q[s] <= itag.gnt_tag;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,874 @@
+// ============================================================================
+// ebl_walker_slots.sv : walk slots and their sequencer
+// ============================================================================
+
+module ebl_walker_slots
+  import ebl_pkg::*;
+#(
+    parameter int NF         = 33,
+    parameter int SLOTS      = WALKS + PREFETCH_AHEAD,
+    parameter int DEMANDS    = WALKS,
+    parameter int SLOT_IDX_W = $clog2(SLOTS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    ebl_walk_if.walker walk,
+    ebl_ctx_if.walker  ctx,
+    ebl_inv_if.dst     inv,
+
+    input logic [NF-1:0]                      bme,
+    input logic [NF-1:0]                      quiesce,
+    input logic [NF-1:0][PA_W-PAGE_SHIFT-1:0] pasid_base,
+    input logic [NF-1:0][                4:0] pasid_size,
+
+    // upper-level cache
+    output logic [ FUNC_W-1:0] upper_lookup_func,
+    output logic [PASID_W-1:0] upper_lookup_pasid,
+    output logic [  VPN_W-1:0] upper_lookup_vpn,
+    input  logic               upper_hit,
+    input  logic [        2:0] upper_hit_level,
+    input  logic [  PFN_W-1:0] upper_hit_table,
+    output logic               upper_install_valid,
+    output logic [        2:0] upper_install_level,
+    output logic [  PFN_W-1:0] upper_install_table,
+
+    // leaf-line buffer
+    input  logic        leaf_hit,
+    input  logic [63:0] leaf_hit_pte,
+    output logic        leaf_install_valid,
+
+    // fields of the slot whose line is being installed
+    output logic [ FUNC_W-1:0] install_func,
+    output logic [PASID_W-1:0] install_pasid,
+    output logic [  VPN_W-4:0] install_line_number,
+
+    // prefetcher
+    output logic               use_valid,
+    output logic [ FUNC_W-1:0] use_func,
+    output logic [PASID_W-1:0] use_pasid,
+    output logic [  VPN_W-4:0] use_line_number,
+    input  logic               launch_valid,
+    output logic               launch_ready,
+    input  logic [ FUNC_W-1:0] launch_func,
+    input  logic [PASID_W-1:0] launch_pasid,
+    input  logic [  VPN_W-1:0] launch_vpn,
+
+    // reader
+    output logic             [     SLOTS-1:0]             read_start,
+    output logic             [     SLOTS-1:0]             read_abort,
+    output logic             [     SLOTS-1:0][FUNC_W-1:0] slot_func,
+    output logic             [     SLOTS-1:0][  PA_W-7:0] slot_line,
+    input  logic             [     SLOTS-1:0]             read_idle,
+    input  logic                                          done_valid,
+    input  logic             [SLOT_IDX_W-1:0]             done_slot,
+    input  ebl_icpl_status_e                              done_status,
+    input  logic             [     SEG_W-1:0]             done_line,
+
+    // functions with a slot in use
+    output logic [NF-1:0] func_active
+);
+
+  localparam int LINE_W = PA_W - 6;
+
+  // W_LOOK is the cache lookup of the start step, W_PASID and W_ADDR
+  // compute the PASID-table line, and W_ABORT waits for the reader to let
+  // go of the slot before a restart or a free
+  typedef enum logic [3:0] {
+    W_FREE,
+    W_START,
+    W_LOOK,
+    W_CTX,
+    W_PASID,
+    W_ADDR,
+    W_READ,
+    W_JOIN,
+    W_DONE,
+    W_ABORT
+  } slot_state_e;
+
+  typedef struct packed {
+    ebl_fault_e       fault;
+    ebl_page_size_e   size;
+    logic [PFN_W-1:0] pfn;
+    logic             read;
+    logic             write;
+    logic             ns;
+  } result_t;
+
+  // the outcome of checking one table entry
+  typedef struct packed {
+    ebl_fault_e     fault;
+    ebl_page_size_e size;
+  } check_t;
+
+  // fields of one slot, chosen by a slot number
+  typedef struct packed {
+    slot_state_e        state;
+    logic               killed;
+    logic               stale;
+    logic               demand;
+    logic [FUNC_W-1:0]  func;
+    logic [PASID_W-1:0] pasid;
+    logic [VPN_W-1:0]   vpn;
+    logic [2:0]         level;
+    result_t            result;
+  } view_t;
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  slot_state_e [     SLOTS-1:0]                 state_q;
+  slot_state_e [     SLOTS-1:0]                 state_next;
+  logic        [     SLOTS-1:0]                 restart_q;
+  logic        [     SLOTS-1:0][    FUNC_W-1:0] func_q;
+  logic        [     SLOTS-1:0][   PASID_W-1:0] pasid_q;
+  logic        [     SLOTS-1:0][     VPN_W-1:0] vpn_q;
+  logic        [     SLOTS-1:0][           2:0] level_q;
+  logic        [     SLOTS-1:0][           2:0] top_q;
+  logic        [     SLOTS-1:0][    LINE_W-1:0] line_q;
+  result_t     [     SLOTS-1:0]                 result_q;
+
+  // per-slot updates of this cycle
+  logic        [     SLOTS-1:0]                 set_line;
+  logic        [     SLOTS-1:0][    LINE_W-1:0] new_line;
+  logic        [     SLOTS-1:0][           2:0] new_level;
+  logic        [     SLOTS-1:0][           2:0] new_top;
+  logic        [     SLOTS-1:0]                 set_result;
+  result_t                                      look_result;
+  result_t                                      done_result;
+  logic        [     SLOTS-1:0]                 stale;
+  logic        [     SLOTS-1:0]                 killed;
+  logic        [     SLOTS-1:0]                 is_demand;
+  logic        [     VPN_W-1:0]                 range_mask;
+
+  view_t       [     SLOTS-1:0]                 view;
+  // each user of a chosen slot reads only the fields it needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  view_t                                        look;
+  view_t                                        ctxv;
+  view_t                                        done;
+  view_t                                        answer;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // allocation
+  logic                                         entry_valid_q;
+  logic        [    FUNC_W-1:0]                 entry_func_q;
+  logic        [   PASID_W-1:0]                 entry_pasid_q;
+  logic        [     VPN_W-1:0]                 entry_vpn_q;
+  logic                                         accept;
+  logic                                         demand_free_found;
+  logic        [SLOT_IDX_W-1:0]                 demand_free_index;
+  logic                                         prefetch_free_found;
+  logic        [SLOT_IDX_W-1:0]                 prefetch_free_index;
+  logic        [     SLOTS-1:0]                 demand_free;
+  logic        [     SLOTS-1:0]                 prefetch_free;
+
+  // start step: pick, then look up the caches in the next cycle
+  logic        [     SLOTS-1:0]                 start_req;
+  logic                                         start_pick;
+  logic        [SLOT_IDX_W-1:0]                 start_index;
+  logic                                         look_valid_q;
+  logic        [SLOT_IDX_W-1:0]                 look_slot_q;
+  logic                                         look_live;
+  logic                                         look_demand;
+  logic                                         look_inflight;
+  logic                                         look_fault_bme;
+  logic                                         look_fault_range;
+  check_t                                       look_check;
+  logic        [     SLOTS-1:0]                 look_same_line;
+
+  // context lookups answered two cycles later
+  logic                                         ctx_issue;
+  logic        [           1:0]                 ctx_valid_q;
+  logic        [           1:0][SLOT_IDX_W-1:0] ctx_slot_q;
+  logic                                         ctx_live;
+  logic                                         ctx_good;
+  logic        [SLOT_IDX_W-1:0]                 ctx_slot;
+
+  // PASID-table line address
+  logic        [     SLOTS-1:0]                 pasid_req;
+  logic                                         pasid_pick;
+  logic        [SLOT_IDX_W-1:0]                 pasid_index;
+  logic                                         addr_valid;
+  logic        [SLOT_IDX_W-1:0]                 addr_slot;
+  logic        [    LINE_W-1:0]                 addr_line;
+
+  // completions
+  logic                                         done_live;
+  logic        [          63:0]                 done_entry;
+  check_t                                       done_check;
+  logic                                         wake_joins;
+
+  // answers
+  logic        [     SLOTS-1:0]                 answer_req;
+  logic                                         answer_pick;
+  logic        [SLOT_IDX_W-1:0]                 answer_index;
+  logic                                         answer_kill;
+  logic        [     SLOTS-1:0]                 answer_gnt;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic logic func_bit(input logic [NF-1:0] vec, input logic [FUNC_W-1:0] index);
+    logic bit_value;
+    bit_value = 1'b0;
+    for (int f = 0; f < NF; f++) begin
+      if (index == FUNC_W'(f)) begin
+        bit_value = vec[f];
+      end
+    end
+    return bit_value;
+  endfunction
+
+  function automatic view_t select(input view_t [SLOTS-1:0] views,
+                                   input logic [SLOT_IDX_W-1:0] index);
+    view_t chosen;
+    chosen = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (index == SLOT_IDX_W'(s)) begin
+        chosen = views[s];
+      end
+    end
+    return chosen;
+  endfunction
+
+  // line of a table that holds a page's entry at one level, and the entry in
+  // it, each level taking its own bits of the page number
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [5:0] line_index(input logic [2:0] level, input logic [VPN_W-1:0] vpn);
+    case (level)
+      3'd4:    return vpn[35:30];
+      3'd3:    return vpn[26:21];
+      3'd2:    return vpn[17:12];
+      default: return vpn[8:3];
+    endcase
+  endfunction
+
+  function automatic logic [2:0] entry_index(input logic [2:0] level, input logic [VPN_W-1:0] vpn);
+    case (level)
+      3'd4:    return vpn[29:27];
+      3'd3:    return vpn[20:18];
+      3'd2:    return vpn[11:9];
+      default: return vpn[2:0];
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [LINE_W-1:0] table_line(
+      input logic [PFN_W-1:0] table_pfn, input logic [2:0] level, input logic [VPN_W-1:0] vpn);
+    return LINE_W'({table_pfn, line_index(level, vpn)});
+  endfunction
+
+  // VA bits that an entry read at this level covers, as a page number mask
+  function automatic logic [VPN_W-1:0] region_mask(input logic [2:0] level);
+    logic [VPN_W-1:0] mask;
+    mask = '1;
+    case (level)
+      3'd1:    mask[2:0] = '0;
+      3'd2:    mask[8:0] = '0;
+      3'd3:    mask[17:0] = '0;
+      default: mask[26:0] = '0;
+    endcase
+    return mask;
+  endfunction
+
+  function automatic result_t leaf_result(input ebl_fault_e fault, input ebl_page_size_e size,
+                                          input logic [63:0] entry);
+    result_t result;
+    result.fault = fault;
+    result.size  = size;
+    result.pfn   = entry[PTE_ADDR_HI:PTE_ADDR_LO];
+    result.read  = entry[PTE_R];
+    result.write = entry[PTE_W];
+    result.ns    = entry[PTE_NS];
+    return result;
+  endfunction
+
+  function automatic result_t fault_result(input ebl_fault_e fault);
+    result_t result;
+    result       = '0;
+    result.fault = fault;
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      is_demand[s] = s < DEMANDS;
+      slot_func[s] = func_q[s];
+      slot_line[s] = line_q[s];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      view[s].state  = state_q[s];
+      view[s].killed = killed[s];
+      view[s].stale  = stale[s];
+      view[s].demand = is_demand[s];
+      view[s].func   = func_q[s];
+      view[s].pasid  = pasid_q[s];
+      view[s].vpn    = vpn_q[s];
+      view[s].level  = level_q[s];
+      view[s].result = result_q[s];
+    end
+    look   = select(view, look_slot_q);
+    ctxv   = select(view, ctx_slot);
+    done   = select(view, done_slot);
+    answer = select(view, answer_index);
+  end
+
+  // ==========================================================================
+  // Invalidation and function reset
+  // ==========================================================================
+
+  always_comb begin
+    if (int'(inv.order) >= VPN_W) begin
+      range_mask = '0;
+    end else begin
+      range_mask = '1 << inv.order;
+    end
+  end
+
+  // A slot is stale once an invalidation covers an entry it has read, or
+  // the context it is fetching. Tables read count from top_q, the highest
+  // table level the walk has read, so every entry it may install lies in
+  // the region of that level.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic owner;
+      logic tables;
+      owner = inv.valid && func_q[s] == inv.func
+          && (inv.kind == INV_FUNC || pasid_q[s] == inv.pasid);
+      tables = top_q[s] != '0 && ((vpn_q[s] ^ inv.vpn) & range_mask & region_mask(top_q[s])) == '0;
+      case (state_q[s])
+        W_CTX, W_PASID, W_ADDR: stale[s] = owner && inv.kind != INV_RANGE;
+        W_READ, W_DONE:         stale[s] = owner && (inv.kind != INV_RANGE || tables);
+        default:                stale[s] = 1'b0;
+      endcase
+      killed[s] = state_q[s] != W_FREE && func_bit(quiesce, func_q[s]);
+      read_abort[s] = state_q[s] == W_ABORT;
+    end
+  end
+
+  always_comb begin
+    func_active = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int f = 0; f < NF; f++) begin
+        if (state_q[s] != W_FREE && func_q[s] == FUNC_W'(f)) begin
+          func_active[f] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Walk requests and prefetch launches
+  // ==========================================================================
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      demand_free[s]   = is_demand[s] && state_q[s] == W_FREE;
+      prefetch_free[s] = !is_demand[s] && state_q[s] == W_FREE;
+    end
+  end
+
+  ebl_ffs2 #(
+      .N(SLOTS)
+  ) u_demand_ffs (
+      .vec  (demand_free),
+      .found(demand_free_found),
+      .idx  (demand_free_index)
+  );
+
+  ebl_ffs2 #(
+      .N(SLOTS)
+  ) u_prefetch_ffs (
+      .vec  (prefetch_free),
+      .found(prefetch_free_found),
+      .idx  (prefetch_free_index)
+  );
+
+  // A walk request is registered before it takes a slot, because the TLB
+  // forms it late in its cycle. A walk of a function in reset is dropped.
+  assign walk.req_ready = !entry_valid_q || demand_free_found;
+  assign accept = entry_valid_q && demand_free_found && !func_bit(quiesce, entry_func_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_valid_q <= 1'b0;
+    end else if (walk.req_valid && walk.req_ready) begin
+      entry_valid_q <= 1'b1;
+    end else if (accept || func_bit(quiesce, entry_func_q)) begin
+      entry_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk.req_valid && walk.req_ready) begin
+      entry_func_q  <= walk.req_func;
+      entry_pasid_q <= walk.req_pasid;
+      entry_vpn_q   <= walk.req_vpn;
+    end
+  end
+
+  assign launch_ready = prefetch_free_found && !func_bit(quiesce, launch_func);
+
+  // the registered request counts towards its function's walks
+  always_comb begin
+    walk.func_busy = '0;
+    for (int f = 0; f < NF; f++) begin
+      int count;
+      count = (entry_valid_q && entry_func_q == FUNC_W'(f)) ? 1 : 0;
+      for (int s = 0; s < DEMANDS; s++) begin
+        if (state_q[s] != W_FREE && func_q[s] == FUNC_W'(f)) begin
+          count++;
+        end
+      end
+      walk.func_busy[f] = count >= WALK_CAP;
+    end
+  end
+
+  // ==========================================================================
+  // Start step
+  // ==========================================================================
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      start_req[s] = state_q[s] == W_START && !killed[s];
+    end
+  end
+
+  // only the index of the grant is used
+  /* verilator lint_off PINCONNECTEMPTY */
+  ebl_rr_arb #(
+      .N(SLOTS)
+  ) u_start_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (start_req),
+      .advance  (start_pick),
+      .gnt      (),
+      .gnt_valid(start_pick),
+      .gnt_idx  (start_index)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      look_valid_q <= 1'b0;
+    end else begin
+      look_valid_q <= start_pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_pick) begin
+      look_slot_q <= start_index;
+    end
+  end
+
+  assign upper_lookup_func = look.func;
+  assign upper_lookup_pasid = look.pasid;
+  assign upper_lookup_vpn = look.vpn;
+
+  // the caches are read after any invalidation of this cycle has landed,
+  // so a lookup in an invalidation cycle is simply repeated
+  assign look_live = look_valid_q && look.state == W_LOOK && !look.killed && !inv.valid;
+  assign look_demand = look.demand;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      look_same_line[s] = state_q[s] == W_READ && level_q[s] == 3'd1
+          && func_q[s] == look.func && pasid_q[s] == look.pasid
+          && vpn_q[s][VPN_W-1:3] == look.vpn[VPN_W-1:3];
+    end
+  end
+
+  assign look_inflight  = |look_same_line;
+  assign look_fault_bme = !func_bit(bme, look.func);
+
+  always_comb begin
+    logic [        4:0] size;
+    logic [PASID_W-1:0] limit_mask;
+    size = 5'd0;
+    for (int f = 0; f < NF; f++) begin
+      if (look.func == FUNC_W'(f)) begin
+        size = pasid_size[f];
+      end
+    end
+    limit_mask = '1;
+    for (int b = 0; b < PASID_W; b++) begin
+      if (5'(b) < size) begin
+        limit_mask[b] = 1'b0;
+      end
+    end
+    look_fault_range = (look.pasid & limit_mask) != '0;
+  end
+
+  ebl_walker_check u_look_check (
+      .level(3'd1),
+      .entry(leaf_hit_pte),
+      .fault(look_check.fault),
+      .size (look_check.size)
+  );
+  assign ctx_issue = look_live && look_demand && !look_fault_bme && !look_fault_range
+      && !leaf_hit && !look_inflight && !upper_hit;
+
+  assign ctx.lookup_valid = ctx_issue;
+  assign ctx.lookup_func = look.func;
+  assign ctx.lookup_pasid = look.pasid;
+
+  // ==========================================================================
+  // Context answers and the PASID-table line
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_valid_q <= '0;
+    end else begin
+      ctx_valid_q <= {ctx_valid_q[0], ctx_issue};
+    end
+    ctx_slot_q <= {ctx_slot_q[0], look_slot_q};
+  end
+
+  assign ctx_slot = ctx_slot_q[1];
+
+  // the cache holds checked entries only, and one that fails the check again
+  // is read from the table like a miss
+  assign ctx_good = ctx.rsp_hit && ctx.rsp_entry[PTE_V] && (ctx.rsp_entry & PASID_RSVD) == '0;
+  assign ctx_live = ctx_valid_q[1] && ctx.rsp_valid && ctxv.state == W_CTX
+      && !ctxv.stale && !ctxv.killed;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      pasid_req[s] = state_q[s] == W_PASID && !killed[s] && !stale[s];
+    end
+  end
+
+  ebl_walker_pasid_line #(
+      .NF   (NF),
+      .SLOTS(SLOTS)
+  ) u_pasid_line (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .want      (pasid_req),
+      .slot_func (func_q),
+      .slot_pasid(pasid_q),
+      .pick_valid(pasid_pick),
+      .pick_index(pasid_index),
+      .pasid_base(pasid_base),
+      .line_valid(addr_valid),
+      .line_slot (addr_slot),
+      .line      (addr_line)
+  );
+
+  // ==========================================================================
+  // Completions
+  // ==========================================================================
+
+  assign done_live = done_valid && done.state == W_READ && !done.stale && !done.killed;
+
+  always_comb begin
+    logic [2:0] index;
+    index = done.level == 3'd5 ? done.pasid[2:0] : entry_index(done.level, done.vpn);
+    done_entry = done_line[64*index+:64];
+  end
+
+  ebl_walker_check u_done_check (
+      .level(done.level),
+      .entry(done_entry),
+      .fault(done_check.fault),
+      .size (done_check.size)
+  );
+
+  // installs come from the completion of this cycle
+  assign install_func = done.func;
+  assign install_pasid = done.pasid;
+  assign install_line_number = done.vpn[VPN_W-1:3];
+
+  assign ctx.install_valid = done_live && done_status == ICPL_OK && done.level == 3'd5
+      && done_entry[PTE_V] && (done_entry & PASID_RSVD) == '0;
+  assign ctx.install_func = done.func;
+  assign ctx.install_pasid = done.pasid;
+  assign ctx.install_entry = done_entry;
+
+  assign upper_install_valid = done_live && done_status == ICPL_OK
+      && done.level >= 3'd2 && done.level <= 3'd4
+      && done_check.fault == FLT_NONE && !done_entry[PTE_LEAF];
+  assign upper_install_level = done.level;
+  assign upper_install_table = done_entry[PTE_ADDR_HI:PTE_ADDR_LO];
+
+  assign leaf_install_valid = done_live && done_status == ICPL_OK && done.level == 3'd1;
+
+  // a finished leaf line read sends every joined walk back to its start
+  assign wake_joins = done_valid || (|stale) || (|killed);
+
+  // a demand walk that took its PTE from a leaf line tells the prefetcher
+  always_comb begin
+    use_valid = 1'b0;
+    use_func = done.func;
+    use_pasid = done.pasid;
+    use_line_number = done.vpn[VPN_W-1:3];
+    if (done_live && done.demand && done.level == 3'd1) begin
+      use_valid = done_status == ICPL_OK;
+    end else if (look_live && look_demand && leaf_hit && !look_fault_bme && !look_fault_range) begin
+      use_valid = 1'b1;
+      use_func = look.func;
+      use_pasid = look.pasid;
+      use_line_number = look.vpn[VPN_W-1:3];
+    end
+  end
+
+  // ==========================================================================
+  // Answers
+  // ==========================================================================
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      answer_req[s] = state_q[s] == W_DONE && is_demand[s];
+    end
+  end
+
+  ebl_rr_arb #(
+      .N(SLOTS)
+  ) u_answer_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (answer_req),
+      .advance  (answer_pick),
+      .gnt      (answer_gnt),
+      .gnt_valid(answer_pick),
+      .gnt_idx  (answer_index)
+  );
+
+  assign answer_kill = answer.stale || answer.killed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk.rsp_valid <= 1'b0;
+    end else begin
+      walk.rsp_valid <= answer_pick && !answer_kill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (answer_pick) begin
+      walk.rsp_func  <= answer.func;
+      walk.rsp_pasid <= answer.pasid;
+      walk.rsp_vpn   <= answer.vpn;
+      walk.rsp_fault <= answer.result.fault;
+      walk.rsp_size  <= answer.result.size;
+      walk.rsp_pfn   <= answer.result.pfn;
+      walk.rsp_read  <= answer.result.read;
+      walk.rsp_write <= answer.result.write;
+      walk.rsp_ns    <= answer.result.ns;
+    end
+  end
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      state_next[s] = state_q[s];
+      set_line[s]   = 1'b0;
+      new_line[s]   = line_q[s];
+      new_level[s]  = level_q[s];
+      new_top[s]    = top_q[s];
+      set_result[s] = 1'b0;
+      read_start[s] = 1'b0;
+
+      // a stale demand walk restarts, anything else of the slot is dropped
+      if ((killed[s] || stale[s]) && state_q[s] != W_ABORT) begin
+        state_next[s] = W_ABORT;
+      end else begin
+        case (state_q[s])
+          W_FREE: begin
+            if (accept && demand_free_index == SLOT_IDX_W'(s)) begin
+              state_next[s] = W_START;
+            end else if (launch_valid && launch_ready && prefetch_free_index == SLOT_IDX_W'(s)) begin
+              state_next[s] = W_START;
+            end
+          end
+
+          W_START: begin
+            if (start_pick && start_index == SLOT_IDX_W'(s)) begin
+              state_next[s] = W_LOOK;
+            end
+          end
+
+          W_LOOK: begin
+            if (look_valid_q && look_slot_q == SLOT_IDX_W'(s)) begin
+              state_next[s] = W_START;
+              if (look_live) begin
+                if (look_fault_bme || look_fault_range) begin
+                  state_next[s] = is_demand[s] ? W_DONE : W_FREE;
+                  set_result[s] = 1'b1;
+                  new_top[s]    = '0;
+                end else if (leaf_hit) begin
+                  state_next[s] = is_demand[s] ? W_DONE : W_FREE;
+                  set_result[s] = 1'b1;
+                  new_top[s]    = 3'd1;
+                end else if (look_inflight) begin
+                  state_next[s] = is_demand[s] ? W_JOIN : W_FREE;
+                end else if (upper_hit) begin
+                  state_next[s] = W_READ;
+                  read_start[s] = 1'b1;
+                  set_line[s]   = 1'b1;
+                  new_level[s]  = upper_hit_level - 1'b1;
+                  new_top[s]    = upper_hit_level - 1'b1;
+                  new_line[s]   = table_line(upper_hit_table, upper_hit_level - 1'b1, vpn_q[s]);
+                end else begin
+                  state_next[s] = is_demand[s] ? W_CTX : W_FREE;
+                  new_top[s]    = '0;
+                end
+              end
+            end
+          end
+
+          W_CTX: begin
+            if (ctx_live && ctx_slot == SLOT_IDX_W'(s)) begin
+              state_next[s] = W_READ;
+              if (ctx_good) begin
+                read_start[s] = 1'b1;
+                set_line[s]   = 1'b1;
+                new_level[s]  = 3'd4;
+                new_top[s]    = 3'd4;
+                new_line[s]   = table_line(ctx.rsp_entry[PTE_ADDR_HI:PTE_ADDR_LO], 3'd4, vpn_q[s]);
+              end else begin
+                state_next[s] = W_PASID;
+              end
+            end
+          end
+
+          W_PASID: begin
+            if (pasid_pick && pasid_index == SLOT_IDX_W'(s)) begin
+              state_next[s] = W_ADDR;
+            end
+          end
+
+          W_ADDR: begin
+            if (addr_valid && addr_slot == SLOT_IDX_W'(s)) begin
+              state_next[s] = W_READ;
+              read_start[s] = 1'b1;
+              set_line[s]   = 1'b1;
+              new_level[s]  = 3'd5;
+              new_line[s]   = addr_line;
+            end
+          end
+
+          W_READ: begin
+            if (done_live && done_slot == SLOT_IDX_W'(s)) begin
+              if (done_status != ICPL_OK) begin
+                state_next[s] = is_demand[s] ? W_DONE : W_FREE;
+                set_result[s] = 1'b1;
+              end else if (level_q[s] == 3'd5) begin
+                if (!done_entry[PTE_V] || (done_entry & PASID_RSVD) != '0) begin
+                  state_next[s] = W_DONE;
+                  set_result[s] = 1'b1;
+                end else begin
+                  read_start[s] = 1'b1;
+                  set_line[s]   = 1'b1;
+                  new_level[s]  = 3'd4;
+                  new_top[s]    = 3'd4;
+                  new_line[s]   = table_line(done_entry[PTE_ADDR_HI:PTE_ADDR_LO], 3'd4, vpn_q[s]);
+                end
+              end else if (done_check.fault != FLT_NONE || done_entry[PTE_LEAF]) begin
+                state_next[s] = is_demand[s] ? W_DONE : W_FREE;
+                set_result[s] = 1'b1;
+              end else begin
+                read_start[s] = 1'b1;
+                set_line[s] = 1'b1;
+                new_level[s] = level_q[s] - 1'b1;
+                new_line[s] =
+                    table_line(done_entry[PTE_ADDR_HI:PTE_ADDR_LO], level_q[s] - 1'b1, vpn_q[s]);
+              end
+            end
+          end
+
+          W_JOIN: begin
+            if (wake_joins) begin
+              state_next[s] = W_START;
+            end
+          end
+
+          W_DONE: begin
+            if (answer_gnt[s] && answer_pick) begin
+              state_next[s] = W_FREE;
+            end
+          end
+
+          W_ABORT: begin
+            if (read_idle[s]) begin
+              state_next[s] = (restart_q[s] && !killed[s]) ? W_START : W_FREE;
+            end
+          end
+
+          default: state_next[s] = W_FREE;
+        endcase
+      end
+    end
+
+  end
+
+  // results of the start step and of a completion, for different slots
+  always_comb begin
+    if (look_fault_bme) begin
+      look_result = fault_result(FLT_BME);
+    end else if (look_fault_range) begin
+      look_result = fault_result(FLT_PASID_RANGE);
+    end else begin
+      look_result = leaf_result(look_check.fault, look_check.size, leaf_hit_pte);
+    end
+    if (done_status != ICPL_OK) begin
+      done_result = fault_result(FLT_READ_ERR);
+    end else if (done.level == 3'd5) begin
+      done_result = fault_result(done_entry[PTE_V] ? FLT_PASID_RSVD : FLT_PASID_INV);
+    end else begin
+      done_result = leaf_result(done_check.fault, done_check.size, done_entry);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q   <= '{default: W_FREE};
+      restart_q <= '0;
+      top_q     <= '0;
+    end else begin
+      state_q <= state_next;
+      for (int s = 0; s < SLOTS; s++) begin
+        top_q[s] <= state_next[s] == W_START ? 3'd0 : new_top[s];
+        if (state_next[s] == W_ABORT && state_q[s] != W_ABORT) begin
+          restart_q[s] <= is_demand[s] && !killed[s];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (state_q[s] == W_FREE && accept && demand_free_index == SLOT_IDX_W'(s)) begin
+        func_q[s]  <= entry_func_q;
+        pasid_q[s] <= entry_pasid_q;
+        vpn_q[s]   <= entry_vpn_q;
+      end else if (state_q[s] == W_FREE && launch_valid && launch_ready
+                   && prefetch_free_index == SLOT_IDX_W'(s)) begin
+        func_q[s]  <= launch_func;
+        pasid_q[s] <= launch_pasid;
+        vpn_q[s]   <= launch_vpn;
+      end
+      if (set_line[s]) begin
+        line_q[s]  <= new_line[s];
+        level_q[s] <= new_level[s];
+      end
+      if (set_result[s]) begin
+        result_q[s] <= state_q[s] == W_LOOK ? look_result : done_result;
+      end
+    end
+  end
+
+endmodule
