@@ -107,12 +107,18 @@ def main():
         print("0 passed, 0 failed")
         return 0
 
-    # equivalent mutants carry their proof in the test column and are not run
+    # equivalent and waived mutants carry their proof or reason in the test
+    # column and are not run; the table may hold at most two waivers
     proved = [row for row in rows if row["test"].startswith("equivalent:")]
-    rows = [row for row in rows if not row["test"].startswith("equivalent:")]
-    for row in proved:
-        print(f"EQUIV {row['id']}  {row['file']}:{row['line']} {row['operator']}  "
+    waived = [row for row in rows if row["test"].startswith("waived:")]
+    rows = [row for row in rows if row not in proved and row not in waived]
+    for row in proved + waived:
+        label = "EQUIV " if row in proved else "WAIVED"
+        print(f"{label} {row['id']}  {row['file']}:{row['line']} {row['operator']}  "
               f"{row['test']}", flush=True)
+    too_many_waived = len(waived) > 2
+    if too_many_waived:
+        print(f"FAIL  {len(waived)} mutants waived, at most two may be", flush=True)
     if args.copy_only:
         for row in proved:
             copy = os.path.join(args.out, row["id"])
@@ -170,6 +176,7 @@ def main():
                     row["test"] = killers[row["id"]]
                 handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
 
+    failed += int(too_many_waived)
     with open(counts, "w") as handle:
         handle.write(f"{killed} {failed}\n")
     print(f"{killed} passed, {failed} failed")

@@ -534,6 +534,11 @@ module ebl_xlate_tb;
     invalidate(INV_PASID, 0, 1, 0, 0);
     translate(6, 0, 1, 64'h106, 0);
     translate(7, 0, 1, 64'h107, 0);
+    // a function invalidation must drop the function's leaf lines too
+    translate(8, 0, 1, 64'h108, 0);
+    map(0, 1, 64'h108, 64'hABCF, 0, 1, 1);
+    invalidate(INV_FUNC, 0, 0, 0, 0);
+    translate(8, 0, 1, 64'h108, 0);
     // invalidation while walks are in flight
     for (int k = 0; k < 40; k++) begin
       map(0, 1, 64'h200 + k, 64'hA000 + k, 0, 1, 1);
@@ -566,6 +571,18 @@ module ebl_xlate_tb;
     reg_write(1, REG_PASID_BASE_HI, 32'(pasid_table[1] >> 32));
     reg_write(1, REG_PASID_SIZE, 8);
     translate(15, 1, 2, 64'h300, 1);
+
+    // a function reset must drop the function's leaf lines
+    translate(16, 1, 2, 64'h301, 0);
+    map(1, 2, 64'h301, 64'hAB01, 0, 1, 1);
+    func_state.quiesce[1] = 1;
+    while (!(ack_tlb[1] && ack_ctx[1] && ack_walk[1])) @(negedge clk);
+    @(negedge clk);
+    func_state.quiesce[1] = 0;
+    reg_write(1, REG_PASID_BASE_LO, 32'(pasid_table[1]));
+    reg_write(1, REG_PASID_BASE_HI, 32'(pasid_table[1] >> 32));
+    reg_write(1, REG_PASID_SIZE, 8);
+    translate(16, 1, 2, 64'h301, 0);
     $display("[%0d] reset done", cycle);
 
     // random traffic, remaps with invalidations, resets
