@@ -290,20 +290,21 @@ Offset   Name                Access   Reset         Fields and side effects
 0x014    ERR_FIRST           RO       0             [4:0] code of the first error, [31] valid
 0x018    ERR_LOST            RW1C     0             [0] an event was lost because the event queue was full
 0x020    ERR_HDR0 to HDR3    RO       0             Header DWs 0 to 3 of the first error
-0x040    DMA_STATUS          RO       0             [8:0] descriptors in use, [16] reset quarantine active
+0x040    DMA_STATUS          RO       0             [8:0] descriptors held, [18:9] DMA tags held, [27:19] write lines reserved,
+                                                    [28] function in reset, [29] reset quarantine active, [30] function idle
 0x100    PASID_BASE_LO       RW       0             [31:12] PASID table address bits 31:12, [11:0] read as 0
 0x104    PASID_BASE_HI       RW       0             PASID table address bits 63:32
-0x108    PASID_SIZE          RW       0             [4:0] log2 of the number of PASID-table entries, 0 to 20
+0x108    PASID_SIZE          RW       0             [4:0] log2 of the number of PASID-table entries, above 20 acts as 20
 0x200    CMD_BASE_LO         RW       0             [31:6] command ring address bits 31:6
 0x204    CMD_BASE_HI         RW       0             Command ring address bits 63:32
-0x208    CMD_SIZE            RW       2             [3:0] log2 of the number of 16-byte commands, 2 to 12
+0x208    CMD_SIZE            RW       2             [3:0] log2 of the number of 16-byte commands, clamped to 2 to 12
 0x20C    CMD_HEAD            RO       0             [11:0] index of the next command to be completed
 0x210    CMD_TAIL            RW       0             [11:0] index one past the last command written by software
 0x214    CMD_STATUS          RW1C     0             [0] error, [3:1] error kind (RO), [8] parked (RO)
 0x218    CMD_CTRL            RW       0             [0] ring enable
 0x300    FLT_BASE_LO         RW       0             [31:6] fault ring address bits 31:6
 0x304    FLT_BASE_HI         RW       0             Fault ring address bits 63:32
-0x308    FLT_SIZE            RW       2             [3:0] log2 of the number of 16-byte records, 2 to 12
+0x308    FLT_SIZE            RW       2             [3:0] log2 of the number of 16-byte records, clamped to 2 to 12
 0x30C    FLT_HEAD            RW       0             [11:0] index of the next record software will read
 0x310    FLT_TAIL            RO       0             [11:0] index of the next record the block will write
 0x314    FLT_STATUS          RW1C     0             [0] overflow, a record was dropped
@@ -329,15 +330,16 @@ Offset               Name          Access   Reset             Fields and side ef
 0x800                CPL_TIMEOUT   RW       0x0001_0000       Completion timeout T in cycles, [2:0] read as 0
 0x804                GLOBAL_STATUS RO       \-                [0] link up, [1] a function reset is in progress, [2] MMIO master busy
 0x900 + 4*f          DRR_WEIGHT    RW       512               [15:0] quantum of function *f* in bytes, minimum 64
-0xA00 + 4*f          TAG_QUOTA     RW       NUM_TAGS          [9:0] DMA tags function *f* may hold, minimum 32
-0xB00 + 4*f          BLK_QUOTA     RW       BLK_NUM           [11:0] 64-byte buffer blocks, minimum 64
-0xC00 + 4*f          DESC_QUOTA    RW       256               [8:0] descriptors, minimum 1
-0xD00 + 4*f          WLINE_QUOTA   RW       256               [8:0] 128-byte write lines, minimum 32
+0xA00 + 4*f          TAG_QUOTA     RW       NUM_TAGS/4        [9:0] DMA tags function *f* may hold, 32 to NUM_TAGS
+0xB00 + 4*f          BLK_QUOTA     RW       BLK_NUM/4         [11:0] 64-byte buffer blocks, 64 to BLK_NUM
+0xC00 + 4*f          DESC_QUOTA    RW       64                [8:0] descriptors, 1 to 256
+0xD00 + 4*f          WLINE_QUOTA   RW       64                [8:0] 128-byte write lines, 32 to 256
 ===================  ============  =======  ================  =============================================
 
-A quota written below its minimum acts as the minimum. CPL_TIMEOUT values
-below 0x400 act as 0x400. A write of CPL_TIMEOUT restarts the tick divider
-(section 12).
+A quota is clamped to its range when written and reads back clamped.
+CPL_TIMEOUT values below 0x400 act as 0x400. A write of CPL_TIMEOUT restarts
+the tick divider (section 11). The global registers are reset by ``rst_n``
+only, not by a function-level reset of the PF.
 
 4.4 MSI-X table and pending bits
 --------------------------------
@@ -402,8 +404,14 @@ Bits     Name        Meaning
 
 In a PASID-table entry bits 11:1 are reserved as well. In a table pointer
 (V set, LEAF clear) bits 5:2 are reserved. In a 2 MB leaf address bits 20:12
-are reserved, and in a 64 KB leaf address bits 15:12. A set reserved bit is a
-fault.
+and the SIZE64K bit are reserved, and in a 64 KB leaf address bits 15:12. A
+set reserved bit is a fault.
+
+The checks are made in this order: BME, the PASID range, the PASID-table
+entry (V, then reserved bits), and for each table entry V, the reserved bits
+common to every entry, a leaf at level 4 or 3 or a table pointer at level 1
+(LEVEL), then the reserved bits of the entry's kind. Permission is checked
+last, against the access.
 
 5.3 Translation faults
 ----------------------
@@ -465,11 +473,20 @@ follows.
   address and, once that write has been accepted by the controller, raises
   the MSI-X vector if the interrupt bit is set.
 
-An unknown opcode, a set reserved bit, a misaligned range or address, or a
-failed command-line read stops the ring with CMD_STATUS error set and the
-kind in bits 3:1 (1 opcode, 2 reserved bit, 3 read error, 4 range). CMD_HEAD
-then points at the failing command. Clearing the error resumes the ring at
-CMD_HEAD.
+Fields that a command does not use are ignored. DW0 bits 7:5 are reserved
+in every command, and for INV_RANGE also DW1 bits 31:6 and address bits
+63:48. An unknown opcode, a set reserved bit, a misaligned range or address
+(INV_RANGE address bits 11:0 set, order above 36, or a first page not aligned
+to the range, WAIT address bits 1:0 set), or a failed command-line read stops
+the ring with CMD_STATUS error set and the kind in bits 3:1 (1 opcode, 2
+reserved bit, 3 read error, 4 range), checked in that order. CMD_HEAD then
+points at the failing command. Clearing the error resumes the ring at
+CMD_HEAD and reads the command line again. Writes of CMD_BASE, CMD_SIZE or
+CMD_CTRL also discard a fetched line, and software changes BASE and SIZE only
+while the ring is disabled. Disabling a ring returns CMD_HEAD to 0 and drops
+its queued and parked work. CMD_TAIL and FLT_HEAD writes are masked to the
+ring size. A ring whose function has BME clear neither fetches nor
+executes.
 
 6.2 Completion fence
 --------------------
@@ -485,15 +502,32 @@ counted under the non-current epoch. A ring whose next command must wait is
 parked, and the other rings are served meanwhile. A walk in flight that an
 invalidation covers is restarted and never installs its old result.
 
+The cycle relations are these. A lookup samples the registered epoch in its
+compare cycle *s*, and a parked request woken by a walk samples it in its
+delivery cycle. The DMA requester counts the request two cycles later, and a
+request retired before then is never counted. After an epoch flip in cycle
+*f*, no idle flag is trusted before cycle *f+4*. A write leaves its count when
+its last memory write has been accepted by the controller. A read leaves its
+count only when the buffer has released every tag of it, because a posted
+WAIT status write may pass a memory read on the link. An invalidation and a
+walk install in the same cycle leave no entry, and requests woken in that
+cycle keep the old epoch.
+
 6.3 Fault records
 -----------------
 
 A fault record is 16 bytes, written with one memory write of 4 DWs to
 ``FLT_BASE + 16*FLT_TAIL``. FLT_TAIL advances after the write has been
-accepted by the controller, and then the vector in FLT_CTRL is raised if the
-interrupt enable is set. When the ring is full (``FLT_TAIL + 1`` equals
-FLT_HEAD modulo the size) or disabled, the record is dropped and FLT_STATUS
-overflow is set.
+accepted by the controller, and then the vector in FLT_CTRL, as it is at that
+time, is raised if the interrupt enable is set. When the ring is full
+(``FLT_TAIL + 1`` equals FLT_HEAD modulo the size) or disabled, the record is
+dropped and FLT_STATUS overflow is set. Each function holds up to four
+records inside the block while they wait for the write-order gate or for BME,
+and a fifth is dropped with overflow set, so one function's faults never
+stall another's. A fault is reported once per faulted request, when a read
+reaches its queue head or when a write is picked. Records of a function in
+reset are discarded. A WAIT status write and a fault record of one function
+that are ready together may leave in either order.
 
 =====  ========  ==========================================
 DW     Bits      Field
@@ -525,7 +559,12 @@ the function's queue.
 * A function above ``NUM_VFS``, a function with BME clear, or a function in
   reset.
 * A write whose ``WSTRB`` is not all ones on a beat other than the first and
-  the last, or not contiguous on those two. Its data is taken and dropped.
+  the last, whose first beat does not run from its first enabled byte to byte
+  127 or starts below ``AWADDR[6:0]``, whose last beat does not start at byte
+  0, whose single beat is not one contiguous nonzero run, or whose ``WLAST``
+  does not match ``AWLEN``. Its data is taken and dropped.
+* Once BME clears or the function enters reset in the middle of a write, the
+  rest of the write is dropped and it is answered SLVERR.
 
 7.2 Reads
 ---------
@@ -619,9 +658,14 @@ function-level reset and ``flr_done`` pulses for each.
 A reset on ``rst_n`` alone returns every register and every queue to its
 reset value and answers nothing that was in flight. Completions for reads
 issued before the reset can still arrive. Every tag is therefore quarantined
-after reset for seventeen ticks (section 12) and such a completion is dropped
-as unexpected and logged. Software must program CPL_TIMEOUT after the reset
-with a value at least as large as the one in use before it.
+after reset for seventeen ticks (section 11), no DMA, table or ring read is
+issued meanwhile, ``s_axi_arready``, ``s_axi_awready``, ``dma_rd_avail`` and
+``dma_wr_avail`` stay low, and such a completion is dropped as unexpected and
+logged. The tick counts from reset with the reset value of CPL_TIMEOUT and
+restarts when CPL_TIMEOUT is written, so the quarantine ends 17/8 of the
+timeout after the last write (139,264 cycles with the reset value). Software
+must program CPL_TIMEOUT after the reset with a value at least as large as
+the one in use before it.
 
 10 Errors
 =========

@@ -143,13 +143,18 @@ later). Lane 1 carries the later result of a parked lookup, ``XLATE_HIT`` or
 ``XLATE_FAULT``, with the epoch sampled in its delivery cycle. ``miss_full[f]``
 is set while *f* holds ``MISS_CAP`` parked misses or the miss buffer is full.
 After ``cancel_valid`` for a descriptor, the TLB gives no result for it on
-either lane from the next cycle on and frees its miss-buffer entry.
+either lane from the next cycle on and frees its miss-buffer entry. A cancel
+in the cycle of a lane-0 answer does not stop that answer, and the requester
+drops it. While ``quiesce[f]`` is high no result for *f* appears on either
+lane, and *f*'s parked misses are dropped in the first quiesce cycle.
 
 10 Walks and contexts (``ebl_walk_if``, ``ebl_ctx_if``)
 =======================================================
 
 The TLB sends a walk for {function, PASID, page} when ``req_ready`` is high and
-``func_busy`` is clear for the function. The walker answers each walk once
+``func_busy`` is clear for the function. Its ``req_valid`` is an offer that
+may fall without a transfer. A walk of a function in reset is taken and
+never answered. The walker answers each walk once
 with a fault code or the leaf (size, frame of the page aligned to its size,
 read, write, no-snoop), keyed by the request's function, PASID and page. A walk
 made stale by an invalidation restarts inside the walker and is never
@@ -176,12 +181,15 @@ the other epoch is in flight.
 
 The walker and the invalidation unit request a tag with the function and the
 64-byte line address. ``gnt`` pulses with the tag once its static context is
-written. ``func_full[f]`` is set while *f* holds ``INT_TAG_CAP`` internal tags,
+written, and only in a cycle where ``req_valid`` is high. A request may be
+withdrawn when ``func_full`` or ``quiesce`` rises for its function. ``func_full[f]`` is set while *f* holds ``INT_TAG_CAP`` internal tags,
 quarantined ones included, and no request for *f* is made then. The user sends
 the read through its own transmit source with the granted tag and a length of
 16 DWs. Each granted tag is answered by exactly one ``ebl_icpl_if`` pulse with
 the line (byte *i* in ``data[8*i +: 8]``) or an error status, unless the user
-has dropped it first. A dropped tag is retired and gets no answer. A tag
+has dropped it first. A dropped tag is retired and gets no answer. A drop of a tag that is
+answered in the same cycle, or was already released, is ignored. The buffer
+returns internal tags on ``release`` like DMA tags. A tag
 retired by timeout is answered ``ICPL_TIMEOUT`` and one retired by a function
 reset ``ICPL_FLUSH``.
 
@@ -198,7 +206,9 @@ in that order. Internal context writes may come between them. Consecutive
 blocks of a chunk are in consecutive banks (bank is block number modulo 8). ``arm`` follows
 the last context write of a slot and gives its chunk count, or, with
 ``arm_error``, answers the whole slot SLVERR without any tag. ``retire`` ends
-one tag with the given reason, and the buffer answers its chunk SLVERR. The
+one tag with the given reason, and the buffer answers its chunk SLVERR. A
+retire of a tag that the buffer releases in the same cycle, or has released,
+is ignored. The
 buffer returns a tag on ``release`` when its context is no longer needed, with
 ``release_quarantine`` set if the tag was retired before its terminating
 completion (the one that completed its byte count, or one with UR or CA
