@@ -358,6 +358,9 @@ package ebl_ref_pkg;
   addr_t pasid_base[MAX_FUNCS];
   int    pasid_size[MAX_FUNCS];
 
+  // the host answers every table read of the function with an error
+  bit    table_read_fails[MAX_FUNCS];
+
   function automatic ebl_xlate_t translate(int func, int pasid, addr_t va, bit write);
     ebl_xlate_t result;
     bit [63:0]  entry;
@@ -369,9 +372,13 @@ package ebl_ref_pkg;
     result.size     = PAGE_4K;
     result.level    = 0;
 
-    // PASID-table entry
-    if (pasid >= pasid_size[func]) begin
+    // PASID-table entry, PASID_SIZE holds a log2 count
+    if (longint'(pasid) >= (longint'(1) << pasid_size[func])) begin
       result.fault = FLT_PASID_RANGE;
+      return result;
+    end
+    if (table_read_fails[func]) begin
+      result.fault = FLT_READ_ERR;
       return result;
     end
     entry = host.read64(pasid_base[func] + addr_t'(pasid) * 8);
@@ -494,11 +501,18 @@ package ebl_ref_pkg;
     endfunction
   endclass
 
+  // CPL_TIMEOUT as the block applies it
+  function automatic longint timeout_value(bit [31:0] data);
+    data[2:0] = 3'b000;
+    return data < CPL_TIMEOUT_MIN ? CPL_TIMEOUT_MIN : data;
+  endfunction
+
   // ==========================================================================
   // Model state
   // ==========================================================================
 
   int     num_funcs   = 33;
+  int     num_vfs     = 32;
   longint timeout_cycles = CPL_TIMEOUT_RESET;
   longint drain_bound = 1000;
   bit     func_bme[MAX_FUNCS];
@@ -914,10 +928,11 @@ package ebl_ref_pkg;
   // ==========================================================================
 
   typedef struct {
-    int     func;
-    int     code;
-    longint cycle;
+    int         func;
+    int         code;
+    longint     cycle;
     bit [127:0] hdr;
+    bit         check_hdr;
   } ebl_event_t;
 
   ebl_event_t seen_events[$];
@@ -930,6 +945,18 @@ package ebl_ref_pkg;
     event_item.code  = code;
     event_item.cycle = cycle;
     event_item.hdr   = '0;
+    event_item.check_hdr = 0;
+    wanted_events.push_back(event_item);
+  endfunction
+
+  // an event whose header must match exactly
+  function automatic void expect_event_hdr(int func, int code, bit [127:0] hdr);
+    ebl_event_t event_item;
+    event_item.func  = func;
+    event_item.code  = code;
+    event_item.cycle = cycle;
+    event_item.hdr   = hdr;
+    event_item.check_hdr = 1;
     wanted_events.push_back(event_item);
   endfunction
 
@@ -956,7 +983,8 @@ package ebl_ref_pkg;
     event_item.hdr   = hdr;
     seen_events.push_back(event_item);
     foreach (wanted_events[i]) begin
-      if (wanted_events[i].func == func && wanted_events[i].code == code) begin
+      if (wanted_events[i].func == func && wanted_events[i].code == code &&
+          (!wanted_events[i].check_hdr || wanted_events[i].hdr == hdr)) begin
         wanted_events.delete(i);
         return;
       end
@@ -1147,6 +1175,10 @@ package ebl_ref_pkg;
 
   addr_t fault_ring_base[MAX_FUNCS];
   int    fault_ring_entries[MAX_FUNCS];
+  int    fault_tail[MAX_FUNCS];
+  int    fault_head[MAX_FUNCS];
+  int    fault_queued[MAX_FUNCS];
+  int    fault_dropped[MAX_FUNCS];
 
   class ebl_fault_wait;
     ebl_axi_req req;
@@ -1158,7 +1190,20 @@ package ebl_ref_pkg;
 
   function automatic void expect_fault(ebl_axi_req req);
     ebl_fault_wait item = new();
-    if (fault_ring_base[req.func] == 0) return;
+    int            used;
+    if (fault_ring_base[req.func] == 0) begin
+      fault_dropped[req.func]++;
+      return;
+    end
+
+    // a full ring drops the record and sets the overflow flag
+    used = (fault_tail[req.func] - fault_head[req.func] + fault_ring_entries[req.func]) %
+           fault_ring_entries[req.func] + fault_queued[req.func];
+    if (used >= fault_ring_entries[req.func] - 1) begin
+      fault_dropped[req.func]++;
+      return;
+    end
+    fault_queued[req.func]++;
     item.req = req;
     item.writes = writes_before(req.func, req);
     faults_wanted[req.func].push_back(item);
@@ -1192,10 +1237,18 @@ package ebl_ref_pkg;
       if (rec_func != func)
         fail($sformatf("fault record in the ring of function %0d names function %0d", func,
                        rec_func));
+      if (base != fault_ring_base[func] + addr_t'(fault_tail[func]) * FLT_BYTES)
+        fail($sformatf("fault record of function %0d at slot %0d, expected slot %0d", func,
+                       (base - fault_ring_base[func]) / FLT_BYTES, fault_tail[func]));
+      fault_tail[func] = (fault_tail[func] + 1) % fault_ring_entries[func];
+      if (dw[0][31:14] != 0 || dw[0][7:5] != 0 || dw[1][31:20] != 0 || dw[3][31:16] != 0)
+        fail($sformatf("fault record with reserved bits set: %h %h %h %h", dw[3], dw[2], dw[1],
+                       dw[0]));
       for (int i = 0; i < faults_wanted[func].size(); i++) begin
         ebl_axi_req req;
         req = faults_wanted[func][i].req;
-        if ((req.addr >> 12) != (va >> 12) || req.write != write || req.pasid != pasid) continue;
+        if (req.addr != va || req.write != write || req.pasid != pasid) continue;
+        fault_queued[func]--;
         if (code != req.xlate.fault)
           fail($sformatf("fault record code %0d, expected %0d for %s", code, req.xlate.fault,
                          req.sprint()));
@@ -1219,6 +1272,9 @@ package ebl_ref_pkg;
       pasid_size[f]         = 0;
       fault_ring_base[f]    = 0;
       fault_ring_entries[f] = 0;
+      fault_tail[f]         = 0;
+      fault_head[f]         = 0;
+      fault_queued[f]       = 0;
       faults_wanted[f].delete();
       forget_irqs(f);
       if (f == 0) timeout_cycles = CPL_TIMEOUT_RESET;

@@ -100,6 +100,7 @@ module ebl_ctl_bfm
   // mirror into the model
   always @(posedge clk) begin
     num_funcs = NF;
+    num_vfs   = NF - 1;
     for (int f = 0; f < NF; f++) begin
       if (func_bme[f] && !bme[f]) bme_off_cycle[f] = cycle;
       func_bme[f]  = bme[f];
@@ -267,6 +268,7 @@ module ebl_ctl_bfm
   int     arrangement[16];
   longint rx_tlps;
   bit     rx_pause;
+  bit     hold_host;
 
   function automatic int link_cost(ebl_tlp tlp);
     return (tlp.is_4dw() ? 24 : 20) + 4 * (tlp.has_data() ? tlp.payload.size() : 0);
@@ -275,7 +277,7 @@ module ebl_ctl_bfm
   function automatic ebl_tlp pick_rx(bit np_open);
     bit host_ok;
     bit cpl_ok;
-    host_ok = host_requests.size() != 0 &&
+    host_ok = !hold_host && host_requests.size() != 0 &&
               (host_requests[0].is_posted() || host_requests[0].is_cpl() || np_open);
     cpl_ok  = host_completions.size() != 0;
     if (link_rate_milli != 0 && rx_tokens < 0) return null;

@@ -65,6 +65,9 @@ module ebl_dma_bfm
   longint     read_bytes_func[MAX_FUNCS];
   longint     write_bytes_func[MAX_FUNCS];
   longint     slverr_count;
+  longint     last_done_func[MAX_FUNCS];
+  bit         hold_func[MAX_FUNCS];
+  int         pick_pct = 90;
 
   function automatic ebl_axi_req new_req(bit write, int id, addr_t addr, int len, int func,
                                          int pasid);
@@ -158,6 +161,10 @@ module ebl_dma_bfm
     ebl_axi_req queue[$];
     queue = write ? aw_queue : ar_queue;
     foreach (queue[i]) begin
+      if (queue[i].func < MAX_FUNCS && hold_func[queue[i].func]) begin
+        for (int j = 0; j < i; j++) if (queue[j].id == queue[i].id) return -1;
+        continue;
+      end
       if (!honour_avail || queue[i].func >= NF || avail[queue[i].func]) return i;
       // keep one ID in order
       for (int j = 0; j < i; j++) if (queue[j].id == queue[i].id) return -1;
@@ -189,7 +196,7 @@ module ebl_dma_bfm
         ar_cur = null;
       end
       index = pick(1'b0, rd_avail);
-      if (index >= 0 && $urandom_range(99, 0) < 90) begin
+      if (index >= 0 && $urandom_range(99, 0) < pick_pct) begin
         ar_cur = ar_queue[index];
         ar_queue.delete(index);
       end
@@ -232,7 +239,10 @@ module ebl_dma_bfm
           void'(rd_open[key].pop_front());
           completed++;
           read_bytes += req.bytes();
-          if (req.func < MAX_FUNCS) read_bytes_func[req.func] += req.bytes();
+          if (req.func < MAX_FUNCS) begin
+            read_bytes_func[req.func] += req.bytes();
+            last_done_func[req.func] = cycle;
+          end
           check_read(req);
         end
       end
@@ -265,7 +275,7 @@ module ebl_dma_bfm
         aw_cur = null;
       end
       index = pick(1'b1, wr_avail);
-      if (index >= 0 && $urandom_range(99, 0) < 90) begin
+      if (index >= 0 && $urandom_range(99, 0) < pick_pct) begin
         aw_cur = aw_queue[index];
         aw_queue.delete(index);
       end
@@ -293,7 +303,7 @@ module ebl_dma_bfm
       end
     end
     if (rst_n && (!wvalid || wready)) begin
-      if (w_queue.size() != 0 && $urandom_range(99, 0) < 90) begin
+      if (w_queue.size() != 0 && $urandom_range(99, 0) < pick_pct) begin
         ebl_axi_req req;
         req = w_queue[0];
         wvalid <= 1'b1;
@@ -331,7 +341,10 @@ module ebl_dma_bfm
         if (bresp != AXI_OKAY) slverr_count++;
         completed++;
         write_bytes += req.total_bytes;
-        if (req.func < MAX_FUNCS) write_bytes_func[req.func] += req.total_bytes;
+        if (req.func < MAX_FUNCS) begin
+          write_bytes_func[req.func] += req.total_bytes;
+          last_done_func[req.func] = cycle;
+        end
         check_write(req);
       end
     end

@@ -27,8 +27,9 @@ module ebl_drv_bfm
   // Host requests
   // ==========================================================================
 
-  int next_tag;
-  int reads_open;
+  int     next_tag;
+  int     reads_open;
+  ebl_tlp last_reply;
 
   function automatic ebl_tlp host_request(bit write, int func, int bar, int offset, int bytes);
     ebl_tlp tlp;
@@ -84,9 +85,7 @@ module ebl_drv_bfm
                            output int status, input int bytes = 4);
     ebl_tlp request;
     ebl_tlp reply;
-    addr_t  address;
     request = host_request(1'b0, func, bar, offset, bytes);
-    address = request.first_byte();
     reads_open++;
     send(request);
     wait_reply(request, reply);
@@ -95,29 +94,38 @@ module ebl_drv_bfm
     status = -1;
     if (reply == null) return;
     status = int'(reply.status);
-    // a function above NUM_VFS has no requester ID of its own
-    if (func < NF && reply.completer != func_rid(func))
-      fail($sformatf("completion from %h for function %0d: %s", reply.completer, func,
-                     reply.sprint()));
+    check_reply_header(request, reply, func);
     if (reply.status == CPL_SC) begin
       if (!reply.has_data() || reply.payload.size() == 0) begin
         fail($sformatf("successful read completion without data: %s", reply.sprint()));
         return;
       end
-      if (reply.bc_bytes() != request.req_bytes())
-        fail($sformatf("completion byte count %0d, expected %0d: %s", reply.bc_bytes(),
-                       request.req_bytes(), reply.sprint()));
-      if (reply.lower_addr != address[6:0])
-        fail($sformatf("completion lower address %h, expected %h: %s", reply.lower_addr,
-                       address[6:0], reply.sprint()));
       if (reply.len_dw() != request.len_dw())
         fail($sformatf("completion length %0d, expected %0d: %s", reply.len_dw(),
                        request.len_dw(), reply.sprint()));
       data = reply.payload[0];
-    end else if (reply.has_data()) begin
-      fail($sformatf("failed completion carries data: %s", reply.sprint()));
+      last_reply = reply;
     end
   endtask
+
+  // header fields every completion of a host read carries, whatever its status
+  function automatic void check_reply_header(ebl_tlp request, ebl_tlp reply, int func);
+    bit [15:0] completer;
+    completer = func < NF ? func_rid(func) : func_rid(0);
+    if (reply.completer != completer)
+      fail($sformatf("completion from %h for function %0d, expected %h: %s", reply.completer,
+                     func, completer, reply.sprint()));
+    if (reply.requester != request.requester || reply.tag != request.tag ||
+        reply.tc != request.tc || reply.attr != request.attr)
+      fail($sformatf("completion does not echo its request %s: %s", request.sprint(),
+                     reply.sprint()));
+    if (reply.status != CPL_SC && reply.has_data())
+      fail($sformatf("failed completion carries data: %s", reply.sprint()));
+    if (reply.bc_bytes() != request.req_bytes() || reply.lower_addr != request.first_byte() % 128)
+      fail($sformatf("completion byte count %0d lower address %h, expected %0d and %h: %s",
+                     reply.bc_bytes(), reply.lower_addr, request.req_bytes(),
+                     request.first_byte() % 128, reply.sprint()));
+  endfunction
 
   task automatic reg_write(int func, int offset, bit [31:0] data);
     mmio_write(func, 0, offset, data);
@@ -146,8 +154,8 @@ module ebl_drv_bfm
     case (offset)
       REG_PASID_BASE_LO: pasid_base[func] = {pasid_base[func][63:32], data};
       REG_PASID_BASE_HI: pasid_base[func] = {data, pasid_base[func][31:0]};
-      REG_PASID_SIZE:    pasid_size[func] = int'(data);
-      REG_CPL_TIMEOUT:   if (func == 0) timeout_cycles = data;
+      REG_PASID_SIZE:    pasid_size[func] = int'(data[4:0]);
+      REG_CPL_TIMEOUT:   if (func == 0) timeout_cycles = timeout_value(data);
       default: ;
     endcase
   endfunction
@@ -204,7 +212,7 @@ module ebl_drv_bfm
   task automatic setup_pasid_table(int func, int entries);
     pasid_table[func] = alloc_table(addr_t'(entries) * 8);
     reg_write64(func, REG_PASID_BASE_LO, pasid_table[func]);
-    reg_write(func, REG_PASID_SIZE, entries);
+    reg_write(func, REG_PASID_SIZE, $clog2(entries));
   endtask
 
   function automatic addr_t add_pasid(int func, int pasid);
@@ -337,7 +345,7 @@ module ebl_drv_bfm
     cmd_entries[func] = entries;
     cmd_tail[func]    = 0;
     reg_write64(func, REG_CMD_BASE_LO, cmd_base[func]);
-    reg_write(func, REG_CMD_SIZE, entries);
+    reg_write(func, REG_CMD_SIZE, $clog2(entries));
     reg_write(func, REG_CMD_TAIL, 0);
     reg_write(func, REG_CMD_CTRL, RING_ENABLE);
   endtask
@@ -416,8 +424,11 @@ module ebl_drv_bfm
     flt_base[func] = alloc_ring(addr_t'(entries) * FLT_BYTES);
     fault_ring_base[func]    = flt_base[func];
     fault_ring_entries[func] = entries;
+    fault_tail[func]         = 0;
+    fault_head[func]         = 0;
+    fault_queued[func]       = 0;
     reg_write64(func, REG_FLT_BASE_LO, flt_base[func]);
-    reg_write(func, REG_FLT_SIZE, entries);
+    reg_write(func, REG_FLT_SIZE, $clog2(entries));
     reg_write(func, REG_FLT_HEAD, 0);
     control = RING_ENABLE | (irq ? FLT_IRQ_ENABLE : 0) | (vector << FLT_VECTOR_LSB);
     reg_write(func, REG_FLT_CTRL, control);

@@ -54,6 +54,8 @@ module ebl_mmio_slave_bfm
     bit [MM_DATA_W-1:0]      data;
     bit [MM_STRB_W-1:0]      strb;
     bit [1:0]                resp;
+    longint                  b_cycle;
+    int                      log_index;
   } access_t;
 
   bit [63:0] regs[bit [31:0]];
@@ -139,11 +141,14 @@ module ebl_mmio_slave_bfm
         value = read_reg(item.func, item.addr);
         for (int i = 0; i < 8; i++) if (item.strb[i]) value[8 * i +: 8] = item.data[8 * i +: 8];
         if (item.resp == AXI_OKAY) regs[key] = value;
+        item.log_index = write_log.size();
+        item.b_cycle   = -1;
         write_log.push_back(item);
         b_pending.push_back(item);
         b_due.push_back(cycle + $urandom_range(mm_latency_max, mm_latency_min));
       end
       if (bvalid && bready) begin
+        write_log[b_pending[0].log_index].b_cycle = cycle;
         void'(b_pending.pop_front());
         void'(b_due.pop_front());
       end

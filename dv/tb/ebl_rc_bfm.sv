@@ -63,6 +63,22 @@ module ebl_rc_bfm
   endfunction
 
   // ==========================================================================
+  // Table and ring reads of one function
+  // ==========================================================================
+
+  // extra latency, an error kind (INJ_UR or INJ_DROP), or held until released
+  int          table_delay[MAX_FUNCS];
+  ebl_inject_e table_inject[MAX_FUNCS];
+  bit          hold_tables[MAX_FUNCS];
+  ebl_tlp      held[$];
+  longint      table_reads_func[MAX_FUNCS];
+
+  function automatic void release_held(int delay);
+    foreach (held[i]) push_scheduled(cycle + delay + i, held[i]);
+    held.delete();
+  endfunction
+
+  // ==========================================================================
   // Completion building
   // ==========================================================================
 
@@ -80,6 +96,9 @@ module ebl_rc_bfm
     cpl.requester  = request.requester;
     cpl.tag        = request.tag;
     cpl.lower_addr = start[6:0];
+    // the controller names the function that the requester ID belongs to
+    cpl.func       = rid_func(request.requester) >= 0 && rid_func(request.requester) < NF ?
+                     rid_func(request.requester) : 0;
     if (with_data) begin
       dws = int'(((start % 4) + bytes + 3) / 4);
       cpl.length = dws[9:0];
@@ -149,6 +168,28 @@ module ebl_rc_bfm
     is_dma = 0;
     if (first >= TABLE_BASE && first < TABLE_END) begin
       table_reads++;
+      if (func >= 0 && func < MAX_FUNCS) begin
+        table_reads_func[func]++;
+        if (table_inject[func] == INJ_DROP) return;
+        if (table_inject[func] == INJ_UR) begin
+          ebl_tlp ur;
+          ur = new_cpl(request, first, 0, bytes, 1'b0);
+          ur.status = CPL_UR;
+          push_scheduled(cycle + $urandom_range(latency_max, latency_min), ur);
+          return;
+        end
+        if (hold_tables[func]) begin
+          pieces = split_read(request, max_cpl_bytes);
+          foreach (pieces[i]) held.push_back(pieces[i]);
+          return;
+        end
+        if (table_delay[func] != 0) begin
+          pieces = split_read(request, max_cpl_bytes);
+          base = cycle + table_delay[func];
+          foreach (pieces[i]) push_scheduled(base + i, pieces[i]);
+          return;
+        end
+      end
     end else if (first >= RING_BASE && first < RING_END) begin
       ring_reads++;
     end else if (check_dma_mrd(request, func)) begin
@@ -240,6 +281,7 @@ module ebl_rc_bfm
         end else begin
           owner = (func + 1) % NF;
           bogus.requester = func_rid(owner);
+          bogus.func      = owner;
         end
         expect_event(owner, ERR_CPL_UNEXPECT);
         push_scheduled(cycle + 1, bogus);

@@ -435,8 +435,10 @@ module tb_top;
 
   longint watchdog_cycles = 3000000;
   string  test_name = "test";
+  bit     full;
 
   initial begin
+    full = $test$plusargs("full");
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     void'($value$plusargs("test=%s", test_name));
   end
@@ -459,10 +461,23 @@ module tb_top;
   // Ports in and after reset
   // ==========================================================================
 
+  longint reset_end_cycle;
+  longint addr_ready_cycle = -1;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (rx_ready === 1'b1) fail("rx_ready high in reset");
-    end else if (cycle > 2) begin
+      if (cycle > 2 && (rx_ready !== 1'b0 || s_axi_arready !== 1'b0 || s_axi_awready !== 1'b0 ||
+                        s_axi_wready !== 1'b0 || irq_ready !== 1'b0))
+        fail("a ready output of the block is not low in reset");
+      if (cycle > 2 && (tx_valid !== 1'b0 || err_valid !== 1'b0 || s_axi_rvalid !== 1'b0 ||
+                        s_axi_bvalid !== 1'b0 || m_axi_awvalid !== 1'b0 ||
+                        m_axi_wvalid !== 1'b0 || m_axi_arvalid !== 1'b0 || flr_done !== '0))
+        fail("a valid output of the block is not low in reset");
+      addr_ready_cycle = -1;
+    end else if (addr_ready_cycle < 0 && (s_axi_arready || s_axi_awready)) begin
+      addr_ready_cycle = cycle;
+    end
+    if (rst_n && cycle > 2) begin
       if ($isunknown({rx_ready, rx_np_ready, tx_valid, err_valid, s_axi_arready, s_axi_awready,
                       s_axi_wready, s_axi_rvalid, s_axi_bvalid, m_axi_awvalid, m_axi_wvalid,
                       m_axi_arvalid, m_axi_bready, m_axi_rready, irq_ready, flr_done,
@@ -485,6 +500,7 @@ module tb_top;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
     start = cycle;
+    reset_end_cycle = cycle;
     if (!wait_ready) return;
     while (!rx_ready) begin
       @(posedge clk);
@@ -508,14 +524,49 @@ module tb_top;
     reset_registers(-1);
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
+    reset_end_cycle = cycle;
   endtask
 
-  task automatic start(int latency_low = 20, int latency_high = 120);
+  // After rst_n every tag is quarantined, so the AXI address channels stay
+  // closed. The quarantine is 17 ticks of whatever timeout the driver
+  // programs now.
+  task automatic start(int latency_low = 20, int latency_high = 120, bit [31:0] timeout = 0);
     latency_min = latency_low;
     latency_max = latency_high;
     late_cycles = 3 * CPL_TIMEOUT_RESET / 2;
     reset_block();
     note($sformatf("reset done, ready after %0d cycles", init_cycles));
+    if (timeout != 0) begin
+      drv.reg_write(0, REG_CPL_TIMEOUT, timeout);
+      late_cycles = 3 * timeout_cycles / 2;
+      wait_quarantine();
+    end
+  endtask
+
+  longint quarantine_seen_cycle;
+
+  // polls DMA_STATUS until the reset quarantine has ended
+  task automatic wait_quarantine();
+    bit [31:0] data;
+    longint    begun;
+    longint    asked;
+    begun = cycle;
+    quarantine_seen_cycle = -1;
+    forever begin
+      asked = cycle;
+      drv.reg_read(0, REG_DMA_STATUS, data);
+      if (!data[16]) break;
+      quarantine_seen_cycle = asked;
+      if (cycle - begun > 3 * timeout_cycles + 20000) begin
+        fail("reset quarantine still active after three timeouts");
+        return;
+      end
+      idle(200);
+    end
+    note($sformatf("reset quarantine over %0d cycles after reset", cycle - reset_end_cycle));
+    if (addr_ready_cycle >= 0 && addr_ready_cycle < quarantine_seen_cycle)
+      fail($sformatf("AXI address ready at cycle %0d while DMA_STATUS showed the quarantine at %0d",
+                     addr_ready_cycle, quarantine_seen_cycle));
   endtask
 
   task automatic idle(int cycles);

@@ -93,7 +93,7 @@ module ebl_test;
 
   initial begin
     tb_top.test_name = "corners";
-    tb_top.start(50, 100);
+    tb_top.start(50, 100, 32'h0000_8000);
     func = tb_top.NF > 1 ? 1 : 0;
     phys = tb_top.drv.alloc_data(64'h10_0000);
     for (int f = 0; f < tb_top.NF && f < 4; f++) begin

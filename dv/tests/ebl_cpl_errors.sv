@@ -48,7 +48,7 @@ module ebl_test;
     int        vf;
 
     tb_top.test_name = "cpl_errors";
-    tb_top.start(50, 600);
+    tb_top.start(50, 600, TIMEOUT);
     funcs = '{0};
     if (tb_top.NF > 1) funcs.push_back(1);
     if (tb_top.NF > 2) funcs.push_back(2);
@@ -57,8 +57,6 @@ module ebl_test;
       base[funcs[i]] = tb_top.drv.alloc_data(WINDOW);
       tb_top.drv.setup_identity(funcs[i], PASID, base[funcs[i]], WINDOW);
     end
-    tb_top.drv.reg_write(0, REG_CPL_TIMEOUT, TIMEOUT);
-    tb_top.drv.sync(0);
     late_cycles = 3 * TIMEOUT / 2;
 
     // random order and every split

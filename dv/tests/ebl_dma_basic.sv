@@ -33,7 +33,7 @@ module ebl_test;
 
   initial begin
     tb_top.test_name = "dma_basic";
-    tb_top.start(100, 100);
+    tb_top.start(100, 100, 32'h0000_4000);
     split_pct   = 0;
     shuffle_pct = 0;
     func = tb_top.NF > 1 ? 1 : 0;

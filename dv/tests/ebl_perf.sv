@@ -38,7 +38,7 @@ module ebl_test;
       if (tb_top.dma.outstanding() < 400) begin
         int func;
         func = issued % funcs_used;
-        void'(tb_top.dma.read(issued % 256, VA + addr_t'((issued / funcs_used) % pages) * stride +
+        void'(tb_top.dma.read(func * 64 + issued % 64, VA + addr_t'((issued / funcs_used) % pages) * stride +
                               512 * ((issued / funcs_used / pages) % 8), 3, func, PASID));
         issued++;
       end else begin
@@ -59,8 +59,9 @@ module ebl_test;
     rready_pct      = 100;
     read_stream(4000 * scale, nfuncs, 4096, 512, rate);
     link_payload = LINK_MILLI / 1000.0 * 64.0 / (64.0 + TLP_OVERHEAD);
-    $display("MEASURED read bandwidth %.1f B/cycle, link model payload %.1f B/cycle, %.1f%%",
-             rate, link_payload, 100.0 * rate / link_payload);
+    $display("EBL_MEASURE read_bandwidth %.1f percent 90", 100.0 * rate / link_payload);
+    note($sformatf("read bandwidth %.1f B/cycle, link model payload %.1f B/cycle", rate,
+                   link_payload));
     if (rate < 0.9 * link_payload)
       fail($sformatf("read bandwidth %.1f%% of the link model, target 90%%",
                      100.0 * rate / link_payload));
@@ -88,8 +89,8 @@ module ebl_test;
       void'(tb_top.dma.read(i % 256, VA + 64'h100_0000 + addr_t'(i) * 4096, 31, 0, PASID));
     tb_top.dma.wait_idle();
     miss_rate = real'(tb_top.dma.read_bytes - bytes0) / real'(cycle - start);
-    $display("MEASURED TLB-miss stream %.1f B/cycle, hit stream %.1f B/cycle, %.1f%%", miss_rate,
-             hit_rate, 100.0 * miss_rate / hit_rate);
+    $display("EBL_MEASURE tlb_miss_stream %.1f percent 90", 100.0 * miss_rate / hit_rate);
+    note($sformatf("TLB-miss stream %.1f B/cycle, hit stream %.1f B/cycle", miss_rate, hit_rate));
     if (miss_rate < 0.9 * hit_rate)
       fail($sformatf("TLB-miss stream at %.1f%% of the hit stream, target 90%%",
                      100.0 * miss_rate / hit_rate));
@@ -106,7 +107,7 @@ module ebl_test;
       fail("error injection needs two functions");
       return;
     end
-    reads = 100000 * scale / 40;
+    reads = full ? 100000 : 6000;
     latency_min = 200;
     latency_max = 1600;
     link_rate_milli = 0;
@@ -122,18 +123,27 @@ module ebl_test;
       end
       read_stream(reads, nfuncs, 4096, 64, rate);
       for (int f = 0; f < nfuncs; f++) begin
-        if (pass == 0) clean[f] = real'(tb_top.dma.read_bytes_func[f] - bytes0[f]) / real'(cycle - start);
-        else dirty[f] = real'(tb_top.dma.read_bytes_func[f] - bytes0[f]) / real'(cycle - start);
+        real span;
+        span = real'(tb_top.dma.last_done_func[f] - start);
+        if (pass == 0) clean[f] = real'(tb_top.dma.read_bytes_func[f] - bytes0[f]) / span;
+        else dirty[f] = real'(tb_top.dma.read_bytes_func[f] - bytes0[f]) / span;
       end
     end
     inject_rate = 0;
     inject_func = -1;
-    for (int kind = 1; kind < INJ_KINDS; kind++)
-      if (injected[kind] != 0) $display("MEASURED injected %s: %0d", ebl_inject_e'(kind), injected[kind]);
+    begin
+      int total;
+      total = 0;
+      for (int kind = 1; kind < INJ_KINDS; kind++) begin
+        total += injected[kind];
+        if (injected[kind] != 0) note($sformatf("injected %s: %0d", ebl_inject_e'(kind), injected[kind]));
+      end
+      $display("EBL_MEASURE injected_errors %0d count 1", total);
+      if (total == 0) fail("no error was injected");
+    end
     for (int f = 0; f < nfuncs; f++) begin
       if (f == 1) continue;
-      $display("MEASURED function %0d keeps %.1f%% of its fault-free throughput", f,
-               100.0 * dirty[f] / clean[f]);
+      $display("EBL_MEASURE function%0d_kept %.1f percent 95", f, 100.0 * dirty[f] / clean[f]);
       if (dirty[f] < 0.95 * clean[f])
         fail($sformatf("function %0d lost %.1f%% of its throughput to another's errors", f,
                        100.0 - 100.0 * dirty[f] / clean[f]));
@@ -144,11 +154,10 @@ module ebl_test;
     full   = $test$plusargs("full");
     scale  = full ? 10 : 1;
     tb_top.test_name = full ? "perf_full" : "perf";
-    tb_top.start(ROUND_TRIP, ROUND_TRIP);
+    tb_top.start(ROUND_TRIP, ROUND_TRIP, 32'h0000_8000);
     nfuncs = tb_top.NF < 4 ? tb_top.NF : 4;
     window = 64'h200_0000;
     tb_top.ctl.set_all_sizes(256, 512);
-    tb_top.drv.reg_write(0, REG_CPL_TIMEOUT, 32'h0000_8000);
     for (int f = 0; f < nfuncs; f++) tb_top.drv.setup_identity(f, PASID, VA, window, 4);
     tb_top.ctl.set_credits(FC_NONPOSTED, 128, 0, 1);
     bandwidth();

@@ -8,8 +8,9 @@ module ebl_test;
   import ebl_ref_pkg::*;
   import ebl_tb_pkg::*;
 
-  localparam int    PASID  = 1;
-  localparam addr_t WINDOW = 64'h8_0000;
+  localparam int        PASID   = 1;
+  localparam addr_t     WINDOW  = 64'h8_0000;
+  localparam bit [31:0] TIMEOUT = 32'h0000_2000;
 
   int    funcs[$];
   addr_t base[MAX_FUNCS];
@@ -53,7 +54,7 @@ module ebl_test;
     longint took;
 
     tb_top.test_name = "resets";
-    tb_top.start(100, 300);
+    tb_top.start(100, 300, TIMEOUT);
     allow_event(ERR_CPL_UNEXPECT);
     funcs = '{0};
     if (tb_top.NF > 1) funcs.push_back(1);
@@ -96,7 +97,9 @@ module ebl_test;
     background(300);
     tb_top.idle(1500);
     tb_top.reset_in_traffic();
+    tb_top.drv.reg_write(0, REG_CPL_TIMEOUT, TIMEOUT);
     first_cycle_access(funcs[0], "rst_n");
+    tb_top.wait_quarantine();
     foreach (funcs[i]) setup(funcs[i]);
     background(300);
     tb_top.dma.wait_idle();

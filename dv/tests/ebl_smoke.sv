@@ -33,7 +33,7 @@ module ebl_test;
     if (NF > 2) funcs.push_back(NF - 1);
     foreach (funcs[i]) begin
       tb_top.drv.reg_read(funcs[i], REG_FUNC_ID, data);
-      if (data[FUNC_W-1:0] != funcs[i])
+      if (data != {16'(VERSION), 2'b00, 6'(NF - 1), 2'b00, 6'(funcs[i])})
         fail($sformatf("REG_FUNC_ID of function %0d reads %h", funcs[i], data));
       note($sformatf("REG_FUNC_ID of function %0d = %h", funcs[i], data));
     end

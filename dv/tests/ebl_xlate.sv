@@ -108,84 +108,9 @@ module ebl_test;
     end
   endtask
 
-  // INV, INV, WAIT while a write translated through the old page is held by credits
-  task automatic fence_r2();
-    ebl_axi_req held;
-    longint     took;
-    longint     status_seq;
-    longint     held_seq;
-    int         index;
-    addr_t      va;
-    addr_t      old_pa;
-    va     = VA + 64'h7000_0000;
-    old_pa = phys + 64'h30_0000;
-    for (int page = 0; page < 8; page++)
-      tb_top.drv.map_page(func, PASID, va + 4096 * page, old_pa + 4096 * page, PAGE_4K);
-    read_check(va, 0);
-    tb_top.ctl.set_credits(FC_POSTED, 4, 64, 0);
-    tb_top.ctl.hold_returns[FC_POSTED] = 1;
-    for (int page = 1; page <= 4; page++) write_check(va + 4096 * page, 0);
-    held = tb_top.dma.write(9, va + 256, 1, func, PASID, -1, 77);
-    tb_top.idle(500);
-    if (held.done) fail("the held write finished without posted credits");
-    tb_top.drv.map_page(func, PASID, va, old_pa + 64'h8000, PAGE_4K);
-    tb_top.drv.inv_range(func, PASID, va, 0);
-    tb_top.drv.inv_range(func, PASID, va + 64'h1000, 0);
-    tb_top.drv.cmd_wait(func, 32'hFE4C_0002, 1, 6);
-    tb_top.idle(3000);
-    tb_top.ctl.hold_returns[FC_POSTED] = 0;
-    tb_top.drv.wait_status_is(func, 32'hFE4C_0002, took);
-    while (!held.done) @(posedge tb_top.clk);
-    tb_top.ctl.set_credits(FC_POSTED, 32, 512, 0);
-    status_seq = seq_of_write(tb_top.drv.wait_status[func]);
-    held_seq   = seq_of_write(old_pa + 256);
-    if (held_seq < 0 || held_seq > status_seq)
-      fail($sformatf("WAIT status (TLP %0d) before the held write to the old page (TLP %0d)",
-                     status_seq, held_seq));
-    index = tlp_after(status_seq, old_pa, old_pa + 4096);
-    if (index >= 0) fail($sformatf("stale TLP after WAIT: %s", tx_log[index].sprint()));
-  endtask
-
-  // one function's WAIT is not held by another function's lost completion
-  task automatic fence_r3();
-    ebl_axi_req lost;
-    longint     took;
-    if (other < 0) return;
-    inject_func = other;
-    inject_next.push_back(INJ_DROP);
-    lost = tb_top.dma.read(4, VA, 3, other, PASID);
-    tb_top.idle(300);
-    tb_top.drv.inv_pasid(func, PASID);
-    tb_top.drv.cmd_wait(func, 32'h0000_0E03, 0);
-    tb_top.drv.wait_status_is(func, 32'h0000_0E03, took, 5000);
-    note($sformatf("WAIT beside a lost completion took %0d cycles", took));
-    while (!lost.done) @(posedge tb_top.clk);
-    inject_func = -1;
-  endtask
-
-  // the WAIT interrupt follows its status write
-  task automatic wait_irq_r9();
-    longint took;
-    longint status_seq;
-    longint msi_seq;
-    tb_top.drv.cmd_wait(func, 32'h0000_0E09, 1, 5);
-    tb_top.drv.wait_status_is(func, 32'h0000_0E09, took);
-    tb_top.idle(2000);
-    status_seq = -1;
-    foreach (tx_log[i])
-      if (tx_log[i].is_mwr() && {tx_log[i].addr[63:2], 2'b00} == tb_top.drv.wait_status[func] &&
-          tx_log[i].payload[0] == 32'h0000_0E09) status_seq = tx_log[i].seq;
-    msi_seq = -1;
-    foreach (tx_log[i])
-      if (tx_log[i].is_mwr() && tx_log[i].addr == msi_addr(func, 5)) msi_seq = tx_log[i].seq;
-    if (msi_seq < 0 || status_seq < 0 || msi_seq < status_seq)
-      fail($sformatf("WAIT interrupt (TLP %0d) before its status write (TLP %0d)", msi_seq,
-                     status_seq));
-  endtask
-
   initial begin
     tb_top.test_name = "xlate";
-    tb_top.start(100, 400);
+    tb_top.start(100, 400, 32'h0000_4000);
     func  = tb_top.NF > 1 ? 1 : 0;
     other = tb_top.NF > 2 ? 2 : -1;
     phys  = tb_top.drv.alloc_data(64'h100_0000, 64'h20_0000);
@@ -194,17 +119,13 @@ module ebl_test;
     tb_top.drv.set_pasid_entry(func, 3, 64'h0);
     tb_top.drv.cmd_ring_setup(func, 64);
     tb_top.drv.fault_ring_setup(func, 256);
-    for (int v = 5; v <= 6; v++) tb_top.drv.msix_setup(func, v);
+    tb_top.drv.msix_setup(func, 5);
     if (other >= 0) tb_top.drv.setup_identity(other, PASID, VA, 64'h10_0000);
-    tb_top.drv.reg_write(0, REG_CPL_TIMEOUT, 32'h0000_4000);
     tb_top.drv.sync(func);
 
     walks();
     faults();
     invalidations();
-    fence_r2();
-    fence_r3();
-    wait_irq_r9();
     tb_top.finish_test();
   end
 

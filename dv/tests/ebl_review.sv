@@ -1,0 +1,608 @@
+// ============================================================================
+// ebl_review.sv : cases from the design review, one per run
+// ============================================================================
+
+module ebl_test;
+
+  import ebl_pkg::*;
+  import ebl_ref_pkg::*;
+  import ebl_tb_pkg::*;
+
+  localparam int        PASID   = 3;
+  localparam addr_t     VA      = 64'h0000_4000_0000_0000;
+  localparam bit [31:0] TIMEOUT = 32'h0000_2000;
+
+  string case_name;
+  int    fa;
+  int    fb;
+  addr_t phys;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  // VA and PA of page p in the area of function f
+  function automatic addr_t va_of(int f, int page);
+    return VA + addr_t'(f) * 64'h10_0000_0000 + addr_t'(page) * 4096;
+  endfunction
+
+  function automatic addr_t pa_of(int f, int page);
+    return phys + addr_t'(f == fa ? 0 : 1) * 64'h80_0000 + addr_t'(page) * 4096;
+  endfunction
+
+  function automatic void map_pages(int f, int first, int count);
+    for (int p = first; p < first + count; p++)
+      tb_top.drv.map_page(f, PASID, va_of(f, p), pa_of(f, p), PAGE_4K);
+  endfunction
+
+  task automatic wait_done(ebl_axi_req req, longint limit = 200000);
+    longint begun;
+    begun = cycle;
+    while (!req.done) begin
+      @(posedge tb_top.clk);
+      if (cycle - begun > limit) begin
+        fail($sformatf("%s not answered within %0d cycles", req.sprint(), limit));
+        return;
+      end
+    end
+  endtask
+
+  function automatic bit all_slverr(ebl_axi_req req);
+    if (req.resp.size() == 0) return 0;
+    foreach (req.resp[i]) if (req.resp[i] != AXI_SLVERR) return 0;
+    return 1;
+  endfunction
+
+  function automatic longint seq_of_write(addr_t target);
+    for (int i = tx_log.size() - 1; i >= 0; i--)
+      if (tx_log[i].is_mwr() && {tx_log[i].addr[63:2], 2'b00} == target) return tx_log[i].seq;
+    return -1;
+  endfunction
+
+  function automatic int tlp_after(longint seq, addr_t lo, addr_t hi);
+    foreach (tx_log[i])
+      if (tx_log[i].seq > seq && !tx_log[i].is_cpl() && tx_log[i].addr >= lo &&
+          tx_log[i].addr < hi)
+        return i;
+    return -1;
+  endfunction
+
+  function automatic bit [31:0] cmd_index(int f);
+    return tb_top.drv.cmd_tail[f];
+  endfunction
+
+  // the model and the driver forget what a function reset cleared
+  function automatic void forget_function(int f);
+    longint keys[$];
+    reset_registers(f);
+    tb_top.drv.pasid_table[f] = 0;
+    foreach (tb_top.drv.roots[key]) if (key / (1 << PASID_W) == f) keys.push_back(key);
+    foreach (keys[i]) tb_top.drv.roots.delete(keys[i]);
+  endfunction
+
+  task automatic tables(int f);
+    tb_top.drv.setup_pasid_table(f, 16);
+    void'(tb_top.drv.add_pasid(f, PASID));
+  endtask
+
+  // ==========================================================================
+  // R1: cold head read, then 32 hot reads on one ID
+  // ==========================================================================
+
+  task automatic test_r1_cold_head();
+    ebl_axi_req head;
+    ebl_axi_req hot[$];
+    map_pages(fa, 0, 33);
+    map_pages(fa, 1000, 1);
+    for (int p = 1; p <= 32; p++) hot.push_back(tb_top.dma.read(p, va_of(fa, p), 0, fa, PASID));
+    tb_top.dma.wait_idle();
+    hot.delete();
+
+    // slow table reads keep the head on its walk while the hot reads reserve
+    latency_min = 800;
+    latency_max = 1000;
+    tb_top.rc.table_delay[fa] = 2000;
+    head = tb_top.dma.read(3, va_of(fa, 1000), 31, fa, PASID);
+    for (int p = 1; p <= 32; p++) hot.push_back(tb_top.dma.read(3, va_of(fa, p), 31, fa, PASID));
+    tb_top.dma.wait_idle();
+    tb_top.rc.table_delay[fa] = 0;
+    if (all_slverr(head)) fail("cold head read answered SLVERR behind hot reads of its ID");
+    foreach (hot[i])
+      if (hot[i].done_cycle < head.done_cycle)
+        fail($sformatf("hot read %0d finished before the head of ID 3", i));
+  endtask
+
+  // ==========================================================================
+  // R2: INV, INV, WAIT with a stale-translated write held by credits
+  // ==========================================================================
+
+  task automatic test_fence_inv_inv_wait();
+    ebl_axi_req held;
+    ebl_axi_req fillers[$];
+    bit [31:0]  data;
+    longint     took;
+    longint     status_seq;
+    longint     held_seq;
+    int         inv_second;
+    int         index;
+    addr_t      old_pa;
+
+    map_pages(fa, 0, 8);
+    tb_top.drv.cmd_ring_setup(fa, 64);
+    tb_top.drv.msix_setup(fa, 6);
+    void'(tb_top.dma.read(0, va_of(fa, 0), 0, fa, PASID));
+    tb_top.dma.wait_idle();
+    old_pa = pa_of(fa, 0);
+
+    // posted credits run out, the write through page 0 stays queued
+    tb_top.ctl.hold_returns[FC_POSTED] = 1;
+    for (int i = 0; i < 48; i++)
+      fillers.push_back(tb_top.dma.write(16 + i % 16, va_of(fa, 1 + i / 8) + 512 * (i % 8), 0,
+                                         fa, PASID, -1, i));
+    held = tb_top.dma.write(9, va_of(fa, 0) + 256, 1, fa, PASID, -1, 77);
+    tb_top.idle(2000);
+    if (held.done) fail("the held write finished without posted credits");
+
+    // page 0 moves, INV(0) flips the epoch, INV(1) must wait for the held write
+    tb_top.drv.map_page(fa, PASID, va_of(fa, 0), old_pa + 64'h40_0000, PAGE_4K);
+    tb_top.drv.inv_range(fa, PASID, va_of(fa, 0), 0);
+    inv_second = cmd_index(fa);
+    tb_top.drv.inv_range(fa, PASID, va_of(fa, 1), 0);
+    tb_top.drv.cmd_wait(fa, 32'hFE4C_0002, 1, 6);
+    tb_top.idle(3000);
+    tb_top.drv.reg_read(fa, REG_CMD_HEAD, data);
+    if (data[11:0] != inv_second)
+      fail($sformatf("CMD_HEAD %0d with the write held, expected %0d (second INV parked)",
+                     data[11:0], inv_second));
+    tb_top.drv.reg_read(fa, REG_CMD_STATUS, data);
+    if (!data[8]) fail($sformatf("CMD_STATUS %h does not show the ring parked", data));
+
+    tb_top.ctl.hold_returns[FC_POSTED] = 0;
+    tb_top.drv.wait_status_is(fa, 32'hFE4C_0002, took);
+    wait_done(held);
+    tb_top.idle(500);
+    status_seq = seq_of_write(tb_top.drv.wait_status[fa]);
+    held_seq   = seq_of_write(old_pa + 256);
+    if (held_seq < 0 || held_seq > status_seq)
+      fail($sformatf("WAIT status (TLP %0d) before the held write to the old page (TLP %0d)",
+                     status_seq, held_seq));
+    index = tlp_after(status_seq, old_pa, old_pa + 4096);
+    if (index >= 0) fail($sformatf("stale TLP after WAIT: %s", tx_log[index].sprint()));
+  endtask
+
+  // ==========================================================================
+  // R3: one function's WAIT beside another's lost completion
+  // ==========================================================================
+
+  task automatic test_fence_independent();
+    ebl_axi_req lost;
+    longint     took;
+    map_pages(fb, 0, 4);
+    tb_top.drv.cmd_ring_setup(fa, 64);
+    tb_top.drv.cmd_ring_setup(fb, 64);
+    tb_top.drv.sync(fb);
+    inject_func = fb;
+    inject_next.push_back(INJ_DROP);
+    lost = tb_top.dma.read(4, va_of(fb, 0), 3, fb, PASID);
+    while (inject_next.size() != 0) @(posedge tb_top.clk);
+    inject_func = -1;
+
+    // fb's own WAIT parks behind the lost read, fa's is served meanwhile
+    tb_top.drv.inv_pasid(fb, PASID);
+    tb_top.drv.cmd_wait(fb, 32'h0000_0B03, 0);
+    tb_top.idle(300);
+    tb_top.drv.inv_pasid(fa, PASID);
+    tb_top.drv.cmd_wait(fa, 32'h0000_0A03, 0);
+    tb_top.drv.wait_status_is(fa, 32'h0000_0A03, took, 5000);
+    note($sformatf("WAIT beside a lost completion took %0d cycles", took));
+    if (lost.done) fail("the lost read was answered before the other function's WAIT");
+    tb_top.drv.wait_status_is(fb, 32'h0000_0B03, took, 2 * timeout_cycles);
+    wait_done(lost);
+  endtask
+
+  // ==========================================================================
+  // R5: late completion of a quarantined tag after a VF reset
+  // ==========================================================================
+
+  task automatic test_late_cpl_after_flr();
+    ebl_axi_req held;
+    longint     took;
+    map_pages(fb, 0, 64);
+    tb_top.drv.sync(fb);
+
+    // the last time the link partner may answer
+    late_cycles = 2 * timeout_cycles - 200;
+    inject_func = fb;
+    inject_next.push_back(INJ_LATE);
+    held = tb_top.dma.read(3, va_of(fb, 50), 3, fb, PASID);
+    while (inject_next.size() != 0) @(posedge tb_top.clk);
+    inject_func = -1;
+    allow_errors(fb);
+    unexpect_event(fb, ERR_CPL_TIMEOUT);
+    tb_top.idle(200);
+    forget_function(fb);
+    tb_top.ctl.flr(fb, took);
+    note($sformatf("FLR of function %0d took %0d cycles", fb, took));
+    wait_done(held);
+    if (held.resp.size() != 0 && held.resp[0] != AXI_SLVERR)
+      fail("read retired by the VF reset answered OKAY");
+
+    // new reads of the VF cycle through every tag before the old data arrives
+    tables(fb);
+    map_pages(fb, 0, 64);
+    tb_top.drv.sync(fb);
+    for (int i = 0; i < 2 * tb_top.NUM_TAGS; i++)
+      void'(tb_top.dma.read(i % 64, va_of(fb, i % 64) + 512 * ((i / 64) % 8), 3, fb, PASID));
+    tb_top.dma.wait_idle();
+    tb_top.idle(int'(2 * timeout_cycles));
+  endtask
+
+  // ==========================================================================
+  // R6: a walk dropped by FLR, its completions returned late
+  // ==========================================================================
+
+  task automatic test_flr_walk_late_cpl();
+    ebl_axi_req first;
+    longint     took;
+    longint     old_reads;
+    map_pages(fb, 0, 1);
+    tb_top.drv.sync(fb);
+    allow_event(ERR_CPL_UNEXPECT);
+    allow_event(ERR_CPL_TIMEOUT);
+
+    tb_top.rc.table_delay[fb] = int'(3 * timeout_cycles / 2);
+    first = tb_top.dma.read(1, va_of(fb, 0), 1, fb, PASID);
+    first.may_error = 1;
+    for (int i = 0; i < 5000 && tb_top.rc.table_reads_func[fb] == 0; i++) @(posedge tb_top.clk);
+    tb_top.idle(100);
+    old_reads = tb_top.rc.table_reads_func[fb];
+    if (old_reads == 0) fail("no table read in flight before the FLR");
+    forget_function(fb);
+    tb_top.ctl.flr(fb, took);
+    tb_top.rc.table_delay[fb] = 0;
+    wait_done(first);
+
+    // the same page now maps elsewhere, and many walks reuse internal tags
+    tables(fb);
+    for (int p = 0; p < 48; p++)
+      tb_top.drv.map_page(fb, PASID, va_of(fb, 512 * p), pa_of(fb, 100 + p), PAGE_4K);
+    tb_top.drv.sync(fb);
+    for (int round = 0; round < 3; round++)
+      for (int p = 0; p < 48; p++)
+        void'(tb_top.dma.read(p % 32, va_of(fb, 512 * p) + 1024 * round, 1, fb, PASID));
+    tb_top.dma.wait_idle();
+    tb_top.idle(int'(timeout_cycles));
+    if (count_events(fb, ERR_CPL_UNEXPECT) < old_reads)
+      fail($sformatf("%0d late table completions logged as unexpected, %0d were sent late",
+                     count_events(fb, ERR_CPL_UNEXPECT), old_reads));
+  endtask
+
+  // ==========================================================================
+  // R7: MSI-X after a parked write, with a rejected write behind it
+  // ==========================================================================
+
+  task automatic test_msix_after_parked_write();
+    ebl_axi_req parked;
+    ebl_axi_req rejected;
+    map_pages(fa, 0, 2);
+    tb_top.drv.msix_setup(fa, 4);
+    tb_top.drv.sync(fa);
+    tb_top.rc.table_delay[fa] = 1000;
+    parked = tb_top.dma.write(5, va_of(fa, 1) + 128, 1, fa, PASID, -1, 5);
+    while (!parked.accepted) @(posedge tb_top.clk);
+    tb_top.irq.raise(fa, 4);
+    tb_top.irq.wait_sent();
+    rejected = tb_top.dma.new_req(1'b1, 6, va_of(fa, 0), 0, fa, PASID);
+    rejected.burst = 0;
+    tb_top.dma.fill_write(rejected, 128, 6);
+    tb_top.dma.submit(rejected);
+    tb_top.dma.wait_idle();
+    tb_top.rc.table_delay[fa] = 0;
+    tb_top.idle(2000);
+    if (!all_slverr(rejected)) fail("FIXED burst write not answered SLVERR");
+    if (tb_top.rc.msix_log.size() == 0) fail("no MSI-X message");
+  endtask
+
+  // ==========================================================================
+  // R8: one VF's cold writes against another VF's hits
+  // ==========================================================================
+
+  task automatic measure_hits(output longint took, input int count);
+    ebl_axi_req reads[$];
+    longint     begun;
+    begun = cycle;
+    for (int i = 0; i < count; i++)
+      reads.push_back(tb_top.dma.read(128 + i % 64, va_of(fb, i % 8) + 512 * ((i / 8) % 8), 3, fb,
+                                      PASID));
+    took = 0;
+    foreach (reads[i]) begin
+      wait_done(reads[i]);
+      if (reads[i].done_cycle - begun > took) took = reads[i].done_cycle - begun;
+    end
+  endtask
+
+  task automatic test_miss_isolation();
+    longint alone;
+    longint shared;
+    int     count;
+    count = tb_top.full ? 512 : 128;
+    tb_top.drv.reg_write(0, REG_CPL_TIMEOUT, 32'h0000_4000);
+    map_pages(fb, 0, 8);
+    for (int p = 0; p < 10; p++)
+      tb_top.drv.map_page(fa, PASID, va_of(fa, 8 * p), pa_of(fa, 8 * p), PAGE_4K);
+    tb_top.drv.sync(fa);
+    latency_min = 300;
+    latency_max = 300;
+    for (int p = 0; p < 8; p++) void'(tb_top.dma.read(p, va_of(fb, p), 0, fb, PASID));
+    tb_top.dma.wait_idle();
+
+    measure_hits(alone, count);
+    tb_top.rc.table_delay[fa] = 1200;
+    for (int p = 0; p < 10; p++)
+      void'(tb_top.dma.write(p, va_of(fa, 8 * p) + 256, 1, fa, PASID, -1, p));
+    tb_top.idle(300);
+    measure_hits(shared, count);
+    tb_top.dma.wait_idle();
+    tb_top.rc.table_delay[fa] = 0;
+    note($sformatf("hit reads of function %0d: %0d cycles alone, %0d beside misses", fb, alone,
+                   shared));
+    if (real'(alone) < 0.9 * real'(shared))
+      fail($sformatf("function %0d kept %.1f%% of its hit throughput beside another's misses",
+                     fb, 100.0 * alone / shared));
+  endtask
+
+  // ==========================================================================
+  // R9: the WAIT interrupt follows its status write
+  // ==========================================================================
+
+  task automatic test_wait_irq_order();
+    longint took;
+    longint status_seq[$];
+    longint msi_seq[$];
+    tb_top.drv.cmd_ring_setup(fa, 16);
+    tb_top.drv.msix_setup(fa, 5);
+    for (int i = 0; i < 4; i++) begin
+      tb_top.drv.cmd_wait(fa, 32'h0000_0E09 + i, 1, 5);
+      tb_top.drv.wait_status_is(fa, 32'h0000_0E09 + i, took);
+    end
+    tb_top.idle(2000);
+
+    // the k-th interrupt of the vector follows the k-th status write
+    foreach (tx_log[j]) begin
+      if (!tx_log[j].is_mwr()) continue;
+      if ({tx_log[j].addr[63:2], 2'b00} == tb_top.drv.wait_status[fa]) status_seq.push_back(tx_log[j].seq);
+      if (tx_log[j].addr == msi_addr(fa, 5)) msi_seq.push_back(tx_log[j].seq);
+    end
+    if (status_seq.size() != 4 || msi_seq.size() != 4)
+      fail($sformatf("%0d status writes and %0d interrupts for four WAITs", status_seq.size(),
+                     msi_seq.size()));
+    foreach (msi_seq[k])
+      if (k < status_seq.size() && msi_seq[k] < status_seq[k])
+        fail($sformatf("WAIT %0d: interrupt TLP %0d before its status write TLP %0d", k,
+                       msi_seq[k], status_seq[k]));
+  endtask
+
+  // ==========================================================================
+  // R11: a window read waits for a doorbell written before it
+  // ==========================================================================
+
+  task automatic test_doorbell_then_read();
+    bit [31:0] data;
+    int        status;
+    mm_latency_min = 150;
+    mm_latency_max = 250;
+    for (int i = 0; i < 8; i++) begin
+      int     first;
+      longint read_at;
+      longint bell_b;
+      first = tb_top.gpu.write_log.size();
+      tb_top.drv.mmio_write(fa, 2, 4 * i, 32'hCAFE_0000 + i);
+      tb_top.drv.mmio_read(fa, 0, 16'h2100 + 8 * i, data, status);
+      read_at = -1;
+      bell_b  = -1;
+      foreach (tb_top.gpu.read_log[j])
+        if (tb_top.gpu.read_log[j].addr == 16'h2100 + 8 * i && tb_top.gpu.read_log[j].func == fa)
+          read_at = tb_top.gpu.read_log[j].cycle;
+      for (int j = first; j < tb_top.gpu.write_log.size(); j++)
+        if (tb_top.gpu.write_log[j].addr == MM_DOORBELL_BASE + 4 * i &&
+            tb_top.gpu.write_log[j].func == fa)
+          bell_b = tb_top.gpu.write_log[j].b_cycle;
+      if (status != CPL_SC) fail($sformatf("window read %0d answered status %0d", i, status));
+      if (bell_b < 0 || read_at < 0 || read_at <= bell_b)
+        fail($sformatf("doorbell %0d: window read at cycle %0d, doorbell B at %0d", i, read_at,
+                       bell_b));
+    end
+    mm_latency_min = 1;
+    mm_latency_max = 20;
+  endtask
+
+  // ==========================================================================
+  // S2: head timeout while the walk is outstanding
+  // ==========================================================================
+
+  task automatic test_head_timeout_walk();
+    allow_event(ERR_CPL_UNEXPECT);
+    allow_event(ERR_CPL_TIMEOUT);
+    map_pages(fa, 0, 8);
+    map_pages(fb, 0, 16);
+    tb_top.drv.sync(fb);
+    for (int p = 0; p < 16; p++) void'(tb_top.dma.read(p, va_of(fb, p), 0, fb, PASID));
+    tb_top.dma.wait_idle();
+
+    // the table completion comes at a different tick phase each round
+    for (int round = 0; round < 4; round++) begin
+      ebl_axi_req head;
+      ebl_axi_req writes[$];
+      tb_top.idle(int'(timeout_cycles / 32) * round + 7 * round);
+      tb_top.rc.hold_tables[fa] = 1;
+      head = tb_top.dma.new_req(1'b0, 40 + round, va_of(fa, round), 0, fa, PASID);
+      head.may_error = 1;
+      tb_top.dma.submit(head);
+      wait_done(head);
+      if (!all_slverr(head)) fail($sformatf("round %0d: head read not answered SLVERR", round));
+      for (int i = 0; i < 16; i++)
+        writes.push_back(tb_top.dma.write(64 + i, va_of(fb, i) + 1024 * (round % 4), 1, fb, PASID,
+                                          -1, 100 * round + i));
+      tb_top.rc.hold_tables[fa] = 0;
+      tb_top.rc.release_held(2 * round);
+      tb_top.dma.wait_idle();
+    end
+    tb_top.idle(int'(2 * timeout_cycles));
+  endtask
+
+  // ==========================================================================
+  // S3: one VF's failing table reads leave internal tags for the others
+  // ==========================================================================
+
+  task automatic test_int_tag_cap();
+    int count;
+    count = tb_top.full ? 256 : 64;
+    allow_event(ERR_CPL_UR);
+    allow_event(ERR_CPL_TIMEOUT);
+    map_pages(fa, 0, 64);
+    for (int p = 0; p < 64; p++)
+      tb_top.drv.map_page(fb, PASID, va_of(fb, 512 * p), pa_of(fb, p), PAGE_4K);
+    tb_top.drv.sync(fb);
+    table_read_fails[fa] = 1;
+    for (int phase = 0; phase < 2; phase++) begin
+      tb_top.rc.table_inject[fa] = phase == 0 ? INJ_UR : INJ_DROP;
+      for (int i = 0; i < count; i++) begin
+        void'(tb_top.dma.read(i % 32, va_of(fa, i % 64), 0, fa, PASID));
+        if (i % 2 == 0)
+          void'(tb_top.dma.read(32 + i % 32, va_of(fb, 512 * ((i / 2 + 32 * phase) % 64)), 0, fb,
+                                PASID));
+      end
+      tb_top.dma.wait_idle();
+    end
+    tb_top.rc.table_inject[fa] = INJ_NONE;
+    table_read_fails[fa] = 0;
+  endtask
+
+  // ==========================================================================
+  // S4: a VF at its write-line quota leaves W open for the others
+  // ==========================================================================
+
+  task automatic test_wline_quota_isolation();
+    ebl_axi_req blocked[$];
+    ebl_axi_req others[$];
+    bit         avail_dropped;
+    longint     begun;
+    map_pages(fa, 0, 4);
+    map_pages(fb, 0, 16);
+    tb_top.drv.reg_write(0, int'(REG_WLINE_QUOTA) + 4 * fa, 32);
+    tb_top.drv.sync(0);
+    for (int p = 0; p < 16; p++) void'(tb_top.dma.read(p, va_of(fb, p), 0, fb, PASID));
+    tb_top.dma.wait_idle();
+
+    table_read_fails[fa]     = 1;
+    tb_top.rc.hold_tables[fa] = 1;
+    allow_event(ERR_CPL_TIMEOUT);
+    for (int i = 0; i < 3; i++) blocked.push_back(tb_top.dma.write(i, va_of(fa, i), 31, fa, PASID));
+    while (!blocked[0].accepted) @(posedge tb_top.clk);
+    avail_dropped = 0;
+    repeat (200) begin
+      @(posedge tb_top.clk);
+      if (!tb_top.dma_wr_avail[fa]) avail_dropped = 1;
+    end
+    if (!avail_dropped) fail($sformatf("write-available of function %0d stayed high at its quota", fa));
+
+    begun = cycle;
+    for (int i = 0; i < 16; i++)
+      others.push_back(tb_top.dma.write(32 + i, va_of(fb, i), 7, fb, PASID, -1, i));
+    foreach (others[i]) wait_done(others[i], 4000);
+    note($sformatf("writes of function %0d done %0d cycles after issue", fb, cycle - begun));
+    if (cycle - begun > 4000)
+      fail($sformatf("writes of function %0d waited behind another's quota", fb));
+    tb_top.dma.wait_idle();
+    tb_top.rc.hold_tables[fa] = 0;
+    tb_top.rc.held.delete();
+    table_read_fails[fa] = 0;
+  endtask
+
+  // ==========================================================================
+  // S5: old completions after rst_n alone
+  // ==========================================================================
+
+  task automatic test_reset_late_cpl();
+    ebl_axi_req next;
+    int         pending;
+    longint     written;
+    map_pages(fa, 0, 16);
+    map_pages(fa, 200, 1);
+    tb_top.drv.sync(fa);
+    for (int p = 0; p < 8; p++) void'(tb_top.dma.read(p, va_of(fa, p), 0, fa, PASID));
+    tb_top.dma.wait_idle();
+
+    // one read and one walk at the host when the block is reset
+    latency_min = int'(timeout_cycles / 2);
+    latency_max = int'(timeout_cycles / 2) + 200;
+    void'(tb_top.dma.read(1, va_of(fa, 0), 3, fa, PASID));
+    void'(tb_top.dma.read(2, va_of(fa, 200), 0, fa, PASID));
+    tb_top.idle(300);
+    pending = tb_top.rc.schedule.size();
+    if (pending < 2) fail("the read and the walk are not both at the host at the reset");
+    tb_top.reset_in_traffic();
+    foreach (tb_top.rc.schedule[i])
+      expect_event(rid_func(tb_top.rc.schedule[i].tlp.requester), ERR_CPL_UNEXPECT);
+    latency_min = 100;
+    latency_max = 300;
+
+    // the driver restores the timeout, the engine offers a read at once
+    tb_top.drv.reg_write(0, REG_CPL_TIMEOUT, TIMEOUT);
+    written = cycle;
+    honour_avail = 0;
+    tables(fa);
+    map_pages(fa, 0, 16);
+    tb_top.drv.sync(fa);
+    next = tb_top.dma.read(1, va_of(fa, 0), 3, fa, PASID);
+    tb_top.wait_quarantine();
+    wait_done(next);
+    honour_avail = 1;
+    if (tb_top.addr_ready_cycle >= 0 &&
+        tb_top.addr_ready_cycle - written < 16 * (timeout_cycles / TIMEOUT_TICKS))
+      fail($sformatf("AXI address ready %0d cycles after the timeout was set, under 16 ticks",
+                     tb_top.addr_ready_cycle - written));
+    if (next.accept_cycle > tb_top.addr_ready_cycle + 1)
+      fail($sformatf("read offered through the quarantine taken at %0d, ready rose at %0d",
+                     next.accept_cycle, tb_top.addr_ready_cycle));
+    tb_top.idle(2000);
+  endtask
+
+  // ==========================================================================
+  // Run one case
+  // ==========================================================================
+
+  initial begin
+    if (!$value$plusargs("case=%s", case_name)) case_name = "test_r1_cold_head";
+    tb_top.test_name = case_name;
+    tb_top.start(100, 300, TIMEOUT);
+    fa   = tb_top.NF > 1 ? 1 : 0;
+    fb   = tb_top.NF > 2 ? 2 : 0;
+    phys = tb_top.drv.alloc_data(64'h100_0000, 64'h20_0000);
+    tables(fa);
+    if (fb != fa) tables(fb);
+    tb_top.drv.sync(fa);
+    if (fa == fb && case_name != "test_r1_cold_head" && case_name != "test_wait_irq_order" &&
+        case_name != "test_doorbell_then_read" && case_name != "test_msix_after_parked_write")
+      fail($sformatf("%s needs two VFs", case_name));
+
+    case (case_name)
+      "test_r1_cold_head":            test_r1_cold_head();
+      "test_fence_inv_inv_wait":      test_fence_inv_inv_wait();
+      "test_fence_independent":       test_fence_independent();
+      "test_late_cpl_after_flr":      test_late_cpl_after_flr();
+      "test_flr_walk_late_cpl":       test_flr_walk_late_cpl();
+      "test_msix_after_parked_write": test_msix_after_parked_write();
+      "test_miss_isolation":          test_miss_isolation();
+      "test_wait_irq_order":          test_wait_irq_order();
+      "test_doorbell_then_read":      test_doorbell_then_read();
+      "test_head_timeout_walk":       test_head_timeout_walk();
+      "test_int_tag_cap":             test_int_tag_cap();
+      "test_wline_quota_isolation":   test_wline_quota_isolation();
+      "test_reset_late_cpl":          test_reset_late_cpl();
+      default: fail($sformatf("no case %s", case_name));
+    endcase
+    tb_top.finish_test();
+  end
+
+endmodule
