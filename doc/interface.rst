@@ -232,7 +232,9 @@ Port                   Width  Dir     Description
 =====================  =====  ======  ============================================
 
 ``AxID`` and ``AxUSER`` both carry the function. Addresses 0x02000 to
-0x0FFFF are the GPU register window (the BAR0 offset). Address 0x10000 plus
+0x0FFFF are the GPU register window. ``AxADDR`` is the BAR0 offset of the
+request, ``AxSIZE`` is 2 for one DW and 3 for two, and data and ``WSTRB``
+sit in the byte lanes that the address selects, as AXI4 places them. Address 0x10000 plus
 ``4*i`` is doorbell *i*. ``AxLEN`` is always 0 and the AXI burst type INCR is
 implied.
 
@@ -265,8 +267,9 @@ BAR    Offset               Target
 2      0x000 to 0x03F       Doorbells 0 to 15, 32 bits each
 =====  ===================  ==============================================
 
-Every other offset, every other BAR, and every function above ``NUM_VFS`` is
-unmapped. A function reaches only its own registers, table, window and
+BAR0 is 64 KB and BAR2 4 KB, so the offset is the address modulo the BAR
+size. Every other offset, every other BAR, and every function above
+``NUM_VFS`` is unmapped. A function reaches only its own registers, table, window and
 doorbells. A memory read of an unmapped offset is answered with a UR
 completion and a write to one is dropped, both logged (section 10).
 
@@ -536,7 +539,7 @@ DW     Bits      Field
 0      4         Access was a write
 0      13:8      Function
 1      19:0      PASID
-2, 3   47:0      Virtual address of the access
+2, 3   47:0      Virtual address of the access (AxADDR)
 =====  ========  ==========================================
 
 Other bits are zero.
@@ -608,7 +611,16 @@ Cpl                UR, CA or CRS status for those reads
 
 A 4DW header with an address below 4 GB is malformed. A completion may carry
 up to 512 bytes and must end at the end of the request or at a 64-byte
-aligned address.
+aligned address. The receive checks follow the base specification's rules for
+malformed TLPs: an unknown format or type, a length that does not match the
+payload or exceeds the function's MPS, a memory request that crosses 4 KB,
+illegal byte enables, a digest, address translation bits, a processing hint
+outside a memory request, address bits 1:0 set, IO and configuration
+requests other than one DW with TC 0, illegal AtomicOp operand lengths, and
+for completions a TC other than 0, a reserved status, a CplD without
+successful status or a Cpl with it. Requests of any TC are accepted, because
+the controller maps every TC to VC0. The controller's ``rx_func`` is ignored
+for completions.
 
 8.2 Sent
 --------
@@ -646,9 +658,10 @@ work and queued fault records are dropped. Its cached translations,
 contexts, upper-level entries and leaf lines, doorbells, pending interrupts,
 error status and registers return to their reset values. Host requests to
 *f* during the reset are answered UR. ``flr_done[f]`` pulses when all of this
-is done. No other function's state or traffic is touched, and the other
-functions lose no more than the round-robin share of the cycles the reset
-spends.
+is done, and requests of *f* are accepted again from the next cycle. No other function's state or traffic is touched. The fairness bound is this:
+while one function resets, faults, floods doorbells or stops answering, every
+other function keeps at least 95% of the throughput it has when that function
+is idle.
 
 While ``cfg_bme[f]`` is clear no TLP of *f* is sent. DMA requests are
 answered SLVERR, walks that need a table read fault with BME, and interrupts
@@ -658,7 +671,7 @@ function-level reset and ``flr_done`` pulses for each.
 A reset on ``rst_n`` alone returns every register and every queue to its
 reset value and answers nothing that was in flight. Completions for reads
 issued before the reset can still arrive. Every tag is therefore quarantined
-after reset for seventeen ticks (section 11), no DMA, table or ring read is
+after every reset, the first one included, for seventeen ticks (section 11), no DMA, table or ring read is
 issued meanwhile, ``s_axi_arready``, ``s_axi_awready``, ``dma_rd_avail`` and
 ``dma_wr_avail`` stay low, and such a completion is dropped as unexpected and
 logged. The tick counts from reset with the reset value of CPL_TIMEOUT and
@@ -712,7 +725,8 @@ Over-size MWr                                   Dropped, CA_SENT                
 Window read answered SLVERR or DECERR           Cpl CA, CA_SENT                                         Target function
 Window write answered SLVERR or DECERR          Not logged, the write is complete at the link           \-
 IO, configuration, locked or atomic request     Cpl UR, UR_REQUEST                                      Target function
-Message                                         Dropped, UR_REQUEST                                     Target function
+Vendor-defined type 1 message                   Dropped without logging                                 \-
+Other message                                   Dropped, UR_REQUEST                                     Target function
 Completion with UR, CA or CRS status            Its read retired with SLVERR, CPL_UR, CPL_CA, CPL_CRS   Tag's function
 Poisoned completion                             Its read retired with SLVERR, CPL_POISONED              Tag's function
 Bad completion                                  Its read retired with SLVERR, CPL_BAD                   Tag's function
