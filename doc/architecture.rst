@@ -1,3 +1,7 @@
+.. ===========================================================================
+.. architecture.rst : microarchitecture of the Eboli-HIF block
+.. ===========================================================================
+
 =====================================
 Eboli-HIF Microarchitecture
 =====================================
@@ -5,36 +9,93 @@ Eboli-HIF Microarchitecture
 1 Structure
 ===========
 
-The block is one clock domain (``clk``, 1.876 ns) with one synchronous reset.
-It consists of twelve units and a shared library. Each unit is one folder of
-``rtl/`` whose top module carries the unit's name. Units connect through
-SystemVerilog interfaces with modports (``rtl/if``), and the top module
-``ebl_hif`` has flat ports only. The contracts of the internal interfaces are
-given in the Eboli-HIF Unit Interfaces document.
+The block is one clock domain (``clk``, 1.876 ns) with one synchronous
+active-low reset. It consists of twelve units and a shared library. Each unit
+is one folder of ``rtl/`` whose top module carries the unit's name, and each
+has a checker module ``<unit>_chk`` in the same folder that is bound to the
+unit top. The checkers are listed in ``rtl/ebl_hif_chk.f`` and are not
+synthesized. Units connect through SystemVerilog interfaces with modports
+(``rtl/if``), and the top module ``ebl_hif`` has flat ports only. The external
+behaviour is given in the Eboli-HIF Host Interface Specification, and the
+contracts of the internal interfaces in the Eboli-HIF Unit Interfaces
+document.
 
-The units are listed below.
+The units are listed below with their submodules.
 
-===============================  =================  ==============================================================
-Unit                             Module             Contents
-===============================  =================  ==============================================================
-Receive parser and checker       ``ebl_rx_parser``  Straddle split, header checks, routing by type
-Function and BAR manager         ``ebl_func_mgr``   Function state, BAR decode, function-level reset sequencing
-MMIO target and doorbells        ``ebl_mmio``       Host request queue, register bus, AXI4 master, doorbells, completions
-MSI-X unit                       ``ebl_msix``       Vector tables, pending bits, masking, ordering gate
-Context cache                    ``ebl_ctx_cache``  128 PASID-table entries keyed by function and PASID
-TLB                              ``ebl_tlb``        Two-cycle lookup, miss buffer, wakeups, pseudo-LRU, invalidation
-Table walker                     ``ebl_walker``     Eight walks, upper-level cache, leaf-line buffer, prefetch
-Invalidation and fault unit      ``ebl_inval``      Command rings, invalidation broadcast, epochs, fault rings
-DMA requester and tag manager    ``ebl_dma_req``    AXI slave AR/AW/W/B, queues, translation scheduling, splitting, tags
-Completion reassembly buffer     ``ebl_cpl_buf``    Completion checks, tag state, data SRAM, order lists, R channel
-Transmit arbiter and packer      ``ebl_tx_arb``     Credit gates, deficit round robin, TLP packing
-Error logger                     ``ebl_err_log``    Status, first-error capture, controller events
-===============================  =================  ==============================================================
+=============================  =================  ==============================================================
+Unit                           Module             Submodules
+=============================  =================  ==============================================================
+Receive parser and checker     ``ebl_rx_parser``  ``ebl_rx_hdr_check`` (two), ``ebl_rx_pair_queue`` (two)
+Function and BAR manager       ``ebl_func_mgr``   none
+MMIO target and doorbells      ``ebl_mmio``       ``ebl_mmio_regbus``, ``ebl_mmio_axi``, ``ebl_mmio_db``
+MSI-X unit                     ``ebl_msix``       none
+Error logger                   ``ebl_err_log``    none
+DMA requester and tag manager  ``ebl_dma_req``    ``ebl_dma_regs``, ``ebl_dma_front``, ``ebl_dma_xsched``,
+                                                  ``ebl_dma_desc``, ``ebl_dma_tags``, ``ebl_dma_blk``,
+                                                  ``ebl_dma_rd``, ``ebl_dma_rd_issue``, ``ebl_dma_wbuf``,
+                                                  ``ebl_dma_wr``, ``ebl_dma_fence``
+Completion reassembly buffer   ``ebl_cpl_buf``    ``ebl_cpl_buf_check``, ``ebl_cpl_buf_align``,
+                                                  ``ebl_cpl_buf_tags``, ``ebl_cpl_buf_bank``,
+                                                  ``ebl_cpl_buf_order``, ``ebl_cpl_buf_drain``,
+                                                  ``ebl_cpl_buf_icpl``
+TLB                            ``ebl_tlb``        ``ebl_tlb_array``, ``ebl_tlb_plru``, ``ebl_tlb_miss``
+Context cache                  ``ebl_ctx_cache``  none
+Table walker                   ``ebl_walker``     ``ebl_walker_regs``, ``ebl_walker_slots``,
+                                                  ``ebl_walker_pasid_line``, ``ebl_walker_check``,
+                                                  ``ebl_walker_upper``, ``ebl_walker_leaf``,
+                                                  ``ebl_walker_prefetch``, ``ebl_walker_reader``
+Invalidation and fault unit    ``ebl_inval``      ``ebl_inval_regs``, ``ebl_inval_fetch``, ``ebl_inval_exec``,
+                                                  ``ebl_inval_fault``, ``ebl_inval_txwr``
+Transmit arbiter and packer    ``ebl_tx_arb``     ``ebl_tx_drr``, ``ebl_tx_credit``, ``ebl_tx_packer``,
+                                                  ``ebl_tx_beat``
+=============================  =================  ==============================================================
 
-The library holds the RAM wrappers ``ebl_ram_1rw`` and ``ebl_ram_1r1w``, a
-show-ahead FIFO ``ebl_sync_fifo``, a round-robin arbiter ``ebl_rr_arb`` and a
-two-level find-first ``ebl_ffs2``. Only the RAM wrappers hold arrays larger
-than 4,096 bits.
+The library (``rtl/lib``) holds the RAM wrappers ``ebl_ram_1rw`` and
+``ebl_ram_1r1w``, a show-ahead FIFO ``ebl_sync_fifo``, a round-robin arbiter
+``ebl_rr_arb`` whose pointer moves past the winner when ``advance`` is high,
+and a two-level find-first ``ebl_ffs2`` in which the lowest index wins. Every
+FIFO and every round robin named in this document is one of these. Arrays that
+are not in a RAM wrapper are flops.
+
+1.1 Register bus
+----------------
+
+The MMIO target owns the register bus and sends each 32-bit register access to
+the unit that ``ebl_pkg::reg_owner`` names. Each unit answers on its own
+``ebl_reg_if``, one access at a time, and offsets that no unit owns are
+answered by the target. The owners are listed below. PF global registers are
+decoded only for function 0.
+
+=========================  ======================================  ===============
+BAR0 offsets               Registers                               Owner
+=========================  ======================================  ===============
+0x000 to 0x00F             FUNC_ID                                 ``ebl_mmio``
+0x010 to 0x03F             ERR_STATUS to ERR_HDR3                  ``ebl_err_log``
+0x040 to 0x0FF             DMA_STATUS                              ``ebl_dma_req``
+0x100 to 0x1FF             PASID_BASE_LO to PASID_SIZE             ``ebl_walker``
+0x200 to 0x3FF             CMD_* and FLT_*                         ``ebl_inval``
+0x800                      CPL_TIMEOUT (PF)                        ``ebl_dma_req``
+0x804                      GLOBAL_STATUS (PF)                      ``ebl_mmio``
+0x900 to 0x9FF             DRR_WEIGHT (PF)                         ``ebl_tx_arb``
+0xA00 to 0xDFF             TAG, BLK, DESC and WLINE quotas (PF)    ``ebl_dma_req``
+0x1000 to 0x10FF           MSI-X table                             ``ebl_msix``
+0x1800 to 0x1807           MSI-X pending bits                      ``ebl_msix``
+=========================  ======================================  ===============
+
+1.2 Function reset
+------------------
+
+The function manager raises ``quiesce[f]`` on ``flr_req[f]`` and, for every
+function, in the cycle that the link goes down. Ten units return an
+acknowledge row (``ACK_MMIO`` to ``ACK_TX``). The manager looks at the rows
+from the second cycle of quiesce on, so that a row left over from the previous
+reset is not taken. When every row is set it drops ``quiesce[f]`` and pulses
+``flr_done[f]`` in the same cycle. A request that arrives during a reset joins
+it. Most per-function flags and counters are cleared in one cycle, and the
+larger arrays are swept. The TLB, the context cache and the walker each clear one quiesced function a
+cycle. The tag manager sweeps one function a cycle in turn for as long as it
+stays quiesced, so a tag handed off during the reset is still caught. The
+MSI-X unit overwrites the function's 16 table entries.
 
 2 Datapaths
 ===========
@@ -43,78 +104,699 @@ than 4,096 bits.
 -----------------
 
 The parser splits each receive beat into at most two TLPs and checks every
-header field. Requests go through a small queue to the function manager, which
-decodes the BAR and offset, and on to the MMIO target. The target serves
-requests in order. Register accesses go over one register bus per owning unit,
-window accesses to the AXI4 master, and doorbell writes to the coalescing RAM.
-Completions bypass the transmit round robin at strict priority.
+header field. At the end of each TLP it pushes at most one request or one
+error event. Requests pass the function manager, which decodes the BAR and
+offset, and reach the MMIO target. The target keeps posted and non-posted requests in separate
+queues. Non-posted requests are served in order and never pass an older
+posted request, and posted requests pass a window read that waits for its
+function's writes. Register accesses go over the register bus, window
+accesses to the AXI4 master, and doorbell writes to the coalescing store.
+Completions do not enter the round robin of the transmit arbiter. The beat
+packer places a completion at the next TLP boundary ahead of queued request
+segments.
 
 2.2 DMA reads
 -------------
 
-An AR is linked into its function's queue and its ID's order list in the cycle
-it is accepted. The translation scheduler picks functions round robin and
-sends one lookup a cycle to the TLB. The head read of a function reserves tags
-and 64-byte blocks for its whole burst, writes the static tag contexts and
-issues its memory reads on the function's grants. Completions arrive on two
-lanes, pass one ordered tag pipeline with the retire lane, are realigned to
-address-aligned 64-byte blocks and written to eight single-port banks. A slot
-whose chunks are all complete or retired joins the drain, which reads two
-blocks a cycle and returns the burst on R.
+An AR is accepted with a descriptor, a read slot and a link at the tail of its
+ID's order list in the buffer. The translation scheduler picks functions round
+robin and sends one lookup a cycle to the TLB. The read engine takes the head
+read of a function once it is translated, reserves tags and 64-byte blocks for
+the whole burst, writes the static context of each tag and hands each memory
+read to its function's issue list. Reads leave on the function's grants.
+Completions arrive on two lanes and pass one ordered tag pipeline together
+with the retire lane. Their payload is realigned to address-aligned 64-byte
+blocks and written to eight single-port banks. A slot whose chunks are all
+complete or retired, and that is the head of its ID's list, joins the drain,
+which reads two blocks a cycle and returns the burst on R.
 
 2.3 DMA writes
 --------------
 
 An AW is accepted with the write lines of its whole burst reserved. W beats
-are stored in 128-byte lines. The head write of a function is split into
-memory writes of at most MPS bytes once it is translated and its last beat is
-stored. The packer rotates the address-aligned data into TLP order. The B
-response follows the controller's acceptance of the last memory write.
+are checked and stored in 128-byte lines. The head write of a function is
+split into memory writes of at most MPS bytes once it is translated and its
+last beat is stored. The packer rotates the address-aligned lines into TLP
+order. The B response follows the controller's acceptance of the last memory
+write, and B responses leave in the order in which writes finish.
 
 2.4 Translation
 ---------------
 
 The TLB holds its entries in flops. All entries are compared in the first
-cycle and the hit is selected and the pseudo-LRU tree updated in the second.
-Misses park in a 16-entry miss buffer and join a walk of the same page. The
-walker runs eight walks, reads the context cache and the upper-level cache,
-and reads one aligned 64-byte line per table level through internal tags. Leaf
-lines are kept in a 16-line buffer, and two adjacent leaf lines in a row start
-a prefetch of up to four lines ahead.
+cycle, and the hit is selected and the pseudo-LRU tree updated in the second.
+Misses park in a 16-entry miss buffer, and a miss joins a walk already issued
+for the same page. The walker runs eight demand walks and four prefetches. A
+walk looks up the leaf-line buffer and the upper-level cache, reads the
+context cache for the PASID-table entry, and reads one aligned 64-byte line
+per table level through an internal tag. Two demanded leaf lines in a row
+start a prefetch of up to four lines ahead.
 
 2.5 Invalidation
 ----------------
 
-The invalidation unit reads command lines round robin across functions and
-broadcasts each invalidation in one cycle to the TLB, the context cache, the
-walker and the DMA requester. It owns the epoch bits and reads the DMA
-requester's per-epoch idle flags to run the fence.
+The invalidation unit reads command lines round robin across functions on
+internal tags and executes one command a cycle at most. Each invalidation is
+broadcast in one cycle to the TLB, the context cache, the walker and the DMA
+requester, and toggles the function's epoch bit. A WAIT is held until the DMA
+requester reports that no request translated under the old epoch is in
+flight. Fault reports from the DMA requester are queued per function and
+written to the fault ring once the function's earlier writes have retired.
 
-3 RAMs
+3 Units
+=======
+
+3.1 Receive parser
+------------------
+
+The parser has three registered stages. The input stage registers the beat.
+The check stage decodes the header of each start segment in
+``ebl_rx_hdr_check``, splits straddled TLPs (segment 0 continues the open TLP
+or starts one, segment 1 continues segment 0 or starts one) and compares the
+piece count and last DW with the length. The route stage drives the two
+completion lanes and pushes requests and events. A refused completion lane
+holds both stages and lowers ``rx_ready``.
+
+A completion whose header fails is dropped whole. One whose payload does not
+match its header is passed on and marked ``malformed`` on its last piece.
+Errors of a completion are logged against the function whose requester ID it
+carries, or the PF.
+
+Requests go to ``u_req_queue`` and events to ``u_event_queue``. Each is an
+``ebl_rx_pair_queue``, two FIFO banks written and read in turn, so that two
+entries can be pushed in one cycle. Beats are taken while the request queue
+can hold every entry that may still arrive (three beats of two segments). An
+event that finds its queue full is dropped rather than holding the link. The
+parser counts the non-posted TLPs it holds and lowers ``rx_np_ready`` at four,
+which bounds them at nine because the controller may send four more and two
+reach the count late.
+
+The checker ``ebl_rx_parser_chk`` asserts that a TLP starts only between
+TLPs in either segment, that the completion lanes and the host request port
+hold while refused, that a refused lane stalls the parser and lowers
+``rx_ready``, that neither queue is pushed beyond its capacity or while the
+route stage is held, and that the non-posted count stays within its bound.
+
+3.2 Function and BAR manager
+----------------------------
+
+The manager registers the ``cfg_*`` inputs and ``link_up``, sequences function
+resets (section 1.2) and decodes each host request into a region and offset in
+one request register. BAR0 offsets up to 0x0FFF are registers, up to 0x1FFF
+MSI-X, and the rest the GPU window. BAR2 offsets up to 0x03F are doorbells. A
+function above ``NUM_VFS`` or a quiesced function gets ``REGION_NONE``.
+
+The checker ``ebl_func_mgr_chk`` asserts that quiesce rises only on a request
+or a link loss, that it falls only together with ``flr_done``, that
+``flr_done`` is a one-cycle pulse after quiesce, that the request register
+holds while refused, and that an unknown function is decoded as
+``REGION_NONE``.
+
+3.3 MMIO target
+---------------
+
+Requests enter a posted queue and a non-posted queue of 16 entries each. A
+non-posted entry records the number of posted requests pushed before it and
+is taken only when that many have been popped. ``hreq.np_ready`` is
+registered and falls while fewer than eleven non-posted entries are free, to
+cover the nine the parser may hold and the manager's register.
+
+A dispatcher serves one request at a time through the states ``ST_HEAD``,
+``ST_DB``, ``ST_REG``, ``ST_REG_REQ``, ``ST_REG_RSP`` and ``ST_REG_DONE``. A
+two-DW register access is made as two bus accesses. ``ebl_mmio_regbus`` fans
+the bus out to the six unit ports. A window read leaves the queue and is
+served by a separate state machine (``RD_IDLE``, ``RD_HOLD``, ``RD_ADDR``,
+``RD_DATA``, ``RD_DONE``), one at a time. It waits in ``RD_HOLD`` until its
+function has no window write without a B response and no doorbell still to be
+forwarded. Until then later posted requests of its function are held, so that
+a stream of them cannot keep the read waiting. The completion stage takes one
+completion at a time from the dispatcher or the window read.
+
+``ebl_mmio_axi`` issues window writes and forwarded doorbells on AW and W
+through FIFOs of two entries, alternating between the two sources when both
+wait. At most 16 writes are without a B response, and a count per function
+feeds the window read's wait. ``ebl_mmio_db`` stores each doorbell value in a
+1R1W RAM and keeps a ``live`` and a ``queued`` bit per doorbell in flops. A
+doorbell is queued in the index queue at most once, so a burst of writes to
+one doorbell is forwarded as its latest value and the queue never overflows.
+The forwarding pipeline pops an index, reads the value and pushes it into a
+four-entry output FIFO. A store to the doorbell being taken in the same cycle
+queues it again.
+
+The checker ``ebl_mmio_chk`` asserts that the ports are not ready in reset,
+that the completion and AXI channels hold while refused, that one register bus
+is used at a time, that no event carries ``ERR_NONE``, that a window read
+leaves only after its function's writes and doorbells, that the doorbell queue
+holds at most ``NF * 16`` entries, that the acknowledge follows quiesce, and
+that a quiesced function keeps no live doorbell.
+
+3.4 MSI-X unit
+--------------
+
+Address and data of each vector are kept in a 96-bit entry of a single-port
+table RAM. The vector mask bits are kept in flops because every function's
+lowest unmasked pending vector is searched each cycle, and they are set on
+reset of the function. After ``rst_n`` the whole table is cleared and the
+unit shows no ready and no request until the sweep is done. A function reset
+clears the function's 16 entries.
+
+Each pending vector is in one or more of three sets per function. New
+requests from the interrupt port and from the invalidation unit join
+``waiting`` when it is empty, with the function's count of accepted writes as
+its record, and ``next`` otherwise. When the function's retired writes reach
+the record, ``waiting`` moves to ``eligible`` and ``next`` takes its place. A
+stream of requests therefore never holds back an older one. The transmit
+source is ready for a function with MSI-X enabled, not masked, BME set and an
+unmasked eligible vector.
+
+A grant picks the lowest unmasked eligible vector. The table is read in the
+cycle after the grant, with priority over register accesses and the sweep,
+and the message is pushed into a four-entry FIFO one cycle later. The payload
+line repeats the data DW at every DW position.
+
+The checker ``ebl_msix_chk`` asserts that a grant hits a ready function, that
+the request and data hold while refused, that the message FIFO has room,
+that no ready or request is shown before the sweep is done, that a register
+response was requested, that ``next`` is filled only while ``waiting`` is
+not empty, that reset clears the sets and sets the masks, and that a ready
+function has an unmasked eligible vector.
+
+3.5 Error logger
+----------------
+
+Five sources report events: the parser, the MMIO target, the two completion
+lanes of the buffer and the DMA requester, in that order of priority. Status
+bits, the first-error code and the lost flag are updated in the cycle an event
+arrives. The first source in priority order captures for its function, and
+every source writes the captured header into its own header RAM, so five
+captures in one cycle need no arbitration. A register read fetches all five
+banks and keeps the one that captured. An event for a function that does not
+exist is logged on the PF. Events are queued in one four-entry FIFO per source
+and sent to the controller through a round robin and an output register. An
+event that finds its queue full sets the function's lost flag.
+
+The checker ``ebl_err_log_chk`` asserts that the event port holds while
+refused and carries a legal code, that one queue is popped at a time and never
+when empty, that one register access is open at a time, that quiesce clears
+status and capture, that the acknowledge follows quiesce, and that a captured
+code has its status bit set.
+
+3.6 DMA requester and tag manager
+---------------------------------
+
+The submodules of the requester are listed below.
+
+=====================  ===========================================================================
+Submodule              Function
+=====================  ===========================================================================
+``ebl_dma_regs``       DMA_STATUS, CPL_TIMEOUT and quota registers, deadline tick, reset quarantine
+``ebl_dma_front``      AR and AW skid buffers, checks, ID ownership, slot and line reservation
+``ebl_dma_xsched``     Untranslated list per function, lookup pipeline to the TLB, cancels
+``ebl_dma_desc``       Descriptor pool, read and write queue per function, head pick
+``ebl_dma_tags``       Tag state, deadlines, quarantine, retire lane, internal tag grants
+``ebl_dma_blk``        Free maps of the read blocks, one per data bank
+``ebl_dma_rd``         Read burst reservation, chunk split, tag contexts and arm
+``ebl_dma_rd_issue``   Read issue list per function, read transmit source
+``ebl_dma_wbuf``       W channel, strobe checks, write order queue, write line store
+``ebl_dma_wr``         Write split, write transmit source, B responses
+``ebl_dma_fence``      Translated requests in flight per function and epoch
+=====================  ===========================================================================
+
+**Acceptance.** AR and AW each enter a two-entry skid FIFO. A request is
+checked against the rules of the Eboli-HIF Host Interface Specification,
+section 7.1, and accepted with a descriptor taken in the same cycle. The
+descriptor enters its function's queue one cycle later. An ID is owned by one
+function at a time through a count and a function per ID. Until the reset
+quarantine of ``ebl_dma_regs`` has run for 17 ticks after ``rst_n``, no
+address is accepted.
+
+**Descriptors.** The 256 descriptors are allocated from a bitmap in flops by
+find-first and freed one a cycle. Each function has a read queue and a write
+queue, linked through a ``next`` array in flops. The address, PASID, length
+and slot or ID of each descriptor are kept in the head RAM, the write line
+information in the write-info RAM, and the translation in one of two result
+RAMs, one for each TLB result lane, because both lanes can write in one
+cycle.
+
+**Translation scheduling.** Untranslated descriptors wait in a list per
+function. A round robin over functions with work and room in the miss buffer
+picks one a cycle, the lookup RAM is read, and the lookup goes to the TLB in
+the next cycle. Lane 0 answers two cycles after the lookup. A lookup answered
+``XLATE_RETRY`` goes back to the tail of its list. A descriptor that is
+cancelled gets no result from the next cycle on.
+
+**Head pick.** One round robin per direction picks a function whose head is
+translated and, for a write, whose data is stored. A head past its deadline,
+in reset or with BME clear is picked without its translation, so that it is
+answered SLVERR in time. Such read heads go first, and a read that waits for
+buffer space yields the engine to them. Reads and writes alternate when both
+are picked, and the chosen head's RAMs are read in the pick cycle.
+
+**Reads.** ``ebl_dma_rd`` runs the states ``RS_IDLE``, ``RS_EVAL``,
+``RS_CHUNK`` and ``RS_ARM``. In ``RS_EVAL`` a bad read (error, fault, reset,
+BME clear or deadline) is answered SLVERR through an error arm. A read over
+its function's tag or block quota stays at the head of its queue, and the
+function is not picked again until it frees a tag or a quota register is
+written. A read that fits its quota but not the free pools yields the engine
+to urgent heads. Otherwise tags and blocks of the whole burst are reserved. The burst is split into chunks of
+``min(MRRS, 512)`` bytes on aligned boundaries. Each chunk takes one tag and
+its blocks, at most four blocks a cycle on consecutive banks, and writes one
+static context. The arm follows the last context of the burst. Memory reads
+join their function's issue list, which is linked through a link RAM with the
+read fields in an info RAM, and leave in grant order through a four-entry
+request FIFO. When BME clears or the function is reset the list is flushed to
+the tag manager.
+
+**Tags.** There are ``NUM_TAGS`` DMA tags and 64 internal tags (tags
+``NUM_TAGS`` and up). Each has a state (``TS_FREE``, ``TS_RSV``, ``TS_SENT``,
+``TS_QUAR``), an owner and stamps in flops. The tick of ``ebl_dma_regs`` is
+CPL_TIMEOUT divided by eight, and the divider restarts on every write of the
+timeout. A DMA tag times out eight ticks after its request's acceptance and an
+internal tag eight ticks after its issue. Retires leave one a cycle on the
+retire lane and take effect in the buffer three cycles later. A tag whose
+retire is still on its way is held out of the free pool until the retire has
+passed, so that it cannot reach a new owner. A released tag that was retired
+before its terminating completion stays in ``TS_QUAR`` until 17 ticks after
+its issue. Internal tags are granted to the walker first, then to the
+invalidation unit, up to four per function, quarantined ones included.
+
+**Read blocks.** The 64-byte blocks of the reassembly buffer are kept as one
+free bitmap per data bank in flops, each searched by find-first. Blocks are
+allocated on consecutive banks from a rotating pointer, and a reservation
+counts the blocks it will take from each bank in the same order, so the
+check of a whole burst is exact. Two blocks can be freed a cycle.
+
+**Writes.** ``ebl_dma_wbuf`` keeps accepted writes in AW order in a 16-entry
+write order queue and takes W beats through a beat register into the
+strobe checks. Beats are stored in 256 lines of 128 bytes held in two
+single-port banks by the line's low bit. A stored beat has the bank first,
+and a line read for the write engine waits a cycle on the same bank. Lines
+are allocated from a bitmap by find-first. ``ebl_dma_wr`` activates one write
+per function, splits it on MPS boundaries, issues memory writes in grant
+order through a four-entry request FIFO, and feeds the payload lines through
+an eight-entry job FIFO and a two-entry line FIFO. A write cut off by BME, a
+reset or its deadline drains its remaining lines. B responses are kept in one
+256-entry queue in flops in the order writes finish. Writes of one function
+finish in acceptance order and an ID belongs to one function at a time, so
+this single queue keeps the order per ID. Write faults wait in a four-entry
+FIFO, and read faults are reported first.
+
+**Fence.** ``ebl_dma_fence`` counts, per function and epoch, translated
+requests not yet finished. A read's count moves to its tags, one per chunk,
+and returns with their release. A lookup still in the TLB pipeline holds its
+function busy for both epochs, and ``noncur_idle[f]`` is set while the count
+of the other epoch is zero.
+
+The checker ``ebl_dma_req_chk`` asserts the following:
+
+* no AR or AW is ready during the reset quarantine, and B holds while refused
+* a descriptor or write line is allocated only when free, the reserved lines
+  never exceed 256, and no function holds more than 256 descriptors
+* a tag is allocated only when free and covered by a reservation, the count
+  of free DMA tags stays within ``NUM_TAGS``, and a retire names a live tag
+* no tag is allocated while a retire for it is on the retire lane
+* internal tags of a function never exceed four
+* a block is allocated only when free, freed once, and two blocks freed in one
+  cycle lie in different banks
+* grants hit ready functions and are never given in two consecutive cycles,
+  requests hold while refused, and read requests carry DMA tags only
+* the request, job and write order FIFOs are never pushed when full, and the
+  B queue never exceeds 256 entries
+* a cancelled descriptor gets no translation result from the next cycle on
+
+3.7 Completion reassembly buffer
+--------------------------------
+
+A completion piece passes four stages, named ``a`` to ``d`` in the code. The
+input stage (``a``) registers the lanes and the retire lane. The context stage
+(``b``) reads the static context of the tag from a 1R1W RAM, one copy per
+lane and a narrow copy for the retire lane, and reads the tag's dynamic state.
+The check stage (``c``) checks the header against the request in
+``ebl_cpl_buf_check`` and places the completion in the request by byte count
+and lower address. The update stage (``d``) in ``ebl_cpl_buf_tags`` applies
+the retire lane first, then lane 0, then lane 1, merging updates of one tag in
+one cycle, and forwards the last cycle's writes to the read stage. The dynamic
+state (``TAG_ACTIVE``, ``TAG_COMPLETE``, ``TAG_RETIRED``, received block map,
+error and terminating flags) is an array in flops of one entry per tag.
+Reserved status values count as UR. A function reset answers a complete chunk
+SLVERR, and a timeout of a complete tag is ignored because every tag of a
+burst expires at the same age.
+
+``ebl_cpl_buf_align`` rotates each payload by the DW offset of its lower
+address and merges it with the tail of the previous piece, giving at most two
+blocks per lane and beat. The blocks go to the write queue of their bank.
+``ebl_cpl_buf_bank`` has eight banks, each a single-port RAM of 512-bit rows,
+and an eight-entry write queue per bank and lane. The two blocks of a lane sit
+in consecutive banks, so every queue takes at most one push a cycle. The lanes
+are refused while any queue holds more than three entries, because five more
+beats may be past the ready decision. The drain has priority on a bank port,
+and the two lanes alternate when both wait.
+
+Timeout events take whichever lane's error port has no completion event. When
+both are busy they wait in an eight-entry FIFO and the lanes are held off
+until it is empty, so no event is dropped.
+
+``ebl_cpl_buf_order`` keeps the read slots in flops: per slot the ID, the
+chunk count, the finished count, an armed and an error bit, and a link to the
+next slot of its ID. A slot is ready when its chunks are all finished. A round
+robin over ready, armed slots at the head of their ID's list picks one a
+cycle, and the picked slot leaves its list in the next cycle.
+
+``ebl_cpl_buf_drain`` takes picked slots into a four-entry slot FIFO, walks
+the slot's tags in chunk order through the first-tag and next-tag link RAMs
+into a four-entry chunk FIFO, issues two blocks a cycle from different banks
+and returns R beats through a four-entry FIFO. A good chunk waits for its
+data, and a failed one only for its queued writes. Blocks outside the chunk
+and failed beats go out as zeros. Blocks, tags and the slot are freed after
+use, a tag with ``release_quarantine`` when it was retired before its
+terminating completion.
+
+``ebl_cpl_buf_icpl`` keeps one answer entry per internal tag and the 64-byte
+line of each in one RAM per lane. The lowest pending tag is answered first, to
+the walker or the invalidation unit by the tag's destination.
+
+The checker ``ebl_cpl_buf_chk`` asserts the following:
+
+* the lanes hold while refused, and R holds while refused
+* no bank write queue and no R FIFO is pushed when full
+* a block is queued and written once per allocation, the two blocks of a
+  piece lie in different banks, and the two blocks of a beat are read from
+  different banks
+* the drain reads a block only after its write and frees it with no write
+  queued
+* a tag is released only while allocated and not on both lanes in one cycle,
+  a context is written only for a free tag, and a slot is opened and freed
+  once
+* R bursts are not interleaved and RLAST falls on the burst length
+* contexts of a slot arrive in chunk order, and a piece continues the
+  completion of the lane or beat before it
+* the timeout event FIFO never overflows
+
+3.8 TLB
+-------
+
+The TLB answers a lookup in three stages: the request is registered, all
+``TLB_ENTRIES`` entries are compared in the compare stage, and the hit is
+selected and answered on lane 0 in the select stage, two cycles after the
+lookup. Entries are flops in ``ebl_tlb_array``. The page number bits below the
+page size are ignored in the compare (``vpn[3:0]`` for 64 KB and 2 MB pages,
+``vpn[8:4]`` for 2 MB pages). An entry replaced at the end of the compare
+cycle is answered from the copy saved at the install. The victim is the
+lowest free entry, else the leaf that the tree pseudo-LRU of ``ebl_tlb_plru``
+points at. The tree is updated by select-stage hits first and then by the
+install. An install drops any older entry that overlaps the new page in any
+size, so a lookup never hits two entries.
+
+``ebl_tlb_miss`` holds 16 entries, at most four per function, in the states
+``MISS_FREE``, ``MISS_NEED``, ``MISS_WALK`` and ``MISS_READY``. A miss on a
+page that already has a walk issued joins it as ``MISS_WALK``. A round robin
+over ``MISS_NEED`` entries whose function is not walker-busy issues walks, and
+every entry of the same page moves to ``MISS_WALK`` with it. A walk result is
+registered, installed and applied to parked misses. A result is stale when an
+invalidation in scope of its page, or a reset of its function, arrives with
+it or while it is installed, and its misses return to ``MISS_NEED``. A round
+robin over ``MISS_READY`` entries sends one wakeup a cycle on lane 1, with the
+epoch sampled in the delivery cycle.
+
+The checker ``ebl_tlb_chk`` asserts that lane 0 answers every lookup of a
+function not in reset, that lane 1 carries only hits or faults of parked
+descriptors, that a fault status comes with a fault code, that a walk is
+requested only for a function that is neither busy nor quiesced, that entries
+are unique and at most one hits, that a function holds at most four misses
+and is flagged full then, that a descriptor is parked at most once, and that
+no entry of a function survives its acknowledge.
+
+3.9 Context cache
+-----------------
+
+The cache holds 128 PASID-table entries in flops, keyed by function and PASID.
+A lookup is registered, compared and selected in one cycle because the key is
+26 bits, and answered two cycles after the request. An install is registered
+before it is written, because the walker forms it late in its cycle, so an
+invalidation in either cycle covers it. An install of an existing key rewrites
+that entry, else the lowest free entry is taken, else the entry under a
+pointer that moves past every victim. A function in reset takes no install.
+
+The checker ``ebl_ctx_cache_chk`` asserts that keys are unique, that every
+lookup is answered exactly two cycles later and every answer was requested,
+that nothing in scope of an invalidation survives it, a same-cycle install
+included, that no entry of a function survives its acknowledge, and that an
+install carries known values.
+
+3.10 Table walker
+-----------------
+
+``ebl_walker_slots`` holds twelve slots, eight for demand walks and four for
+prefetches, with at most two demand walks per function (``func_busy``). A
+walk request is registered before it takes a slot, because the TLB forms it
+late in its cycle. A slot steps through ``W_START``, ``W_LOOK``, ``W_CTX``,
+``W_PASID``, ``W_ADDR``, ``W_READ``, ``W_JOIN``, ``W_DONE`` and ``W_ABORT``.
+In the start step a round robin picks one slot a cycle and the caches are
+looked up in the next cycle:
+
+* a hit in ``ebl_walker_leaf`` (16 level-1 lines of eight PTEs) finishes the
+  walk
+* a leaf line already being read parks a demand walk in ``W_JOIN`` until a
+  line read finishes, and frees a prefetch slot
+* a hit in ``ebl_walker_upper`` (32 checked level-4, 3 and 2 pointers)
+  starts the read one level below the hit
+* otherwise the context cache is read, ``ebl_walker_pasid_line`` forms the
+  PASID-table line address (the base and PASID are registered ahead of the
+  58-bit add), and the walk reads from the root
+
+Each table read fetches one aligned 64-byte line through
+``ebl_walker_reader``, and ``ebl_walker_check`` checks the entry, the first
+failing check naming the fault. A slot becomes stale once an invalidation
+covers an entry it has read or the context it is fetching, and it restarts
+through ``W_ABORT`` after the reader lets go of the slot. Both caches replace
+the same key first, else the lowest free entry. The leaf buffer then evicts
+the oldest fill and the upper cache a rotating victim.
+
+The reader requests one internal tag at a time, demand walks first, and
+withdraws the request when its function enters reset or reaches its tag cap.
+Grants of the transmit source go into a four-entry FIFO, and a grant takes the
+lowest ready slot of its function. A completion is matched in the cycle it
+arrives, so an answered tag is never dropped afterwards.
+
+``ebl_walker_prefetch`` follows four streams of function, PASID and leaf line.
+Two demanded lines in a row open a window of four lines past the demanded
+one, and one whole line is prefetched at a time. Any invalidation of the
+stream's function, or its reset, stops the stream. ``ebl_walker_regs`` holds
+PASID_BASE and PASID_SIZE per function and answers in the next cycle.
+
+The checker ``ebl_walker_chk`` asserts that every answer belongs to an open
+walk, that a walk is taken only with room and for a function that is not
+busy, that a function has at most two open walks, that the acknowledge comes
+with no work of the function left, that a tag request respects the cap and
+reset, holds until its grant unless withdrawn for those reasons, is granted
+only while requested and names an aligned line, that no answered tag is
+dropped, that a grant hits a ready function, and that every table read is
+16 DWs at offset 0.
+
+3.11 Invalidation and fault unit
+--------------------------------
+
+``ebl_inval_regs`` holds the command and fault ring registers and registers
+the addressed function's fields before the response mux. ``ebl_inval_fetch``
+reads the line of each function's head command on an internal tag, chosen
+round robin over functions, into a line RAM of one 64-byte row per function.
+After a request is withdrawn no new one is made for four cycles, so a late
+grant is seen as stale and given back. Read requests wait in a four-entry
+send queue. A drop of a tag that is answered in the same cycle waits a cycle
+and the answer cancels it.
+
+``ebl_inval_exec`` picks one function a cycle round robin among those with a
+command in the fetched line, BME set and no command in execution, decodes the
+command and broadcasts the invalidation. The epoch bit of the function
+toggles with the broadcast. ``noncur_idle`` is trusted only four cycles after
+a flip, one cycle more than the lookup pipeline needs. A WAIT parks the
+function until the fence is idle and stays busy until its status write has
+been accepted or the ring is stopped.
+
+``ebl_inval_fault`` queues up to four records per function in a record RAM.
+A record that finds its function's queue full is dropped as an overflow,
+because holding ``fault.ready`` low would stall the faults of every function.
+Each record waits for the function's writes retired to reach the count
+recorded when the fault was taken. ``ebl_inval_txwr`` sends WAIT status writes
+and fault records through a four-entry output FIFO, with the DW or record
+repeated across the payload line. Interrupts of finished writes wait in an
+eight-entry queue, and a write is granted only while the queue has room for
+every interrupt in flight.
+
+The checker ``ebl_inval_chk`` asserts the following:
+
+* an invalidation and a WAIT completion happen only on a trusted idle
+  fence, and the epoch follows the flips
+* a function has at most one command in execution
+* the transmit sources are ready only with BME set and no reset, and their
+  requests, data and the interrupt hold while refused
+* FLT_TAIL advances only after a write and a record goes only into a free
+  slot
+* internal tags are above the DMA range, granted only while requested or
+  within four cycles of a withdrawal, owned when dropped, answered or read,
+  never dropped when answered in the same cycle, and at most one per function
+* no tag is owned when a reset is acknowledged
+* register responses match requests, and no queue overflows or underflows
+
+3.12 Transmit arbiter and packer
+--------------------------------
+
+Six sources feed the arbiter: DMA reads, DMA writes, walker reads, command
+ring reads, invalidation writes and MSI-X messages. ``ebl_tx_credit`` gates
+the posted and non-posted classes. A pick reserves the credits of the largest
+TLP it can become, and the accepted request gives back what it does not use.
+A class is open every cycle with room for two maximum TLPs, and with room for
+one only, the cycle after a pick of that class is skipped. A source is
+further masked when it was granted in the last cycle, when four of its grants
+wait for their request, or when the grant order FIFO is full.
+
+``ebl_tx_drr`` picks a function round robin among those with a
+non-negative deficit, or among all busy functions when none has one, and
+replenishes every deficit then. Inside the function a round robin per
+function picks the source. DMA reads and writes are charged their byte count
+and the other sources 64 bytes. Weights are DRR_WEIGHT, and an idle
+function is topped up only to its weight.
+
+Each grant pushes source, function and MPS into an eight-entry grant order
+FIFO. ``ebl_tx_packer`` takes the request of the head source, builds the
+header and rotates the payload from the address-aligned lines into TLP order.
+``ebl_tx_beat`` queues segments in a five-entry queue and forms beats. A beat
+is formed only when every segment it needs is queued. An MMIO completion
+takes the first free start segment, ahead of queued requests at a TLP
+boundary, when the completion credit gate is open.
+
+The checker ``ebl_tx_arb_chk`` asserts that the transmit stream holds while
+refused and keeps the segment rules of the Eboli-HIF Unit Interfaces
+document, section 2.2, that grants go to ready functions with BME set and no
+reset, at most one a cycle and never to one source in consecutive cycles,
+that at most four grants of a source wait, that requests follow grants and
+match the grant order, that one data port moves at a time, that completions
+pass only an open gate, that no credit limit is exceeded, that deficits stay
+between -2^18 and the largest weight, and that the in-flight counts do not
+wrap.
+
+4 Queues
+========
+
+The queues of the default build are listed below. All are ``ebl_sync_fifo``
+in flops unless stated otherwise.
+
+======================  ========================================  =============================
+Unit                    Queue                                     Depth
+======================  ========================================  =============================
+``ebl_rx_parser``       Host requests (pair queue)                16, two pushes a cycle
+``ebl_rx_parser``       Error events (pair queue)                 8, two pushes a cycle
+``ebl_mmio``            Posted requests                           16
+``ebl_mmio``            Non-posted requests                       16
+``ebl_mmio``            AXI AW and W                              2 each
+``ebl_mmio``            Doorbell index queue (RAM)                ``NF * 16`` rounded up to 2^n
+``ebl_mmio``            Forwarded doorbells                       4
+``ebl_msix``            Messages                                  4
+``ebl_err_log``         Events, one per source                    4 each
+``ebl_dma_req``         AR and AW skid buffers                    2 each
+``ebl_dma_req``         Rejected reads, rejected writes           4 each
+``ebl_dma_req``         Read and write requests in grant order    4 each
+``ebl_dma_req``         Write order (AW order for W)              16
+``ebl_dma_req``         Write payload jobs, payload lines         8, 2
+``ebl_dma_req``         Write faults                              4
+``ebl_dma_req``         B responses (flops array)                 256, three pushes a cycle
+``ebl_cpl_buf``         Bank write queues, per bank and lane      8 each, 16 queues
+``ebl_cpl_buf``         Timeout events                            8
+``ebl_cpl_buf``         Drain slots, chunks, R beats              4 each
+``ebl_tlb``             Miss buffer (flops)                       16, 4 per function
+``ebl_walker``          Transmit grants                           4
+``ebl_inval``           Ring read requests, write requests        4 each
+``ebl_inval``           Interrupts                                8
+``ebl_inval``           Fault records per function (RAM)          4
+``ebl_tx_arb``          Grant order                               8
+``ebl_tx_arb``          Transmit segments                         5
+======================  ========================================  =============================
+
+5 RAMs
 ======
 
-RAM wrappers map arrays above 4,096 bits to tiles of the platform's macros
-when ``EBL_RAM_MACROS`` is defined, and to flops otherwise. A single-port
-array uses the 256 x 256 or 64 x 256 RAM macro and a 1R1W array the 128 x 64
-or 64 x 64 register file. Both have one cycle of read latency. The RAMs of
-the default build are listed below.
+The RAM wrappers map an array whose depth is a multiple of 64 and whose size
+exceeds 4,096 bits to tiles of the platform's macros when ``EBL_RAM_MACROS``
+is defined, and to flops otherwise. A single-port array uses the 256 x 256 RAM
+macro when its depth is a multiple of 256 and the 64 x 256 macro otherwise. A
+1R1W array uses the 128 x 64 register file when its depth is a multiple of 128
+and the 64 x 64 register file otherwise. Width is padded to whole tiles. Both
+have one cycle of read latency, and the flop model of the 1R1W wrapper returns
+the old word on a read of the address being written.
 
-==========================  ========================  =======  ============================
-RAM                         Size                      Ports    Macro tiles
-==========================  ========================  =======  ============================
-Read data                   8 banks of 256 x 512      1RW      16 of 256 x 256
-Tag context (static)        576 entries per lane      1R1W     64 x 64 register files
-Read and write order slots  256 entries each          1R1W     128 x 64 register files
-Write data                  256 lines of 128 bytes    1RW      256 x 256
-Function queue descriptors  256 entries               1R1W     128 x 64 register files
-MSI-X tables                16 vectors per function   1RW      64 x 256 or flops
-Doorbell values             16 per function           1R1W     register files or flops
-==========================  ========================  =======  ============================
+The RAMs of the default build are listed below with their tiles.
 
-4 Budgets
+==============================  =======================  =====  ================================
+RAM                             Words x bits             Ports  Tiles
+==============================  =======================  =====  ================================
+Read data banks (8)             256 x 512 each           1RW    16 of 256 x 256
+Lane tag contexts (2)           576 x 121 each           1R1W   36 of 64 x 64
+Retire tag context              576 x 16                 1R1W   9 of 64 x 64
+Drain slot information          256 x 22                 1R1W   2 of 128 x 64
+Drain next-tag links            512 x 9                  1R1W   4 of 128 x 64
+Drain tag contexts              512 x 111                1R1W   8 of 128 x 64
+Drain first-tag links           256 x 9                  1R1W   flops
+Internal lines (2)              64 x 512 each            1R1W   16 of 64 x 64
+Descriptor head                 256 x 84                 1R1W   4 of 128 x 64
+Descriptor write information    256 x 24                 1R1W   2 of 128 x 64
+Translation results (2)         256 x 45 each            1R1W   4 of 128 x 64
+Lookup requests                 256 x 57                 1R1W   2 of 128 x 64
+Read issue links                512 x 9                  1R1W   4 of 128 x 64
+Read issue information          512 x 71                 1R1W   8 of 128 x 64
+Write lines (2 banks)           128 x 1024 each          1RW    16 of 64 x 256
+MSI-X table                     1024 x 96                1RW    4 of 256 x 256
+Doorbell values                 1024 x 32                1R1W   8 of 128 x 64
+Doorbell index queue            1024 x 10                1R1W   8 of 128 x 64
+Error headers (5)               64 x 128 each            1R1W   10 of 64 x 64
+Command lines                   64 x 512                 1R1W   8 of 64 x 64
+WAIT status                     64 x 99                  1R1W   2 of 64 x 64
+Fault records                   256 x 73                 1R1W   4 of 128 x 64
+==============================  =======================  =====  ================================
+
+The MSI-X table, the doorbell RAMs and the error header RAMs are sized by
+``NF`` rounded up to a power of two, so with ``NUM_VFS`` 0 they fall below the
+limit and are flops. With ``RDBUF_BYTES`` 32768 each read data bank has 64
+rows and maps to two 64 x 256 tiles. The TLB and context cache entries, the
+walker caches, the tag state, the descriptor, block and line bitmaps, the read
+slots and the B response queue are flops.
+
+6 Synthesis
+===========
+
+The figures below were measured by ``make synth`` at the default build and
+are taken from the synthesis README (``syn/README.rst``), which describes the
+setup. Area is in square micrometres with the macros, and slack in ps at the
+1,876 ps clock.
+
+=================  =========  =======  =====  ======
+Top                Cells      Area     Slack  Result
+=================  =========  =======  =====  ======
+``ebl_hif``        1,381,386  300,046  -278   fail
+``ebl_rx_parser``  26,261     3,957    28     pass
+``ebl_func_mgr``   3,981      564      819    pass
+``ebl_mmio``       24,840     7,949    4      pass
+``ebl_msix``       23,269     14,018   27     pass
+``ebl_err_log``    17,420     4,734    29     pass
+``ebl_dma_req``    517,769    96,653   -218   fail
+``ebl_cpl_buf``    448,726    126,363  -113   fail
+``ebl_tlb``        59,922     8,183    7      pass
+``ebl_ctx_cache``  54,608     7,799    11     pass
+``ebl_walker``     89,788     12,429   0      pass
+``ebl_inval``      63,233     11,998   38     pass
+``ebl_tx_arb``     47,737     6,804    41     pass
+=================  =========  =======  =====  ======
+
+The failing paths of ``ebl_dma_req`` run through the per-function tag
+accounting of ``ebl_dma_tags`` and through the tick subtraction that
+``ebl_dma_desc`` compares with the timeout before it updates ``head_xr``. The
+failing path of ``ebl_cpl_buf`` decodes the done tags of all lanes into the
+write enables of the dynamic tag state ``dyn_q``.
+
+7 Budgets
 =========
 
-The design is sized by the figures below.
+The design is sized by the figures below. The deadlines that follow from the
+tick are given in the Eboli-HIF Host Interface Specification, section 11.
 
 ====================================================  ===============================================
 Item                                                  Figure
@@ -127,7 +809,4 @@ Bytes in flight at 1.5 us plus 0.2 us internal        107 KB of the 128 KB buffe
 Tags in flight for that at 512 bytes                  209 of 512
 Sequential TLB-miss stream                            a 4 KB page every 35 cycles, four leaf lines
                                                       ahead cover 1,120 cycles against 800
-Completion timeout detection                          within T of acceptance, answer within 1,000
-                                                      cycles after
-Quarantine                                            at least 2T after issue
 ====================================================  ===============================================

@@ -63,7 +63,7 @@ The function manager registers ``cfg_*`` into ``link_up``, ``bme``, ``mps``,
 ``flr_req[f]`` and, for every function, when the link goes down. While it is
 high every unit refuses new work of *f* (AXI requests are answered SLVERR, host
 requests UR). When all ``flr_ack`` rows are set for *f*, the manager pulses
-``flr_done[f]`` and drops ``quiesce[f]`` in the next cycle.
+``flr_done[f]`` and drops ``quiesce[f]`` in the same cycle.
 
 4 Register bus (``ebl_reg_if``)
 ===============================
