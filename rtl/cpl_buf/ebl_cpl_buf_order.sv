@@ -156,29 +156,33 @@ module ebl_cpl_buf_order
       slot_done   <= '0;
       ready_q     <= '0;
     end else begin
-      for (int s = 0; s < RD_SLOTS; s++) begin
+      // sources that finish tags of one slot in one cycle add up
+      for (int e = 0; e < DONE_SRCS; e++) begin
         logic [DONE_CNT_W-1:0] hits;
 
         hits = '0;
-        for (int e = 0; e < DONE_SRCS; e++) begin
-          if (done[e] && done_slot[e] == SLOT_W'(s)) begin
+        for (int o = 0; o < DONE_SRCS; o++) begin
+          if (done[o] && done_slot[o] == done_slot[e]) begin
             hits = hits + 1'b1;
           end
         end
-
-        if (open_valid && open_slot == SLOT_W'(s)) begin
-          slot_armed[s] <= 1'b0;
-          slot_error[s] <= 1'b0;
-          slot_done[s]  <= '0;
-        end else begin
-          slot_done[s] <= slot_done[s] + 6'(hits);
+        if (done[e]) begin
+          slot_done[done_slot[e]] <= slot_done[done_slot[e]] + 6'(hits);
         end
-        if (arm_valid && arm_slot == SLOT_W'(s)) begin
-          slot_armed[s]  <= 1'b1;
-          slot_error[s]  <= arm_error;
-          slot_chunks[s] <= arm_error ? 6'd0 : arm_chunks;
-        end
+      end
 
+      if (open_valid) begin
+        slot_armed[open_slot] <= 1'b0;
+        slot_error[open_slot] <= 1'b0;
+        slot_done[open_slot]  <= '0;
+      end
+      if (arm_valid) begin
+        slot_armed[arm_slot]  <= 1'b1;
+        slot_error[arm_slot]  <= arm_error;
+        slot_chunks[arm_slot] <= arm_error ? 6'd0 : arm_chunks;
+      end
+
+      for (int s = 0; s < RD_SLOTS; s++) begin
         ready_q[s] <= slot_armed[s] && (slot_error[s] || slot_done[s] == slot_chunks[s]);
       end
     end

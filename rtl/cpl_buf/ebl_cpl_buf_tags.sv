@@ -84,7 +84,12 @@ module ebl_cpl_buf_tags
     output logic             [SEGS:0]             d_done_silent,
     output logic             [SEGS:0]             d_done_quarantine,
     output logic             [SEGS:0]             d_done_dest,
-    output logic             [SEGS:0][FUNC_W-1:0] d_done_func
+    output logic             [SEGS:0][FUNC_W-1:0] d_done_func,
+
+    // completion timeouts that took effect
+    output logic              d_timeout,
+    output logic [FUNC_W-1:0] d_timeout_func,
+    output logic [ TAG_W-1:0] d_timeout_tag
 );
 
   localparam int SOURCES = SEGS + 1;
@@ -117,21 +122,12 @@ module ebl_cpl_buf_tags
   tag_dyn_t [SEGS-1:0] b_dyn;
   tag_dyn_t            rb_dyn;
 
-  // The table is not a power of two deep, so the reads select by compare
-  // and a tag past the end reads as free.
+  // A tag past the end of the table reads as free.
   always_comb begin
-    b_dyn  = '0;
-    rb_dyn = '0;
-    for (int t = 0; t < CTX_DEPTH; t++) begin
-      for (int l = 0; l < SEGS; l++) begin
-        if (read_tag[l] == CTX_IDX_W'(t)) begin
-          b_dyn[l] = dyn_q[t];
-        end
-      end
-      if (read_retire_tag == CTX_IDX_W'(t)) begin
-        rb_dyn = dyn_q[t];
-      end
+    for (int l = 0; l < SEGS; l++) begin
+      b_dyn[l] = (32'(read_tag[l]) < CTX_DEPTH) ? dyn_q[read_tag[l]] : '0;
     end
+    rb_dyn = (32'(read_retire_tag) < CTX_DEPTH) ? dyn_q[read_retire_tag] : '0;
   end
 
   always_ff @(posedge clk) begin
@@ -215,8 +211,10 @@ module ebl_cpl_buf_tags
         ret_new.err   = 1'b1;
         ret_we        = 1'b1;
         ret_done      = 1'b1;
-      end else if (ret_cur.state == TAG_COMPLETE && !rc_internal) begin
-        // data already in, but the contract answers a retired chunk SLVERR
+      end else if (ret_cur.state == TAG_COMPLETE && !rc_internal && rc_reason == RET_FLR) begin
+        // A function reset answers a complete chunk SLVERR. A timeout of a
+        // complete tag is ignored, because every tag of a burst expires at
+        // the same age and the chunk keeps the outcome of its own read.
         ret_new.err = 1'b1;
         ret_we      = 1'b1;
       end
@@ -423,20 +421,18 @@ module ebl_cpl_buf_tags
         dyn_q[t] <= '0;
       end
     end else begin
-      for (int t = 0; t < CTX_DEPTH; t++) begin
-        for (int s = 0; s < SOURCES; s++) begin
-          if (src_we[s] && src_tag[s] == CTX_IDX_W'(t)) begin
-            dyn_q[t] <= src_val[s];
-          end
+      for (int s = 0; s < SOURCES; s++) begin
+        if (src_we[s]) begin
+          dyn_q[src_tag[s]] <= src_val[s];
         end
-        for (int l = 0; l < SEGS; l++) begin
-          if (release_now[l] && release_now_tag[l] == CTX_IDX_W'(t)) begin
-            dyn_q[t].state <= TAG_FREE;
-          end
+      end
+      for (int l = 0; l < SEGS; l++) begin
+        if (release_now[l]) begin
+          dyn_q[release_now_tag[l]].state <= TAG_FREE;
         end
-        if (ctx_valid && ctx_tag == CTX_IDX_W'(t)) begin
-          dyn_q[t] <= DYN_FRESH;
-        end
+      end
+      if (ctx_valid) begin
+        dyn_q[ctx_tag] <= DYN_FRESH;
       end
     end
   end
@@ -469,10 +465,12 @@ module ebl_cpl_buf_tags
       d_write     <= '0;
       d_err_valid <= '0;
       d_done      <= '0;
+      d_timeout   <= 1'b0;
     end else begin
       d_write     <= lane_write;
       d_err_valid <= lane_event;
       d_done      <= {lane_done, ret_done};
+      d_timeout   <= ret_done && (rc_reason == RET_TIMEOUT);
     end
   end
 
@@ -486,6 +484,8 @@ module ebl_cpl_buf_tags
       d_err_hdr[l]  <= c_raw_hdr[l];
     end
 
+    d_timeout_func                <= rc_func;
+    d_timeout_tag                 <= TAG_W'(rc_tag);
     d_done_internal[SRC_RETIRE]   <= rc_internal;
     d_done_slot[SRC_RETIRE]       <= rc_slot;
     d_done_itag[SRC_RETIRE]       <= rc_tag[ITAG_W-1:0];

@@ -55,9 +55,11 @@ module ebl_dma_desc
     input  logic              rd_engine_free,
     input  logic              rd_pop,
     input  logic              rd_return,
+    input  logic              rd_yield,
     input  logic [FUNC_W-1:0] rd_done_func,
     input  logic [    NF-1:0] rd_unblock,
     output logic              rd_pick_valid,
+    output logic              rd_urgent_wait,
 
     // write head to the write engine
     input  logic [NF-1:0] wr_idle,
@@ -311,6 +313,8 @@ module ebl_dma_desc
   logic [    NF-1:0] rd_blocked;
   logic [    NF-1:0] wr_busy;
   logic [    NF-1:0] rd_cand;
+  logic [    NF-1:0] rd_urgent;
+  logic [    NF-1:0] rd_req;
   logic [    NF-1:0] wr_cand;
   logic              rd_gnt_valid;
   logic [FUNC_W-1:0] rd_gnt_idx;
@@ -336,10 +340,16 @@ module ebl_dma_desc
                 || ((tick_count - head_stamp[WR][f]) >= TICK_CNT_W'(TIMEOUT_TICKS));
       rd_cand[f] = (count[RD][f] != '0) && !rd_busy[f]
                 && (head_xr[RD][f] || urgent_rd) && (!rd_blocked[f] || urgent_rd);
+      rd_urgent[f] = rd_cand[f] && urgent_rd;
       wr_cand[f] = (count[WR][f] != '0) && !wr_busy[f] && wr_idle[f]
                 && head_dd[WR][f] && (head_xr[WR][f] || urgent_wr);
     end
   end
+
+  // Heads past their deadline go first, and a read waiting for buffer space
+  // gives the engine up to them, so that no head answers late.
+  assign rd_urgent_wait = |rd_urgent;
+  assign rd_req = rd_urgent_wait ? rd_urgent : rd_cand;
 
   // unused outputs of the library block are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -348,7 +358,7 @@ module ebl_dma_desc
   ) u_rd_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (rd_cand),
+      .req      (rd_req),
       .advance  (take_rd),
       .gnt      (),
       .gnt_valid(rd_gnt_valid),
@@ -409,7 +419,7 @@ module ebl_dma_desc
       if (wr_pick_valid) begin
         wr_busy[fi(pick_func)] <= 1'b0;
       end
-      if (rd_pop || rd_return) begin
+      if (rd_pop || rd_return || rd_yield) begin
         rd_busy[fi(rd_done_func)] <= 1'b0;
       end
       rd_blocked <= rd_blocked & ~rd_unblock;

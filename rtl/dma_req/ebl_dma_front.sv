@@ -283,32 +283,22 @@ module ebl_dma_front
       if (slot_free_valid) begin
         slot_map[slot_free] <= 1'b1;
       end
-      for (int i = 0; i < 256; i++) begin
-        logic inc;
-        logic dec;
-        inc = ar_take && ar.id == DMA_ID_W'(i);
-        dec = slot_free_valid && slot_id[slot_free] == DMA_ID_W'(i);
-        if (inc && !dec) begin
-          rd_id_count[i] <= rd_id_count[i] + 1'b1;
-        end else if (dec && !inc) begin
-          rd_id_count[i] <= rd_id_count[i] - 1'b1;
-        end
+      if (ar_take && !(slot_free_valid && slot_id[slot_free] == ar.id)) begin
+        rd_id_count[ar.id] <= rd_id_count[ar.id] + 1'b1;
+      end
+      if (slot_free_valid && !(ar_take && slot_id[slot_free] == ar.id)) begin
+        rd_id_count[slot_id[slot_free]] <= rd_id_count[slot_id[slot_free]] - 1'b1;
       end
 
       // write ID owners and outstanding writes
       if (aw_take) begin
         wr_id_func[aw.id] <= aw_func;
       end
-      for (int i = 0; i < 256; i++) begin
-        logic inc;
-        logic dec;
-        inc = aw_take && aw.id == DMA_ID_W'(i);
-        dec = bdone_valid && bdone_id == DMA_ID_W'(i);
-        if (inc && !dec) begin
-          wr_id_count[i] <= wr_id_count[i] + 1'b1;
-        end else if (dec && !inc) begin
-          wr_id_count[i] <= wr_id_count[i] - 1'b1;
-        end
+      if (aw_take && !(bdone_valid && bdone_id == aw.id)) begin
+        wr_id_count[aw.id] <= wr_id_count[aw.id] + 1'b1;
+      end
+      if (bdone_valid && !(aw_take && bdone_id == aw.id)) begin
+        wr_id_count[bdone_id] <= wr_id_count[bdone_id] - 1'b1;
       end
       wr_out     <= wr_out + 9'(aw_take) - 9'(bdone_valid);
       reject_out <= reject_out + 3'(aw_take && aw_reject) - 3'(bdone_valid && bdone_reject);

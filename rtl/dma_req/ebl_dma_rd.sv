@@ -34,6 +34,8 @@ module ebl_dma_rd
     output logic                  engine_free,
     output logic                  rd_pop,
     output logic                  rd_return,
+    output logic                  rd_yield,
+    input  logic                  urgent_wait,
     output logic [    FUNC_W-1:0] rd_func,
 
     // tag and block pools
@@ -248,6 +250,7 @@ module ebl_dma_rd
   always_comb begin
     rd_pop     = 1'b0;
     rd_return  = 1'b0;
+    rd_yield   = 1'b0;
     rsv_commit = 1'b0;
     if (state == RS_EVAL) begin
       if (bad) begin
@@ -257,6 +260,8 @@ module ebl_dma_rd
       end else if (pool_ok) begin
         rd_pop     = 1'b1;
         rsv_commit = 1'b1;
+      end else if (urgent_wait) begin
+        rd_yield = 1'b1;
       end
     end
   end
@@ -287,7 +292,7 @@ module ebl_dma_rd
               error_arm <= 1'b1;
               state     <= RS_IDLE;
             end
-          end else if (rd_return) begin
+          end else if (rd_return || rd_yield) begin
             state <= RS_IDLE;
           end else if (rsv_commit) begin
             state       <= RS_CHUNK;

@@ -259,6 +259,8 @@ module ebl_dma_req
   logic                              rd_engine_free;
   logic                              rd_pop;
   logic                              rd_return;
+  logic                              rd_yield;
+  logic                              rd_urgent_wait;
   logic [    FUNC_W-1:0]             rd_done_func;
   logic [        NF-1:0]             tags_freed;
   logic                              rd_pick_valid;
@@ -315,6 +317,8 @@ module ebl_dma_req
       .rd_engine_free (rd_engine_free),
       .rd_pop         (rd_pop),
       .rd_return      (rd_return),
+      .rd_yield       (rd_yield),
+      .rd_urgent_wait (rd_urgent_wait),
       .rd_done_func   (rd_done_func),
       .rd_unblock     (tags_freed | {NF{quota_write}}),
       .rd_pick_valid  (rd_pick_valid),
@@ -376,7 +380,6 @@ module ebl_dma_req
       .tick_count    (tick_count),
       .reset_quar    (reset_quar),
       .quiesce       (func.quiesce),
-      .rid           (func.rid),
       .rsv_commit    (rsv_commit),
       .rsv_func      (rd_done_func),
       .rsv_tags      (rsv_tags),
@@ -416,10 +419,6 @@ module ebl_dma_req
       .fence_dec     (tag_fence_dec),
       .fence_func    (tag_fence_func),
       .fence_epoch   (tag_fence_epoch),
-      .err_valid     (err.valid),
-      .err_func      (err.func),
-      .err_code      (err.code),
-      .err_hdr       (err.hdr),
       .tags_used     (tags_used),
       .blocks_used   (blocks_used),
       .tags_busy     (tags_busy),
@@ -432,6 +431,13 @@ module ebl_dma_req
   assign itag_inval.gnt       = int_gnt[1];
   assign itag_inval.gnt_tag   = int_gnt_tag;
   assign itag_inval.func_full = int_func_full;
+
+  // Completion timeouts are logged by the buffer, which alone knows whether
+  // the tag's terminating completion arrived first.
+  assign err.valid            = 1'b0;
+  assign err.func             = '0;
+  assign err.code             = ERR_NONE;
+  assign err.hdr              = '0;
 
   ebl_dma_blk #(
       .BLK_NUM (BLK_NUM),
@@ -495,6 +501,8 @@ module ebl_dma_req
       .engine_free     (rd_engine_free),
       .rd_pop          (rd_pop),
       .rd_return       (rd_return),
+      .rd_yield        (rd_yield),
+      .urgent_wait     (rd_urgent_wait),
       .rd_func         (rd_done_func),
       .tags_used       (tags_used),
       .blocks_used     (blocks_used),

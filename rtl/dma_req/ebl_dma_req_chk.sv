@@ -30,16 +30,19 @@ module ebl_dma_req_chk
     input logic [   8:0]      wline_rsv_total,
 
     // tags
-    input logic           tag_alloc,
-    input logic           tag_alloc_found,
-    input logic           tag_alloc_free,
-    input logic           int_take,
-    input logic           int_tag_free,
-    input logic           rsv_commit,
-    input logic [TAG_W:0] dtag_avail,
-    input logic [    5:0] rsv_tags,
-    input logic           retire_valid,
-    input logic           retire_free,
+    input logic                tag_alloc,
+    input logic                tag_alloc_found,
+    input logic                tag_alloc_free,
+    input logic                int_take,
+    input logic                int_tag_free,
+    input logic                rsv_commit,
+    input logic [TAG_W:0]      dtag_avail,
+    input logic [    5:0]      rsv_tags,
+    input logic                retire_valid,
+    input logic                retire_free,
+    input logic                alloc_in_lane,
+    input logic                int_in_lane,
+    input logic [ NF-1:0][3:0] int_used,
 
     // blocks
     input logic [     2:0]               blk_alloc_num,
@@ -134,6 +137,18 @@ module ebl_dma_req_chk
   a_retire_live :
   assert property (retire_valid |-> !retire_free);
 
+  // a tag is never handed out while a retire for it is still on its way
+  a_alloc_lane :
+  assert property (tag_alloc |-> !alloc_in_lane);
+  a_int_lane :
+  assert property (int_take |-> !int_in_lane);
+
+  // internal tags of a function never exceed the cap
+  for (genvar f = 0; f < NF; f++) begin : g_int_cap
+    a_int_cap :
+    assert property (int_used[f] <= 4'(INT_TAG_CAP));
+  end
+
   // ==========================================================================
   // Blocks
   // ==========================================================================
@@ -216,6 +231,9 @@ bind ebl_dma_req ebl_dma_req_chk #(
     .rsv_tags(rsv_tags),
     .retire_valid(u_tags.retire_found),
     .retire_free(u_tags.state[u_tags.retire_pick] == 2'd0),
+    .alloc_in_lane(u_tags.retire_lane[$clog2(NUM_TAGS+ebl_pkg::INT_TAGS)'(u_tags.alloc_tag)]),
+    .int_in_lane(u_tags.retire_lane[NUM_TAGS+int'(u_tags.int_index)]),
+    .int_used(u_tags.int_used),
     .blk_alloc_num(blk_alloc_num),
     .blk_alloc_ok(u_blk.alloc_ok),
     .free_valid(rdctx.free_valid),

@@ -11,10 +11,9 @@ module ebl_dma_tags
     input logic clk,
     input logic rst_n,
 
-    input logic [TICK_CNT_W-1:0]            tick_count,
-    input logic                             reset_quar,
-    input logic [        NF-1:0]            quiesce,
-    input logic [        NF-1:0][RID_W-1:0] rid,
+    input logic [TICK_CNT_W-1:0] tick_count,
+    input logic                  reset_quar,
+    input logic [        NF-1:0] quiesce,
 
     // whole-burst reservation
     input  logic              rsv_commit,
@@ -73,12 +72,6 @@ module ebl_dma_tags
     output logic [SEGS-1:0][FUNC_W-1:0] fence_func,
     output logic [SEGS-1:0]             fence_epoch,
 
-    // completion timeout events
-    output logic                       err_valid,
-    output logic          [FUNC_W-1:0] err_func,
-    output ebl_err_code_e              err_code,
-    output logic          [ HDR_W-1:0] err_hdr,
-
     // per-function usage
     output logic [NF-1:0][TAG_W-1:0] tags_used,
     output logic [NF-1:0][     12:0] blocks_used,
@@ -106,9 +99,10 @@ module ebl_dma_tags
   logic        [    TAGS-1:0]                 retired;
   logic        [    TAGS-1:0]                 pending;
   logic        [    TAGS-1:0]                 listed;
+  logic        [    TAGS-1:0]                 held;
   ebl_retire_e [    TAGS-1:0]                 reason;
   logic        [    TAGS-1:0][    FUNC_W-1:0] owner;
-  logic        [    TAGS-1:0][TICK_CNT_W-1:0] accept_stamp;
+  logic        [NUM_TAGS-1:0][TICK_CNT_W-1:0] accept_stamp;
   logic        [    TAGS-1:0][TICK_CNT_W-1:0] issue_stamp;
   logic        [NUM_TAGS-1:0]                 epoch;
   logic        [NUM_TAGS-1:0][           3:0] nblocks;
@@ -149,13 +143,12 @@ module ebl_dma_tags
   logic                alloc_found;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    for (int t = 0; t < NUM_TAGS; t++) begin
-      dma_free[t] = (state[t] == TS_FREE);
-    end
-    for (int i = 0; i < INT_TAGS; i++) begin
-      int_free[i] = (state[NUM_TAGS+i] == TS_FREE);
-    end
+  for (genvar t = 0; t < NUM_TAGS; t++) begin : g_dma_free
+    assign dma_free[t] = (state[t] == TS_FREE);
+  end
+
+  for (genvar i = 0; i < INT_TAGS; i++) begin : g_int_free
+    assign int_free[i] = (state[NUM_TAGS+i] == TS_FREE);
   end
 
   ebl_ffs2 #(
@@ -181,19 +174,26 @@ module ebl_dma_tags
   // Internal allocation
   // ==========================================================================
 
-  logic [      1:0] int_busy;
-  logic             int_prio;
-  logic             int_take;
-  logic             int_user;
-  logic [TAG_W-1:0] int_tag;
-  logic [      1:0] int_gnt_next;
+  logic [      1:0]             int_busy;
+  logic [      1:0][FUNC_W-1:0] int_busy_func;
+  logic [      1:0]             int_at_cap;
+  logic [      1:0]             int_ready;
+  logic                         int_prio;
+  logic                         int_take;
+  logic                         int_user;
+  logic [TAG_W-1:0]             int_tag;
+  logic [      1:0]             int_gnt_next;
+  logic [   NF-1:0][ICNT_W-1:0] int_used;
 
+  // The cap counts tags taken but not yet granted, so a request of the
+  // other user waits here until the grant.
   always_comb begin
-    int_user = 1'b0;
-    if (int_req_valid[1] && !int_busy[1] && (int_prio || !(int_req_valid[0] && !int_busy[0]))) begin
-      int_user = 1'b1;
+    for (int u = 0; u < 2; u++) begin
+      int_at_cap[u] = (int_used[fi(int_req_func[u])] >= ICNT_W'(INT_TAG_CAP));
+      int_ready[u]  = int_req_valid[u] && !int_busy[u] && !int_at_cap[u];
     end
-    int_take = int_req_valid[int_user] && !int_busy[int_user] && int_found && !reset_quar;
+    int_user = int_ready[1] && (int_prio || !int_ready[0]);
+    int_take = int_ready[int_user] && int_found && !reset_quar;
     int_tag  = TAG_W'(NUM_TAGS) + TAG_W'(int_index);
   end
 
@@ -209,9 +209,10 @@ module ebl_dma_tags
       int_gnt       <= int_gnt_next;
       int_gnt_next  <= '0;
       if (int_take) begin
-        int_busy[int_user]     <= 1'b1;
-        int_prio               <= !int_user;
-        int_gnt_next[int_user] <= 1'b1;
+        int_busy[int_user]      <= 1'b1;
+        int_busy_func[int_user] <= int_req_func[int_user];
+        int_prio                <= !int_user;
+        int_gnt_next[int_user]  <= 1'b1;
       end
       for (int u = 0; u < 2; u++) begin
         if (int_gnt[u]) begin
@@ -239,6 +240,7 @@ module ebl_dma_tags
 
   logic [FUNC_W-1:0] sweep_func;
   logic              sweep_on;
+  logic [  TAGS-1:0] retire_lane;
   logic [  TAGS-1:0] live;
   logic [  TAGS-1:0] expired;
   logic [  TAGS-1:0] swept;
@@ -258,18 +260,22 @@ module ebl_dma_tags
 
   assign sweep_on = quiesce[fi(sweep_func)];
 
-  always_comb begin
-    for (int t = 0; t < TAGS; t++) begin
-      live[t] = (state[t] == TS_RSV || state[t] == TS_SENT) && !retired[t] && !pending[t];
-      if (t < NUM_TAGS) begin
-        expired[t] = live[t] && (age(tick_count, accept_stamp[t]) >= TICK_CNT_W'(TIMEOUT_TICKS));
-      end else begin
-        expired[t] = live[t] && (age(tick_count, issue_stamp[t]) >= TICK_CNT_W'(TIMEOUT_TICKS));
-      end
-      swept[t] = live[t] && sweep_on && (owner[t] == sweep_func);
-      quar_done[t] = (state[t] == TS_QUAR) && !listed[t] &&
-          (age(tick_count, issue_stamp[t]) >= TICK_CNT_W'(QUAR_TICKS));
+  for (genvar t = 0; t < TAGS; t++) begin : g_deadline
+    logic [TICK_CNT_W-1:0] since;
+    logic [TICK_CNT_W-1:0] since_issue;
+
+    assign since_issue = age(tick_count, issue_stamp[t]);
+    if (t < NUM_TAGS) begin : g_dma
+      assign since = age(tick_count, accept_stamp[t]);
+    end else begin : g_int
+      assign since = since_issue;
     end
+
+    assign live[t] = (state[t] == TS_RSV || state[t] == TS_SENT) && !retired[t] && !pending[t];
+    assign expired[t] = live[t] && (since >= TICK_CNT_W'(TIMEOUT_TICKS));
+    assign swept[t] = live[t] && sweep_on && (owner[t] == sweep_func);
+    assign quar_done[t] = (state[t] == TS_QUAR) && !listed[t] &&
+        (held[t] ? !retire_lane[t] : (since_issue >= TICK_CNT_W'(QUAR_TICKS)));
   end
 
   logic             retire_found;
@@ -316,11 +322,16 @@ module ebl_dma_tags
   // ==========================================================================
 
   logic [SEGS-1:0] release_free;
+  logic [SEGS-1:0] release_hold;
 
+  // A tag whose retire is still on its way to the buffer is held back from
+  // the free pool until the retire has passed, so that the retire cannot
+  // reach a new owner of the tag.
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
+      release_hold[s] = retire_lane[ti(release_tag[s])];
       release_free[s] = release_valid[s] && (state[ti(release_tag[s])] == TS_SENT) &&
-          !release_quar[s] && !listed[ti(release_tag[s])];
+          !release_quar[s] && !listed[ti(release_tag[s])] && !release_hold[s];
     end
   end
 
@@ -332,6 +343,7 @@ module ebl_dma_tags
       retired <= '0;
       pending <= '0;
       listed  <= '0;
+      held    <= '0;
     end else begin
       for (int t = 0; t < TAGS; t++) begin
         // deadlines and resets
@@ -347,13 +359,14 @@ module ebl_dma_tags
       // flush from the issue list and drops by internal users
       if (flush_valid) begin
         listed[ti(flush_tag)] <= 1'b0;
-        if (live[ti(flush_tag)]) begin
+        if (live[ti(flush_tag)] && !releasing[ti(flush_tag)]) begin
           pending[ti(flush_tag)] <= 1'b1;
           reason[ti(flush_tag)]  <= RET_FLR;
         end
       end
       for (int u = 0; u < 2; u++) begin
-        if (int_drop_valid[u] && live[ti(int_drop_tag[u])]) begin
+        // a drop of a tag answered in this cycle or earlier is ignored
+        if (int_drop_valid[u] && live[ti(int_drop_tag[u])] && !releasing[ti(int_drop_tag[u])]) begin
           pending[ti(int_drop_tag[u])] <= 1'b1;
           reason[ti(int_drop_tag[u])]  <= RET_STALE;
         end
@@ -385,23 +398,25 @@ module ebl_dma_tags
           pending[ti(release_tag[s])] <= 1'b0;
           retired[ti(release_tag[s])] <= 1'b0;
           state[ti(release_tag[s])]   <= release_free[s] ? TS_FREE : TS_QUAR;
+          held[ti(release_tag[s])]    <= release_hold[s] && !release_quar[s];
         end
       end
       if (qexit_found) begin
         state[ti(qexit_tag)] <= TS_FREE;
+        held[ti(qexit_tag)]  <= 1'b0;
       end
 
       // allocation
       if (alloc_valid) begin
-        state[ti(alloc_tag)]           <= TS_RSV;
-        listed[ti(alloc_tag)]          <= 1'b1;
-        retired[ti(alloc_tag)]         <= 1'b0;
-        pending[ti(alloc_tag)]         <= 1'b0;
-        owner[ti(alloc_tag)]           <= alloc_func;
-        accept_stamp[ti(alloc_tag)]    <= alloc_stamp;
-        issue_stamp[ti(alloc_tag)]     <= tick_count;
-        epoch[alloc_tag[DTAG_W-1:0]]   <= alloc_epoch;
-        nblocks[alloc_tag[DTAG_W-1:0]] <= alloc_blocks;
+        state[ti(alloc_tag)]                <= TS_RSV;
+        listed[ti(alloc_tag)]               <= 1'b1;
+        retired[ti(alloc_tag)]              <= 1'b0;
+        pending[ti(alloc_tag)]              <= 1'b0;
+        owner[ti(alloc_tag)]                <= alloc_func;
+        accept_stamp[alloc_tag[DTAG_W-1:0]] <= alloc_stamp;
+        issue_stamp[ti(alloc_tag)]          <= tick_count;
+        epoch[alloc_tag[DTAG_W-1:0]]        <= alloc_epoch;
+        nblocks[alloc_tag[DTAG_W-1:0]]      <= alloc_blocks;
       end
       if (int_take) begin
         state[ti(int_tag)]       <= TS_SENT;
@@ -414,35 +429,44 @@ module ebl_dma_tags
   end
 
   // ==========================================================================
-  // Retire lane and timeout events
+  // Retire lane
   // ==========================================================================
+
+  // The buffer applies a retire RETIRE_LATENCY cycles after it leaves here.
+  localparam int RETIRE_LATENCY = 3;
+
+  logic [RETIRE_LATENCY-1:0]            lane_valid;
+  logic [RETIRE_LATENCY-1:0][TAG_W-1:0] lane_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       retire_valid <= 1'b0;
-      err_valid    <= 1'b0;
+      lane_valid   <= '0;
     end else begin
       retire_valid <= retire_found;
-      err_valid    <= retire_found && (reason[ti(retire_pick)] == RET_TIMEOUT);
+      lane_valid   <= {lane_valid[RETIRE_LATENCY-2:0], retire_valid};
     end
   end
-
-  logic [31:0] hdr_dw0;
-  logic [31:0] hdr_dw1;
 
   always_ff @(posedge clk) begin
     if (retire_found) begin
       retire_tag    <= retire_pick;
       retire_reason <= reason[ti(retire_pick)];
-      err_func      <= owner[ti(retire_pick)];
     end
+    lane_tag <= {lane_tag[RETIRE_LATENCY-2:0], retire_tag};
   end
 
-  // logged header: a 4-DW memory read with the tag and requester ID
-  assign hdr_dw0  = {FMT_4DW_NODATA, TYPE_MEM, retire_tag[9], 3'b000, retire_tag[8], 19'd0};
-  assign hdr_dw1  = {rid[fi(err_func)], retire_tag[7:0], 8'h00};
-  assign err_hdr  = {64'd0, hdr_dw1, hdr_dw0};
-  assign err_code = ERR_CPL_TIMEOUT;
+  always_comb begin
+    retire_lane = '0;
+    if (retire_valid) begin
+      retire_lane[ti(retire_tag)] = 1'b1;
+    end
+    for (int k = 0; k < RETIRE_LATENCY; k++) begin
+      if (lane_valid[k]) begin
+        retire_lane[ti(lane_tag[k])] = 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Fence counts
@@ -471,7 +495,6 @@ module ebl_dma_tags
   // ==========================================================================
 
   logic [ NF-1:0][ TAG_W-1:0] tags_live;
-  logic [ NF-1:0][ICNT_W-1:0] int_used;
   logic [ NF-1:0][ICNT_W-1:0] int_live;
   logic [TAG_W:0]             dma_freed;
 
@@ -555,10 +578,19 @@ module ebl_dma_tags
     end
   end
 
+  // A tag taken but not yet granted is left out of the full flag, so that
+  // the user holds its request until the grant.
   always_comb begin
     for (int f = 0; f < NF; f++) begin
+      logic [ICNT_W-1:0] granted;
+      granted = int_used[f];
+      for (int u = 0; u < 2; u++) begin
+        if (int_busy[u] && int_busy_func[u] == FUNC_W'(f)) begin
+          granted = granted - 1'b1;
+        end
+      end
       tags_busy[f]     = (tags_live[f] != '0) || (int_live[f] != '0);
-      int_func_full[f] = (int_used[f] >= ICNT_W'(INT_TAG_CAP));
+      int_func_full[f] = (granted >= ICNT_W'(INT_TAG_CAP));
     end
   end
 

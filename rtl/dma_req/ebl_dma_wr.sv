@@ -133,45 +133,47 @@ module ebl_dma_wr
   localparam int FLT_W = FUNC_W + PASID_W + VA_W + 4;
   localparam int MREQ_W = FUNC_W + PA_W + LEN_W + 8 + 1 + COOKIE_W;
 
-  wr_mode_e   [       NF-1:0]               mode;
-  logic       [       NF-1:0][   PFN_W-1:0] pfn;
-  logic       [       NF-1:0]               ns;
-  logic       [       NF-1:0][        11:0] cur;
-  logic       [       NF-1:0][        11:0] last_byte;
-  logic       [       NF-1:0][DMA_ID_W-1:0] wid;
-  logic       [       NF-1:0]               epoch;
-  logic       [       NF-1:0]               counted;
-  logic       [       NF-1:0][         5:0] mwr_left;
-  logic       [       NF-1:0]               first_pending;
-  logic       [       NF-1:0][ WLINE_W-1:0] first_line;
-  logic       [       NF-1:0][         5:0] nlines;
-  logic       [       NF-1:0][         3:0] shift;
-  logic       [       NF-1:0][         7:0] mwr_out;
+  wr_mode_e   [       NF-1:0]                 mode;
+  logic       [       NF-1:0][     PFN_W-1:0] pfn;
+  logic       [       NF-1:0]                 ns;
+  logic       [       NF-1:0][          11:0] cur;
+  logic       [       NF-1:0][          11:0] last_byte;
+  logic       [       NF-1:0][  DMA_ID_W-1:0] wid;
+  logic       [       NF-1:0]                 epoch;
+  logic       [       NF-1:0]                 counted;
+  logic       [       NF-1:0][           5:0] mwr_left;
+  logic       [       NF-1:0]                 first_pending;
+  logic       [       NF-1:0][TICK_CNT_W-1:0] stamp;
+  logic       [       NF-1:0]                 late;
+  logic       [       NF-1:0][   WLINE_W-1:0] first_line;
+  logic       [       NF-1:0][           5:0] nlines;
+  logic       [       NF-1:0][           3:0] shift;
+  logic       [       NF-1:0][           7:0] mwr_out;
 
   // ==========================================================================
   // Activation of a picked head
   // ==========================================================================
 
-  logic       [     VA_W-1:0]               va;
-  logic       [  PASID_W-1:0]               pasid;
-  logic       [AXI_LEN_W-1:0]               len;
-  logic       [ DMA_ID_W-1:0]               id;
-  logic       [    PFN_W-1:0]               x_pfn;
-  logic                                     x_ns;
-  ebl_fault_e                               x_fault;
-  logic       [  WLINE_W-1:0]               w_first;
-  logic       [          6:0]               w_start;
-  logic       [          6:0]               w_end;
-  logic                                     w_serr;
-  logic                                     w_lines;
-  logic                                     bad;
-  logic       [         11:0]               act_start;
-  logic       [         11:0]               act_last;
-  logic       [          3:0]               act_shift;
-  logic       [          5:0]               act_count;
-  logic                                     fault_push;
-  logic                                     fault_room;
-  logic       [          2:0]               fault_count;
+  logic       [     VA_W-1:0]                 va;
+  logic       [  PASID_W-1:0]                 pasid;
+  logic       [AXI_LEN_W-1:0]                 len;
+  logic       [ DMA_ID_W-1:0]                 id;
+  logic       [    PFN_W-1:0]                 x_pfn;
+  logic                                       x_ns;
+  ebl_fault_e                                 x_fault;
+  logic       [  WLINE_W-1:0]                 w_first;
+  logic       [          6:0]                 w_start;
+  logic       [          6:0]                 w_end;
+  logic                                       w_serr;
+  logic                                       w_lines;
+  logic                                       bad;
+  logic       [         11:0]                 act_start;
+  logic       [         11:0]                 act_last;
+  logic       [          3:0]                 act_shift;
+  logic       [          5:0]                 act_count;
+  logic                                       fault_push;
+  logic                                       fault_room;
+  logic       [          2:0]                 fault_count;
 
   assign {va, pasid, len, id} = pick_data;
   assign {x_pfn, x_ns, x_fault} = pick_xres;
@@ -270,10 +272,12 @@ module ebl_dma_wr
       done_last[s] = done[s] && done_ck[s].last;
     end
     for (int f = 0; f < NF; f++) begin
-      abort[f]    = (mode[f] == WM_SEND) && (!bme[f] || quiesce[f])
+      late[f] = ((tick_count - stamp[f]) >= TICK_CNT_W'(TIMEOUT_TICKS));
+      abort[f]    = (mode[f] == WM_SEND) && (!bme[f] || quiesce[f] || late[f])
                  && !(gnt && gnt_func == FUNC_W'(f)) && !(g1_valid && g1_func == FUNC_W'(f));
       slv_cand[f] = (mode[f] == WM_SLVERR) && (mwr_out[f] == '0);
-      rdy[f] = (mode[f] == WM_SEND) && (mwr_left[f] != '0) && bme[f] && !quiesce[f] && job_room;
+      rdy[f] = (mode[f] == WM_SEND) && (mwr_left[f] != '0) && bme[f] && !quiesce[f] && !late[f]
+            && job_room;
       wr_idle[f] = (mode[f] == WM_IDLE) && fault_room;
       wr_busy[f] = (mode[f] != WM_IDLE) || (mwr_out[f] != '0);
     end
@@ -317,6 +321,7 @@ module ebl_dma_wr
           counted[f]       <= pick_counted;
           mwr_left[f]      <= act_count;
           first_pending[f] <= 1'b1;
+          stamp[f]         <= pick_stamp;
           first_line[f]    <= w_first;
           nlines[f]        <= w_lines ? 6'(len) + 6'd1 : 6'd0;
           shift[f]         <= act_shift;
@@ -335,7 +340,8 @@ module ebl_dma_wr
           first_pending[f] <= 1'b0;
         end
 
-        // a write cut off by BME or reset drains its remaining lines
+        // A write cut off by BME, reset or its deadline drains its remaining
+        // lines. The deadline covers a write held at the link by credits.
         if (abort[f]) begin
           mode[f]   <= WM_SLVERR;
           nlines[f] <= 6'((last_byte[f] >> 7) - (cur[f] >> 7)) + 6'd1;

@@ -90,11 +90,9 @@ module ebl_dma_xsched
   logic    [DESC_NUM-1:0]             dead;
   logic    [DESC_NUM-1:0][DESC_W-1:0] unext;
 
-  always_comb begin
-    for (int d = 0; d < DESC_NUM; d++) begin
-      x_done[d] = (xstate[d] == XS_DONE);
-      x_idle[d] = (xstate[d] == XS_NONE) || (xstate[d] == XS_DONE);
-    end
+  for (genvar d = 0; d < DESC_NUM; d++) begin : g_xflags
+    assign x_done[d] = (xstate[d] == XS_DONE);
+    assign x_idle[d] = (xstate[d] == XS_NONE) || (xstate[d] == XS_DONE);
   end
 
   // ==========================================================================
@@ -272,10 +270,8 @@ module ebl_dma_xsched
   logic                cancel_found;
   logic [  DESC_W-1:0] cancel_pick;
 
-  always_comb begin
-    for (int d = 0; d < DESC_NUM; d++) begin
-      cancel_cand[d] = dead[d] && (xstate[d] == XS_PARKED);
-    end
+  for (genvar d = 0; d < DESC_NUM; d++) begin : g_cancel
+    assign cancel_cand[d] = dead[d] && (xstate[d] == XS_PARKED);
   end
 
   ebl_ffs2 #(

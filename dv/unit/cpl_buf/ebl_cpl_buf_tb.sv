@@ -187,6 +187,10 @@ module ebl_cpl_buf_tb
   int                      exp_func         [     SEGS] [ $];
   logic        [HDR_W-1:0] exp_hdr          [     SEGS] [ $];
 
+  // expected timeout events, on whichever lane port is free
+  int                      exp_tmo_func     [        $];
+  int                      exp_tmo_tag      [        $];
+
   // counters for the summary
   int                      bursts_done = 0;
   int                      beats_seen = 0;
@@ -721,11 +725,17 @@ module ebl_cpl_buf_tb
     end
   endtask
 
+  // A timeout of a tag whose data is all in changes nothing, a function
+  // reset still answers its chunk SLVERR.
   task automatic model_retire(int tag, ebl_retire_e why);
     if (t_state[tag] == T_ACTIVE) begin
       retire_ref(tag, 0);
       t_icpl_st[tag] = (why == RET_TIMEOUT) ? ICPL_TIMEOUT : (why == RET_FLR) ? ICPL_FLUSH : -1;
-    end else if (t_state[tag] == T_COMPLETE && !t_internal[tag]) begin
+      if (why == RET_TIMEOUT) begin
+        exp_tmo_func.push_back(t_func[tag]);
+        exp_tmo_tag.push_back(tag);
+      end
+    end else if (t_state[tag] == T_COMPLETE && !t_internal[tag] && why == RET_FLR) begin
       t_err[tag] = 1;
     end
   endtask
@@ -948,9 +958,36 @@ module ebl_cpl_buf_tb
   // Error events and internal answers
   // ==========================================================================
 
+  function automatic logic [HDR_W-1:0] timeout_hdr(int f, int tag);
+    logic [31:0] dw0;
+    logic [31:0] dw1;
+    dw0 = {FMT_4DW_NODATA, TYPE_MEM, 1'(tag >> 9), 3'b000, 1'(tag >> 8), 19'd0};
+    dw1 = {rid_of(f), 8'(tag), 8'h00};
+    return {64'd0, dw1, dw0};
+  endfunction
+
   task automatic check_event(int lane, ebl_err_code_e code, logic [FUNC_W-1:0] f,
                              logic [HDR_W-1:0] hdr);
     events_seen++;
+    if (code == ERR_CPL_TIMEOUT) begin
+      if (exp_tmo_func.size() == 0) begin
+        fail($sformatf("lane %0d: unexpected timeout event", lane));
+        return;
+      end
+      if (int'(f) != exp_tmo_func[0] || hdr != timeout_hdr(exp_tmo_func[0], exp_tmo_tag[0])) begin
+        fail($sformatf(
+             "lane %0d: timeout event func %0d hdr %h, expected tag %0d func %0d",
+             lane,
+             f,
+             hdr,
+             exp_tmo_tag[0],
+             exp_tmo_func[0]
+             ));
+      end
+      void'(exp_tmo_func.pop_front());
+      void'(exp_tmo_tag.pop_front());
+      return;
+    end
     if (exp_code[lane].size() == 0) begin
       fail($sformatf("lane %0d: unexpected event %s", lane, code.name()));
       return;
@@ -1046,6 +1083,11 @@ module ebl_cpl_buf_tb
         exp_func[l].delete();
         exp_hdr[l].delete();
       end
+    end
+    if (exp_tmo_func.size() != 0) begin
+      fail($sformatf("%s: %0d timeout events missed", phase, exp_tmo_func.size()));
+      exp_tmo_func.delete();
+      exp_tmo_tag.delete();
     end
     foreach (itag_issued[i]) begin
       int t = itag_issued[i];
@@ -1373,6 +1415,26 @@ module ebl_cpl_buf_tb
       retire_why.push_back(RET_TIMEOUT);
       repeat (20) @(posedge clk);
       foreach (older[i]) pool.push_back(older[i]);
+      wait_quiet(20000);
+    end
+    // both reads of a burst time out, the second has all of its data
+    begin
+      bit seen[int];
+      int dropped;
+      link_hold = 1;
+      cs.delete();
+      issue_read(33, 2, 64'h7300_0000, 7, 512, 8, -1, slot, cs);
+      dropped = cs[0].tag;
+      foreach (cs[i]) if (cs[i].tag != dropped) pool.push_back(cs[i]);
+      link_hold = 0;
+      repeat (100) @(posedge clk);
+      foreach (cs[i]) begin
+        if (!seen.exists(cs[i].tag)) begin
+          seen[cs[i].tag] = 1;
+          retire_q.push_back(cs[i].tag);
+          retire_why.push_back(RET_TIMEOUT);
+        end
+      end
       wait_quiet(20000);
     end
     ordered_link = 0;
