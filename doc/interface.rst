@@ -105,8 +105,9 @@ the controller starts no further non-posted request. Up to four non-posted
 requests that were already committed can still arrive and are accepted
 without lowering ``rx_ready``. ``rx_ready`` is low during reset and while the
 RAMs are initialized, while posted requests cannot drain because the MMIO
-master's write channel or a register bus holds them back, and while a bank
-write queue of the reassembly buffer is full. Non-posted requests and read
+master's write channel or a register bus holds them back, while a bank write
+queue of the reassembly buffer is full, and for a few cycles when completion
+timeouts must be logged in a cycle where both completion lanes log events. Non-posted requests and read
 data never lower it, so the GPU fabric must accept MMIO writes without
 waiting for DMA read data.
 
@@ -738,8 +739,11 @@ Command ring error                              Ring stopped, CMD_STATUS        
 AXI request error                               SLVERR, no TLP, no PCIe error                           \-
 ==============================================  ======================================================  ==================================
 
-A completion is unexpected when its tag is not outstanding, is quarantined,
-or its requester ID is not the RID of the tag's function. A completion is bad
+A tag is outstanding from its issue until its terminating completion arrives
+or it is retired. A completion is unexpected when its tag is not outstanding,
+is quarantined, or its requester ID is not the RID of the tag's function, so
+a duplicate of a read's last completion is unexpected and leaves the read
+OKAY. A completion is bad
 when its byte count does not match the bytes still outstanding for it, its
 lower address is not the request address plus its offset modulo 128, its
 length does not match its byte count and position, it covers a block already

@@ -183,12 +183,16 @@ The walker and the invalidation unit request a tag with the function and the
 64-byte line address. ``gnt`` pulses with the tag once its static context is
 written, and only in a cycle where ``req_valid`` is high. A request may be
 withdrawn when ``func_full`` or ``quiesce`` rises for its function. ``func_full[f]`` is set while *f* holds ``INT_TAG_CAP`` internal tags,
-quarantined ones included, and no request for *f* is made then. The user sends
+quarantined ones included, and no request for *f* is made then. A tag taken
+but not yet granted is not counted in ``func_full``, and the manager holds
+back a request at the cap itself. The user sends
 the read through its own transmit source with the granted tag and a length of
 16 DWs. Each granted tag is answered by exactly one ``ebl_icpl_if`` pulse with
 the line (byte *i* in ``data[8*i +: 8]``) or an error status, unless the user
-has dropped it first. A dropped tag is retired and gets no answer. A drop of a tag that is
-answered in the same cycle, or was already released, is ignored. The buffer
+has dropped it first. A dropped tag is retired and gets no answer. A drop of a tag that
+is answered in the same cycle, or was already released, is ignored. Because a
+drop reaches the buffer a few cycles late, the user also ignores an answer
+for a tag it has dropped. The buffer
 returns internal tags on ``release`` like DMA tags. A tag
 retired by timeout is answered ``ICPL_TIMEOUT`` and one retired by a function
 reset ``ICPL_FLUSH``.
@@ -208,7 +212,11 @@ the last context write of a slot and gives its chunk count, or, with
 ``arm_error``, answers the whole slot SLVERR without any tag. ``retire`` ends
 one tag with the given reason, and the buffer answers its chunk SLVERR. A
 retire of a tag that the buffer releases in the same cycle, or has released,
-is ignored. The
+is ignored. A timeout retire of a tag whose terminating completion has
+arrived is ignored and logs nothing, while a function-reset retire still
+answers that chunk SLVERR. The buffer raises the completion-timeout event
+when a timeout retire ends a tag that is still waiting, and the DMA
+requester's own event port stays idle. The
 buffer returns a tag on ``release`` when its context is no longer needed, with
 ``release_quarantine`` set if the tag was retired before its terminating
 completion (the one that completed its byte count, or one with UR or CA
