@@ -63,8 +63,8 @@ module ebl_err_log
   assign src_code  = {ev_dma.code, ev_cpl1.code, ev_cpl0.code, ev_mmio.code, ev_rx.code};
   assign src_hdr   = {ev_dma.hdr, ev_cpl1.hdr, ev_cpl0.hdr, ev_mmio.hdr, ev_rx.hdr};
 
-  // An event for a function that does not exist is logged on the PF, and it
-  // keeps its own function number on the controller's interface.
+  // An event for a function that does not exist is logged on the PF, both in
+  // the PF's status and on the controller's interface.
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
       src_owner[s]   = ({1'b0, src_func[s]} < FUNC_LIMIT) ? src_func[s] : '0;
@@ -101,13 +101,13 @@ module ebl_err_log
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      req_busy <= 1'b0;
+      req_busy <= 1'b1;  // no request is taken in reset
       req_step <= 1'b0;
     end else begin
       req_step <= req_start;
       if (req_start) begin
         req_busy <= 1'b1;
-      end else if (req_step) begin
+      end else begin
         req_busy <= 1'b0;
       end
     end
@@ -354,7 +354,7 @@ module ebl_err_log
         .rst_n    (rst_n),
         .clear    (1'b0),
         .push     (src_valid[s]),
-        .push_data({src_func[s], src_code[s], src_hdr[s]}),
+        .push_data({src_owner[s], src_code[s], src_hdr[s]}),
         .full     (queue_full[s]),
         .pop      (queue_pop[s]),
         .pop_data (queue_head[s]),
@@ -378,7 +378,9 @@ module ebl_err_log
       .gnt_idx  (pick_idx)
   );
 
-  assign out_load  = pick_valid && (!err_valid || err_ready);
+  logic out_valid_q;
+
+  assign out_load  = pick_valid && (!out_valid_q || err_ready);
   assign queue_pop = out_load ? pick[SOURCES-1:0] : '0;
 
   // the arbiter is padded to a power of two
@@ -387,11 +389,13 @@ module ebl_err_log
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_valid <= 1'b0;
-    end else if (!err_valid || err_ready) begin
-      err_valid <= pick_valid;
+      out_valid_q <= 1'b0;
+    end else if (!out_valid_q || err_ready) begin
+      out_valid_q <= pick_valid;
     end
   end
+
+  assign err_valid = rst_n && out_valid_q;
 
   always_ff @(posedge clk) begin
     if (out_load) begin

@@ -42,6 +42,12 @@ module ebl_err_log_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     err_valid |-> (err_code != 5'(ERR_NONE)) && (int'(err_code) < ERR_CODES));
 
+  a_err_reset :
+  assert property (@(posedge clk) !rst_n |-> !err_valid);
+
+  a_bus_reset :
+  assert property (@(posedge clk) !rst_n |=> !req_ready);
+
   // ==========================================================================
   // Event queues
   // ==========================================================================

@@ -84,21 +84,24 @@ module ebl_func_mgr
   // avoid taking a registered acknowledge left over from the previous reset.
   assign reset_end = quiesce & quiesce_held & all_acked;
 
+  logic [NF-1:0] done_q;
+
   // A request that arrives while the function is already quiesced joins the
   // reset in progress, since the function takes no new work until done.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       quiesce      <= '0;
       quiesce_held <= '0;
-      flr_done     <= '0;
+      done_q       <= '0;
     end else begin
       quiesce      <= (quiesce & ~reset_end) | (reset_start & ~quiesce);
       quiesce_held <= quiesce & ~reset_end;
-      flr_done     <= reset_end;
+      done_q       <= reset_end;
     end
   end
 
   assign func.quiesce = quiesce;
+  assign flr_done     = done_q & {NF{rst_n}};
 
   // ==========================================================================
   // BAR decode
@@ -142,17 +145,22 @@ module ebl_func_mgr
   // Request register towards the MMIO target
   // ==========================================================================
 
+  logic run;
   logic out_valid;
 
-  assign hreq_in.ready    = !out_valid || hreq_out.ready;
+  assign hreq_in.ready    = run && (!out_valid || hreq_out.ready);
   assign hreq_in.np_ready = hreq_out.np_ready;
   assign hreq_out.valid   = out_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      run       <= 1'b0;
       out_valid <= 1'b0;
-    end else if (hreq_in.ready) begin
-      out_valid <= hreq_in.valid;
+    end else begin
+      run <= 1'b1;
+      if (hreq_in.ready) begin
+        out_valid <= hreq_in.valid;
+      end
     end
   end
 

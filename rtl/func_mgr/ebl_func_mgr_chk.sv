@@ -66,6 +66,9 @@ module ebl_func_mgr_chk
   a_no_valid_in_reset :
   assert property (@(posedge clk) !rst_n |=> !out_valid);
 
+  a_no_done_in_reset :
+  assert property (@(posedge clk) !rst_n |-> flr_done == '0);
+
 endmodule
 
 bind ebl_func_mgr ebl_func_mgr_chk #(

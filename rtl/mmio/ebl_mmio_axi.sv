@@ -122,7 +122,7 @@ module ebl_mmio_axi
       .push     (issue),
       .push_data({issue_id, issue_addr, issue_size}),
       .full     (aw_full),
-      .pop      (axi.awvalid && axi.awready),
+      .pop      (!aw_empty && axi.awready),
       .pop_data ({axi.awid, axi.awaddr, axi.awsize}),
       .empty    (aw_empty),
       .count    (aw_count)
@@ -138,17 +138,17 @@ module ebl_mmio_axi
       .push     (issue),
       .push_data({issue_data, issue_strb}),
       .full     (w_full),
-      .pop      (axi.wvalid && axi.wready),
+      .pop      (!w_empty && axi.wready),
       .pop_data ({axi.wdata, axi.wstrb}),
       .empty    (w_empty),
       .count    (w_count)
   );
 
-  assign axi.awvalid = !aw_empty;
+  assign axi.awvalid = rst_n && !aw_empty;
   assign axi.awuser  = axi.awid;
-  assign axi.wvalid  = !w_empty;
+  assign axi.wvalid  = rst_n && !w_empty;
   assign axi.wlast   = 1'b1;
-  assign axi.bready  = 1'b1;
+  assign axi.bready  = rst_n;
   assign b_taken     = axi.bvalid;
 
   // ==========================================================================
@@ -174,13 +174,15 @@ module ebl_mmio_axi
   // AR channel
   // ==========================================================================
 
+  logic ar_valid_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      axi.arvalid <= 1'b0;
+      ar_valid_q <= 1'b0;
     end else if (rd_load) begin
-      axi.arvalid <= 1'b1;
+      ar_valid_q <= 1'b1;
     end else if (axi.arready) begin
-      axi.arvalid <= 1'b0;
+      ar_valid_q <= 1'b0;
     end
   end
 
@@ -192,9 +194,10 @@ module ebl_mmio_axi
     end
   end
 
-  assign axi.aruser = axi.arid;
-  assign axi.rready = rd_wait_data;
-  assign busy       = (issued != '0) || axi.arvalid || rd_wait_data;
+  assign axi.arvalid = rst_n && ar_valid_q;
+  assign axi.aruser  = axi.arid;
+  assign axi.rready  = rst_n && rd_wait_data;
+  assign busy        = (issued != '0) || ar_valid_q || rd_wait_data;
 
   logic unused_axi;
   assign unused_axi = ^{axi.bresp, axi.rid, axi.rlast, aw_count, w_count};

@@ -29,6 +29,8 @@ module ebl_mmio_chk
     input logic         [                                MM_STRB_W-1:0]               wstrb,
     input logic                                                                       arvalid,
     input logic                                                                       arready,
+    input logic                                                                       bready,
+    input logic                                                                       rready,
     input logic         [                                MM_ADDR_W-1:0]               araddr,
     input logic         [                                  MM_ID_W-1:0]               arid,
     input logic                                                                       ar_load,
@@ -45,6 +47,9 @@ module ebl_mmio_chk
 
   a_ready_reset :
   assert property (@(posedge clk) !rst_n |=> !hreq_ready && !np_ready);
+
+  a_master_reset :
+  assert property (@(posedge clk) !rst_n |-> !awvalid && !wvalid && !arvalid && !bready && !rready);
 
   // ==========================================================================
   // Handshakes
@@ -131,6 +136,8 @@ bind ebl_mmio ebl_mmio_chk #(
     .wstrb        (axi.wstrb),
     .arvalid      (axi.arvalid),
     .arready      (axi.arready),
+    .bready       (axi.bready),
+    .rready       (axi.rready),
     .araddr       (axi.araddr),
     .arid         (axi.arid),
     .ar_load      (ar_load),

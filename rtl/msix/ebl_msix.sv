@@ -117,7 +117,7 @@ module ebl_msix
   logic [FUNC_W-1:0] inval_func;
   logic [ VEC_W-1:0] inval_vec;
 
-  assign irq_port.ready  = ready_q;
+  assign irq_port.ready  = rst_n && ready_q;
   assign irq_inval.ready = ready_q;
 
   always_ff @(posedge clk) begin

@@ -66,6 +66,9 @@ module ebl_msix_chk
   a_rdy_init :
   assert property (@(posedge clk) !init_done |-> (rdy == '0));
 
+  a_port_reset :
+  assert property (@(posedge clk) !rst_n |-> !irq_ready);
+
   // ==========================================================================
   // Register bus
   // ==========================================================================

@@ -125,8 +125,8 @@ module ebl_rx_parser
   // Input stage
   // ==========================================================================
 
-  assign ctl.ready    = room_q && !stall;
-  assign ctl.np_ready = np_room_q && hreq.np_ready;
+  assign ctl.ready    = rst_n && room_q && !stall;
+  assign ctl.np_ready = rst_n && np_room_q && hreq.np_ready;
   assign advance      = !stall;
 
   // Everything that is neither a posted request nor a completion is counted
@@ -343,11 +343,25 @@ module ebl_rx_parser
   // Requests and error events, one each per TLP at its end
   // ==========================================================================
 
+  // A vendor-defined type 1 message is dropped here without an event. Every
+  // other message goes on as HREQ_P_UR and is logged by the MMIO target.
+  localparam logic [7:0] MSG_VENDOR_TYPE1 = 8'h7F;
+
+  logic [SEGS-1:0] vendor_msg;
+
+  always_comb begin
+    for (int s = 0; s < SEGS; s++) begin
+      vendor_msg[s] = (out_info_q[s].kind == HREQ_P_UR) &&
+          (out_info_q[s].hdr[39:32] == MSG_VENDOR_TYPE1);
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
       ends[s] = out_valid_q && !stall && out_eop_q[s];
       ev_malformed[s] = out_info_q[s].malformed || out_short_q[s];
-      req_push[s] = ends[s] && out_info_q[s].request && !ev_malformed[s] && !out_info_q[s].poisoned;
+      req_push[s] = ends[s] && out_info_q[s].request && !ev_malformed[s] && !out_info_q[s].poisoned
+          && !vendor_msg[s];
       ev_push[s]      = ends[s] && (ev_malformed[s] || out_info_q[s].poisoned ||
           out_info_q[s].unexpected);
       req_push_data[s] = {

@@ -17,6 +17,7 @@ module ebl_rx_parser_chk
 
     input logic            rx_valid,
     input logic            rx_ready,
+    input logic            rx_np_ready,
     input logic            in_valid_q,
     input logic [SEGS-1:0] in_sop_q,
     input logic [SEGS-1:0] in_eop_q,
@@ -75,6 +76,9 @@ module ebl_rx_parser_chk
   a_rx_ready :
   assert property (@(posedge clk) disable iff (!rst_n) stall |-> !rx_ready);
 
+  a_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> !rx_ready && !rx_np_ready);
+
   a_hreq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     hreq_valid && !hreq_ready |=> hreq_valid && $stable(
@@ -118,6 +122,7 @@ bind ebl_rx_parser ebl_rx_parser_chk #(
     .rst_n       (rst_n),
     .rx_valid    (ctl.valid),
     .rx_ready    (ctl.ready),
+    .rx_np_ready (ctl.np_ready),
     .in_valid_q  (in_valid_q),
     .in_sop_q    (in_sop_q),
     .in_eop_q    (in_eop_q),

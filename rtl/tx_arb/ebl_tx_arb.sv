@@ -536,10 +536,14 @@ module ebl_tx_arb
   // Weight registers
   // ==========================================================================
 
+  logic run;
+  logic reg_take;
+
   assign weight_index = regs.req_addr[7:2];
   assign weight_hit   = (regs.req_addr[REG_ADDR_W-1:8] == REG_DRR_WEIGHT[REG_ADDR_W-1:8]) &&
       (int'(weight_index) < NF) && (regs.req_func == '0);
-  assign regs.req_ready = 1'b1;
+  assign regs.req_ready = run;
+  assign reg_take = regs.req_valid && run;
 
   // weights are PF registers, so only a reset of the PF restores them
   always_ff @(posedge clk) begin
@@ -547,7 +551,7 @@ module ebl_tx_arb
       for (int f = 0; f < NF; f++) begin
         weight_q[f] <= DRR_WEIGHT_RESET;
       end
-    end else if (regs.req_valid && regs.req_write && weight_hit) begin
+    end else if (reg_take && regs.req_write && weight_hit) begin
       for (int f = 0; f < NF; f++) begin
         if (weight_index == 6'(f)) begin
           if (regs.req_be[0]) begin
@@ -563,15 +567,17 @@ module ebl_tx_arb
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      run            <= 1'b0;
       regs.rsp_valid <= 1'b0;
       regs.rsp_err   <= 1'b0;
       regs.rsp_rdata <= '0;
     end else begin
-      regs.rsp_valid <= regs.req_valid;
-      regs.rsp_err   <= regs.req_valid && !weight_hit;
+      run            <= 1'b1;
+      regs.rsp_valid <= reg_take;
+      regs.rsp_err   <= reg_take && !weight_hit;
       regs.rsp_rdata <= '0;
       for (int f = 0; f < NF; f++) begin
-        if (regs.req_valid && !regs.req_write && weight_hit && weight_index == 6'(f)) begin
+        if (reg_take && !regs.req_write && weight_hit && weight_index == 6'(f)) begin
           regs.rsp_rdata <= 32'(weight_q[f]);
         end
       end

@@ -82,6 +82,9 @@ module ebl_tx_arb_chk
       tx_last_dw
   ));
 
+  a_tx_reset :
+  assert property (@(posedge clk) !rst_n |-> !tx_valid);
+
   // segment 0 is always used, a TLP in progress continues without a gap
   a_tx_seg0_active :
   assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> tx_sop[0] || open_q);

@@ -288,7 +288,7 @@ module ebl_tx_beat
   // Controller and cpl_header acceptance
   // ==========================================================================
 
-  assign ctl.valid = out_valid_q;
+  assign ctl.valid = rst_n && out_valid_q;
   assign ctl.data  = {out_q[1].data, out_q[0].data};
 
   always_comb begin
