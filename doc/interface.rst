@@ -242,9 +242,13 @@ implied.
 3.6 Behaviour in reset
 ----------------------
 
-While ``rst_n`` is low, and until every RAM has been initialized after it
-rises, ``rx_ready``, ``s_axi_arready``, ``s_axi_awready``, ``s_axi_wready``
-and ``irq_ready`` are low and no valid output is asserted. After reset every
+While ``rst_n`` is low, ``rx_ready``, ``rx_np_ready``, ``s_axi_arready``,
+``s_axi_awready``, ``s_axi_wready`` and ``irq_ready`` are low and no valid
+output is asserted, from the first cycle of reset. After reset ``irq_ready``
+stays low until the MSI-X tables are initialized (1,024 cycles in the default
+build). ``rx_ready`` rises one cycle after reset, and a host request to a
+register or table that is still being initialized waits inside the block
+until it can be served. After reset every
 DMA and internal tag is quarantined (section 12), and ``s_axi_arready`` and
 ``s_axi_awready`` stay low until that quarantine ends. A transfer offered in
 the first cycle after these conditions end is accepted.
