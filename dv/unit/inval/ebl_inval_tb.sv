@@ -1,0 +1,694 @@
+// ============================================================================
+// ebl_inval_tb.sv : invalidation unit against models of its neighbours
+// ============================================================================
+
+module ebl_inval_tb;
+  import ebl_pkg::*;
+
+  parameter int NF = 4;
+  parameter int SEED_RUN = 1;
+  localparam int NUM_TAGS = 512;
+  localparam int SETTLE = 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int errors = 0;
+  `define CHECK(
+      cond, msg) if (!(cond)) begin errors++; $display("EBL_TEST_FAIL t=%0d: %s", cycle, msg); end
+
+  ebl_func_if #(.NF(NF)) func ();
+  ebl_reg_if regs ();
+  ebl_itag_if #(.NF(NF)) itag ();
+  ebl_icpl_if icpl ();
+  ebl_tx_src_if #(.NF(NF)) tx_ring ();
+  ebl_tx_src_if #(.NF(NF)) tx_wr ();
+  ebl_inv_if #(.NF(NF)) inv ();
+  ebl_fence_if #(.NF(NF)) fence ();
+  ebl_fault_if fault ();
+  ebl_wr_order_if #(.NF(NF)) wr_order ();
+  ebl_irq_if irq ();
+  logic [NF-1:0] flr_ack;
+
+  ebl_inval #(
+      .NF(NF)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .func(func.unit),
+      .flr_ack(flr_ack),
+      .regs(regs.dev),
+      .itag(itag.user),
+      .icpl(icpl.dst),
+      .tx_ring(tx_ring.src),
+      .tx_wr(tx_wr.src),
+      .inv(inv.src),
+      .fence(fence.inval),
+      .fault(fault.dst),
+      .wr_order(wr_order.gate),
+      .irq(irq.src)
+  );
+
+  // function state
+  logic [NF-1:0] bme = '1;
+  logic [NF-1:0] quiesce = '0;
+  assign func.link_up = 1'b1;
+  assign func.bme = bme;
+  assign func.quiesce = quiesce;
+  assign func.mps = '0;
+  assign func.mrrs = '0;
+  assign func.msix_en = '1;
+  assign func.msix_mask = '0;
+  assign func.rid = '0;
+
+  // knobs
+  int            busy_pct = 30;  // backpressure on ready signals
+  int            lookup_pct = 10;  // DMA lookups per function per cycle
+  int            hold_max = 60;  // cycles a translated request stays in flight
+  logic [NF-1:0] force_full = '0;
+  logic [  63:0] bad_line = '1;  // command line whose read fails
+
+  // ==========================================================================
+  // host memory
+  // ==========================================================================
+  logic [   7:0] mem                                                           [logic [63:0]];
+
+  function automatic logic [7:0] mem_rd(logic [63:0] a);
+    return mem.exists(a) ? mem[a] : 8'h00;
+  endfunction
+  function automatic logic [31:0] mem_rd32(logic [63:0] a);
+    return {mem_rd(a + 3), mem_rd(a + 2), mem_rd(a + 1), mem_rd(a)};
+  endfunction
+  task automatic mem_wr32(logic [63:0] a, logic [31:0] d);
+    for (int i = 0; i < 4; i++) mem[a+i] = d[8*i+:8];
+  endtask
+
+  // ==========================================================================
+  // register bus
+  // ==========================================================================
+  logic reg_valid = 0;
+  logic reg_write;
+  logic [5:0] reg_func;
+  logic [12:0] reg_addr;
+  logic [31:0] reg_wdata;
+  assign regs.req_valid = reg_valid;
+  assign regs.req_write = reg_write;
+  assign regs.req_func = reg_func;
+  assign regs.req_addr = reg_addr;
+  assign regs.req_wdata = reg_wdata;
+  assign regs.req_be = 4'hF;
+
+  semaphore reg_lock = new(1);
+
+  task automatic reg_access(input bit wr, input int f, input logic [12:0] a, input logic [31:0] d,
+                            output logic [31:0] rd, output logic err);
+    reg_lock.get();
+    @(negedge clk);
+    reg_valid = 1;
+    reg_write = wr;
+    reg_func  = 6'(f);
+    reg_addr  = a;
+    reg_wdata = d;
+    do @(posedge clk); while (!regs.req_ready);
+    @(negedge clk);
+    reg_valid = 0;
+    while (!regs.rsp_valid) @(posedge clk);
+    rd  = regs.rsp_rdata;
+    err = regs.rsp_err;
+    @(negedge clk);
+    reg_lock.put();
+  endtask
+  task automatic wr_reg(int f, logic [12:0] a, logic [31:0] d);
+    logic [31:0] rd;
+    logic err;
+    reg_access(1, f, a, d, rd, err);
+    `CHECK(!err, $sformatf("write error f%0d a%h", f, a))
+  endtask
+  task automatic rd_reg(int f, logic [12:0] a, output logic [31:0] d);
+    logic err;
+    reg_access(0, f, a, 0, d, err);
+    `CHECK(!err, $sformatf("read error f%0d a%h", f, a))
+  endtask
+
+  // ==========================================================================
+  // internal tag manager
+  // ==========================================================================
+  logic [63:0] tag_busy = '0;
+  int tag_func_of[64];
+  int held[NF];
+  logic gnt_en;
+  int free_idx;
+  always_comb begin
+    free_idx = -1;
+    for (int t = 63; t >= 0; t--) if (!tag_busy[t]) free_idx = t;
+  end
+  always_comb
+    for (int f = 0; f < NF; f++) itag.func_full[f] = force_full[f] || (held[f] >= INT_TAG_CAP);
+  // like the tag manager: take, then grant two cycles later
+  logic take_busy = 0;
+  logic [1:0] gnt_pipe = 0;
+  int take_tag[2];
+  int take_func[2];
+  assign itag.gnt = gnt_pipe[1];
+  assign itag.gnt_tag = TAG_W'(NUM_TAGS + take_tag[1]);
+  int tags_granted = 0, tags_dropped = 0;
+  always @(posedge clk) begin
+    if (itag.gnt && $test$plusargs("tagtrace")) $display("t=%0d gnt tag %0d", cycle, itag.gnt_tag);
+    if (itag.drop_valid && $test$plusargs("tagtrace"))
+      $display("t=%0d drop tag %0d", cycle, itag.drop_tag);
+    if (icpl.valid && $test$plusargs("tagtrace")) $display("t=%0d cpl tag %0d", cycle, icpl.tag);
+    gnt_en <= ($urandom_range(99) >= busy_pct);
+    gnt_pipe <= {gnt_pipe[0], 1'b0};
+    take_tag[1] <= take_tag[0];
+    take_func[1] <= take_func[0];
+    if (rst_n && itag.req_valid && gnt_en && !take_busy && free_idx >= 0) begin
+      `CHECK(!itag.func_full[itag.req_func], "request while func_full")
+      tag_busy[free_idx] <= 1;
+      tag_func_of[free_idx] = itag.req_func;
+      held[itag.req_func]++;
+      tags_granted++;
+      take_busy <= 1;
+      gnt_pipe[0] <= 1;
+      take_tag[0] <= free_idx;
+      take_func[0] <= itag.req_func;
+    end
+    if (gnt_pipe[1]) take_busy <= 0;
+    if (itag.drop_valid && rst_n) begin
+      automatic int t = int'(itag.drop_tag) - NUM_TAGS;
+      `CHECK(tag_busy[t], "drop of a free tag")
+      tag_busy[t] <= 0;
+      held[tag_func_of[t]]--;
+      tags_dropped++;
+    end
+  end
+
+  // ==========================================================================
+  // transmit arbiter model, one per source
+  // ==========================================================================
+  typedef struct {
+    int at;
+    logic [COOKIE_W-1:0] cookie;
+  } done_ev_t;
+  typedef struct {
+    int at;
+    logic [TAG_W-1:0] tag;
+    logic [63:0] addr;
+    logic [511:0] data;
+    ebl_icpl_status_e status;
+  } cpl_ev_t;
+
+  done_ev_t ring_done_q[$], wr_done_q[$];
+  cpl_ev_t cpl_q[$];
+  int mrd_count[NF];
+
+  // grants
+  logic ring_last, wr_last;
+  int ring_waiting = 0, wr_waiting = 0;
+  int ring_start, wr_start;
+  logic ring_gnt_en, wr_gnt_en;
+  function automatic int pick(logic [NF-1:0] rdy, int start);
+    for (int i = 0; i < NF; i++) if (rdy[(start+i)%NF]) return (start + i) % NF;
+    return -1;
+  endfunction
+  int ring_pick, wr_pick;
+  always_comb begin
+    ring_pick = pick(tx_ring.rdy, ring_start);
+    wr_pick = pick(tx_wr.rdy, wr_start);
+    tx_ring.gnt = ring_gnt_en && !ring_last && (ring_waiting < GNT_DEPTH) && (ring_pick >= 0)
+        && bme[ring_pick < 0 ? 0 : ring_pick] && !quiesce[ring_pick < 0 ? 0 : ring_pick];
+    tx_ring.gnt_func = FUNC_W'(ring_pick < 0 ? 0 : ring_pick);
+    tx_wr.gnt = wr_gnt_en && !wr_last && (wr_waiting < GNT_DEPTH) && (wr_pick >= 0)
+        && bme[wr_pick < 0 ? 0 : wr_pick] && !quiesce[wr_pick < 0 ? 0 : wr_pick];
+    tx_wr.gnt_func = FUNC_W'(wr_pick < 0 ? 0 : wr_pick);
+  end
+
+  logic ring_ready_q, wr_ready_q, wr_data_ready_q;
+  assign tx_ring.req_ready = ring_ready_q;
+  assign tx_ring.data_ready = 1'b0;
+  assign tx_wr.req_ready = wr_ready_q;
+  assign tx_wr.data_ready = wr_data_ready_q;
+
+  // write requests and data pair up in order
+  typedef struct {
+    logic [FUNC_W-1:0] f;
+    logic [63:0] addr;
+    logic [LEN_W-1:0] len;
+    logic [COOKIE_W-1:0] cookie;
+  } wreq_t;
+  wreq_t wreq_q[$];
+  logic [BEAT_W-1:0] wdata_q[$];
+
+  // writes seen at the link, for the checks below
+  typedef struct {
+    int f;
+    logic [63:0] addr;
+    logic [31:0] dw[4];
+    int len;
+    bit is_wait;
+  } wlog_t;
+  wlog_t link_writes[$];
+
+  always @(posedge clk) begin
+    ring_start <= $urandom_range(NF - 1);
+    wr_start <= $urandom_range(NF - 1);
+    ring_gnt_en <= ($urandom_range(99) >= busy_pct);
+    wr_gnt_en <= ($urandom_range(99) >= busy_pct);
+    ring_ready_q <= ($urandom_range(99) >= busy_pct);
+    wr_ready_q <= ($urandom_range(99) >= busy_pct);
+    wr_data_ready_q <= ($urandom_range(99) >= busy_pct);
+    ring_last <= tx_ring.gnt;
+    wr_last <= tx_wr.gnt;
+    ring_waiting <= ring_waiting + int'(tx_ring.gnt) - int'(tx_ring.req_valid && tx_ring.req_ready);
+    wr_waiting <= wr_waiting + int'(tx_wr.gnt) - int'(tx_wr.req_valid && tx_wr.req_ready);
+
+    // ring reads
+    if (tx_ring.req_valid && tx_ring.req_ready) begin
+      cpl_ev_t  c;
+      done_ev_t d;
+      `CHECK(!tx_ring.req_write && tx_ring.req_len == 16 && tx_ring.req_addr[5:0] == 0,
+             "bad ring read form")
+      d.at = cycle + $urandom_range(1, 3);
+      d.cookie = tx_ring.req_cookie;
+      ring_done_q.push_back(d);
+      c.at   = cycle + $urandom_range(8, 40);
+      c.tag  = tx_ring.req_tag;
+      c.addr = tx_ring.req_addr;
+      for (int i = 0; i < 64; i++) c.data[8*i+:8] = mem_rd(tx_ring.req_addr + i);
+      c.status = (tx_ring.req_addr == bad_line) ? ICPL_UR : ICPL_OK;
+      cpl_q.push_back(c);
+      mrd_count[tx_ring.req_func]++;
+    end
+
+    // writes
+    if (tx_wr.req_valid && tx_wr.req_ready) begin
+      wreq_t w;
+      w.f = tx_wr.req_func;
+      w.addr = tx_wr.req_addr;
+      w.len = tx_wr.req_len;
+      w.cookie = tx_wr.req_cookie;
+      `CHECK(tx_wr.req_write, "write source sent a read")
+      wreq_q.push_back(w);
+    end
+    if (tx_wr.data_valid && tx_wr.data_ready) begin
+      `CHECK(tx_wr.data_last, "data_last missing")
+      wdata_q.push_back(tx_wr.data);
+    end
+    if (wreq_q.size() > 0 && wdata_q.size() > 0) begin
+      automatic wreq_t w = wreq_q.pop_front();
+      automatic logic [BEAT_W-1:0] line = wdata_q.pop_front();
+      done_ev_t d;
+      wlog_t l;
+      l.f = w.f;
+      l.addr = w.addr;
+      l.len = w.len;
+      l.is_wait = w.cookie[COOKIE_W-1];
+      for (int i = 0; i < w.len; i++) begin
+        automatic logic [63:0] a = w.addr + 4 * i;
+        l.dw[i] = line[32*a[6:2]+:32];
+        mem_wr32(a, l.dw[i]);
+      end
+      link_writes.push_back(l);
+      write_seen(l);
+      d.at = cycle + $urandom_range(0, 3);
+      d.cookie = w.cookie;
+      wr_done_q.push_back(d);
+    end
+  end
+
+  // done pulses, up to two per cycle, and completions, one per cycle
+  always @(posedge clk) begin
+    tx_ring.done <= '0;
+    tx_wr.done   <= '0;
+    icpl.valid   <= 1'b0;
+    for (int s = 0; s < SEGS; s++) begin
+      if (ring_done_q.size() > 0 && ring_done_q[0].at <= cycle) begin
+        tx_ring.done[s] <= 1'b1;
+        tx_ring.done_cookie[s] <= ring_done_q.pop_front().cookie;
+      end
+      if (wr_done_q.size() > 0 && wr_done_q[0].at <= cycle) begin
+        tx_wr.done[s] <= 1'b1;
+        tx_wr.done_cookie[s] <= wr_done_q[0].cookie;
+        wr_done_seen(wr_done_q.pop_front().cookie);
+      end
+    end
+    for (int i = 0; i < cpl_q.size(); i++) begin
+      if (itag.drop_valid && itag.drop_tag == cpl_q[i].tag) begin
+        cpl_q.delete(i);
+        break;
+      end
+      if (cpl_q[i].at <= cycle && tag_busy[int'(cpl_q[i].tag)-NUM_TAGS]) begin
+        icpl.valid <= 1'b1;
+        icpl.tag <= cpl_q[i].tag;
+        icpl.status <= cpl_q[i].status;
+        icpl.data <= cpl_q[i].data;
+        tag_busy[int'(cpl_q[i].tag)-NUM_TAGS] <= 0;
+        held[tag_func_of[int'(cpl_q[i].tag)-NUM_TAGS]]--;
+        cpl_q.delete(i);
+        break;
+      end else if (!tag_busy[int'(cpl_q[i].tag)-NUM_TAGS]) begin
+        // dropped: no answer
+        cpl_q.delete(i);
+        break;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // fence model: lookups sample the epoch and are counted two cycles later
+  // ==========================================================================
+  typedef struct {
+    int f;
+    bit epoch;
+    int gen;
+    int count_at;
+    int retire_at;
+    bit counted;
+  } lookup_t;
+  lookup_t lookups[$];
+  int cnt[NF][2];
+  int gen[NF];
+  int count_delay = 2;
+  initial if (!$value$plusargs("count_delay=%d", count_delay)) count_delay = 2;
+  always_comb for (int f = 0; f < NF; f++) fence.noncur_idle[f] = (cnt[f][!inv.epoch[f]] == 0);
+
+  task automatic stale_request(int f, int hold);
+    lookup_t l;
+    l.f = f;
+    l.epoch = inv.epoch[f];
+    l.gen = gen[f];
+    l.count_at = cycle + count_delay;
+    l.retire_at = cycle + count_delay + hold;
+    l.counted = 0;
+    lookups.push_back(l);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int f = 0; f < NF; f++) begin
+        if (!quiesce[f] && $urandom_range(99) < lookup_pct) begin
+          lookup_t l;
+          l.f = f;
+          l.epoch = inv.epoch[f];
+          l.gen = gen[f];
+          l.count_at = cycle + count_delay;
+          l.retire_at = cycle + count_delay + $urandom_range(1, hold_max);
+          l.counted = 0;
+          lookups.push_back(l);
+        end
+      end
+      for (int i = lookups.size() - 1; i >= 0; i--) begin
+        if (!lookups[i].counted && lookups[i].count_at <= cycle) begin
+          cnt[lookups[i].f][lookups[i].epoch]++;
+          lookups[i].counted = 1;
+        end
+        if (lookups[i].counted && lookups[i].retire_at <= cycle) begin
+          cnt[lookups[i].f][lookups[i].epoch]--;
+          lookups.delete(i);
+        end
+      end
+      if (inv.valid) begin
+        // R2: an epoch flip with a request of the generation before still in flight
+        foreach (lookups[i])
+        if (lookups[i].f == inv.func)
+          `CHECK(lookups[i].gen >= gen[inv.func], $sformatf(
+                 "flip of f%0d with a request of gen %0d in flight (now %0d)",
+                 inv.func,
+                 lookups[i].gen,
+                 gen[inv.func]
+                 ))
+        gen[inv.func]++;
+        inv_seen();
+      end
+    end
+  end
+
+  // ==========================================================================
+  // expected command outcomes per function
+  // ==========================================================================
+  typedef struct {
+    int op;
+    logic [19:0] pasid;
+    logic [63:0] addr;
+    logic [31:0] dw1;
+    bit irq;
+    logic [3:0] vec;
+  } cmd_t;
+  cmd_t expect_cmds[NF][$];
+  int wait_done_cnt[NF];
+  int inv_cnt[NF];
+  typedef struct {
+    int f;
+    logic [3:0] vec;
+    int done_at;
+  } irq_exp_t;
+  irq_exp_t irq_expect[$];
+  int irq_count = 0;
+
+  // ring layout: commands at 0x1000_0000 + f * 0x10000, status at +0x8000
+  function automatic logic [63:0] ring_base(int f);
+    return 64'h1_0000_0000 + 64'(f) * 64'h10000;
+  endfunction
+  function automatic logic [63:0] flt_ring_base(int f);
+    return 64'h2_0000_0000 + 64'(f) * 64'h10000;
+  endfunction
+  int cmd_tail_sw[NF];
+  int cmd_size_sw[NF];
+
+  task automatic put_cmd(int f, cmd_t c, bit expect_ok = 1);
+    logic [63:0] a = ring_base(f) + 16 * cmd_tail_sw[f];
+    mem_wr32(a, {c.pasid, c.vec, 3'b0, c.irq, 4'(c.op)});
+    mem_wr32(a + 4, c.dw1);
+    mem_wr32(a + 8, c.addr[31:0]);
+    mem_wr32(a + 12, c.addr[63:32]);
+    if (expect_ok) expect_cmds[f].push_back(c);
+    cmd_tail_sw[f] = (cmd_tail_sw[f] + 1) % (1 << cmd_size_sw[f]);
+  endtask
+  task automatic ring_kick(int f);
+    wr_reg(f, REG_CMD_TAIL, cmd_tail_sw[f]);
+  endtask
+  task automatic ring_setup(int f, int size);
+    cmd_size_sw[f] = size;
+    cmd_tail_sw[f] = 0;
+    wr_reg(f, REG_CMD_CTRL, 0);
+    wr_reg(f, REG_CMD_BASE_LO, ring_base(f) [31:0]);
+    wr_reg(f, REG_CMD_BASE_HI, ring_base(f) [63:32]);
+    wr_reg(f, REG_CMD_SIZE, size);
+    wr_reg(f, REG_CMD_TAIL, 0);
+    wr_reg(f, REG_CMD_CTRL, 1);
+  endtask
+
+  function automatic cmd_t mk_inv(int op, logic [19:0] pasid, logic [63:0] addr = 0, int order = 0);
+    cmd_t c;
+    c.op = op;
+    c.pasid = pasid;
+    c.addr = addr;
+    c.dw1 = order;
+    c.irq = 0;
+    c.vec = 0;
+    return c;
+  endfunction
+  function automatic cmd_t mk_wait(int f, int n, bit irq_on, logic [3:0] vec);
+    cmd_t c;
+    c.op = CMD_WAIT;
+    c.pasid = 0;
+    c.addr = ring_base(f) + 64'h8000 + 4 * n;
+    c.dw1 = 32'hA500_0000 | (f << 16) | n;
+    c.irq = irq_on;
+    c.vec = vec;
+    return c;
+  endfunction
+
+  function automatic void inv_seen();
+    int   f = inv.func;
+    cmd_t c;
+    inv_cnt[f]++;
+    if (expect_cmds[f].size() == 0) begin
+      errors++;
+      $display("ERROR t=%0d: unexpected invalidation of f%0d", cycle, f);
+      return;
+    end
+    c = expect_cmds[f].pop_front();
+    `CHECK(c.op != CMD_WAIT, $sformatf("f%0d invalidation where a WAIT was due", f))
+    `CHECK(int'(inv.kind) == c.op - 1, $sformatf("f%0d kind %0d for op %0d", f, inv.kind, c.op))
+    if (c.op != CMD_INV_FUNC) `CHECK(inv.pasid == c.pasid, "pasid")
+    if (c.op == CMD_INV_RANGE) begin
+      `CHECK(inv.vpn == c.addr[47:12] && inv.order == c.dw1[5:0], "range fields")
+    end
+  endfunction
+
+  bit flr_active[NF];
+  bit flt_irq_on[NF];
+  logic [3:0] flt_vec[NF];
+
+  function automatic void write_seen(wlog_t l);
+    if (flr_active[l.f]) return;
+    if (l.is_wait) begin
+      cmd_t c;
+      if (expect_cmds[l.f].size() == 0 || expect_cmds[l.f][0].op != CMD_WAIT) begin
+        errors++;
+        $display("ERROR t=%0d: unexpected WAIT write of f%0d", cycle, l.f);
+        return;
+      end
+      c = expect_cmds[l.f].pop_front();
+      `CHECK(l.len == 1 && l.addr == c.addr && l.dw[0] == c.dw1,
+             $sformatf("f%0d WAIT write %h=%h, want %h=%h", l.f, l.addr, l.dw[0], c.addr, c.dw1))
+      // the fence: nothing translated before the last invalidation may be in flight
+      foreach (lookups[i])
+      if (lookups[i].f == l.f)
+        `CHECK(lookups[i].gen == gen[l.f], $sformatf(
+               "WAIT of f%0d with a request of gen %0d in flight (now %0d)",
+               l.f,
+               lookups[i].gen,
+               gen[l.f]
+               ))
+      wait_done_cnt[l.f]++;
+    end else begin
+      fault_write_seen(l);
+    end
+  endfunction
+
+  function automatic void wr_done_seen(logic [COOKIE_W-1:0] cookie);
+    int f = cookie[FUNC_W-1:0];
+    if (cookie[COOKIE_W-1] && cookie[COOKIE_W-2]) begin
+      irq_exp_t e;
+      e.f = f;
+      e.vec = cookie[COOKIE_W-3-:4];
+      e.done_at = cycle;
+      irq_expect.push_back(e);
+    end else if (!cookie[COOKIE_W-1] && flt_irq_on[f]) begin
+      irq_exp_t e;
+      e.f = f;
+      e.vec = flt_vec[f];
+      e.done_at = cycle;
+      irq_expect.push_back(e);
+    end
+  endfunction
+
+  // interrupt sink
+  logic irq_ready_q;
+  assign irq.ready = irq_ready_q;
+  always @(posedge clk) begin
+    irq_ready_q <= ($urandom_range(99) >= busy_pct);
+    if (irq.valid && irq.ready) begin
+      automatic bit found = 0;
+      irq_count++;
+      foreach (irq_expect[i]) begin
+        if (irq_expect[i].f == irq.func && irq_expect[i].vec == irq.vector) begin
+          `CHECK(irq_expect[i].done_at < cycle, "interrupt before its write was accepted")
+          irq_expect.delete(i);
+          found = 1;
+          break;
+        end
+      end
+      `CHECK(found, $sformatf("unexpected interrupt f%0d v%0d", irq.func, irq.vector))
+    end
+  end
+
+  // ==========================================================================
+  // faults and write order
+  // ==========================================================================
+  logic [15:0] accepted[NF], retired[NF];
+  always_comb
+    for (int f = 0; f < NF; f++) begin
+      wr_order.accepted[f] = accepted[f];
+      wr_order.retired[f]  = retired[f];
+    end
+  bit retire_hold[NF];
+  bit accept_hold[NF];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int f = 0; f < NF; f++) begin
+        accepted[f] <= 0;
+        retired[f]  <= 0;
+      end
+    end else begin
+      for (int f = 0; f < NF; f++) begin
+        if (!accept_hold[f] && $urandom_range(99) < 5) accepted[f] <= accepted[f] + 1;
+        if (!retire_hold[f] && retired[f] != accepted[f] && $urandom_range(99) < 10)
+          retired[f] <= retired[f] + 1;
+      end
+    end
+  end
+
+  typedef struct {
+    logic [3:0] code;
+    bit write;
+    logic [19:0] pasid;
+    logic [47:0] va;
+    logic [15:0] rec;
+  } flt_t;
+  flt_t flt_expect [NF] [$];
+  int   flt_written[NF];
+  int   flt_tail_sw[NF];
+  int   flt_size_sw[NF];
+
+  task automatic send_fault(int f, flt_t x, bit expect_kept = 1);
+    @(negedge clk);
+    fault.valid = 1;
+    fault.func = 6'(f);
+    fault.code = ebl_fault_e'(x.code);
+    fault.write = x.write;
+    fault.pasid = x.pasid;
+    fault.va = x.va;
+    do @(posedge clk); while (!fault.ready);
+    x.rec = accepted[f];
+    if (expect_kept) flt_expect[f].push_back(x);
+    @(negedge clk);
+    fault.valid = 0;
+  endtask
+  initial fault.valid = 0;
+
+  function automatic void fault_write_seen(wlog_t l);
+    flt_t x;
+    logic [63:0] want_addr = flt_ring_base(l.f) + 16 * flt_tail_sw[l.f];
+    `CHECK(l.len == 4, "fault record length")
+    `CHECK(l.addr == want_addr, $sformatf(
+           "fault record of f%0d at %h, want %h", l.f, l.addr, want_addr))
+    if (flt_expect[l.f].size() == 0) begin
+      errors++;
+      $display("ERROR t=%0d: unexpected fault record of f%0d", cycle, l.f);
+      return;
+    end
+    x = flt_expect[l.f].pop_front();
+    `CHECK(l.dw[0] == {18'b0, 6'(l.f), 3'b0, x.write, x.code}, $sformatf("record DW0 %h", l.dw[0]))
+    `CHECK(l.dw[1] == {12'b0, x.pasid}, "record DW1")
+    `CHECK({l.dw[3], l.dw[2]} == {16'b0, x.va}, "record VA")
+    `CHECK($signed(16'(retired[l.f] - x.rec)) >= 0, "fault record passed the writes before it")
+    flt_written[l.f]++;
+    flt_tail_sw[l.f] = (flt_tail_sw[l.f] + 1) % (1 << flt_size_sw[l.f]);
+  endfunction
+
+  // ==========================================================================
+  // helpers
+  // ==========================================================================
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+  task automatic wait_empty(int f, int limit);
+    int t0 = cycle;
+    while (expect_cmds[f].size() != 0 && cycle - t0 < limit) @(posedge clk);
+    `CHECK(expect_cmds[f].size() == 0, $sformatf("f%0d: %0d commands still due after %0d cycles",
+                                                 f, expect_cmds[f].size(), limit))
+  endtask
+  task automatic check_head(int f);
+    logic [31:0] d;
+    wait_cycles(8);
+    rd_reg(f, REG_CMD_HEAD, d);
+    `CHECK(d == cmd_tail_sw[f], $sformatf("f%0d CMD_HEAD %0d want %0d", f, d, cmd_tail_sw[f]))
+  endtask
+
+  `include "ebl_inval_tests.svh"
+
+  // cycle watchdog
+  initial begin
+    repeat (2000000) @(posedge clk);
+    $display("EBL_TEST_FAIL watchdog");
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

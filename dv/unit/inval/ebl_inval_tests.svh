@@ -1,0 +1,429 @@
+// ============================================================================
+// ebl_inval_tests.svh : directed and random cases of the invalidation testbench
+// ============================================================================
+
+  // --------------------------------------------------------------------------
+  // directed and random tests
+  // --------------------------------------------------------------------------
+  task automatic put_cmd_at(int f, int idx, cmd_t c);
+    logic [63:0] a = ring_base(f) + 16 * idx;
+    mem_wr32(a, {c.pasid, c.vec, 3'b0, c.irq, 4'(c.op)});
+    mem_wr32(a + 4, c.dw1);
+    mem_wr32(a + 8, c.addr[31:0]);
+    mem_wr32(a + 12, c.addr[63:32]);
+  endtask
+
+  task automatic expect_error(int f, int kind, int head);
+    logic [31:0] d;
+    wait_cycles(150);
+    rd_reg(f, REG_CMD_STATUS, d);
+    `CHECK(d[0] == 1 && d[3:1] == kind, $sformatf("f%0d CMD_STATUS %h, want kind %0d", f, d, kind))
+    rd_reg(f, REG_CMD_HEAD, d);
+    `CHECK(d == head, $sformatf("f%0d CMD_HEAD %0d at error, want %0d", f, d, head))
+  endtask
+
+  task automatic test_basic();
+    int mrd0;
+    $display("[%0d] basic", cycle);
+    ring_setup(1, 4);
+    mrd0 = mrd_count[1];
+    put_cmd(1, mk_inv(CMD_INV_PASID, 20'h5));
+    put_cmd(1, mk_inv(CMD_INV_RANGE, 20'h5, 64'h1234_0000, 4));
+    put_cmd(1, mk_inv(CMD_INV_FUNC, 20'h0));
+    put_cmd(1, mk_wait(1, 0, 1, 4'd3));
+    ring_kick(1);
+    wait_empty(1, 400);
+    check_head(1);
+    `CHECK(mrd_count[1] - mrd0 == 1, $sformatf("one line, %0d reads", mrd_count[1] - mrd0))
+  endtask
+
+  task automatic test_line_reuse();
+    $display("[%0d] line reuse and wrap", cycle);
+    ring_setup(2, 2);
+    for (int i = 0; i < 7; i++) begin
+      put_cmd(2, (i % 3 == 2) ? mk_wait(2, i, 0, 0) : mk_inv(CMD_INV_PASID, 20'(i)));
+      ring_kick(2);
+      wait_empty(2, 400);
+    end
+    check_head(2);
+    // three commands posted at once across the wrap
+    put_cmd(2, mk_inv(CMD_INV_FUNC, 0));
+    put_cmd(2, mk_inv(CMD_INV_FUNC, 0));
+    put_cmd(2, mk_wait(2, 9, 1, 4'd1));
+    ring_kick(2);
+    wait_empty(2, 400);
+    check_head(2);
+  endtask
+
+  task automatic test_r2();
+    logic [31:0] d;
+    int t0;
+    $display("[%0d] INV, INV, WAIT with a held request", cycle);
+    ring_setup(0, 4);
+    lookup_pct = 0;
+    wait_cycles(hold_max + 10);
+    stale_request(0, 500);
+    wait_cycles(4);
+    t0 = cycle;
+    put_cmd(0, mk_inv(CMD_INV_PASID, 20'h11));
+    put_cmd(0, mk_inv(CMD_INV_PASID, 20'h22));
+    put_cmd(0, mk_wait(0, 1, 1, 4'd7));
+    ring_kick(0);
+    wait_cycles(200);
+    `CHECK(inv_cnt[0] >= 1 && expect_cmds[0].size() == 2, "second INV did not wait for the fence")
+    rd_reg(0, REG_CMD_STATUS, d);
+    `CHECK(d[8] == 1, "ring not shown parked")
+    wait_empty(0, 1000);
+    `CHECK(cycle - t0 >= 500, "WAIT finished before the held request retired")
+    check_head(0);
+    lookup_pct = 10;
+  endtask
+
+  task automatic test_r3();
+    int t0;
+    $display("[%0d] one function's WAIT while another holds a request", cycle);
+    ring_setup(1, 4);
+    cmd_tail_sw[1] = 0;
+    stale_request(1, 3000);
+    wait_cycles(4);
+    put_cmd(1, mk_inv(CMD_INV_FUNC, 0));
+    put_cmd(1, mk_wait(1, 2, 0, 0));
+    ring_kick(1);
+    wait_cycles(20);
+    t0 = cycle;
+    put_cmd(2, mk_inv(CMD_INV_FUNC, 0));
+    put_cmd(2, mk_wait(2, 20, 1, 4'd2));
+    ring_kick(2);
+    wait_empty(2, 400);
+    `CHECK(expect_cmds[1].size() == 1, "f1 WAIT did not wait for its own request")
+    $display("[%0d] f2 done in %0d cycles", cycle, cycle - t0);
+    wait_empty(1, 4000);
+    check_head(1);
+    check_head(2);
+  endtask
+
+  task automatic test_errors();
+    cmd_t c;
+    logic [31:0] d;
+    int at;
+    $display("[%0d] command errors", cycle);
+    ring_setup(3, 3);
+    put_cmd(3, mk_inv(CMD_INV_PASID, 1));
+    // unknown opcode
+    at = cmd_tail_sw[3];
+    c = mk_inv(7, 0);
+    put_cmd(3, c, 0);
+    ring_kick(3);
+    expect_error(3, 1, at);
+    put_cmd_at(3, at, mk_inv(CMD_INV_FUNC, 0));
+    expect_cmds[3].push_back(mk_inv(CMD_INV_FUNC, 0));
+    wr_reg(3, REG_CMD_STATUS, 1);
+    wait_empty(3, 300);
+    // reserved bit
+    at = cmd_tail_sw[3];
+    c = mk_inv(CMD_INV_PASID, 3);
+    put_cmd(3, c, 0);
+    mem_wr32(ring_base(3) + 16 * at, mem_rd32(ring_base(3) + 16 * at) | 32'h20);
+    ring_kick(3);
+    expect_error(3, 2, at);
+    put_cmd_at(3, at, c);
+    expect_cmds[3].push_back(c);
+    wr_reg(3, REG_CMD_STATUS, 1);
+    wait_empty(3, 300);
+    // misaligned range
+    at = cmd_tail_sw[3];
+    put_cmd(3, mk_inv(CMD_INV_RANGE, 3, 64'h0000_3000, 2), 0);
+    ring_kick(3);
+    expect_error(3, 4, at);
+    c = mk_inv(CMD_INV_RANGE, 3, 64'h0000_4000, 2);
+    put_cmd_at(3, at, c);
+    expect_cmds[3].push_back(c);
+    wr_reg(3, REG_CMD_STATUS, 1);
+    wait_empty(3, 300);
+    // misaligned WAIT address
+    at = cmd_tail_sw[3];
+    c = mk_wait(3, 30, 0, 0);
+    c.addr[0] = 1'b1;
+    put_cmd(3, c, 0);
+    ring_kick(3);
+    expect_error(3, 4, at);
+    c.addr[0] = 1'b0;
+    put_cmd_at(3, at, c);
+    expect_cmds[3].push_back(c);
+    wr_reg(3, REG_CMD_STATUS, 1);
+    wait_empty(3, 300);
+    // failed line read
+    at = cmd_tail_sw[3];
+    bad_line = ring_base(3) + 64 * (at / 4);
+    put_cmd(3, mk_inv(CMD_INV_PASID, 9));
+    ring_kick(3);
+    expect_error(3, 3, at);
+    bad_line = '1;
+    wr_reg(3, REG_CMD_STATUS, 1);
+    wait_empty(3, 300);
+    rd_reg(3, REG_CMD_STATUS, d);
+    `CHECK(d == 0, $sformatf("CMD_STATUS %h after recovery", d))
+    check_head(3);
+  endtask
+
+  task automatic flt_setup(int f, int size, bit irq_on, logic [3:0] vec);
+    logic [31:0] tail;
+    wr_reg(f, REG_FLT_BASE_LO, flt_ring_base(f)[31:0]);
+    wr_reg(f, REG_FLT_BASE_HI, flt_ring_base(f)[63:32]);
+    wr_reg(f, REG_FLT_SIZE, size);
+    flt_size_sw[f] = size;
+    wr_reg(f, REG_FLT_CTRL, {20'b0, vec, 6'b0, irq_on, 1'b1});
+    flt_irq_on[f] = irq_on;
+    flt_vec[f] = vec;
+    rd_reg(f, REG_FLT_TAIL, tail);
+    flt_tail_sw[f] = tail;
+  endtask
+
+  function automatic flt_t mk_fault(int n);
+    flt_t x;
+    x.code = 4'(1 + n % 10); x.write = n[0]; x.pasid = 20'(n * 7); x.va = 48'h7000_0000_0000 + n;
+    x.rec = 0;
+    return x;
+  endfunction
+
+  task automatic test_faults();
+    logic [31:0] d;
+    $display("[%0d] fault records", cycle);
+    flt_setup(1, 2, 1, 4'd5);
+    for (int i = 0; i < 3; i++) send_fault(1, mk_fault(i));
+    wait_cycles(200);
+    `CHECK(flt_written[1] == 3, $sformatf("%0d records written", flt_written[1]))
+    // ring full: tail 3, head 0, with the write gate open
+    accept_hold[1] = 1;
+    while (accepted[1] != retired[1]) @(posedge clk);
+    send_fault(1, mk_fault(3), 0);
+    accept_hold[1] = 0;
+    flt_tail_sw[1] = 3;
+    wait_cycles(100);
+    rd_reg(1, REG_FLT_STATUS, d);
+    `CHECK(d[0] == 1, "full ring did not set overflow")
+    rd_reg(1, REG_FLT_TAIL, d);
+    `CHECK(d == 3, $sformatf("FLT_TAIL %0d", d))
+    wr_reg(1, REG_FLT_STATUS, 1);
+    wr_reg(1, REG_FLT_HEAD, 3);
+    send_fault(1, mk_fault(4));
+    wait_cycles(100);
+    rd_reg(1, REG_FLT_TAIL, d);
+    `CHECK(d == 0, $sformatf("FLT_TAIL %0d after wrap", d))
+    // ordering gate
+    retire_hold[1] = 1;
+    while (accepted[1] == retired[1]) @(posedge clk);
+    send_fault(1, mk_fault(5));
+    wait_cycles(200);
+    `CHECK(flt_expect[1].size() == 1, "record passed the write gate")
+    retire_hold[1] = 0;
+    wait_cycles(300);
+    `CHECK(flt_expect[1].size() == 0, "record stuck behind the gate")
+    // queue full while gated: four wait, the fifth is dropped
+    wr_reg(1, REG_FLT_HEAD, 1);
+    wr_reg(1, REG_FLT_SIZE, 4);
+    flt_size_sw[1] = 4;
+    flt_tail_sw[1] = 1;
+    rd_reg(1, REG_FLT_TAIL, d);
+    `CHECK(d == 1, $sformatf("FLT_TAIL %0d", d))
+    wr_reg(1, REG_FLT_HEAD, 1);
+    retire_hold[1] = 1;
+    while (accepted[1] == retired[1]) @(posedge clk);
+    for (int i = 0; i < 5; i++) send_fault(1, mk_fault(10 + i), i < 4);
+    wait_cycles(50);
+    rd_reg(1, REG_FLT_STATUS, d);
+    `CHECK(d[0] == 1, "queue overflow not flagged")
+    retire_hold[1] = 0;
+    wait_cycles(600);
+    `CHECK(flt_expect[1].size() == 0, "queued records not written")
+    // disabled ring
+    flt_setup(2, 3, 0, 0);
+    wr_reg(2, REG_FLT_CTRL, 0);
+    send_fault(2, mk_fault(20), 0);
+    wait_cycles(50);
+    rd_reg(2, REG_FLT_STATUS, d);
+    `CHECK(d[0] == 1, "disabled ring did not set overflow")
+    wr_reg(2, REG_FLT_STATUS, 1);
+    rd_reg(2, REG_FLT_STATUS, d);
+    `CHECK(d[0] == 0, "overflow did not clear")
+  endtask
+
+  task automatic test_bme();
+    int mrd0;
+    $display("[%0d] BME clear", cycle);
+    bme[2] = 0;
+    mrd0 = mrd_count[2];
+    put_cmd(2, mk_inv(CMD_INV_PASID, 2));
+    put_cmd(2, mk_wait(2, 40, 1, 4'd4));
+    ring_kick(2);
+    flt_setup(2, 3, 1, 4'd6);
+    send_fault(2, mk_fault(30));
+    wait_cycles(300);
+    `CHECK(mrd_count[2] == mrd0 && expect_cmds[2].size() == 2, "ring ran with BME clear")
+    `CHECK(flt_expect[2].size() == 1, "record sent with BME clear")
+    bme[2] = 1;
+    wait_empty(2, 400);
+    wait_cycles(100);
+    `CHECK(flt_expect[2].size() == 0, "record not sent after BME set")
+  endtask
+
+  task automatic test_func_full();
+    $display("[%0d] internal tag cap", cycle);
+    force_full[3] = 1;
+    put_cmd(3, mk_inv(CMD_INV_PASID, 33));
+    ring_kick(3);
+    wait_cycles(200);
+    `CHECK(expect_cmds[3].size() == 1, "ring ran while its function was at the tag cap")
+    force_full[3] = 0;
+    wait_empty(3, 300);
+  endtask
+
+  task automatic do_flr(int f);
+    int t0 = cycle;
+    @(negedge clk);
+    quiesce[f] = 1;
+    flr_active[f] = 1;
+    while (!flr_ack[f] && cycle - t0 < 3000) @(posedge clk);
+    `CHECK(flr_ack[f], $sformatf("no flr_ack for f%0d", f))
+    @(negedge clk);
+    quiesce[f] = 0;
+    wait_cycles(20);
+    `CHECK(held[f] == 0, $sformatf("f%0d holds %0d tags after reset", f, held[f]))
+    expect_cmds[f].delete();
+    flt_expect[f].delete();
+    foreach (irq_expect[i]) if (irq_expect[i].f == f) irq_expect.delete(i);
+    flr_active[f] = 0;
+    cmd_tail_sw[f] = 0;
+    flt_tail_sw[f] = 0;
+    flt_irq_on[f] = 0;
+  endtask
+
+  task automatic test_flr();
+    logic [31:0] d;
+    $display("[%0d] function reset in mid-traffic", cycle);
+    ring_setup(0, 5);
+    flt_setup(0, 3, 1, 4'd9);
+    stale_request(0, 2000);
+    wait_cycles(4);
+    put_cmd(0, mk_inv(CMD_INV_FUNC, 0));
+    put_cmd(0, mk_wait(0, 50, 1, 4'd1));
+    for (int i = 0; i < 6; i++) put_cmd(0, mk_inv(CMD_INV_PASID, 20'(i)));
+    ring_kick(0);
+    retire_hold[0] = 1;
+    wait_cycles(30);
+    send_fault(0, mk_fault(40));
+    send_fault(0, mk_fault(41));
+    // traffic on another function meanwhile
+    put_cmd(1, mk_inv(CMD_INV_PASID, 77));
+    put_cmd(1, mk_wait(1, 60, 1, 4'd8));
+    ring_kick(1);
+    wait_cycles(40);
+    do_flr(0);
+    retire_hold[0] = 0;
+    wait_empty(1, 600);
+    rd_reg(0, REG_CMD_SIZE, d);
+    `CHECK(d == 2, "CMD_SIZE not reset")
+    rd_reg(0, REG_CMD_CTRL, d);
+    `CHECK(d == 0, "CMD_CTRL not reset")
+    rd_reg(0, REG_CMD_TAIL, d);
+    `CHECK(d == 0, "CMD_TAIL not reset")
+    rd_reg(0, REG_FLT_CTRL, d);
+    `CHECK(d == 0, "FLT_CTRL not reset")
+    // the function works again
+    wait_cycles(2100);
+    ring_setup(0, 4);
+    put_cmd(0, mk_inv(CMD_INV_FUNC, 0));
+    put_cmd(0, mk_wait(0, 70, 1, 4'd2));
+    ring_kick(0);
+    wait_empty(0, 400);
+    // reset with a fetch in flight
+    put_cmd(0, mk_inv(CMD_INV_PASID, 5));
+    ring_kick(0);
+    wait_cycles($urandom_range(2, 12));
+    do_flr(0);
+  endtask
+
+  task automatic test_random(int rounds);
+    $display("[%0d] random traffic", cycle);
+    for (int f = 0; f < NF; f++) begin
+      ring_setup(f, $urandom_range(2, 5));
+      flt_setup(f, $urandom_range(3, 6), $urandom_range(1), 4'($urandom_range(15)));
+      wr_reg(f, REG_FLT_STATUS, 1);
+    end
+    for (int r = 0; r < rounds; r++) begin
+      int f = $urandom_range(NF - 1);
+      int n = $urandom_range(1, 3);
+      int used = (cmd_tail_sw[f] + (1 << cmd_size_sw[f]) - 0) % (1 << cmd_size_sw[f]);
+      busy_pct = $urandom_range(0, 60);
+      if (expect_cmds[f].size() + n < (1 << cmd_size_sw[f]) - 1) begin
+        for (int i = 0; i < n; i++) begin
+          case ($urandom_range(3))
+            0: put_cmd(f, mk_inv(CMD_INV_PASID, 20'($urandom)));
+            1: put_cmd(f, mk_inv(CMD_INV_RANGE, 20'($urandom), 64'h0010_0000, 8));
+            2: put_cmd(f, mk_inv(CMD_INV_FUNC, 0));
+            default: put_cmd(f, mk_wait(f, 100 + r, $urandom_range(1), 4'($urandom_range(15))));
+          endcase
+        end
+        ring_kick(f);
+      end
+      if ($urandom_range(3) == 0) stale_request(f, $urandom_range(50, 600));
+      if ($urandom_range(2) == 0) begin
+        logic [31:0] tail;
+        logic [31:0] head;
+        rd_reg(f, REG_FLT_TAIL, tail);
+        // software consumes everything written so far, so the ring never fills
+        wr_reg(f, REG_FLT_HEAD, tail);
+        if (flt_expect[f].size() < 2) send_fault(f, mk_fault(r));
+      end
+      wait_cycles($urandom_range(0, 40));
+      if (used < 0) $display("unreachable");
+    end
+    busy_pct = 30;
+    for (int f = 0; f < NF; f++) wait_empty(f, 3000);
+    wait_cycles(800);
+    for (int f = 0; f < NF; f++) begin
+      check_head(f);
+      `CHECK(flt_expect[f].size() == 0, $sformatf("f%0d: %0d records not written", f, flt_expect[f].size()))
+    end
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = SEED_RUN;
+    void'($urandom(seed));
+    for (int f = 0; f < NF; f++) begin
+      retire_hold[f] = 0; accept_hold[f] = 0; flt_irq_on[f] = 0; flt_vec[f] = 0; held[f] = 0; gen[f] = 0;
+      cnt[f][0] = 0; cnt[f][1] = 0; flr_active[f] = 0; cmd_size_sw[f] = 2; flt_size_sw[f] = 2;
+    end
+    rst_n = 0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1;
+    wait_cycles(5);
+    if (NF >= 4) begin
+      test_basic();
+      test_line_reuse();
+      test_r2();
+      test_r3();
+      test_errors();
+      test_faults();
+      test_bme();
+      test_func_full();
+      test_flr();
+    end else begin
+      test_r2();
+    end
+    test_random(NF >= 4 ? 150 : 60);
+    wait_cycles(300);
+    `CHECK(irq_expect.size() == 0, $sformatf("%0d interrupts never raised", irq_expect.size()))
+    `CHECK(tag_busy == 0, $sformatf("tags still held: %h", tag_busy))
+    for (int f = 0; f < NF; f++)
+      $display("f%0d held %0d fetch state %0d drop %0d", f, held[f], dut.u_fetch.state[f],
+               dut.u_fetch.drop_pending[f]);
+    $display("cpl_q %0d stale %0d", cpl_q.size(), dut.u_fetch.stale_valid);
+    $display("tags granted %0d dropped %0d, interrupts %0d, cycles %0d", tags_granted, tags_dropped,
+             irq_count, cycle);
+    if (errors == 0) $display("EBL_TEST_PASS");
+    else $display("EBL_TEST_FAIL errors=%0d", errors);
+    $finish;
+  end
