@@ -51,7 +51,7 @@ module ebl_cpl_buf
   logic [CTX_IDX_W-1:0]            ctx_tag;
   logic                            dma_ctx;
 
-  assign lane_ready  = bank_ready && !timeout_backlog;
+  assign lane_ready  = rst_n && bank_ready && !timeout_backlog;
   assign cpl.ready   = lane_ready;
   assign lane_accept = cpl.valid & {SEGS{lane_ready}};
   assign func_rid    = func.rid;

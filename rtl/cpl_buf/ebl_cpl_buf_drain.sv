@@ -503,7 +503,7 @@ module ebl_cpl_buf_drain
       .count    (r_count)
   );
 
-  assign rvalid = !r_empty;
+  assign rvalid = rst_n && !r_empty;
   assign {rdata, rid, rresp, rlast, r_slot, r_func} = r_head;
   assign r_pop = rvalid && rready;
   assign r_fifo_push = p2_valid;

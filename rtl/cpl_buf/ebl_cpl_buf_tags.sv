@@ -115,12 +115,12 @@ module ebl_cpl_buf_tags
   // Dynamic state and its read stage
   // ==========================================================================
 
-  tag_dyn_t            dyn_q  [CTX_DEPTH];
-  tag_dyn_t [SEGS-1:0] c_dyn;
-  tag_dyn_t            rc_dyn;
+  tag_dyn_t [CTX_DEPTH-1:0] dyn_q;
+  tag_dyn_t [     SEGS-1:0] c_dyn;
+  tag_dyn_t                 rc_dyn;
 
-  tag_dyn_t [SEGS-1:0] b_dyn;
-  tag_dyn_t            rb_dyn;
+  tag_dyn_t [     SEGS-1:0] b_dyn;
+  tag_dyn_t                 rb_dyn;
 
   // A tag past the end of the table reads as free.
   always_comb begin
@@ -414,25 +414,29 @@ module ebl_cpl_buf_tags
   end
 
   // A new allocation wins over a release, and both over completions, whose
-  // later source already holds the merged value.
+  // later source already holds the merged value. Every entry decodes its own
+  // write enables, so the state stays a flop array and never a memory.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int t = 0; t < CTX_DEPTH; t++) begin
-        dyn_q[t] <= '0;
-      end
+      dyn_q <= '0;
     end else begin
-      for (int s = 0; s < SOURCES; s++) begin
-        if (src_we[s]) begin
-          dyn_q[src_tag[s]] <= src_val[s];
+      for (int t = 0; t < CTX_DEPTH; t++) begin
+        tag_dyn_t value;
+        value = dyn_q[t];
+        for (int s = 0; s < SOURCES; s++) begin
+          if (src_we[s] && src_tag[s] == CTX_IDX_W'(t)) begin
+            value = src_val[s];
+          end
         end
-      end
-      for (int l = 0; l < SEGS; l++) begin
-        if (release_now[l]) begin
-          dyn_q[release_now_tag[l]].state <= TAG_FREE;
+        for (int l = 0; l < SEGS; l++) begin
+          if (release_now[l] && release_now_tag[l] == CTX_IDX_W'(t)) begin
+            value.state = TAG_FREE;
+          end
         end
-      end
-      if (ctx_valid) begin
-        dyn_q[ctx_tag] <= DYN_FRESH;
+        if (ctx_valid && ctx_tag == CTX_IDX_W'(t)) begin
+          value = DYN_FRESH;
+        end
+        dyn_q[t] <= value;
       end
     end
   end

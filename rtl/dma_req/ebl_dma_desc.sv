@@ -149,6 +149,7 @@ module ebl_dma_desc
   logic [1:0][    NF-1:0]                 head_xr;
   logic [1:0][    NF-1:0]                 head_dd;
   logic [1:0][    NF-1:0][TICK_CNT_W-1:0] head_stamp;
+  logic [1:0][    NF-1:0]                 head_late;
 
   logic [1:0]                             pop;
   logic [1:0][FUNC_W-1:0]                 pop_func;
@@ -164,9 +165,10 @@ module ebl_dma_desc
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count   <= '0;
-      head_xr <= '0;
-      head_dd <= '0;
+      count     <= '0;
+      head_xr   <= '0;
+      head_dd   <= '0;
+      head_late <= '0;
     end else begin
       for (int q = 0; q < 2; q++) begin
         for (int f = 0; f < NF; f++) begin
@@ -222,6 +224,11 @@ module ebl_dma_desc
             head_xr[q][f] <= 1'b0;
             head_dd[q][f] <= 1'b0;
           end
+
+          // The deadline of a head is compared a cycle ahead, from the stamp
+          // already held, and a new head waits one cycle for its own flag.
+          head_late[q][f] <= !changed && (count[q][f] != '0)
+                          && ((tick_count - head_stamp[q][f]) >= TICK_CNT_W'(TIMEOUT_TICKS));
         end
       end
     end
@@ -334,10 +341,8 @@ module ebl_dma_desc
     for (int f = 0; f < NF; f++) begin
       logic urgent_rd;
       logic urgent_wr;
-      urgent_rd  = quiesce[f] || !bme[f]
-                || ((tick_count - head_stamp[RD][f]) >= TICK_CNT_W'(TIMEOUT_TICKS));
-      urgent_wr  = quiesce[f] || !bme[f]
-                || ((tick_count - head_stamp[WR][f]) >= TICK_CNT_W'(TIMEOUT_TICKS));
+      urgent_rd = quiesce[f] || !bme[f] || head_late[RD][f];
+      urgent_wr = quiesce[f] || !bme[f] || head_late[WR][f];
       rd_cand[f] = (count[RD][f] != '0) && !rd_busy[f]
                 && (head_xr[RD][f] || urgent_rd) && (!rd_blocked[f] || urgent_rd);
       rd_urgent[f] = rd_cand[f] && urgent_rd;

@@ -104,10 +104,11 @@ module ebl_dma_front
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
-  // Address skid buffers
+  // Address channels
   // ==========================================================================
 
-  localparam int AX_W = DMA_ID_W + DMA_ADDR_W + AXI_LEN_W + 3 + 2 + DMA_USER_W;
+  // The handshake is the acceptance. A request that cannot be taken waits on
+  // the channel with its ready low, so its deadline starts when it is taken.
   localparam int REJ_MAX = 4;
 
   typedef struct packed {
@@ -119,59 +120,17 @@ module ebl_dma_front
     logic [DMA_USER_W-1:0] user;
   } ax_t;
 
-  ax_t  ar_in;
-  ax_t  aw_in;
   ax_t  ar;
   ax_t  aw;
-  logic ar_full;
-  logic aw_full;
-  logic ar_empty;
-  logic aw_empty;
   logic ar_take;
   logic aw_take;
+  logic open;
 
-  assign ar_in   = '{arid, araddr, arlen, arsize, arburst, aruser};
-  assign aw_in   = '{awid, awaddr, awlen, awsize, awburst, awuser};
-  assign arready = !ar_full && !reset_quar;
-  assign awready = !aw_full && !reset_quar;
-
-  // unused outputs of the library block are left open
-  /* verilator lint_off PINCONNECTEMPTY */
-  ebl_sync_fifo #(
-      .WIDTH(AX_W),
-      .DEPTH(2)
-  ) u_ar_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .push     (arvalid && arready),
-      .push_data(ar_in),
-      .full     (ar_full),
-      .pop      (ar_take),
-      .pop_data (ar),
-      .empty    (ar_empty),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // unused outputs of the library block are left open
-  /* verilator lint_off PINCONNECTEMPTY */
-  ebl_sync_fifo #(
-      .WIDTH(AX_W),
-      .DEPTH(2)
-  ) u_aw_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .push     (awvalid && awready),
-      .push_data(aw_in),
-      .full     (aw_full),
-      .pop      (aw_take),
-      .pop_data (aw),
-      .empty    (aw_empty),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign ar      = '{arid, araddr, arlen, arsize, arburst, aruser};
+  assign aw      = '{awid, awaddr, awlen, awsize, awburst, awuser};
+  assign open    = rst_n && !reset_quar;
+  assign arready = ar_take;
+  assign awready = aw_take;
 
   // ==========================================================================
   // ID ownership and slots
@@ -245,8 +204,8 @@ module ebl_dma_front
         ((10'(wline_rsv[fi(aw_func)]) + 10'(aw_lines) <= 10'(wline_quota[fi(aw_func)])) &&
          (10'(wline_rsv_total) + 10'(aw_lines) <= 10'(WLINES)));
 
-    ar_ready = !ar_empty && slot_found && ar_id_ok && (ar_reject ? reject_room : ar_desc_ok);
-    aw_ready = !aw_empty && wq_room && aw_id_ok && (wr_out < 9'(WR_SLOTS))
+    ar_ready = open && arvalid && slot_found && ar_id_ok && (ar_reject ? reject_room : ar_desc_ok);
+    aw_ready = open && awvalid && wq_room && aw_id_ok && (wr_out < 9'(WR_SLOTS))
             && (aw_reject ? (reject_out < 3'(REJ_MAX)) : (aw_desc_ok && aw_lines_ok));
 
     ar_take = ar_ready && (!aw_ready || !prefer_aw);
@@ -363,19 +322,32 @@ module ebl_dma_front
   // Availability
   // ==========================================================================
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rd_avail <= '0;
-      wr_avail <= '0;
-    end else begin
-      for (int f = 0; f < NF; f++) begin
-        logic desc_room;
-        desc_room = desc_found && (desc_used[f] < desc_quota[f]) && !quiesce[f] && !reset_quar;
-        rd_avail[f] <= desc_room && slot_found;
-        wr_avail[f] <= desc_room && wq_room && (wr_out < 9'(WR_SLOTS))
-                    && (10'(wline_rsv[f]) + 10'(BURST_MAX_TAGS) <= 10'(wline_quota[f]))
-                    && (10'(wline_rsv_total) + 10'(BURST_MAX_TAGS) <= 10'(WLINES));
-      end
+  // A request on the channel counts as taken, so that an engine which picks
+  // its next request in the cycle of a handshake sees the function full.
+  logic rd_shared_room;
+  logic wr_shared_room;
+
+  assign rd_shared_room = open && desc_found && slot_found;
+  assign wr_shared_room = open && desc_found && wq_room && (wr_out < 9'(WR_SLOTS))
+                       && (10'(wline_rsv_total) + 10'(BURST_MAX_TAGS) <= 10'(WLINES));
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      logic desc_one;
+      logic desc_two;
+      logic lines_one;
+      logic lines_two;
+      logic ar_offered;
+      logic aw_offered;
+      desc_one = (desc_used[f] < desc_quota[f]);
+      desc_two = (10'(desc_used[f]) + 10'd1 < 10'(desc_quota[f]));
+      lines_one = (10'(wline_rsv[f]) + 10'(BURST_MAX_TAGS) <= 10'(wline_quota[f]));
+      lines_two = (10'(wline_rsv[f]) + 10'(2 * BURST_MAX_TAGS) <= 10'(wline_quota[f]));
+      ar_offered = arvalid && (ar_func == FUNC_W'(f));
+      aw_offered = awvalid && (aw_func == FUNC_W'(f));
+      rd_avail[f] = rd_shared_room && !quiesce[f] && desc_one && (!ar_offered || desc_two);
+      wr_avail[f] = wr_shared_room && !quiesce[f] && desc_one && lines_one
+                 && (!aw_offered || (desc_two && lines_two));
     end
   end
 

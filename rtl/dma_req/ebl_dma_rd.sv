@@ -157,23 +157,69 @@ module ebl_dma_rd
   end
 
   // ==========================================================================
-  // Burst shape
+  // Burst shape and limits
   // ==========================================================================
 
-  logic [11:0] start;
-  logic [11:0] last_byte;
-  logic [ 3:0] shift;
-  logic [ 5:0] chunks;
-  logic [ 6:0] blocks;
-  logic        bad;
-  logic        quota_ok;
-  logic        pool_ok;
+  // The chunk and block counts, the age and the quota headroom are all
+  // registered a cycle before the reservation, to keep the per-function
+  // counters off the commit path. Only this engine adds to the counters and
+  // it never evaluates within four cycles of a commit, so the headroom it
+  // reads already holds the last commit, and releases only make it larger.
+  function automatic logic [3:0] chunk_shift(input logic [2:0] size);
+    return 4'd7 + ((size > 3'd2) ? 4'd2 : 4'(size));
+  endfunction
 
-  assign start = va[11:0];
-  assign last_byte = 12'({va[11:7], 7'h7F} + {len, 7'h00});
-  assign shift = 4'd7 + ((mrrs[fi(func)] > 3'd2) ? 4'd2 : 4'(mrrs[fi(func)]));
-  assign chunks = 6'((last_byte >> shift) - (start >> shift)) + 6'd1;
-  assign blocks = 7'((last_byte >> BLK_SHIFT) - (start >> BLK_SHIFT)) + 7'd1;
+  function automatic logic [11:0] end_byte(input logic [4:0] line,
+                                           input logic [AXI_LEN_W-1:0] beats);
+    return 12'({line, 7'h7F} + {beats, 7'h00});
+  endfunction
+
+  logic [         11:0]            start;
+  logic [         11:0]            last_byte;
+  logic [          3:0]            shift;
+  logic [          5:0]            chunks;
+  logic [          6:0]            blocks;
+  logic                            late;
+  logic                            bad;
+  logic                            quota_ok;
+  logic                            pool_ok;
+  logic [         11:0]            pick_va;
+  logic [AXI_LEN_W-1:0]            pick_len;
+  logic [         11:0]            pick_last;
+  logic [          3:0]            pick_shift;
+  logic [       NF-1:0][TAG_W-1:0] tag_room;
+  logic [       NF-1:0][     12:0] blk_room;
+
+  assign start      = va[11:0];
+  assign last_byte  = end_byte(va[11:7], len);
+  assign shift      = chunk_shift(mrrs[fi(func)]);
+  assign pick_va    = pick_data[DESC_D_W-VA_W+:12];
+  assign pick_len   = pick_data[SLOT_W+:AXI_LEN_W];
+  assign pick_last  = end_byte(pick_va[11:7], pick_len);
+  assign pick_shift = chunk_shift(mrrs[fi(pick_func)]);
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      chunks <= 6'((pick_last >> pick_shift) - (pick_va >> pick_shift)) + 6'd1;
+      blocks <= 7'((pick_last >> BLK_SHIFT) - (pick_va >> BLK_SHIFT)) + 7'd1;
+      late   <= ((tick_count - pick_stamp) >= TICK_CNT_W'(TIMEOUT_TICKS));
+    end else begin
+      late <= ((tick_count - stamp) >= TICK_CNT_W'(TIMEOUT_TICKS));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_room <= '0;
+      blk_room <= '0;
+    end else begin
+      for (int f = 0; f < NF; f++) begin
+        tag_room[f] <= (tags_used[f] < tag_quota[f]) ? tag_quota[f] - tags_used[f] : '0;
+        blk_room[f] <= (blocks_used[f] < blk_quota[f]) ? blk_quota[f] - blocks_used[f] : '0;
+      end
+    end
+  end
+
   assign rsv_tags = chunks;
   assign rsv_blocks = blocks;
 
@@ -181,16 +227,8 @@ module ebl_dma_rd
       quiesce, func
   ) || !fbit(
       bme, func
-  ) || ((tick_count - stamp) >= TICK_CNT_W'(TIMEOUT_TICKS));
-  assign quota_ok = (11'(tags_used[fi(
-      func
-  )]) + 11'(chunks) <= 11'(tag_quota[fi(
-      func
-  )])) && (14'(blocks_used[fi(
-      func
-  )]) + 14'(blocks) <= 14'(blk_quota[fi(
-      func
-  )]));
+  ) || late;
+  assign quota_ok = (TAG_W'(chunks) <= tag_room[fi(func)]) && (13'(blocks) <= blk_room[fi(func)]);
   assign pool_ok = (dtag_avail >= (TAG_W + 1)'(chunks)) && blk_fits;
 
   // ==========================================================================
@@ -245,7 +283,9 @@ module ebl_dma_rd
   logic error_arm;
   logic fault_done;
 
-  assign engine_free = (state == RS_IDLE);
+  // The next head can be picked in the cycle the burst arms, because the
+  // burst register is loaded only in the cycle after the pick.
+  assign engine_free = (state == RS_IDLE) || (state == RS_ARM && !ctx_pending);
 
   always_comb begin
     rd_pop     = 1'b0;

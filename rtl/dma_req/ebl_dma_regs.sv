@@ -243,10 +243,14 @@ module ebl_dma_regs
   // Reset quarantine
   // ==========================================================================
 
+  // A timeout write restarts the count with the divider, so the quarantine
+  // always runs 17 ticks of the value last written.
   logic [QCOUNT_W-1:0] quar_ticks;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      quar_ticks <= '0;
+    end else if (restart && reset_quar) begin
       quar_ticks <= '0;
     end else if (tick && reset_quar) begin
       quar_ticks <= quar_ticks + 1'b1;

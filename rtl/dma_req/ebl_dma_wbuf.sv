@@ -104,7 +104,7 @@ module ebl_dma_wbuf
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign wq_room   = (int'(wq_count) < WQ_DEPTH - 1);
-  assign wready    = !wq_empty && (wq_head.sink || line_found);
+  assign wready    = rst_n && !wq_empty && (wq_head.sink || line_found);
   assign beat      = wvalid && wready;
   assign beat_last = (beat_count == wq_head.len);
 

@@ -576,7 +576,10 @@ module ebl_dma_wr
     end
   end
 
-  assign b_load        = !bvalid || bready;
+  logic b_full;
+
+  assign bvalid        = rst_n && b_full;
+  assign b_load        = !b_full || bready;
   assign b_take_main   = b_load && bq_count != '0 && (!reject_valid || !b_prefer_reject);
   assign b_take_reject = b_load && reject_valid && !b_take_main;
   assign bq_pop        = b_take_main;
@@ -584,11 +587,11 @@ module ebl_dma_wr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bvalid          <= 1'b0;
+      b_full          <= 1'b0;
       b_prefer_reject <= 1'b0;
     end else begin
       if (b_load) begin
-        bvalid <= b_take_main || b_take_reject;
+        b_full <= b_take_main || b_take_reject;
       end
       if (b_take_main || b_take_reject) begin
         b_prefer_reject <= b_take_main;
