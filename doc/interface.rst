@@ -203,7 +203,10 @@ page. ``dma_rd_avail[f]`` is low when function *f* could not accept a maximum
 read burst (no descriptor within its quota or no read slot), and
 ``dma_wr_avail[f]`` when it could not accept a maximum write burst (no
 descriptor, no write slot, or fewer than 32 free write lines within its
-quota). A request that arrives anyway waits at the port. An AR or AW whose ID
+quota). A request that arrives anyway waits at the port. The AR or AW handshake is
+the acceptance, and the request is stamped in that cycle. In a cycle where a
+request of *f* is on the channel, ``dma_rd_avail[f]`` or ``dma_wr_avail[f]``
+is low unless *f* has room for two more maximum bursts. An AR or AW whose ID
 has outstanding transactions of another function also waits at the port until
 those have been answered.
 
