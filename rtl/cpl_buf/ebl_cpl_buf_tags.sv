@@ -149,36 +149,88 @@ module ebl_cpl_buf_tags
   // Forwarding of the last cycle's writes
   // ==========================================================================
 
-  logic     [  SOURCES-1:0]                last_we;
-  logic     [  SOURCES-1:0][CTX_IDX_W-1:0] last_tag;
-  tag_dyn_t [  SOURCES-1:0]                last_val;
-  logic     [     SEGS-1:0]                last_release;
-  logic     [     SEGS-1:0][CTX_IDX_W-1:0] last_release_tag;
-  logic                                    last_ctx;
-  logic     [CTX_IDX_W-1:0]                last_ctx_tag;
+  logic     [SOURCES-1:0]                last_we;
+  tag_dyn_t [SOURCES-1:0]                last_val;
+  logic     [   SEGS-1:0]                last_release;
+  logic                                  last_ctx;
 
+  // A release is applied a cycle after it arrives, to keep the drain and the
+  // internal answer off the state update. The tag goes back to its owner
+  // registered too, so it cannot be allocated before the release is applied,
+  // and an allocation in the same cycle wins.
+  logic     [   SEGS-1:0]                release_q;
+  logic     [   SEGS-1:0][CTX_IDX_W-1:0] release_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_q <= '0;
+    end else begin
+      release_q <= release_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    release_tag_q <= release_now_tag;
+  end
+
+  // The tag compares of every forward are registered from the read stage,
+  // so only the write enables of the last cycle are left on the path.
   function automatic tag_dyn_t forward(
-      input logic [CTX_IDX_W-1:0] tag, input tag_dyn_t stored, input logic [SOURCES-1:0] we,
-      input logic [SOURCES-1:0][CTX_IDX_W-1:0] we_tag, input tag_dyn_t [SOURCES-1:0] we_val,
-      input logic [SEGS-1:0] rel, input logic [SEGS-1:0][CTX_IDX_W-1:0] rel_tag, input logic alloc,
-      input logic [CTX_IDX_W-1:0] alloc_tag);
+      input tag_dyn_t stored, input logic [SOURCES-1:0] we, input logic [SOURCES-1:0] we_hit,
+      input tag_dyn_t [SOURCES-1:0] we_val, input logic [SEGS-1:0] rel,
+      input logic [SEGS-1:0] rel_hit, input logic alloc, input logic alloc_hit);
     tag_dyn_t value;
     value = stored;
     for (int s = 0; s < SOURCES; s++) begin
-      if (we[s] && we_tag[s] == tag) begin
+      if (we[s] && we_hit[s]) begin
         value = we_val[s];
       end
     end
     for (int l = 0; l < SEGS; l++) begin
-      if (rel[l] && rel_tag[l] == tag) begin
+      if (rel[l] && rel_hit[l]) begin
         value.state = TAG_FREE;
       end
     end
-    if (alloc && alloc_tag == tag) begin
+    if (alloc && alloc_hit) begin
       value = DYN_FRESH;
     end
     return value;
   endfunction
+
+  logic     [SOURCES-1:0]                src_we;
+  logic     [SOURCES-1:0][CTX_IDX_W-1:0] src_tag;
+  tag_dyn_t [SOURCES-1:0]                src_val;
+
+  // tag matches, one stage early
+  logic     [   SEGS-1:0][  SOURCES-1:0] lane_we_hit;
+  logic     [   SEGS-1:0][     SEGS-1:0] lane_rel_hit;
+  logic     [   SEGS-1:0]                lane_ctx_hit;
+  logic     [   SEGS-1:0]                lane_ret_hit;
+  logic     [   SEGS-1:0][     SEGS-1:0] lane_pair_hit;
+  logic     [SOURCES-1:0]                ret_we_hit;
+  logic     [   SEGS-1:0]                ret_rel_hit;
+  logic                                  ret_ctx_hit;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < SEGS; l++) begin
+      for (int s = 0; s < SOURCES; s++) begin
+        lane_we_hit[l][s] <= (src_tag[s] == read_tag[l]);
+      end
+      for (int r = 0; r < SEGS; r++) begin
+        lane_rel_hit[l][r]  <= (release_tag_q[r] == read_tag[l]);
+        lane_pair_hit[l][r] <= (read_tag[r] == read_tag[l]);
+      end
+      lane_ctx_hit[l] <= (ctx_tag == read_tag[l]);
+      lane_ret_hit[l] <= (read_retire_tag == read_tag[l]);
+    end
+    for (int s = 0; s < SOURCES; s++) begin
+      ret_we_hit[s] <= (src_tag[s] == read_retire_tag);
+    end
+    for (int r = 0; r < SEGS; r++) begin
+      ret_rel_hit[r] <= (release_tag_q[r] == read_retire_tag);
+    end
+    ret_ctx_hit <= (ctx_tag == read_retire_tag);
+  end
 
   // ==========================================================================
   // Retire lane, applied first
@@ -191,17 +243,8 @@ module ebl_cpl_buf_tags
   ebl_icpl_status_e ret_status;
 
   always_comb begin
-    ret_cur = forward(
-      rc_tag,
-      rc_dyn,
-      last_we,
-      last_tag,
-      last_val,
-      last_release,
-      last_release_tag,
-      last_ctx,
-      last_ctx_tag
-    );
+    ret_cur = forward(rc_dyn, last_we, ret_we_hit, last_val, last_release, ret_rel_hit, last_ctx,
+                      ret_ctx_hit);
     ret_new = ret_cur;
     ret_we = 1'b0;
     ret_done = 1'b0;
@@ -259,21 +302,20 @@ module ebl_cpl_buf_tags
 
       // same-tag merge with the sources already applied this cycle
       lane_cur[l] = forward(
-        c_tag[l],
         c_dyn[l],
         last_we,
-        last_tag,
+        lane_we_hit[l],
         last_val,
         last_release,
-        last_release_tag,
+        lane_rel_hit[l],
         last_ctx,
-        last_ctx_tag
+        lane_ctx_hit[l]
       );
-      if (ret_we && rc_tag == c_tag[l]) begin
+      if (ret_we && lane_ret_hit[l]) begin
         lane_cur[l] = ret_new;
       end
       for (int p = 0; p < l; p++) begin
-        if (lane_we[p] && c_tag[p] == c_tag[l]) begin
+        if (lane_we[p] && lane_pair_hit[l][p]) begin
           lane_cur[l] = lane_new[p];
         end
       end
@@ -398,10 +440,6 @@ module ebl_cpl_buf_tags
   // State update
   // ==========================================================================
 
-  logic     [SOURCES-1:0]                src_we;
-  logic     [SOURCES-1:0][CTX_IDX_W-1:0] src_tag;
-  tag_dyn_t [SOURCES-1:0]                src_val;
-
   always_comb begin
     src_we[SRC_RETIRE]  = ret_we;
     src_tag[SRC_RETIRE] = rc_tag;
@@ -429,7 +467,7 @@ module ebl_cpl_buf_tags
           end
         end
         for (int l = 0; l < SEGS; l++) begin
-          if (release_now[l] && release_now_tag[l] == CTX_IDX_W'(t)) begin
+          if (release_q[l] && release_tag_q[l] == CTX_IDX_W'(t)) begin
             value.state = TAG_FREE;
           end
         end
@@ -448,16 +486,13 @@ module ebl_cpl_buf_tags
       last_ctx     <= 1'b0;
     end else begin
       last_we      <= src_we;
-      last_release <= release_now;
+      last_release <= release_q;
       last_ctx     <= ctx_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    last_tag         <= src_tag;
-    last_val         <= src_val;
-    last_release_tag <= release_now_tag;
-    last_ctx_tag     <= ctx_tag;
+    last_val <= src_val;
   end
 
   // ==========================================================================

@@ -337,12 +337,25 @@ module ebl_dma_desc
   assign wr_gnt_idx = FUNC_W'(wr_gnt_index);
   logic rd_inflight;
 
+  // The stop of a function is registered to keep bme and quiesce off the
+  // pick. A head picked in the cycle its function stops is still refused by
+  // its engine, which checks bme and quiesce again when it takes the head.
+  logic [NF-1:0] stopped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stopped <= '0;
+    end else begin
+      stopped <= quiesce | ~bme;
+    end
+  end
+
   always_comb begin
     for (int f = 0; f < NF; f++) begin
       logic urgent_rd;
       logic urgent_wr;
-      urgent_rd = quiesce[f] || !bme[f] || head_late[RD][f];
-      urgent_wr = quiesce[f] || !bme[f] || head_late[WR][f];
+      urgent_rd = stopped[f] || head_late[RD][f];
+      urgent_wr = stopped[f] || head_late[WR][f];
       rd_cand[f] = (count[RD][f] != '0) && !rd_busy[f]
                 && (head_xr[RD][f] || urgent_rd) && (!rd_blocked[f] || urgent_rd);
       rd_urgent[f] = rd_cand[f] && urgent_rd;
