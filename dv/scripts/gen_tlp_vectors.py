@@ -101,7 +101,8 @@ def completions(rng, status=CplStatus.SC, ep=False, tag=None, count=None):
         tlp.requester_id = read.requester_id
         tlp.tag = read.tag
         tlp.attr = read.attr
-        tlp.tc = read.tc
+        # the block reads with TC 0, so its completions carry TC 0
+        tlp.tc = 0
         tlp.byte_count = remaining & 0xfff
         tlp.lower_address = start & 0x7f
         tlp.ep = ep and status == CplStatus.SC
