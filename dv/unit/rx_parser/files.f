@@ -1,0 +1,15 @@
+../../../rtl/pkg/ebl_pkg.sv
+../../../rtl/if/ebl_ctl_rx_if.sv
+../../../rtl/if/ebl_func_if.sv
+../../../rtl/if/ebl_hreq_if.sv
+../../../rtl/if/ebl_cpl_lane_if.sv
+../../../rtl/if/ebl_err_ev_if.sv
+../../../rtl/lib/ebl_ffs2.sv
+../../../rtl/lib/ebl_rr_arb.sv
+../../../rtl/lib/ebl_sync_fifo.sv
+../../../rtl/rx_parser/ebl_rx_hdr_check.sv
+../../../rtl/rx_parser/ebl_rx_pair_queue.sv
+../../../rtl/rx_parser/ebl_rx_parser.sv
+../../../rtl/rx_parser/ebl_rx_parser_chk.sv
+../../../dv/unit/rx_parser/ebl_tlp_vec_pkg.sv
+../../../dv/unit/rx_parser/ebl_rx_parser_tb.sv
