@@ -42,45 +42,56 @@ module ebl_walker_reader
     R_TX,
     R_GRANTED,
     R_SENT,
-    R_DROP
+    R_DROP,
+    R_LATE
   } read_state_e;
 
-  read_state_e [     SLOTS-1:0]            state_q;
-  read_state_e [     SLOTS-1:0]            state_next;
-  logic        [     SLOTS-1:0][TAG_W-1:0] tag_q;
-  logic        [     SLOTS-1:0]            aborted_q;
+  read_state_e      [     SLOTS-1:0]            state_q;
+  read_state_e      [     SLOTS-1:0]            state_next;
+  logic             [     SLOTS-1:0][TAG_W-1:0] tag_q;
+  logic             [     SLOTS-1:0]            aborted_q;
+  logic             [     SLOTS-1:0]            early_q;
+  ebl_icpl_status_e [     SLOTS-1:0]            early_status_q;
 
-  logic        [    FUNC_W-1:0]            ask_func;
-  logic        [      PA_W-7:0]            ask_line;
-  logic        [    FUNC_W-1:0]            head_func;
-  logic        [      PA_W-7:0]            head_line;
-  logic        [     TAG_W-1:0]            head_tag;
-  logic        [     TAG_W-1:0]            drop_tag;
+  logic             [    FUNC_W-1:0]            ask_func;
+  logic             [      PA_W-7:0]            ask_line;
+  logic             [    FUNC_W-1:0]            head_func;
+  logic             [      PA_W-7:0]            head_line;
+  logic             [     TAG_W-1:0]            head_tag;
+  logic             [     TAG_W-1:0]            drop_tag;
 
   // tag request, one at a time
-  logic                                    ask_valid_q;
-  logic        [SLOT_IDX_W-1:0]            ask_slot_q;
-  logic        [     SLOTS-1:0]            tag_wanted;
-  logic        [     SLOTS-1:0]            tag_pick;
-  logic        [     SLOTS-1:0]            demand_mask;
-  logic                                    pick_valid;
-  logic        [SLOT_IDX_W-1:0]            pick_index;
-  logic                                    withdraw;
+  logic                                         ask_valid_q;
+  logic             [SLOT_IDX_W-1:0]            ask_slot_q;
+  logic             [     SLOTS-1:0]            tag_wanted;
+  logic             [     SLOTS-1:0]            tag_pick;
+  logic             [     SLOTS-1:0]            demand_mask;
+  logic                                         pick_valid;
+  logic             [SLOT_IDX_W-1:0]            pick_index;
+  logic                                         withdraw;
 
   // transmit grants in order
-  logic        [     SLOTS-1:0]            granted;
-  logic                                    grant_found;
-  logic        [SLOT_IDX_W-1:0]            grant_index;
-  logic        [     SLOTS-1:0]            grant_candidates;
-  logic                                    fifo_empty;
-  logic        [SLOT_IDX_W-1:0]            fifo_head;
-  logic                                    sent;
+  logic             [     SLOTS-1:0]            granted;
+  logic                                         grant_found;
+  logic             [SLOT_IDX_W-1:0]            grant_index;
+  logic             [     SLOTS-1:0]            grant_candidates;
+  logic                                         fifo_empty;
+  logic             [SLOT_IDX_W-1:0]            fifo_head;
+  logic                                         sent;
 
   // completions and drops
-  logic        [     SLOTS-1:0]            cpl_match;
-  logic        [     SLOTS-1:0]            drop_wanted;
-  logic                                    drop_found;
-  logic        [SLOT_IDX_W-1:0]            drop_index;
+  logic             [     SLOTS-1:0]            cpl_match;
+  logic             [     SLOTS-1:0]            drop_wanted;
+  logic                                         drop_found;
+  logic             [SLOT_IDX_W-1:0]            drop_index;
+
+  // answers that came before the read was sent
+  logic             [     SLOTS-1:0]            late_wanted;
+  logic                                         late_found;
+  logic             [     SLOTS-1:0]            answer_now;
+  logic             [SLOT_IDX_W-1:0]            late_index;
+  logic                                         late_go;
+  ebl_icpl_status_e                             late_status;
 
   function automatic logic func_bit(input logic [NF-1:0] vec, input logic [FUNC_W-1:0] index);
     logic bit_value;
@@ -253,12 +264,17 @@ module ebl_walker_reader
   // ==========================================================================
 
   // A completion is matched in the cycle it arrives, so a tag that has been
-  // answered is never dropped afterwards.
+  // answered is never dropped afterwards. A tag still waiting for the
+  // transmit grant can be answered too, by a timeout or a function reset,
+  // for example while bus master enable is clear.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       cpl_match[s] = icpl.valid && icpl.tag == tag_q[s]
-          && (state_q[s] == R_SENT || state_q[s] == R_DROP);
+          && (state_q[s] == R_TX || state_q[s] == R_GRANTED
+              || state_q[s] == R_SENT || state_q[s] == R_DROP);
       drop_wanted[s] = state_q[s] == R_DROP && !cpl_match[s];
+      late_wanted[s] = state_q[s] == R_LATE && !abort[s];
+      answer_now[s] = state_q[s] == R_SENT || (state_q[s] == R_TX && !granted[s]);
     end
   end
 
@@ -273,11 +289,32 @@ module ebl_walker_reader
   assign itag.drop_valid = drop_found;
   assign itag.drop_tag   = drop_tag;
 
+  // An early answer of a granted read is passed on once the read has been
+  // sent, in a cycle without a completion.
+  ebl_ffs2 #(
+      .N(SLOTS)
+  ) u_late_ffs (
+      .vec  (late_wanted),
+      .found(late_found),
+      .idx  (late_index)
+  );
+
+  assign late_go = late_found && !icpl.valid;
+
+  always_comb begin
+    late_status = ICPL_OK;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (late_index == SLOT_IDX_W'(s)) begin
+        late_status = early_status_q[s];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done_valid <= 1'b0;
     end else begin
-      done_valid <= |(cpl_match & ~aborted_q & ~abort);
+      done_valid <= |(cpl_match & answer_now & ~aborted_q & ~abort) || late_go;
     end
   end
 
@@ -285,9 +322,11 @@ module ebl_walker_reader
     if (icpl.valid) begin
       done_status <= icpl.status;
       done_line   <= icpl.data;
+    end else if (late_go) begin
+      done_status <= late_status;
     end
     for (int s = 0; s < SLOTS; s++) begin
-      if (cpl_match[s]) begin
+      if (cpl_match[s] || (late_go && late_index == SLOT_IDX_W'(s))) begin
         done_slot <= SLOT_IDX_W'(s);
       end
     end
@@ -323,13 +362,19 @@ module ebl_walker_reader
         R_TX: begin
           if (granted[s]) begin
             state_next[s] = R_GRANTED;
+          end else if (cpl_match[s]) begin
+            state_next[s] = R_IDLE;
           end else if (abort[s]) begin
             state_next[s] = R_DROP;
           end
         end
         R_GRANTED: begin
           if (sent && fifo_head == SLOT_IDX_W'(s)) begin
-            state_next[s] = (abort[s] || aborted_q[s]) ? R_DROP : R_SENT;
+            if (early_q[s] || cpl_match[s]) begin
+              state_next[s] = (abort[s] || aborted_q[s]) ? R_IDLE : R_LATE;
+            end else begin
+              state_next[s] = (abort[s] || aborted_q[s]) ? R_DROP : R_SENT;
+            end
           end
         end
         R_SENT: begin
@@ -341,6 +386,11 @@ module ebl_walker_reader
         end
         R_DROP: begin
           if (cpl_match[s] || (itag.drop_valid && drop_index == SLOT_IDX_W'(s))) begin
+            state_next[s] = R_IDLE;
+          end
+        end
+        R_LATE: begin
+          if (abort[s] || (late_go && late_index == SLOT_IDX_W'(s))) begin
             state_next[s] = R_IDLE;
           end
         end
@@ -369,6 +419,29 @@ module ebl_walker_reader
     for (int s = 0; s < SLOTS; s++) begin
       if (state_q[s] == R_ASK && itag.gnt) begin
         tag_q[s] <= itag.gnt_tag;
+      end
+    end
+  end
+
+  // answer of a read that was granted but not yet sent
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      early_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (state_next[s] != R_GRANTED) begin
+          early_q[s] <= 1'b0;
+        end else if (cpl_match[s]) begin
+          early_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (cpl_match[s] && (state_q[s] == R_TX || state_q[s] == R_GRANTED)) begin
+        early_status_q[s] <= icpl.status;
       end
     end
   end
