@@ -515,6 +515,8 @@ package ebl_ref_pkg;
   int     num_vfs     = 32;
   longint timeout_cycles = CPL_TIMEOUT_RESET;
   longint drain_bound = 1000;
+  bit     link_down;
+  bit     func_resetting[MAX_FUNCS];
   bit     func_bme[MAX_FUNCS];
   int     func_mps[MAX_FUNCS];
   int     func_mrrs[MAX_FUNCS];
@@ -587,6 +589,12 @@ package ebl_ref_pkg;
     end else if (req.func >= num_funcs) begin
       req.exp_error = 1;
       req.why = "function";
+    end else if (link_down) begin
+      req.exp_error = 1;
+      req.why = "link down";
+    end else if (func_resetting[req.func]) begin
+      req.exp_error = 1;
+      req.why = "function in reset";
     end else if (!func_bme[req.func]) begin
       req.exp_error = 1;
       req.why = "bus master enable";
@@ -1277,7 +1285,7 @@ package ebl_ref_pkg;
       fault_queued[f]       = 0;
       faults_wanted[f].delete();
       forget_irqs(f);
-      if (f == 0) timeout_cycles = CPL_TIMEOUT_RESET;
+      if (f == 0 && func < 0) timeout_cycles = CPL_TIMEOUT_RESET;
     end
   endfunction
 

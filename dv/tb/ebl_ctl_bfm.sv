@@ -101,6 +101,7 @@ module ebl_ctl_bfm
   always @(posedge clk) begin
     num_funcs = NF;
     num_vfs   = NF - 1;
+    link_down = !link;
     for (int f = 0; f < NF; f++) begin
       if (func_bme[f] && !bme[f]) bme_off_cycle[f] = cycle;
       func_bme[f]  = bme[f];
@@ -132,6 +133,7 @@ module ebl_ctl_bfm
     longint start;
     @(negedge clk);
     flr_pulse[func] = 1'b1;
+    func_resetting[func] = 1'b1;
     @(negedge clk);
     flr_pulse[func] = 1'b0;
     start = cycle;
@@ -139,10 +141,12 @@ module ebl_ctl_bfm
       @(posedge clk);
       if (cycle - start > limit) begin
         fail($sformatf("FLR of function %0d: no flr_done within %0d cycles", func, limit));
+        func_resetting[func] = 1'b0;
         took = -1;
         return;
       end
     end
+    func_resetting[func] = 1'b0;
     took = cycle - start;
   endtask
 

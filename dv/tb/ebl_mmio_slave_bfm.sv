@@ -85,7 +85,7 @@ module ebl_mmio_slave_bfm
   endfunction
 
   function automatic void check_address(string what, bit [MM_ADDR_W-1:0] addr, int size, int func);
-    if (size > 3) fail($sformatf("MMIO %s of size %0d", what, size));
+    if (size != 2 && size != 3) fail($sformatf("MMIO %s of AxSIZE %0d", what, size));
     if ((addr & ((1 << size) - 1)) != 0)
       fail($sformatf("MMIO %s at %h not aligned to size %0d", what, addr, size));
     if (func >= NF) fail($sformatf("MMIO %s with AxUSER %0d above the last function", what, func));
@@ -136,6 +136,9 @@ module ebl_mmio_slave_bfm
         beat = w_wait.pop_front();
         item.data = beat.data;
         item.strb = beat.strb;
+        if (item.size == 2 && (item.strb & (8'h0F << (item.addr & 4))) != item.strb)
+          fail($sformatf("MMIO write at %h with WSTRB %h outside the lanes of its DW", item.addr,
+                         item.strb));
         key = key_of(item.func, item.addr);
         item.resp = error_at.exists(key) ? error_at[key] : AXI_OKAY;
         value = read_reg(item.func, item.addr);

@@ -220,9 +220,28 @@ module ebl_rc_bfm
       end
       INJ_LATE: begin
         void'(mark_error(func, first, bytes, ERR_CPL_TIMEOUT));
-        foreach (pieces[i]) expect_event(func, ERR_CPL_UNEXPECT);
+
+        // the event bound runs from the late arrival, not from the request
+        foreach (pieces[i]) begin
+          expect_event(func, ERR_CPL_UNEXPECT);
+          wanted_events[wanted_events.size() - 1].cycle = cycle + late_cycles + i;
+        end
       end
-      INJ_POISON, INJ_BAD_BC, INJ_BAD_LA, INJ_BAD_LEN, INJ_DUP: begin
+      INJ_DUP: begin
+        // A copy of the last piece arrives after the read has completed, so
+        // it is unexpected and the read stays good.
+        if (pieces.size() == 1) begin
+          pieces.push_back(pieces[0].copy());
+          expect_event(func, ERR_CPL_UNEXPECT);
+        end else begin
+          void'(mark_error(func, first, bytes, ERR_CPL_BAD));
+          cut = $urandom_range(pieces.size() - 2, 0);
+          pieces.insert(cut + 1, pieces[cut].copy());
+          cut++;
+          for (int i = cut + 1; i < pieces.size(); i++) expect_event(func, ERR_CPL_UNEXPECT);
+        end
+      end
+      INJ_POISON, INJ_BAD_BC, INJ_BAD_LA, INJ_BAD_LEN: begin
         void'(mark_error(func, first, bytes, kind == INJ_POISON ? ERR_CPL_POISONED : ERR_CPL_BAD));
         case (kind)
           INJ_POISON: pieces[cut].ep = 1'b1;
@@ -238,10 +257,7 @@ module ebl_rc_bfm
               pieces[cut].payload.push_back(32'hBAD0_BAD0);
             end
           end
-          default: begin
-            pieces.insert(cut + 1, pieces[cut].copy());
-            cut++;
-          end
+          default: ;
         endcase
         for (int i = cut + 1; i < pieces.size(); i++) expect_event(func, ERR_CPL_UNEXPECT);
       end

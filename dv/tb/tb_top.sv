@@ -537,13 +537,28 @@ module tb_top;
     reset_block();
     note($sformatf("reset done, ready after %0d cycles", init_cycles));
     if (timeout != 0) begin
-      drv.reg_write(0, REG_CPL_TIMEOUT, timeout);
-      late_cycles = 3 * timeout_cycles / 2;
+      // Start with the shortest timeout so the reset quarantine is short,
+      // then raise it as software may once no tag is held.
+      set_timeout(CPL_TIMEOUT_MIN);
       wait_quarantine();
+      if (timeout != CPL_TIMEOUT_MIN) drv.reg_write(0, REG_CPL_TIMEOUT, timeout);
+      drv.sync(0);
+      late_cycles = 3 * timeout_cycles / 2;
     end
   endtask
 
+  // DMA_STATUS reset quarantine bit
+  localparam int DMA_STATUS_QUARANTINE = 29;
+
   longint quarantine_seen_cycle;
+  longint timeout_write_cycle = -1;
+
+  // The register takes the write some cycles after it is queued, so the
+  // quarantine can only end later than 17 ticks from the queueing cycle.
+  task automatic set_timeout(bit [31:0] timeout);
+    drv.reg_write(0, REG_CPL_TIMEOUT, timeout);
+    timeout_write_cycle = cycle;
+  endtask
 
   // polls DMA_STATUS until the reset quarantine has ended
   task automatic wait_quarantine();
@@ -555,7 +570,7 @@ module tb_top;
     forever begin
       asked = cycle;
       drv.reg_read(0, REG_DMA_STATUS, data);
-      if (!data[16]) break;
+      if (!data[DMA_STATUS_QUARANTINE]) break;
       quarantine_seen_cycle = asked;
       if (cycle - begun > 3 * timeout_cycles + 20000) begin
         fail("reset quarantine still active after three timeouts");
@@ -567,7 +582,23 @@ module tb_top;
     if (addr_ready_cycle >= 0 && addr_ready_cycle < quarantine_seen_cycle)
       fail($sformatf("AXI address ready at cycle %0d while DMA_STATUS showed the quarantine at %0d",
                      addr_ready_cycle, quarantine_seen_cycle));
+    check_quarantine_end();
   endtask
+
+  // quarantine ends 17 ticks after the last CPL_TIMEOUT write since reset
+  function automatic void check_quarantine_end();
+    longint tick;
+    longint from;
+    tick = timeout_cycles / TIMEOUT_TICKS;
+    from = timeout_write_cycle > reset_end_cycle ? timeout_write_cycle : reset_end_cycle;
+    if (addr_ready_cycle < 0) return;
+    if (addr_ready_cycle - from < QUAR_TICKS * tick)
+      fail($sformatf("AXI address ready %0d cycles after the quarantine started, under 17 ticks of %0d",
+                     addr_ready_cycle - from, tick));
+    if (addr_ready_cycle - from > (QUAR_TICKS + 1) * tick + 1000)
+      fail($sformatf("AXI address ready %0d cycles after the quarantine started, over 18 ticks of %0d",
+                     addr_ready_cycle - from, tick));
+  endfunction
 
   task automatic idle(int cycles);
     repeat (cycles) @(posedge clk);

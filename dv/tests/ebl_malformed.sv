@@ -93,10 +93,38 @@ module ebl_test;
     tlp.fmt = FMT_4DW_DATA;
     expect_dropped("4dw_low_address", tlp);
 
-    // traffic class other than 0
-    tlp = guard_write(1);
+    // requests of any traffic class are served
+    errors = error_count;
+    tlp = tb_top.drv.host_request(1'b1, func, 0, int'(REG_PASID_BASE_LO), 4);
     tlp.tc = 3'd5;
-    expect_dropped("traffic_class", tlp);
+    tlp.payload.push_back(32'h0004_5000);
+    tb_top.drv.send(tlp);
+    tlp = tb_top.drv.host_request(1'b0, func, 0, int'(REG_PASID_BASE_LO), 4);
+    tlp.tc = 3'd7;
+    tb_top.drv.send(tlp);
+    tb_top.drv.wait_reply(tlp, reply);
+    if (reply == null) begin
+      fail("TC 7 read: no completion");
+    end else begin
+      tb_top.drv.check_reply_header(tlp, reply, func);
+      if (reply.status != CPL_SC || reply.payload.size() == 0 || reply.payload[0] != 32'h0004_5000)
+        fail($sformatf("TC 5 write then TC 7 read of PASID_BASE_LO answered %s", reply.sprint()));
+    end
+    tb_top.idle(400);
+    $display("EBL_CASE request_traffic_class %s", error_count == errors ? "PASS" : "FAIL");
+
+    // completion with a traffic class other than 0
+    tlp = new();
+    tlp.fmt        = FMT_3DW_DATA;
+    tlp.pkt_type   = TYPE_CPL;
+    tlp.tc         = 3'd2;
+    tlp.length     = 10'd16;
+    tlp.requester  = func_rid(func);
+    tlp.tag        = 10'(tb_top.NUM_TAGS + INT_TAGS + 6);
+    tlp.byte_count = 12'd64;
+    tlp.func       = func;
+    for (int i = 0; i < 16; i++) tlp.payload.push_back(GUARD | i);
+    expect_dropped("completion_traffic_class", tlp);
 
     // reserved type
     tlp = guard_write(1);
@@ -137,7 +165,7 @@ module ebl_test;
     end
     $display("EBL_CASE unsupported_io_write %s", error_count == errors ? "PASS" : "FAIL");
 
-    // a message is dropped without an event
+    // a vendor-defined type 1 message is dropped without an event
     errors = error_count;
     tlp = new();
     tlp.fmt       = FMT_4DW_NODATA;
@@ -150,7 +178,28 @@ module ebl_test;
     tb_top.drv.send(tlp);
     tb_top.drv.sync(func);
     tb_top.idle(400);
-    $display("EBL_CASE message_dropped %s", error_count == errors ? "PASS" : "FAIL");
+    $display("EBL_CASE message_vendor1_dropped %s", error_count == errors ? "PASS" : "FAIL");
+
+    // any other message is dropped and logged, here vendor-defined type 0
+    errors = error_count;
+    tlp = new();
+    tlp.fmt       = FMT_4DW_NODATA;
+    tlp.pkt_type  = 5'b10100;
+    tlp.first_be  = 4'hE;
+    tlp.last_be   = 4'h7;
+    tlp.requester = HOST_RID;
+    tlp.func      = func;
+    expect_event_hdr(func, ERR_UR_REQUEST, tlp.pack());
+    tb_top.drv.send(tlp);
+    tb_top.drv.sync(func);
+    tb_top.idle(400);
+    foreach (wanted_events[i])
+      if (wanted_events[i].code == ERR_UR_REQUEST && wanted_events[i].check_hdr) begin
+        fail("vendor-defined type 0 message: no UR_REQUEST event with its header");
+        wanted_events.delete(i);
+        break;
+      end
+    $display("EBL_CASE message_other_logged %s", error_count == errors ? "PASS" : "FAIL");
 
     tb_top.finish_test();
   end

@@ -96,7 +96,8 @@ module ebl_test;
                      100.0 * miss_rate / hit_rate));
   endtask
 
-  // one TLP in 500 of function 1 gets an error; the others must keep 95%
+  // one TLP in 500 of the whole stream gets an error, all of them function 1's,
+  // and the others must keep 95%
   task automatic injection();
     real    clean[MAX_FUNCS];
     real    dirty[MAX_FUNCS];
@@ -117,7 +118,7 @@ module ebl_test;
       start = cycle;
       if (pass == 1) begin
         inject_func  = 1;
-        inject_rate  = 500;
+        inject_rate  = 500 / nfuncs;
         inject_kinds = '{INJ_DROP, INJ_POISON, INJ_UR, INJ_CA, INJ_UR_PARTIAL, INJ_BAD_BC,
                          INJ_BAD_LA, INJ_BAD_LEN, INJ_DUP, INJ_BAD_TAG, INJ_BAD_RID};
       end
@@ -135,8 +136,10 @@ module ebl_test;
       int total;
       total = 0;
       for (int kind = 1; kind < INJ_KINDS; kind++) begin
+        ebl_inject_e name;
         total += injected[kind];
-        if (injected[kind] != 0) note($sformatf("injected %s: %0d", ebl_inject_e'(kind), injected[kind]));
+        name = ebl_inject_e'(kind);
+        if (injected[kind] != 0) note($sformatf("injected %s: %0d", name.name(), injected[kind]));
       end
       $display("EBL_MEASURE injected_errors %0d count 1", total);
       if (total == 0) fail("no error was injected");

@@ -97,7 +97,12 @@ module ebl_test;
     background(300);
     tb_top.idle(1500);
     tb_top.reset_in_traffic();
-    tb_top.drv.reg_write(0, REG_CPL_TIMEOUT, TIMEOUT);
+
+    // Requests the engines still hold are taken after the reset, racing the
+    // driver that sets the tables up again, so either answer is right.
+    foreach (tb_top.dma.ar_queue[i]) tb_top.dma.ar_queue[i].may_error = 1;
+    foreach (tb_top.dma.aw_queue[i]) tb_top.dma.aw_queue[i].may_error = 1;
+    tb_top.set_timeout(TIMEOUT);
     first_cycle_access(funcs[0], "rst_n");
     tb_top.wait_quarantine();
     foreach (funcs[i]) setup(funcs[i]);

@@ -92,6 +92,12 @@ module ebl_test;
   task automatic test_r1_cold_head();
     ebl_axi_req head;
     ebl_axi_req hot[$];
+
+    // The block quota holds eight 4 KB reads at 512 tags and two at 128, so
+    // 33 of them on one ID take several round trips. The timeout is raised to
+    // leave room for those, so that only starvation of the head can fail.
+    tb_top.drv.reg_write(0, REG_CPL_TIMEOUT, 32'h0001_0000);
+    tb_top.drv.sync(0);
     map_pages(fa, 0, 33);
     map_pages(fa, 1000, 1);
     for (int p = 1; p <= 32; p++) hot.push_back(tb_top.dma.read(p, va_of(fa, p), 0, fa, PASID));
@@ -267,9 +273,13 @@ module ebl_test;
     for (int p = 0; p < 48; p++)
       tb_top.drv.map_page(fb, PASID, va_of(fb, 512 * p), pa_of(fb, 100 + p), PAGE_4K);
     tb_top.drv.sync(fb);
+    // Cold walks go in waves of eight, because two walks a function at a
+    // time cannot serve 48 scattered misses within one timeout.
     for (int round = 0; round < 3; round++)
-      for (int p = 0; p < 48; p++)
+      for (int p = 0; p < 48; p++) begin
         void'(tb_top.dma.read(p % 32, va_of(fb, 512 * p) + 1024 * round, 1, fb, PASID));
+        if (round == 0 && p % 8 == 7) tb_top.dma.wait_idle();
+      end
     tb_top.dma.wait_idle();
     tb_top.idle(int'(timeout_cycles));
     if (count_events(fb, ERR_CPL_UNEXPECT) < old_reads)
@@ -455,7 +465,8 @@ module ebl_test;
   // ==========================================================================
 
   task automatic test_int_tag_cap();
-    int count;
+    ebl_axi_req wave[$];
+    int         count;
     count = tb_top.full ? 256 : 64;
     allow_event(ERR_CPL_UR);
     allow_event(ERR_CPL_TIMEOUT);
@@ -469,8 +480,14 @@ module ebl_test;
       for (int i = 0; i < count; i++) begin
         void'(tb_top.dma.read(i % 32, va_of(fa, i % 64), 0, fa, PASID));
         if (i % 2 == 0)
-          void'(tb_top.dma.read(32 + i % 32, va_of(fb, 512 * ((i / 2 + 32 * phase) % 64)), 0, fb,
-                                PASID));
+          wave.push_back(tb_top.dma.read(32 + i % 32, va_of(fb, 512 * ((i / 2 + 32 * phase) % 64)),
+                                         0, fb, PASID));
+
+        // the healthy function's cold walks go in waves of eight
+        if (wave.size() == 8) begin
+          foreach (wave[k]) wait_done(wave[k]);
+          wave.delete();
+        end
       end
       tb_top.dma.wait_idle();
     end
@@ -548,7 +565,7 @@ module ebl_test;
     latency_max = 300;
 
     // the driver restores the timeout, the engine offers a read at once
-    tb_top.drv.reg_write(0, REG_CPL_TIMEOUT, TIMEOUT);
+    tb_top.set_timeout(TIMEOUT);
     written = cycle;
     honour_avail = 0;
     tables(fa);
@@ -558,9 +575,10 @@ module ebl_test;
     tb_top.wait_quarantine();
     wait_done(next);
     honour_avail = 1;
-    if (tb_top.addr_ready_cycle >= 0 &&
-        tb_top.addr_ready_cycle - written < 16 * (timeout_cycles / TIMEOUT_TICKS))
-      fail($sformatf("AXI address ready %0d cycles after the timeout was set, under 16 ticks",
+    if (tb_top.addr_ready_cycle < 0)
+      fail("AXI address ready never rose after the reset");
+    else if (tb_top.addr_ready_cycle - written < QUAR_TICKS * (timeout_cycles / TIMEOUT_TICKS))
+      fail($sformatf("AXI address ready %0d cycles after the timeout was set, under 17 ticks",
                      tb_top.addr_ready_cycle - written));
     if (next.accept_cycle > tb_top.addr_ready_cycle + 1)
       fail($sformatf("read offered through the quarantine taken at %0d, ready rose at %0d",

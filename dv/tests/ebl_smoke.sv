@@ -71,7 +71,7 @@ module ebl_test;
       tb_top.drv.sync(1);
     end
     if (NF < MAX_FUNCS) begin
-      expect_event(NF, ERR_UR_REQUEST);
+      expect_event(0, ERR_UR_REQUEST);
       expect_status(NF, 0, int'(REG_FUNC_ID), CPL_UR, "function above NUM_VFS");
     end
 
