@@ -152,6 +152,8 @@ module ebl_dma_regs
     end
   end
 
+  // quotas clamp their field only, so reserved bits and disabled lanes never
+  // reach the compare
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       timeout     <= CPL_TIMEOUT_RESET;
@@ -167,22 +169,22 @@ module ebl_dma_regs
       if (do_write) begin
         unique case (sel)
           SEL_TIMEOUT: begin
-            timeout <= (new_value < CPL_TIMEOUT_MIN) ? CPL_TIMEOUT_MIN : new_value;
+            timeout <= (new_value < CPL_TIMEOUT_MIN) ? CPL_TIMEOUT_MIN : {new_value[31:3], 3'b000};
           end
           SEL_TAG: begin
-            tag_quota[fi(index)] <= TAG_W'(clamp(new_value, TAG_MIN, TAG_MAX));
+            tag_quota[fi(index)] <= TAG_W'(clamp(32'(new_value[9:0]), TAG_MIN, TAG_MAX));
             quota_write          <= 1'b1;
           end
           SEL_BLK: begin
-            blk_quota[fi(index)] <= 13'(clamp(new_value, BLK_MIN, BLK_MAX));
+            blk_quota[fi(index)] <= 13'(clamp(32'(new_value[11:0]), BLK_MIN, BLK_MAX));
             quota_write          <= 1'b1;
           end
           SEL_DESC: begin
-            desc_quota[fi(index)] <= 9'(clamp(new_value, DESC_MIN, DESC_MAX));
+            desc_quota[fi(index)] <= 9'(clamp(32'(new_value[8:0]), DESC_MIN, DESC_MAX));
             quota_write           <= 1'b1;
           end
           SEL_WLINE: begin
-            wline_quota[fi(index)] <= 9'(clamp(new_value, WLINE_MIN, WLINE_MAX));
+            wline_quota[fi(index)] <= 9'(clamp(32'(new_value[8:0]), WLINE_MIN, WLINE_MAX));
             quota_write            <= 1'b1;
           end
           default: begin

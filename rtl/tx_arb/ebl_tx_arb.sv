@@ -30,6 +30,7 @@ module ebl_tx_arb
 
   localparam int SRC_W = $clog2(TX_SOURCES);
   localparam int WEIGHT_W = 16;
+  localparam int WEIGHT_MIN = 64;
   localparam int DEFICIT_W = 20;
   localparam int BYTES_W = 13;
   localparam int ORDER_DEPTH = 8;
@@ -133,6 +134,7 @@ module ebl_tx_arb
 
   // registers and function reset
   logic [                   NF-1:0][  WEIGHT_W-1:0] weight_q;
+  logic [             WEIGHT_W-1:0]                 weight_merged;
   logic [                      5:0]                 weight_index;
   logic                                             weight_hit;
   logic [                   NF-1:0][INFLIGHT_W-1:0] inflight_q;
@@ -545,21 +547,32 @@ module ebl_tx_arb
   assign regs.req_ready = run;
   assign reg_take = regs.req_valid && run;
 
-  // weights are PF registers, so only a reset of the PF restores them
+  // byte lanes merged, then clamped to the smallest quantum
+  always_comb begin
+    weight_merged = '0;
+    for (int f = 0; f < NF; f++) begin
+      if (weight_index == 6'(f)) begin
+        weight_merged = weight_q[f];
+      end
+    end
+    if (regs.req_be[0]) begin
+      weight_merged[7:0] = regs.req_wdata[7:0];
+    end
+    if (regs.req_be[1]) begin
+      weight_merged[15:8] = regs.req_wdata[15:8];
+    end
+  end
+
+  // weights are global registers, so only rst_n restores them
   always_ff @(posedge clk) begin
-    if (!rst_n || func.quiesce[0]) begin
+    if (!rst_n) begin
       for (int f = 0; f < NF; f++) begin
         weight_q[f] <= DRR_WEIGHT_RESET;
       end
     end else if (reg_take && regs.req_write && weight_hit) begin
       for (int f = 0; f < NF; f++) begin
         if (weight_index == 6'(f)) begin
-          if (regs.req_be[0]) begin
-            weight_q[f][7:0] <= regs.req_wdata[7:0];
-          end
-          if (regs.req_be[1]) begin
-            weight_q[f][15:8] <= regs.req_wdata[15:8];
-          end
+          weight_q[f] <= (weight_merged < WEIGHT_W'(WEIGHT_MIN)) ? WEIGHT_W'(WEIGHT_MIN) : weight_merged;
         end
       end
     end

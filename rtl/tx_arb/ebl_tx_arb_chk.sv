@@ -103,10 +103,31 @@ module ebl_tx_arb_chk
   // Sources
   // ==========================================================================
 
+  // the picked function's bits, read by compare so a one-function build
+  // needs no narrow index
+  logic [TX_SOURCES-1:0] pick_rdy;
+  logic                  pick_bme;
+  logic                  pick_quiesce;
+
+  always_comb begin
+    pick_rdy     = '0;
+    pick_bme     = 1'b0;
+    pick_quiesce = 1'b0;
+    for (int f = 0; f < NF; f++) begin
+      if (pick_func == FUNC_W'(f)) begin
+        for (int s = 0; s < TX_SOURCES; s++) begin
+          pick_rdy[s] = src_rdy[s][f];
+        end
+        pick_bme     = bme[f];
+        pick_quiesce = quiesce[f];
+      end
+    end
+  end
+
   for (genvar s = 0; s < TX_SOURCES; s++) begin : g_source
     a_gnt_rdy :
     assert property (@(posedge clk) disable iff (!rst_n)
-      src_gnt[s] |-> src_rdy[s][pick_func] && bme[pick_func] && !quiesce[pick_func]);
+      src_gnt[s] |-> pick_rdy[s] && pick_bme && !pick_quiesce);
 
     a_gnt_spaced :
     assert property (@(posedge clk) disable iff (!rst_n) src_gnt[s] |=> !src_gnt[s]);
