@@ -301,8 +301,7 @@ Offset   Name                Access   Reset         Fields and side effects
 0x014    ERR_FIRST           RO       0             [4:0] code of the first error, [31] valid
 0x018    ERR_LOST            RW1C     0             [0] an event was lost because the event queue was full
 0x020    ERR_HDR0 to HDR3    RO       0             Header DWs 0 to 3 of the first error
-0x040    DMA_STATUS          RO       0             [8:0] descriptors held, [18:9] DMA tags held, [27:19] write lines reserved,
-                                                    [28] function in reset, [29] reset quarantine active, [30] function idle
+0x040    DMA_STATUS          RO       \-            [8:0] descriptors held, [18:9] DMA tags held, [27:19] write lines reserved, [28] function in reset, [29] reset quarantine active, [30] function idle
 0x100    PASID_BASE_LO       RW       0             [31:12] PASID table address bits 31:12, [11:0] read as 0
 0x104    PASID_BASE_HI       RW       0             PASID table address bits 63:32
 0x108    PASID_SIZE          RW       0             [4:0] log2 of the number of PASID-table entries, above 20 acts as 20
@@ -340,14 +339,18 @@ Offset               Name          Access   Reset             Fields and side ef
 ===================  ============  =======  ================  =============================================
 0x800                CPL_TIMEOUT   RW       0x0001_0000       Completion timeout T in cycles, [2:0] read as 0
 0x804                GLOBAL_STATUS RO       \-                [0] link up, [1] a function reset is in progress, [2] MMIO master busy
-0x900 + 4*f          DRR_WEIGHT    RW       512               [15:0] quantum of function *f* in bytes, minimum 64
+0x900 + 4*f          DRR_WEIGHT    RW       512               [15:0] quantum of function *f* in bytes, 64 to 65535
 0xA00 + 4*f          TAG_QUOTA     RW       NUM_TAGS/4        [9:0] DMA tags function *f* may hold, 32 to NUM_TAGS
 0xB00 + 4*f          BLK_QUOTA     RW       BLK_NUM/4         [11:0] 64-byte buffer blocks, 64 to BLK_NUM
 0xC00 + 4*f          DESC_QUOTA    RW       64                [8:0] descriptors, 1 to 256
 0xD00 + 4*f          WLINE_QUOTA   RW       64                [8:0] 128-byte write lines, 32 to 256
 ===================  ============  =======  ================  =============================================
 
-A quota is clamped to its range when written and reads back clamped.
+A quota or weight is clamped to its range when written and reads back
+clamped. The clamp applies to the field after the byte enables are applied,
+so reserved bits never reach it. PASID_SIZE, CMD_SIZE and FLT_SIZE read back
+the value written and act as their clamped value. Registers of a function
+above ``NUM_VFS`` in the global ranges are unmapped.
 CPL_TIMEOUT values below 0x400 act as 0x400. A write of CPL_TIMEOUT restarts
 the tick divider (section 11). The global registers are reset by ``rst_n``
 only, not by a function-level reset of the PF.
