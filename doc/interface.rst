@@ -334,17 +334,17 @@ records. Ring indices wrap at ``2^SIZE``.
 Function 0 also sees the global registers below. A VF access to offsets
 0x800 to 0xFFF is unmapped.
 
-===================  ============  =======  ================  =============================================
-Offset               Name          Access   Reset             Fields and side effects
-===================  ============  =======  ================  =============================================
-0x800                CPL_TIMEOUT   RW       0x0001_0000       Completion timeout T in cycles, [2:0] read as 0
-0x804                GLOBAL_STATUS RO       \-                [0] link up, [1] a function reset is in progress, [2] MMIO master busy
-0x900 + 4*f          DRR_WEIGHT    RW       512               [15:0] quantum of function *f* in bytes, 64 to 65535
-0xA00 + 4*f          TAG_QUOTA     RW       NUM_TAGS/4        [9:0] DMA tags function *f* may hold, 32 to NUM_TAGS
-0xB00 + 4*f          BLK_QUOTA     RW       BLK_NUM/4         [11:0] 64-byte buffer blocks, 64 to BLK_NUM
-0xC00 + 4*f          DESC_QUOTA    RW       64                [8:0] descriptors, 1 to 256
-0xD00 + 4*f          WLINE_QUOTA   RW       64                [8:0] 128-byte write lines, 32 to 256
-===================  ============  =======  ================  =============================================
+===================  ==============  =======  ================  =============================================
+Offset               Name            Access   Reset             Fields and side effects
+===================  ==============  =======  ================  =============================================
+0x800                CPL_TIMEOUT     RW       0x0001_0000       Completion timeout T in cycles, [2:0] read as 0
+0x804                GLOBAL_STATUS   RO       \-                [0] link up, [1] a function reset is in progress, [2] MMIO master busy
+0x900 + 4*f          DRR_WEIGHT      RW       512               [15:0] quantum of function *f* in bytes, 64 to 65535
+0xA00 + 4*f          TAG_QUOTA       RW       NUM_TAGS/4        [9:0] DMA tags function *f* may hold, 32 to NUM_TAGS
+0xB00 + 4*f          BLK_QUOTA       RW       BLK_NUM/4         [11:0] 64-byte buffer blocks, 64 to BLK_NUM
+0xC00 + 4*f          DESC_QUOTA      RW       64                [8:0] descriptors, 1 to 256
+0xD00 + 4*f          WLINE_QUOTA     RW       64                [8:0] 128-byte write lines, 32 to 256
+===================  ==============  =======  ================  =============================================
 
 A quota or weight is clamped to its range when written and reads back
 clamped. The clamp applies to the field after the byte enables are applied,
@@ -827,24 +827,21 @@ The block keeps these orders.
 
 Where requests meet on one address or resource the outcome is given below.
 
-================================================  ============================================================
-Case                                              Outcome
-================================================  ============================================================
-DMA read and write to the same host address       Order free (AXI read and write channels are independent)
-DMA writes to one address, one function, one ID   Acceptance order
-DMA writes to one address, other IDs or functions Order free
-Two writes of one doorbell before forwarding      One forwarded write with the last value
-Doorbell write while it is being forwarded        Forwarded again afterwards with the new value
-Invalidation while a walk of the page is in       The walk restarts on a new tag and installs only what it
-flight                                            reads after the invalidation
-Invalidation of one function, WAIT of another     Independent, neither waits for the other
-Host write of PASID_BASE or table memory while    In-flight walks of that function may use either value;
-walks are in flight                               software follows the change with INV_FUNC and WAIT
-MSI-X table write while its vector is pending     The message uses the table contents when it is sent
-Two interrupt requests of one vector while        One message
-pending
-CPL_TIMEOUT write with requests outstanding       Stamps are kept, the new tick period applies from the write
-Late completion of a quarantined tag              Dropped as unexpected, logged, nothing retired
-Completion for a tag retired in the same cycle    The retirement wins and the completion is unexpected
-FLR of one function while another is active       The other function is not stalled beyond its fair share
-================================================  ============================================================
+=====================================================  ============================================================================================================
+Case                                                   Outcome
+=====================================================  ============================================================================================================
+DMA read and write to the same host address            Order free (AXI read and write channels are independent)
+DMA writes to one address, one function, one ID        Acceptance order
+DMA writes to one address, other IDs or functions      Order free
+Two writes of one doorbell before forwarding           One forwarded write with the last value
+Doorbell write while it is being forwarded             Forwarded again afterwards with the new value
+Invalidation while a walk of the page is in flight     The walk restarts on a new tag and installs only what it reads after the invalidation
+Invalidation of one function, WAIT of another          Independent, neither waits for the other
+PASID_BASE or table write while walks are in flight    In-flight walks of that function may use either value, so software follows the change with INV_FUNC and WAIT
+MSI-X table write while its vector is pending          The message uses the table contents when it is sent
+Two interrupt requests of one pending vector           One message
+CPL_TIMEOUT write with requests outstanding            Stamps are kept, the new tick period applies from the write
+Late completion of a quarantined tag                   Dropped as unexpected, logged, nothing retired
+Completion for a tag retired in the same cycle         The retirement wins and the completion is unexpected
+FLR of one function while another is active            The other function keeps its fairness bound
+=====================================================  ============================================================================================================
