@@ -263,6 +263,13 @@ module ebl_test;
         fail($sformatf("TLP sent %0d cycles after reset with the link down", c));
         break;
       end
+
+      // a link that never came up never fell, so no function reset runs
+      if (tb_top.flr_done !== '0) begin
+        fail($sformatf("flr_done %h %0d cycles after reset with the link down from reset",
+                       tb_top.flr_done, c));
+        break;
+      end
     end
     if (tb_top.ctl.tx_tlps != tlps) fail("TLPs left the block with the link down");
 
