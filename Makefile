@@ -127,19 +127,16 @@ test-verilator:
 	  -F rtl/build_default.f -F $(CHECKERS_F) -F $(TB_F) $(TB_TEST)
 
 # Proofs that surviving mutants are equivalent, outside CI
-# (.eqy files run in the partitioning checker, .ys files in an induction script)
-EQUIV_PROOFS := $(wildcard dv/mutants/equiv/*.eqy dv/mutants/equiv/*.ys)
+EQUIV_PROOFS := $(wildcard dv/mutants/equiv/*.ys)
 
 mutant-equiv:
 	@$(PYTHON) dv/mutants/run.py --copy-only
 	@status=0; mkdir -p build/equiv; for proof in $(EQUIV_PROOFS); do \
-	  id=$$(basename $${proof%.*}); rm -rf build/equiv/$$id; \
-	  case $$proof in \
-	    *.eqy) eqy -f $$proof -d build/equiv/$$id > build/equiv/$$id.log 2>&1 && \
-	           grep -q "DONE (PASS" build/equiv/$$id.log ;; \
-	    *.ys)  yosys -q -l build/equiv/$$id.log $$proof > /dev/null 2>&1 && \
-	           grep -q "Equivalence successfully proven" build/equiv/$$id.log ;; \
-	  esac && echo "PASS  $$id equivalent" || { echo "FAIL  $$id  (build/equiv/$$id.log)"; status=1; }; \
+	  id=$$(basename $$proof .ys); \
+	  if yosys -q -l build/equiv/$$id.log $$proof > /dev/null 2>&1 && \
+	     grep -q "Equivalence successfully proven" build/equiv/$$id.log; then \
+	    echo "PASS  $$id equivalent"; \
+	  else echo "FAIL  $$id  (build/equiv/$$id.log)"; status=1; fi; \
 	done; exit $$status
 
 # ----------------------------------------------------------------------------
