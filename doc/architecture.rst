@@ -763,34 +763,11 @@ slots and the B response queue are flops.
 6 Synthesis
 ===========
 
-The figures below were measured by ``make synth`` at the default build and
-are taken from the synthesis README (``syn/README.rst``), which describes the
-setup. Area is in square micrometres with the macros, and slack in ps at the
-1,876 ps clock.
-
-=================  =========  =======  =====  ======
-Top                Cells      Area     Slack  Result
-=================  =========  =======  =====  ======
-``ebl_hif``        1,381,386  300,046  -278   fail
-``ebl_rx_parser``  26,261     3,957    28     pass
-``ebl_func_mgr``   3,981      564      819    pass
-``ebl_mmio``       24,840     7,949    4      pass
-``ebl_msix``       23,269     14,018   27     pass
-``ebl_err_log``    17,420     4,734    29     pass
-``ebl_dma_req``    517,769    96,653   -218   fail
-``ebl_cpl_buf``    448,726    126,363  -113   fail
-``ebl_tlb``        59,922     8,183    7      pass
-``ebl_ctx_cache``  54,608     7,799    11     pass
-``ebl_walker``     89,788     12,429   0      pass
-``ebl_inval``      63,233     11,998   38     pass
-``ebl_tx_arb``     47,737     6,804    41     pass
-=================  =========  =======  =====  ======
-
-The failing paths of ``ebl_dma_req`` run through the per-function tag
-accounting of ``ebl_dma_tags`` and through the tick subtraction that
-``ebl_dma_desc`` compares with the timeout before it updates ``head_xr``. The
-failing path of ``ebl_cpl_buf`` decodes the done tags of all lanes into the
-write enables of the dynamic tag state ``dyn_q``.
+``make synth`` synthesizes every unit and the whole block at the slow corner
+of the 1,876 ps clock. Its setup, the figures of the delivered RTL and the
+paths that still miss the clock are given in ``syn/README.rst``. In that run
+ten of the twelve units meet the clock, ``ebl_dma_req`` misses by 210 ps,
+``ebl_cpl_buf`` by 10 ps and the whole block by 139 ps.
 
 7 Budgets
 =========
