@@ -72,6 +72,8 @@ and the mutants and ends with a line `N passed, N failed`. The targets are:
 | `make model` | the Murphi protocol models (outside CI)                             |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv`                         |
 | `make synth` | synthesis and timing of each unit                                   |
+| `make mutant-equiv` | the equivalence proofs of surviving mutants                  |
+| `make vectors` | regenerates the TLP header vectors and compares them           |
 
 The team tools and the step each runs are described in `tools/README.rst`.
 
@@ -89,5 +91,18 @@ The team tools and the step each runs are described in `tools/README.rst`.
 
 ## Measured results
 
-See `doc/verification.rst` for the figures and the make target that measured
-each one.
+These figures were measured on the delivered design. The block is not yet
+releasable: the first three rows miss their targets and are listed, with the
+rest of what is missing, in `doc/known_issues.rst`.
+
+| Figure                                   | Target    | Measured                          | Make target   |
+|------------------------------------------|-----------|-----------------------------------|---------------|
+| Read bandwidth, 512-byte reads, 1.5 us   | 90%       | 14.1% of the link payload         | `make test`   |
+| Sequential TLB-miss stream               | 90%       | 85.2% of TLB-hit throughput       | `make test`   |
+| Slow-corner slack at 533 MHz             | 0 ps      | -139 ps (block), 10 of 12 units met | `make synth` |
+| Other functions under 1-in-500 errors    | over 95%  | 97.6% to 102.9% (CI size)         | `make test`   |
+| Tests                                    | all pass  | 41 pass, 1 known issue            | `make test`   |
+| Mutants                                  | all caught| 23 killed, 5 proved equal, 2 waived | `make mutants` |
+
+`doc/verification.rst` says what was run and what was not (coverage, formal
+proofs and layout are not set up yet).
