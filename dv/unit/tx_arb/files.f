@@ -16,4 +16,5 @@
 ../../../rtl/tx_arb/ebl_tx_arb.sv
 ../../../rtl/tx_arb/ebl_tx_arb_chk.sv
 ../../../dv/unit/tx_arb/ebl_tx_arb_tb_pkg.sv
++incdir+.
 ../../../dv/unit/tx_arb/ebl_tx_arb_tb.sv
