@@ -75,6 +75,9 @@ The sign-off steps below are not part of this delivery.
 * ``make pnr`` (placement and routing, equivalence of the routed netlist, the
   gate-level test from an unknown state) is not set up and fails with a
   message.
+* ``make ci`` takes about 18 minutes on eight cores, above the ten-minute
+  aim, and will take several times longer on two cores. Most of it is the
+  top-level tests, led by ``ebl_perf`` at its CI size.
 * The full-size runs of the measured targets (``+full``), among them the
   100,000-TLP error injection, are not part of any make target and were not
   run.
