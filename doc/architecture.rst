@@ -53,8 +53,12 @@ Transmit arbiter and packer    ``ebl_tx_arb``     ``ebl_tx_drr``, ``ebl_tx_credi
 The library (``rtl/lib``) holds the RAM wrappers ``ebl_ram_1rw`` and
 ``ebl_ram_1r1w``, a show-ahead FIFO ``ebl_sync_fifo``, a round-robin arbiter
 ``ebl_rr_arb`` whose pointer moves past the winner when ``advance`` is high,
-and a two-level find-first ``ebl_ffs2`` in which the lowest index wins. Every
-FIFO and every round robin named in this document is one of these. Arrays that
+a two-level find-first ``ebl_ffs2`` in which the lowest index wins, and
+``ebl_fill_slots``, which picks the slot of a cache install (the same key,
+else the lowest free slot, else a rotating victim) and keeps the valid bits,
+an install winning over a drop of the same slot. The context cache, the
+upper-level cache and the leaf-line buffer use it. Every FIFO and every round
+robin named in this document is one of these. Arrays that
 are not in a RAM wrapper are flops.
 
 1.1 Register bus
@@ -568,9 +572,7 @@ Each table read fetches one aligned 64-byte line through
 ``ebl_walker_reader``, and ``ebl_walker_check`` checks the entry, the first
 failing check naming the fault. A slot becomes stale once an invalidation
 covers an entry it has read or the context it is fetching, and it restarts
-through ``W_ABORT`` after the reader lets go of the slot. Both caches replace
-the same key first, else the lowest free entry. The leaf buffer then evicts
-the oldest fill and the upper cache a rotating victim.
+through ``W_ABORT`` after the reader lets go of the slot. Both caches choose their install slot with ``ebl_fill_slots``.
 
 The reader requests one internal tag at a time, demand walks first, and
 withdraws the request when its function enters reset or reaches its tag cap.

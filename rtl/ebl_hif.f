@@ -24,6 +24,7 @@ if/ebl_walk_if.sv
 if/ebl_wr_order_if.sv
 if/ebl_xlate_if.sv
 lib/ebl_ffs2.sv
+lib/ebl_fill_slots.sv
 lib/ebl_ram_1r1w.sv
 lib/ebl_ram_1rw.sv
 lib/ebl_rr_arb.sv

@@ -15,7 +15,6 @@ module ebl_ctx_cache
            ebl_inv_if.dst            inv
 );
 
-  localparam int IDX_W = $clog2(CTX_ENTRIES);
   localparam int CLEAR_W = (NF > 1) ? $clog2(NF) : 1;
 
   // ==========================================================================
@@ -51,9 +50,6 @@ module ebl_ctx_cache
   logic [    PASID_W-1:0]              install_pasid_q;
   logic [           63:0]              install_entry_q;
   logic                                install_quiesced;
-  logic                                free_found;
-  logic [      IDX_W-1:0]              free_index;
-  logic [      IDX_W-1:0]              next_victim_q;
 
   // function reset, one function cleared a cycle
   logic [         NF-1:0]              cleared_q;
@@ -170,50 +166,17 @@ module ebl_ctx_cache
     end
   end
 
-  ebl_ffs2 #(
+  ebl_fill_slots #(
       .N(CTX_ENTRIES)
-  ) u_free_ffs (
-      .vec  (~valid_q),
-      .found(free_found),
-      .idx  (free_index)
+  ) u_fill (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .install (install_do),
+      .same_key(install_match),
+      .drop    (inv_hit | clear_hit),
+      .valid   (valid_q),
+      .target  (target)
   );
-
-  always_comb begin
-    target = '0;
-    if (|install_match) begin
-      target = install_match;
-    end else if (free_found) begin
-      target[free_index] = 1'b1;
-    end else begin
-      target[next_victim_q] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_victim_q <= '0;
-    end else if (install_do && !(|install_match) && !free_found) begin
-      next_victim_q <= next_victim_q + 1'b1;
-    end
-  end
-
-  // ==========================================================================
-  // Entry state
-  // ==========================================================================
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      for (int i = 0; i < CTX_ENTRIES; i++) begin
-        if (install_do && target[i]) begin
-          valid_q[i] <= 1'b1;
-        end else if (inv_hit[i] || clear_hit[i]) begin
-          valid_q[i] <= 1'b0;
-        end
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < CTX_ENTRIES; i++) begin

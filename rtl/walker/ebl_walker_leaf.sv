@@ -27,7 +27,6 @@ module ebl_walker_leaf
     input logic          [FUNC_W-1:0] clear_func
 );
 
-  localparam int IDX_W = $clog2(LEAF_LINES);
   localparam int LINE_W = VPN_W - 3;
   localparam int PTES = SEG_W / 64;
 
@@ -44,9 +43,6 @@ module ebl_walker_leaf
   logic [LEAF_LINES-1:0]              target;
   logic                               install_covered;
   logic                               install_do;
-  logic                               free_found;
-  logic [     IDX_W-1:0]              free_index;
-  logic [     IDX_W-1:0]              next_victim_q;
   logic [    LINE_W-1:0]              range_mask;
 
   // ==========================================================================
@@ -123,47 +119,17 @@ module ebl_walker_leaf
     end
   end
 
-  ebl_ffs2 #(
+  ebl_fill_slots #(
       .N(LEAF_LINES)
-  ) u_free_ffs (
-      .vec  (~valid_q),
-      .found(free_found),
-      .idx  (free_index)
+  ) u_fill (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .install (install_do),
+      .same_key(same_key),
+      .drop    (inv_hit),
+      .valid   (valid_q),
+      .target  (target)
   );
-
-  // the same line is rewritten, else the lowest free one, else the oldest fill
-  always_comb begin
-    target = '0;
-    if (|same_key) begin
-      target = same_key;
-    end else if (free_found) begin
-      target[free_index] = 1'b1;
-    end else begin
-      target[next_victim_q] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_victim_q <= '0;
-    end else if (install_do && !(|same_key) && !free_found) begin
-      next_victim_q <= next_victim_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      for (int i = 0; i < LEAF_LINES; i++) begin
-        if (install_do && target[i]) begin
-          valid_q[i] <= 1'b1;
-        end else if (inv_hit[i]) begin
-          valid_q[i] <= 1'b0;
-        end
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < LEAF_LINES; i++) begin

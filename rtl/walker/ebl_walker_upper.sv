@@ -29,7 +29,6 @@ module ebl_walker_upper
     input logic          [FUNC_W-1:0] clear_func
 );
 
-  localparam int IDX_W = $clog2(UPPER_ENTRIES);
   localparam int PREFIX_W = VPN_W - 9;
 
   // an entry of level l covers the VA bits above 9*(l-1) of the page number
@@ -53,9 +52,6 @@ module ebl_walker_upper
   logic [     PREFIX_W-1:0]               install_prefix;
   logic                                   install_covered;
   logic                                   install_do;
-  logic                                   free_found;
-  logic [        IDX_W-1:0]               free_index;
-  logic [        IDX_W-1:0]               next_victim_q;
   logic [     PREFIX_W-1:0]               range_mask;
 
   function automatic logic [PREFIX_W-1:0] level_mask(input logic [2:0] level);
@@ -161,47 +157,17 @@ module ebl_walker_upper
     end
   end
 
-  ebl_ffs2 #(
+  ebl_fill_slots #(
       .N(UPPER_ENTRIES)
-  ) u_free_ffs (
-      .vec  (~valid_q),
-      .found(free_found),
-      .idx  (free_index)
+  ) u_fill (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .install (install_do),
+      .same_key(same_key),
+      .drop    (inv_hit),
+      .valid   (valid_q),
+      .target  (target)
   );
-
-  // the same key is rewritten, else the lowest free entry, else a rotating victim
-  always_comb begin
-    target = '0;
-    if (|same_key) begin
-      target = same_key;
-    end else if (free_found) begin
-      target[free_index] = 1'b1;
-    end else begin
-      target[next_victim_q] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_victim_q <= '0;
-    end else if (install_do && !(|same_key) && !free_found) begin
-      next_victim_q <= next_victim_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      for (int i = 0; i < UPPER_ENTRIES; i++) begin
-        if (install_do && target[i]) begin
-          valid_q[i] <= 1'b1;
-        end else if (inv_hit[i]) begin
-          valid_q[i] <= 1'b0;
-        end
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < UPPER_ENTRIES; i++) begin

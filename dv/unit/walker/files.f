@@ -9,6 +9,7 @@
 ../../../rtl/if/ebl_tx_src_if.sv
 ../../../rtl/if/ebl_reg_if.sv
 ../../../rtl/lib/ebl_ffs2.sv
+../../../rtl/lib/ebl_fill_slots.sv
 ../../../rtl/lib/ebl_rr_arb.sv
 ../../../rtl/lib/ebl_sync_fifo.sv
 ../../../rtl/tlb/ebl_tlb_plru.sv
