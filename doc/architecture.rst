@@ -456,9 +456,9 @@ are refused while any queue holds more than three entries, because five more
 beats may be past the ready decision. The drain has priority on a bank port,
 and the two lanes alternate when both wait.
 
-Timeout events take whichever lane's error port has no completion event. When
-both are busy they wait in an eight-entry FIFO and the lanes are held off
-until it is empty, so no event is dropped.
+Timeout events go to the error logger on a port of their own, one a cycle at
+most because the retire lane ends one tag a cycle, so a completion never
+waits behind the logging of a timeout.
 
 ``ebl_cpl_buf_order`` keeps the read slots in flops: per slot the ID, the
 chunk count, the finished count, an armed and an error bit, and a link to the
@@ -494,7 +494,6 @@ The checker ``ebl_cpl_buf_chk`` asserts the following:
 * R bursts are not interleaved and RLAST falls on the burst length
 * contexts of a slot arrive in chunk order, and a piece continues the
   completion of the lane or beat before it
-* the timeout event FIFO never overflows
 
 3.8 TLB
 -------
@@ -703,7 +702,6 @@ Unit                    Queue                                     Depth
 ``ebl_dma_req``         Write faults                              4
 ``ebl_dma_req``         B responses (flops array)                 256, three pushes a cycle
 ``ebl_cpl_buf``         Bank write queues, per bank and lane      8 each, 16 queues
-``ebl_cpl_buf``         Timeout events                            8
 ``ebl_cpl_buf``         Drain slots, chunks, R beats              4 each
 ``ebl_tlb``             Miss buffer (flops)                       16, 4 per function
 ``ebl_walker``          Transmit grants                           4

@@ -339,6 +339,7 @@ Offset               Name            Access   Reset             Fields and side 
 ===================  ==============  =======  ================  =============================================
 0x800                CPL_TIMEOUT     RW       0x0001_0000       Completion timeout T in cycles, [2:0] read as 0
 0x804                GLOBAL_STATUS   RO       \-                [0] link up, [1] a function reset is in progress, [2] MMIO master busy
+0x808                WIN_TIMEOUT     RW       0x0001_0000       Window read timeout in cycles, [2:0] read as 0
 0x900 + 4*f          DRR_WEIGHT      RW       512               [15:0] quantum of function *f* in bytes, 64 to 65535
 0xA00 + 4*f          TAG_QUOTA       RW       NUM_TAGS/4        [9:0] DMA tags function *f* may hold, 32 to NUM_TAGS
 0xB00 + 4*f          BLK_QUOTA       RW       BLK_NUM/4         [11:0] 64-byte buffer blocks, 64 to BLK_NUM
@@ -351,7 +352,7 @@ clamped. The clamp applies to the field after the byte enables are applied,
 so reserved bits never reach it. PASID_SIZE, CMD_SIZE and FLT_SIZE read back
 the value written and act as their clamped value. Registers of a function
 above ``NUM_VFS`` in the global ranges are unmapped.
-CPL_TIMEOUT values below 0x400 act as 0x400. A write of CPL_TIMEOUT restarts
+CPL_TIMEOUT and WIN_TIMEOUT values below 0x400 act as 0x400. A write of CPL_TIMEOUT restarts
 the tick divider (section 11). The global registers are reset by ``rst_n``
 only, not by a function-level reset of the PF.
 

@@ -97,9 +97,6 @@ These are known limits of the design that no test fails on yet.
 * Under a sustained flood of malformed TLPs, two a beat, the parser's event
   queue can fill. An event that finds it full is dropped without setting
   ERR_LOST.
-* A completion-timeout event that meets events on both completion lanes
-  waits in an eight-entry queue, and ``rx_ready`` falls while it is not
-  empty.
 * Window reads are served one at a time, so a slow GPU register read delays
   every function's later non-posted host requests.
 * A function's own table prefetches can hold all four of its internal tags

@@ -183,7 +183,10 @@ The walker and the invalidation unit request a tag with the function and the
 64-byte line address. ``gnt`` pulses with the tag once its static context is
 written, and only in a cycle where ``req_valid`` is high. A request may be
 withdrawn when ``func_full`` or ``quiesce`` rises for its function. ``func_full[f]`` is set while *f* holds ``INT_TAG_CAP`` internal tags,
-quarantined ones included, and no request for *f* is made then. A tag taken
+quarantined ones included, and no request for *f* is made then. A request
+with ``req_prefetch`` set is a prefetch read. It is made only while
+``func_pf_full[f]`` is low, which is set one tag below the cap, so a demand
+walk of *f* always finds a tag that prefetches cannot take. A tag taken
 but not yet granted is not counted in ``func_full``, and the manager holds
 back a request at the cap itself. The user sends
 the read through its own transmit source with the granted tag and a length of
@@ -215,8 +218,8 @@ retire of a tag that the buffer releases in the same cycle, or has released,
 is ignored. A timeout retire of a tag whose terminating completion has
 arrived is ignored and logs nothing, while a function-reset retire still
 answers that chunk SLVERR. The buffer raises the completion-timeout event
-when a timeout retire ends a tag that is still waiting, and the DMA
-requester's own event port stays idle. The
+on its own logger port (``err_tmo``) when a timeout retire ends a tag that
+is still waiting. The
 buffer returns a tag on ``release`` when its context is no longer needed, with
 ``release_quarantine`` set if the tag was retired before its terminating
 completion (the one that completed its byte count, or one with UR or CA

@@ -48,6 +48,7 @@
 
 #define EBL_CPL_TIMEOUT            0x800u
 #define EBL_GLOBAL_STATUS          0x804u
+#define EBL_WIN_TIMEOUT            0x808u
 #define EBL_DRR_WEIGHT(f)          (0x900u + 4u * (uint32_t)(f))
 #define EBL_TAG_QUOTA(f)           (0xA00u + 4u * (uint32_t)(f))
 #define EBL_BLK_QUOTA(f)           (0xB00u + 4u * (uint32_t)(f))

@@ -20,7 +20,8 @@ module ebl_cpl_buf
            ebl_icpl_if.src                 icpl_walk,
            ebl_icpl_if.src                 icpl_inval,
            ebl_err_ev_if.src               err0,
-           ebl_err_ev_if.src               err1
+           ebl_err_ev_if.src               err1,
+           ebl_err_ev_if.src               err_tmo
 );
 
   localparam int CTX_DEPTH = NUM_TAGS + INT_TAGS;
@@ -34,8 +35,6 @@ module ebl_cpl_buf
   localparam int DONE_SRCS = SEGS + 1;
   localparam int LIVE_TAG_W = $clog2(CTX_DEPTH + 1);
   localparam int LIVE_SLOT_W = $clog2(RD_SLOTS + 1);
-  localparam int TMO_DEPTH = 8;
-  localparam int TMO_W = FUNC_W + RID_W + TAG_W;
 
   // ==========================================================================
   // Interface to flat signals
@@ -43,7 +42,6 @@ module ebl_cpl_buf
 
   logic                            lane_ready;
   logic                            bank_ready;
-  logic                            timeout_backlog;
   logic [     SEGS-1:0]            lane_accept;
   logic [     SEGS-1:0][      3:0] lane_shift;
   logic [       NF-1:0][RID_W-1:0] func_rid;
@@ -51,7 +49,7 @@ module ebl_cpl_buf
   logic [CTX_IDX_W-1:0]            ctx_tag;
   logic                            dma_ctx;
 
-  assign lane_ready  = rst_n && bank_ready && !timeout_backlog;
+  assign lane_ready  = rst_n && bank_ready;
   assign cpl.ready   = lane_ready;
   assign lane_accept = cpl.valid & {SEGS{lane_ready}};
   assign func_rid    = func.rid;
@@ -291,86 +289,51 @@ module ebl_cpl_buf
   // Error events
   // ==========================================================================
 
-  // A timeout event takes whichever lane port has no completion event. When
-  // both are busy it waits in a short queue, and the lanes are held off
-  // until the queue is empty, so no event is ever dropped.
-  logic              tmo_in;
-  logic [FUNC_W-1:0] tmo_in_func;
-  logic [ RID_W-1:0] tmo_in_rid;
-  logic [ TAG_W-1:0] tmo_in_tag;
-  logic              tmo_push;
-  logic              tmo_pop;
-  logic              tmo_empty;
-  logic [ TMO_W-1:0] tmo_head;
+  // Timeouts have a logger port of their own, so a completion never waits
+  // behind the logging of a timeout.
   logic              tmo_valid;
   logic [FUNC_W-1:0] tmo_func;
   logic [ RID_W-1:0] tmo_rid;
   logic [ TAG_W-1:0] tmo_tag;
-  logic [       1:0] tmo_port;
   logic [      31:0] tmo_dw0;
   logic [      31:0] tmo_dw1;
-  // observed by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic              tmo_full;
-  logic [       3:0] tmo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // requester ID looked up a cycle ahead of the port
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tmo_in <= 1'b0;
+      tmo_valid <= 1'b0;
     end else begin
-      tmo_in <= d_timeout;
+      tmo_valid <= d_timeout;
     end
   end
 
   always_ff @(posedge clk) begin
-    tmo_in_func <= d_timeout_func;
-    tmo_in_tag  <= d_timeout_tag;
-    tmo_in_rid  <= '0;
+    tmo_func <= d_timeout_func;
+    tmo_tag  <= d_timeout_tag;
+    tmo_rid  <= '0;
     for (int f = 0; f < NF; f++) begin
       if (d_timeout_func == FUNC_W'(f)) begin
-        tmo_in_rid <= func_rid[f];
+        tmo_rid <= func_rid[f];
       end
     end
   end
 
-  assign tmo_valid = !tmo_empty || tmo_in;
-  assign {tmo_func, tmo_rid, tmo_tag} = tmo_empty ? {tmo_in_func, tmo_in_rid, tmo_in_tag} : tmo_head;
-  assign tmo_port[0] = tmo_valid && !d_err_valid[0];
-  assign tmo_port[1] = tmo_valid && d_err_valid[0] && !d_err_valid[1];
-  assign tmo_pop = !tmo_empty && (|tmo_port);
-  assign tmo_push = tmo_in && !(tmo_empty && (|tmo_port));
-  assign timeout_backlog = !tmo_empty;
+  assign err0.valid = d_err_valid[0];
+  assign err0.func = d_err_func[0];
+  assign err0.code = d_err_code[0];
+  assign err0.hdr = d_err_hdr[0];
+  assign err1.valid = d_err_valid[1];
+  assign err1.func = d_err_func[1];
+  assign err1.code = d_err_code[1];
+  assign err1.hdr = d_err_hdr[1];
 
-  ebl_sync_fifo #(
-      .WIDTH(TMO_W),
-      .DEPTH(TMO_DEPTH)
-  ) u_tmo_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .push     (tmo_push),
-      .push_data({tmo_in_func, tmo_in_rid, tmo_in_tag}),
-      .full     (tmo_full),
-      .pop      (tmo_pop),
-      .pop_data (tmo_head),
-      .empty    (tmo_empty),
-      .count    (tmo_count)
-  );
-
-  // logged header, a 4-DW memory read with the tag and requester ID
+  // timed-out request header, as the logger captures it
   assign tmo_dw0 = {FMT_4DW_NODATA, TYPE_MEM, tmo_tag[9], 3'b000, tmo_tag[8], 19'd0};
   assign tmo_dw1 = {tmo_rid, tmo_tag[7:0], 8'h00};
-
-  assign err0.valid = d_err_valid[0] || tmo_port[0];
-  assign err0.func = d_err_valid[0] ? d_err_func[0] : tmo_func;
-  assign err0.code = d_err_valid[0] ? d_err_code[0] : ERR_CPL_TIMEOUT;
-  assign err0.hdr = d_err_valid[0] ? d_err_hdr[0] : {64'd0, tmo_dw1, tmo_dw0};
-  assign err1.valid = d_err_valid[1] || tmo_port[1];
-  assign err1.func = d_err_valid[1] ? d_err_func[1] : tmo_func;
-  assign err1.code = d_err_valid[1] ? d_err_code[1] : ERR_CPL_TIMEOUT;
-  assign err1.hdr = d_err_valid[1] ? d_err_hdr[1] : {64'd0, tmo_dw1, tmo_dw0};
+  assign err_tmo.valid = tmo_valid;
+  assign err_tmo.func = tmo_func;
+  assign err_tmo.code = ERR_CPL_TIMEOUT;
+  assign err_tmo.hdr = {64'd0, tmo_dw1, tmo_dw0};
 
   // ==========================================================================
   // Data SRAM

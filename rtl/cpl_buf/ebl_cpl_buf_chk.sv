@@ -61,11 +61,7 @@ module ebl_cpl_buf_chk
     input logic [        1:0]                             blk_free,
     input logic [        1:0][BLK_ID_W-1:0]               blk_free_block,
     input logic [BLK_NUM-1:0]                             blk_queued,
-    input logic [BLK_NUM-1:0]                             blk_written,
-
-    // timeout events
-    input logic tmo_push,
-    input logic tmo_full
+    input logic [BLK_NUM-1:0]                             blk_written
 );
 
   localparam int CTX_DEPTH = NUM_TAGS + INT_TAGS;
@@ -295,14 +291,6 @@ module ebl_cpl_buf_chk
       (lane_piece[0] + 4'd1 == lane_piece[1]))
   else $error("lane 1 continues no completion");
 
-  // ==========================================================================
-  // Timeout events
-  // ==========================================================================
-
-  timeout_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) tmo_push |-> !tmo_full)
-  else $error("timeout event queue overflow");
-
 endmodule
 
 bind ebl_cpl_buf ebl_cpl_buf_chk #(
@@ -351,7 +339,5 @@ bind ebl_cpl_buf ebl_cpl_buf_chk #(
     .blk_free        (blk_free),
     .blk_free_block  (blk_free_block),
     .blk_queued      (blk_queued),
-    .blk_written     (blk_written),
-    .tmo_push        (tmo_push),
-    .tmo_full        (tmo_full)
+    .blk_written     (blk_written)
 );

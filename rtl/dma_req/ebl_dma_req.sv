@@ -27,8 +27,7 @@ module ebl_dma_req
            ebl_inv_if.dst                inv,
            ebl_fence_if.dma              fence,
            ebl_fault_if.src              fault,
-           ebl_wr_order_if.dma           wr_order,
-           ebl_err_ev_if.src             err
+           ebl_wr_order_if.dma           wr_order
 );
 
   // ==========================================================================
@@ -364,6 +363,7 @@ module ebl_dma_req
   logic           [           1:0]               int_gnt;
   logic           [     TAG_W-1:0]               int_gnt_tag;
   logic           [        NF-1:0]               int_func_full;
+  logic           [        NF-1:0]               int_func_pf_full;
   logic           [      SEGS-1:0]               tag_fence_dec;
   logic           [      SEGS-1:0][  FUNC_W-1:0] tag_fence_func;
   logic           [      SEGS-1:0]               tag_fence_epoch;
@@ -401,6 +401,7 @@ module ebl_dma_req
       .release_tag   (rdctx.release_tag),
       .release_quar  (rdctx.release_quarantine),
       .int_req_valid ({itag_inval.req_valid, itag_walk.req_valid}),
+      .int_req_prefetch({itag_inval.req_prefetch, itag_walk.req_prefetch}),
       .int_req_func  ({itag_inval.req_func, itag_walk.req_func}),
       .int_req_addr  ({itag_inval.req_addr[6:0], itag_walk.req_addr[6:0]}),
       .int_gnt       (int_gnt),
@@ -408,6 +409,7 @@ module ebl_dma_req
       .int_drop_valid({itag_inval.drop_valid, itag_walk.drop_valid}),
       .int_drop_tag  ({itag_inval.drop_tag, itag_walk.drop_tag}),
       .int_func_full (int_func_full),
+      .int_func_pf_full(int_func_pf_full),
       .int_ctx_valid (int_ctx_valid),
       .int_ctx_tag   (int_ctx_tag),
       .int_ctx_dest  (int_ctx_dest),
@@ -428,16 +430,11 @@ module ebl_dma_req
   assign itag_walk.gnt        = int_gnt[0];
   assign itag_walk.gnt_tag    = int_gnt_tag;
   assign itag_walk.func_full  = int_func_full;
+  assign itag_walk.func_pf_full = int_func_pf_full;
   assign itag_inval.gnt       = int_gnt[1];
   assign itag_inval.gnt_tag   = int_gnt_tag;
   assign itag_inval.func_full = int_func_full;
-
-  // Completion timeouts are logged by the buffer, which alone knows whether
-  // the tag's terminating completion arrived first.
-  assign err.valid            = 1'b0;
-  assign err.func             = '0;
-  assign err.code             = ERR_NONE;
-  assign err.hdr              = '0;
+  assign itag_inval.func_pf_full = int_func_pf_full;
 
   ebl_dma_blk #(
       .BLK_NUM (BLK_NUM),

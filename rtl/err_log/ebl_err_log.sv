@@ -16,7 +16,7 @@ module ebl_err_log
            ebl_err_ev_if.dst              ev_mmio,
            ebl_err_ev_if.dst              ev_cpl0,
            ebl_err_ev_if.dst              ev_cpl1,
-           ebl_err_ev_if.dst              ev_dma,
+           ebl_err_ev_if.dst              ev_tmo,
     output logic                          err_valid,
     input  logic                          err_ready,
     output logic             [FUNC_W-1:0] err_func,
@@ -58,10 +58,10 @@ module ebl_err_log
   logic [SOURCES-1:0][FUNC_W-1:0] src_owner;
   logic [SOURCES-1:0]             src_code_ok;
 
-  assign src_valid = {ev_dma.valid, ev_cpl1.valid, ev_cpl0.valid, ev_mmio.valid, ev_rx.valid};
-  assign src_func  = {ev_dma.func, ev_cpl1.func, ev_cpl0.func, ev_mmio.func, ev_rx.func};
-  assign src_code  = {ev_dma.code, ev_cpl1.code, ev_cpl0.code, ev_mmio.code, ev_rx.code};
-  assign src_hdr   = {ev_dma.hdr, ev_cpl1.hdr, ev_cpl0.hdr, ev_mmio.hdr, ev_rx.hdr};
+  assign src_valid = {ev_tmo.valid, ev_cpl1.valid, ev_cpl0.valid, ev_mmio.valid, ev_rx.valid};
+  assign src_func  = {ev_tmo.func, ev_cpl1.func, ev_cpl0.func, ev_mmio.func, ev_rx.func};
+  assign src_code  = {ev_tmo.code, ev_cpl1.code, ev_cpl0.code, ev_mmio.code, ev_rx.code};
+  assign src_hdr   = {ev_tmo.hdr, ev_cpl1.hdr, ev_cpl0.hdr, ev_mmio.hdr, ev_rx.hdr};
 
   // An event for a function that does not exist is logged on the PF, both in
   // the PF's status and on the controller's interface.

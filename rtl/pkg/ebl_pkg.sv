@@ -258,6 +258,7 @@ package ebl_pkg;
   // PF global registers, seen only by function 0
   localparam logic [REG_ADDR_W-1:0] REG_CPL_TIMEOUT = 13'h800;
   localparam logic [REG_ADDR_W-1:0] REG_GLOBAL_STATUS = 13'h804;
+  localparam logic [REG_ADDR_W-1:0] REG_WIN_TIMEOUT = 13'h808;
   localparam logic [REG_ADDR_W-1:0] REG_DRR_WEIGHT = 13'h900;
   localparam logic [REG_ADDR_W-1:0] REG_TAG_QUOTA = 13'hA00;
   localparam logic [REG_ADDR_W-1:0] REG_BLK_QUOTA = 13'hB00;
@@ -309,7 +310,7 @@ package ebl_pkg;
       owner = REG_UNIT_INVAL;
     end else if (is_pf && addr == REG_CPL_TIMEOUT) begin
       owner = REG_UNIT_DMA;
-    end else if (is_pf && addr == REG_GLOBAL_STATUS) begin
+    end else if (is_pf && (addr == REG_GLOBAL_STATUS || addr == REG_WIN_TIMEOUT)) begin
       owner = REG_UNIT_MMIO;
     end else if (is_pf && addr >= REG_DRR_WEIGHT && addr < REG_TAG_QUOTA) begin
       owner = REG_UNIT_TX;

@@ -185,7 +185,7 @@ module ebl_hif
   ebl_err_ev_if err_mmio ();
   ebl_err_ev_if err_cpl0 ();
   ebl_err_ev_if err_cpl1 ();
-  ebl_err_ev_if err_dma ();
+  ebl_err_ev_if err_tmo ();
 
   ebl_tx_src_if #(.NF(NF)) txs_dma_rd ();
   ebl_tx_src_if #(.NF(NF)) txs_dma_wr ();
@@ -419,7 +419,7 @@ module ebl_hif
       .ev_mmio  (err_mmio.dst),
       .ev_cpl0  (err_cpl0.dst),
       .ev_cpl1  (err_cpl1.dst),
-      .ev_dma   (err_dma.dst),
+      .ev_tmo   (err_tmo.dst),
       .err_valid(err_valid),
       .err_ready(err_ready),
       .err_func (err_func),
@@ -454,8 +454,7 @@ module ebl_hif
       .inv       (inv.dst),
       .fence     (fence.dma),
       .fault     (fault.src),
-      .wr_order  (wr_order.dma),
-      .err       (err_dma.src)
+      .wr_order  (wr_order.dma)
   );
 
   // ==========================================================================
@@ -478,7 +477,8 @@ module ebl_hif
       .icpl_walk (icpl_walk.src),
       .icpl_inval(icpl_inval.src),
       .err0      (err_cpl0.src),
-      .err1      (err_cpl1.src)
+      .err1      (err_cpl1.src),
+      .err_tmo   (err_tmo.src)
   );
 
   // ==========================================================================

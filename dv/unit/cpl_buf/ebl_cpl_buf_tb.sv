@@ -70,6 +70,7 @@ module ebl_cpl_buf_tb
   ebl_icpl_if icpl_inval ();
   ebl_err_ev_if err0 ();
   ebl_err_ev_if err1 ();
+  ebl_err_ev_if err_tmo ();
   logic [NF-1:0] flr_ack;
 
   ebl_cpl_buf #(
@@ -88,7 +89,8 @@ module ebl_cpl_buf_tb
       .icpl_walk (icpl_walk.src),
       .icpl_inval(icpl_inval.src),
       .err0      (err0.src),
-      .err1      (err1.src)
+      .err1      (err1.src),
+      .err_tmo   (err_tmo.src)
   );
 
   function automatic logic [RID_W-1:0] rid_of(int f);
@@ -1012,6 +1014,7 @@ module ebl_cpl_buf_tb
     if (rst_n) begin
       if (err0.valid) check_event(0, err0.code, err0.func, err0.hdr);
       if (err1.valid) check_event(1, err1.code, err1.func, err1.hdr);
+      if (err_tmo.valid) check_event(2, err_tmo.code, err_tmo.func, err_tmo.hdr);
     end
   end
 

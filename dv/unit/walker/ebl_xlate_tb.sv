@@ -212,7 +212,10 @@ module ebl_xlate_tb;
   int gnt_delay = 0;
   always @(negedge clk) begin
     itag.gnt = 0;
-    for (int f = 0; f < NF; f++) itag.func_full[f] = tags_held[f] >= INT_TAG_CAP;
+    for (int f = 0; f < NF; f++) begin
+      itag.func_full[f]    = tags_held[f] >= INT_TAG_CAP;
+      itag.func_pf_full[f] = tags_held[f] >= INT_TAG_CAP - 1;
+    end
     #0;
     if (rst_n && itag.req_valid) begin
       if (gnt_delay == 0) gnt_delay = $urandom_range(3, 1);
