@@ -105,11 +105,10 @@ the controller starts no further non-posted request. Up to four non-posted
 requests that were already committed can still arrive and are accepted
 without lowering ``rx_ready``. ``rx_ready`` is low during reset and while the
 RAMs are initialized, while posted requests cannot drain because the MMIO
-master's write channel or a register bus holds them back, while a bank write
-queue of the reassembly buffer is full, and for a few cycles when completion
-timeouts must be logged in a cycle where both completion lanes log events. Non-posted requests and read
-data never lower it, so the GPU fabric must accept MMIO writes without
-waiting for DMA read data.
+master's write channel or a register bus holds them back, and while a bank
+write queue of the reassembly buffer is full. Non-posted requests, read data
+and error logging never lower it, so the GPU fabric must accept MMIO writes
+without waiting for DMA read data.
 
 3.2 Controller transmit and credit limits
 -----------------------------------------
@@ -219,15 +218,15 @@ ports and the interrupt request port are listed below.
 =====================  =====  ======  ============================================
 Port                   Width  Dir     Description
 =====================  =====  ======  ============================================
-``m_axi_aw*``          \-     out     ``awid`` 6, ``awaddr`` 17, ``awsize`` 3, ``awuser`` 6
+``m_axi_aw*``          \-     out     ``awid`` 7, ``awaddr`` 17, ``awsize`` 3, ``awuser`` 6
 ``m_axi_awready``      1      in
 ``m_axi_w*``           \-     out     ``wdata`` 64, ``wstrb`` 8, ``wlast`` 1
 ``m_axi_wready``       1      in
-``m_axi_b*``           \-     in      ``bid`` 6, ``bresp`` 2
+``m_axi_b*``           \-     in      ``bid`` 7, ``bresp`` 2
 ``m_axi_bready``       1      out
-``m_axi_ar*``          \-     out     ``arid`` 6, ``araddr`` 17, ``arsize`` 3, ``aruser`` 6
+``m_axi_ar*``          \-     out     ``arid`` 7, ``araddr`` 17, ``arsize`` 3, ``aruser`` 6
 ``m_axi_arready``      1      in
-``m_axi_r*``           \-     in      ``rid`` 6, ``rdata`` 64, ``rresp`` 2, ``rlast`` 1
+``m_axi_r*``           \-     in      ``rid`` 7, ``rdata`` 64, ``rresp`` 2, ``rlast`` 1
 ``m_axi_rready``       1      out
 ``irq_valid``          1      in      Interrupt request valid
 ``irq_ready``          1      out     Interrupt request accepted
@@ -235,12 +234,42 @@ Port                   Width  Dir     Description
 ``irq_vector``         4      in      MSI-X vector of the request
 =====================  =====  ======  ============================================
 
-``AxID`` and ``AxUSER`` both carry the function. Addresses 0x02000 to
-0x0FFFF are the GPU register window. ``AxADDR`` is the BAR0 offset of the
+``AxUSER`` carries the function *f* of the request. ``AxID`` is ``{f, i}``
+with *f* in bits 6:1 and the ID index *i* in bit 0. Window writes and
+forwarded doorbells use ``AWID`` ``{f, 0}``, so the B responses of one
+function return in issue order. Window reads use ``ARID`` ``{f, 0}`` and
+``{f, 1}``, each for at most one read at a time, so a function has at most two
+window reads outstanding. Addresses 0x02000 to 0x0FFFF are the GPU register
+window. ``AxADDR`` is the BAR0 offset of the
 request, ``AxSIZE`` is 2 for one DW and 3 for two, and data and ``WSTRB``
 sit in the byte lanes that the address selects, as AXI4 places them. Address 0x10000 plus
 ``4*i`` is doorbell *i*. ``AxLEN`` is always 0 and the AXI burst type INCR is
-implied.
+implied. ``bready`` and ``rready`` are high outside reset. R responses of
+different IDs may return in any order.
+
+Up to eight window reads are outstanding on the master, at most two per
+function. A window read leaves the non-posted queue as soon as it reaches its
+head and waits in its function's own queue of two entries until the function
+has a free read ID, a tracking slot is free and the window writes and doorbell
+forwards of the function issued before it have their B responses (section
+12). A function waiting there never holds back another function's requests.
+The completion of a window read is sent when its data returns, so
+completions of window reads of different IDs may leave in any order.
+
+A window read is timed against WIN_TIMEOUT from the cycle it takes its ID. The
+timer counts ticks of WIN_TIMEOUT/8 cycles, and the read times out at the
+eighth tick, between 7/8 of WIN_TIMEOUT and WIN_TIMEOUT after it took its ID.
+A read that times out is answered with a CA completion, logged as CA_SENT and
+frees its tracking slot. Its ID stays held until the late R response arrives,
+which is then dropped without an event. A read whose R response arrives in
+the cycle of its timeout takes the response.
+
+A window read is answered CA at once, and logged as CA_SENT, when both read
+IDs of its function are held by timed-out reads, or when its function's own
+queue is full. Reads still waiting in the own queue when both IDs become held
+are answered CA in the same way. A function reset drops the function's queued
+reads and frees its tracking slots without completions, and its IDs in use
+stay held until their R responses arrive.
 
 3.6 Behaviour in reset
 ----------------------
@@ -299,7 +328,7 @@ Offset   Name                Access   Reset         Fields and side effects
 0x000    FUNC_ID             RO       \-            [5:0] function number, [13:8] NUM_VFS, [31:16] version 0x0100
 0x010    ERR_STATUS          RW1C     0             One bit per error code (bit *n* for code *n*)
 0x014    ERR_FIRST           RO       0             [4:0] code of the first error, [31] valid
-0x018    ERR_LOST            RW1C     0             [0] an event was lost because the event queue was full
+0x018    ERR_LOST            RW1C     0             [0] an event was not sent on ``err_*`` because its queue was full
 0x020    ERR_HDR0 to HDR3    RO       0             Header DWs 0 to 3 of the first error
 0x040    DMA_STATUS          RO       \-            [8:0] descriptors held, [18:9] DMA tags held, [27:19] write lines reserved, [28] function in reset, [29] reset quarantine active, [30] function idle
 0x100    PASID_BASE_LO       RW       0             [31:12] PASID table address bits 31:12, [11:0] read as 0
@@ -339,7 +368,7 @@ Offset               Name            Access   Reset             Fields and side 
 ===================  ==============  =======  ================  =============================================
 0x800                CPL_TIMEOUT     RW       0x0001_0000       Completion timeout T in cycles, [2:0] read as 0
 0x804                GLOBAL_STATUS   RO       \-                [0] link up, [1] a function reset is in progress, [2] MMIO master busy
-0x808                WIN_TIMEOUT     RW       0x0001_0000       Window read timeout in cycles, [2:0] read as 0
+0x808                WIN_TIMEOUT     RW       0x0001_0000       Window read timeout in cycles (section 3.5), [2:0] read as 0
 0x900 + 4*f          DRR_WEIGHT      RW       512               [15:0] quantum of function *f* in bytes, 64 to 65535
 0xA00 + 4*f          TAG_QUOTA       RW       NUM_TAGS/4        [9:0] DMA tags function *f* may hold, 32 to NUM_TAGS
 0xB00 + 4*f          BLK_QUOTA       RW       BLK_NUM/4         [11:0] 64-byte buffer blocks, 64 to BLK_NUM
@@ -371,8 +400,8 @@ read-only.
 Doorbell *i* of a function is the 32-bit register at BAR2 offset ``4*i``. A
 write stores the value and marks the doorbell dirty. Each dirty doorbell is
 forwarded once, as a 4-byte AXI write of its latest value to MMIO address
-``0x10000 + 4*i`` with the function in ``AWUSER``, and is clean again when
-the forwarding starts. Writes that arrive before the forwarding starts are
+``0x10000 + 4*i`` with the function *f* in ``AWUSER`` and ``AWID`` ``{f, 0}``,
+and is clean again when the forwarding starts. Writes that arrive before the forwarding starts are
 merged into it, so the GPU sees the last value written. A doorbell write must
 enable all four bytes. A doorbell write with some but not all bytes enabled is
 dropped and logged as UNMAPPED_WR. A doorbell read returns 0.
@@ -735,6 +764,8 @@ MWr to an unmapped offset or function           Dropped, UNMAPPED_WR            
 Over-size MRd                                   Cpl CA, CA_SENT                                         Target function
 Over-size MWr                                   Dropped, CA_SENT                                        Target function
 Window read answered SLVERR or DECERR           Cpl CA, CA_SENT                                         Target function
+Window read without R response by its timeout   Cpl CA, CA_SENT, late response dropped unlogged         Target function
+Window read with both IDs held or queue full    Cpl CA at once, CA_SENT                                 Target function
 Window write answered SLVERR or DECERR          Not logged, the write is complete at the link           \-
 IO, configuration, locked or atomic request     Cpl UR, UR_REQUEST                                      Target function
 Vendor-defined type 1 message                   Dropped without logging                                 \-
@@ -764,13 +795,19 @@ data of a retired read is never written to another read's buffer. A read of a
 table walk or command line that ends in error faults the walk (READ_ERR) or
 stops the ring (read error).
 
-Events are queued to ``err_*`` in one queue per source, so events of
-different sources may reach the port in any order. When a queue is full the
-event still sets ERR_STATUS and first-error capture, and ERR_LOST is set
-instead of queuing it. Events of one cycle are captured in the order receive
-parser, MMIO target, completion lanes 0 and 1, DMA requester. A W1C write of
-ERR_STATUS in the same cycle as an event takes effect first. Events of a
-function in reset reach the port but leave its status untouched.
+The receive parser reports up to two events a cycle, one for each segment in
+which a TLP ends, and every event reaches the error logger. In the cycle it
+arrives an event sets its ERR_STATUS bit and, while ERR_FIRST is not valid,
+is captured in ERR_FIRST and the header registers. It is then queued to
+``err_*`` in one four-entry queue per source, so events of different sources
+may reach the port in any order. An event that finds its queue full is not
+queued and sets ERR_LOST of its function instead. Every error is therefore
+either sent on ``err_*`` or counted in ERR_LOST, and logging never holds
+receive, completions or host requests. Events of one cycle are captured in
+the order receive segment 0, receive segment 1, MMIO target, completion lanes
+0 and 1, completion timeouts, and an event never replaces a valid capture. A
+W1C write of ERR_STATUS in the same cycle as an event takes effect first.
+Events of a function in reset reach the port but leave its status untouched.
 
 11 Deadlines, timeout and quarantine
 ====================================
@@ -816,12 +853,15 @@ The block keeps these orders.
   record in the same way.
 * CMD_HEAD advances past a command after it has completed. FLT_TAIL advances
   past a record after the record has been accepted by the controller.
-* Non-posted host requests are served in arrival order and never pass an
-  earlier posted request. A posted request may pass a window read that is
-  waiting for its data, and the read may then return either value. A read of
-  the window waits for the B responses of the window writes and the
-  forwarding of the doorbells that its function wrote before it, and later
-  posted requests of its function are held until that wait is over.
+* Non-posted host requests are taken in arrival order and never pass an
+  earlier posted request. A window read's completion is sent when its data
+  returns, so later non-posted requests may complete before it.
+* A window read is issued only after the window writes and doorbells that its
+  function wrote before it have been forwarded and answered with B. While a
+  function has a window read waiting in its own queue and a window write or
+  doorbell forward without B, later posted requests of that function are
+  held. A posted request may pass a window read that waits for an ID or its
+  data, and the read may then return either value.
 
 12.2 Requests that meet
 -----------------------
@@ -843,6 +883,8 @@ MSI-X table write while its vector is pending          The message uses the tabl
 Two interrupt requests of one pending vector           One message
 CPL_TIMEOUT write with requests outstanding            Stamps are kept, the new tick period applies from the write
 Late completion of a quarantined tag                   Dropped as unexpected, logged, nothing retired
+Late R response of a timed-out window read             Dropped without an event, its ID is free again
+Window write while a read waits for an ID or data      The read may return the old or the new value
 Completion for a tag retired in the same cycle         The retirement wins and the completion is unexpected
 FLR of one function while another is active            The other function keeps its fairness bound
 =====================================================  ============================================================================================================
