@@ -12,7 +12,8 @@ module ebl_err_log
            ebl_func_if.unit               func,
     output logic             [    NF-1:0] flr_ack,
            ebl_reg_if.dev                 regs,
-           ebl_err_ev_if.dst              ev_rx,
+           ebl_err_ev_if.dst              ev_rx0,
+           ebl_err_ev_if.dst              ev_rx1,
            ebl_err_ev_if.dst              ev_mmio,
            ebl_err_ev_if.dst              ev_cpl0,
            ebl_err_ev_if.dst              ev_cpl1,
@@ -28,7 +29,7 @@ module ebl_err_log
   // Sizes
   // ==========================================================================
 
-  localparam int SOURCES = 5;
+  localparam int SOURCES = 6;
   localparam int SRC_W = $clog2(SOURCES);
   localparam int SRC_SLOTS = 1 << SRC_W;
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
@@ -51,24 +52,59 @@ module ebl_err_log
   // Event sources in priority order
   // ==========================================================================
 
-  logic [SOURCES-1:0]             src_valid;
-  logic [SOURCES-1:0][FUNC_W-1:0] src_func;
-  logic [SOURCES-1:0][CODE_W-1:0] src_code;
-  logic [SOURCES-1:0][ HDR_W-1:0] src_hdr;
-  logic [SOURCES-1:0][FUNC_W-1:0] src_owner;
-  logic [SOURCES-1:0]             src_code_ok;
+  logic [SOURCES-1:0]             in_valid;
+  logic [SOURCES-1:0][FUNC_W-1:0] in_func;
+  logic [SOURCES-1:0][CODE_W-1:0] in_code;
+  logic [SOURCES-1:0][ HDR_W-1:0] in_hdr;
+  logic [SOURCES-1:0][FUNC_W-1:0] in_owner;
 
-  assign src_valid = {ev_tmo.valid, ev_cpl1.valid, ev_cpl0.valid, ev_mmio.valid, ev_rx.valid};
-  assign src_func  = {ev_tmo.func, ev_cpl1.func, ev_cpl0.func, ev_mmio.func, ev_rx.func};
-  assign src_code  = {ev_tmo.code, ev_cpl1.code, ev_cpl0.code, ev_mmio.code, ev_rx.code};
-  assign src_hdr   = {ev_tmo.hdr, ev_cpl1.hdr, ev_cpl0.hdr, ev_mmio.hdr, ev_rx.hdr};
+  assign in_valid = {
+    ev_tmo.valid, ev_cpl1.valid, ev_cpl0.valid, ev_mmio.valid, ev_rx1.valid, ev_rx0.valid
+  };
+  assign in_func = {ev_tmo.func, ev_cpl1.func, ev_cpl0.func, ev_mmio.func, ev_rx1.func, ev_rx0.func};
+  assign in_code = {ev_tmo.code, ev_cpl1.code, ev_cpl0.code, ev_mmio.code, ev_rx1.code, ev_rx0.code};
+  assign in_hdr = {ev_tmo.hdr, ev_cpl1.hdr, ev_cpl0.hdr, ev_mmio.hdr, ev_rx1.hdr, ev_rx0.hdr};
 
   // An event for a function that does not exist is logged on the PF, both in
   // the PF's status and on the controller's interface.
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
-      src_owner[s]   = ({1'b0, src_func[s]} < FUNC_LIMIT) ? src_func[s] : '0;
-      src_code_ok[s] = (src_code[s] != CODE_W'(ERR_NONE)) && (int'(src_code[s]) < ERR_CODES);
+      in_owner[s] = ({1'b0, in_func[s]} < FUNC_LIMIT) ? in_func[s] : '0;
+    end
+  end
+
+  // Input stage. Every event is registered with its decoded owner, code bit
+  // and same-owner compares, so the capture cycle holds no compares.
+  logic [SOURCES-1:0]                         src_valid;
+  logic [SOURCES-1:0][   FUNC_W-1:0]          src_owner;
+  logic [SOURCES-1:0][   CODE_W-1:0]          src_code;
+  logic [SOURCES-1:0][    HDR_W-1:0]          src_hdr;
+  logic [SOURCES-1:0][       NF-1:0]          src_onehot;
+  logic [SOURCES-1:0][ERR_CODES-1:0]          src_bit;
+  logic [SOURCES-1:0][  SOURCES-1:0]          src_same;
+  logic [SOURCES-1:0]                         src_code_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      src_valid <= '0;
+    end else begin
+      src_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SOURCES; s++) begin
+      src_owner[s]   <= in_owner[s];
+      src_code[s]    <= in_code[s];
+      src_hdr[s]     <= in_hdr[s];
+      src_bit[s]     <= code_bit(in_code[s]);
+      src_code_ok[s] <= (in_code[s] != CODE_W'(ERR_NONE)) && (int'(in_code[s]) < ERR_CODES);
+      for (int f = 0; f < NF; f++) begin
+        src_onehot[s][f] <= in_owner[s] == FUNC_W'(f);
+      end
+      for (int r = 0; r < SOURCES; r++) begin
+        src_same[s][r] <= in_valid[r] && (in_owner[r] == in_owner[s]);
+      end
     end
   end
 
@@ -175,18 +211,16 @@ module ebl_err_log
   // quiesced functions keep their reset state
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
-      src_live[s] = src_valid[s] && src_code_ok[s]
-                    && !(({1'b0, src_owner[s]} < FUNC_LIMIT) ? func.quiesce[src_owner[s][FIDX_W-1:0]] : 1'b0);
+      src_live[s] = src_valid[s] && src_code_ok[s] && !(|(src_onehot[s] & func.quiesce));
     end
   end
 
   // first source in priority order captures for its function
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
-      capture[s] = src_live[s]
-                   && (({1'b0, src_owner[s]} < FUNC_LIMIT) ? armed[src_owner[s][FIDX_W-1:0]] : 1'b0);
+      capture[s] = src_live[s] && |(src_onehot[s] & armed);
       for (int r = 0; r < s; r++) begin
-        if (src_live[r] && (src_owner[r] == src_owner[s])) begin
+        if (src_live[r] && src_same[s][r]) begin
           capture[s] = 1'b0;
         end
       end
@@ -201,8 +235,8 @@ module ebl_err_log
       status_set[f] = '0;
       lost_set[f]   = 1'b0;
       for (int s = 0; s < SOURCES; s++) begin
-        if (src_live[s] && (src_owner[s] == FUNC_W'(f))) begin
-          status_set[f] |= code_bit(src_code[s]);
+        if (src_live[s] && src_onehot[s][f]) begin
+          status_set[f] |= src_bit[s];
           lost_set[f] |= queue_full[s];
         end
       end
@@ -257,7 +291,7 @@ module ebl_err_log
   // Captured headers, one bank per source
   // ==========================================================================
 
-  // Each source writes its own bank, so five captures in one cycle need no
+  // Each source writes its own bank, so six captures in one cycle need no
   // arbitration. A register read fetches all banks and keeps the captured one.
   logic [SRC_SLOTS-1:0][HDR_W-1:0] bank_rdata;
 

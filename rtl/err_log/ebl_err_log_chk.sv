@@ -17,10 +17,14 @@ module ebl_err_log_chk
     input logic                             req_valid,
     input logic                             req_ready,
     input logic                             rsp_valid,
-    input logic [       4:0]                src_valid,
-    input logic [       4:0]                queue_full,
-    input logic [       4:0]                queue_pop,
-    input logic [       4:0]                queue_empty,
+    input logic [       5:0]                src_valid,
+    input logic [       5:0]                src_live,
+    input logic [       5:0][  FUNC_W-1:0]  src_owner,
+    input logic [       5:0]                queue_full,
+    input logic [       5:0]                queue_pop,
+    input logic [       5:0]                queue_empty,
+    input logic [    NF-1:0]                lost,
+    input logic [    NF-1:0]                rearm,
     input logic                             err_valid,
     input logic                             err_ready,
     input logic [FUNC_W-1:0]                err_func,
@@ -58,6 +62,15 @@ module ebl_err_log_chk
   a_one_pop :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_pop));
 
+  // every event is either queued or counted as lost
+  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
+
+  for (genvar s = 0; s < 6; s++) begin : g_src
+    a_queued_or_lost :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      src_live[s] && queue_full[s] |=> lost[$past(src_owner[s][FIDX_W-1:0])]);
+  end
+
   // ==========================================================================
   // Register bus
   // ==========================================================================
@@ -92,6 +105,11 @@ module ebl_err_log_chk
     a_ack_quiesced :
     assert property (@(posedge clk) disable iff (!rst_n) flr_ack[f] |-> $past(quiesce[f]));
 
+    // a capture is kept until its status bit is cleared or the function reset
+    a_first_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      first_valid[f] && !rearm[f] && !quiesce[f] |=> first_valid[f] && $stable(first_code[f]));
+
     // a captured code always has its status bit
     a_first_has_status :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -99,7 +117,7 @@ module ebl_err_log_chk
   end
 
   logic unused;
-  assign unused = ^{src_valid, queue_full};
+  assign unused = ^src_valid;
 
 endmodule
 
@@ -117,9 +135,13 @@ bind ebl_err_log ebl_err_log_chk #(
     .req_ready  (regs.req_ready),
     .rsp_valid  (regs.rsp_valid),
     .src_valid  (src_valid),
+    .src_live   (src_live),
+    .src_owner  (src_owner),
     .queue_full (queue_full),
     .queue_pop  (queue_pop),
     .queue_empty(queue_empty),
+    .lost       (lost),
+    .rearm      (rearm),
     .err_valid  (err_valid),
     .err_ready  (err_ready),
     .err_func   (err_func),

@@ -13,7 +13,8 @@ module ebl_rx_parser
           ebl_func_if.unit     func,
           ebl_hreq_if.src      hreq,
           ebl_cpl_lane_if.src  cpl,
-          ebl_err_ev_if.src    err
+          ebl_err_ev_if.src    err0,
+          ebl_err_ev_if.src    err1
 );
 
   // ==========================================================================
@@ -22,7 +23,6 @@ module ebl_rx_parser
 
   localparam int PIECE_W = 7;
   localparam int REQ_DEPTH = 8;
-  localparam int EVENT_DEPTH = 4;
   // entries that can still arrive after the room flag was computed: the
   // beats in the input and check stages and the beat accepted next
   localparam int IN_FLIGHT = 3 * SEGS;
@@ -32,9 +32,7 @@ module ebl_rx_parser
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
   localparam int REQ_W = 1 + 2 + HDR_W + FUNC_W + BAR_W + MM_DATA_W;
-  localparam int EVENT_W = FUNC_W + 5 + HDR_W;
   localparam int REQ_COUNT_W = $clog2(2 * REQ_DEPTH + 1);
-  localparam int EV_COUNT_W = $clog2(2 * EVENT_DEPTH + 1);
 
   // what the checks found out about one TLP, kept while it lasts
   typedef struct packed {
@@ -99,20 +97,17 @@ module ebl_rx_parser
   logic      [       SEGS-1:0]              req_push;
   logic      [       SEGS-1:0][  REQ_W-1:0] req_push_data;
   logic      [       SEGS-1:0]              ev_push;
-  logic      [       SEGS-1:0][EVENT_W-1:0] ev_push_data;
+  logic      [       SEGS-1:0][ FUNC_W-1:0] ev_func;
+  ebl_err_code_e [     SEGS-1:0]              ev_code;
   logic      [       SEGS-1:0]              ev_malformed;
 
-  // queues towards the function manager and the error logger
+  // queue towards the function manager
   logic      [      REQ_W-1:0]              req_head;
   logic                                     req_empty;
   logic      [REQ_COUNT_W-1:0]              req_count;
-  logic      [    EVENT_W-1:0]              ev_head;
-  logic                                     ev_empty;
-  logic      [ EV_COUNT_W-1:0]              ev_count;
   int                                       req_next;
   logic                                     room_q;
   logic                                     req_pop;
-  logic      [       SEGS-1:0]              ev_room;
 
   // non-posted requests between the port and the function manager
   logic      [       SEGS-1:0]              port_np;
@@ -372,12 +367,13 @@ module ebl_rx_parser
         out_info_q[s].bar,
         out_info_q[s].data
       };
+      ev_func[s] = out_info_q[s].log_func;
       if (ev_malformed[s]) begin
-        ev_push_data[s] = {out_info_q[s].log_func, ERR_MALFORMED, out_info_q[s].hdr};
+        ev_code[s] = ERR_MALFORMED;
       end else if (out_info_q[s].poisoned) begin
-        ev_push_data[s] = {out_info_q[s].log_func, ERR_POISONED_REQ, out_info_q[s].hdr};
+        ev_code[s] = ERR_POISONED_REQ;
       end else begin
-        ev_push_data[s] = {out_info_q[s].log_func, ERR_CPL_UNEXPECT, out_info_q[s].hdr};
+        ev_code[s] = ERR_CPL_UNEXPECT;
       end
       np_leave[s] = ends[s] && out_info_q[s].nonposted && !req_push[s];
     end
@@ -397,20 +393,6 @@ module ebl_rx_parser
       .count    (req_count)
   );
 
-  ebl_rx_pair_queue #(
-      .WIDTH(EVENT_W),
-      .DEPTH(EVENT_DEPTH)
-  ) u_event_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (ev_push & ev_room),
-      .push_data(ev_push_data),
-      .pop      (!ev_empty),
-      .pop_data (ev_head),
-      .empty    (ev_empty),
-      .count    (ev_count)
-  );
-
   assign req_pop  = hreq.valid && hreq.ready;
 
   // Beats are taken while the request queue can hold every entry already on
@@ -425,10 +407,6 @@ module ebl_rx_parser
       room_q <= req_next <= 2 * REQ_DEPTH - IN_FLIGHT;
     end
   end
-
-  // An event that finds the queue full is dropped instead of holding the link.
-  assign ev_room[0] = int'(ev_count) < 2 * EVENT_DEPTH;
-  assign ev_room[1] = int'(ev_count) + int'(ev_push[0] && ev_room[0]) < 2 * EVENT_DEPTH;
 
   // ==========================================================================
   // Non-posted flow control
@@ -486,10 +464,39 @@ module ebl_rx_parser
   // Error events
   // ==========================================================================
 
-  assign err.valid = !ev_empty;
-  assign err.func = ev_head[EVENT_W-1-:FUNC_W];
-  assign err.code = ebl_err_code_e'(ev_head[HDR_W+:5]);
-  assign err.hdr = ev_head[HDR_W-1:0];
+  // One port per segment, so two events a beat reach the logger and the
+  // logger decides what is queued or counted as lost. Nothing here waits.
+  logic [SEGS-1:0]                  ev_valid_q;
+  logic [SEGS-1:0][     FUNC_W-1:0] ev_func_q;
+  ebl_err_code_e [SEGS-1:0]         ev_code_q;
+  logic [SEGS-1:0][      HDR_W-1:0] ev_hdr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev_valid_q <= '0;
+    end else begin
+      ev_valid_q <= ev_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SEGS; s++) begin
+      if (ev_push[s]) begin
+        ev_func_q[s] <= ev_func[s];
+        ev_code_q[s] <= ev_code[s];
+        ev_hdr_q[s]  <= out_info_q[s].hdr;
+      end
+    end
+  end
+
+  assign err0.valid = ev_valid_q[0];
+  assign err0.func  = ev_func_q[0];
+  assign err0.code  = ev_code_q[0];
+  assign err0.hdr   = ev_hdr_q[0];
+  assign err1.valid = ev_valid_q[1];
+  assign err1.func  = ev_func_q[1];
+  assign err1.code  = ev_code_q[1];
+  assign err1.hdr   = ev_hdr_q[1];
 
   logic unused_parser_inputs;
   assign unused_parser_inputs = ^{func.link_up, func.bme, func.mrrs, func.msix_en, func.msix_mask,

@@ -6,9 +6,7 @@ module ebl_rx_parser_chk
   import ebl_pkg::*;
 #(
     parameter int REQ_COUNT_W = 5,
-    parameter int EV_COUNT_W  = 4,
     parameter int REQ_CAP     = 16,
-    parameter int EV_CAP      = 8,
     parameter int NP_COUNT_W  = 5,
     parameter int NP_MAX      = 9
 ) (
@@ -37,9 +35,10 @@ module ebl_rx_parser_chk
     input logic [       SEGS-1:0] req_push,
     input logic [       SEGS-1:0] ev_push,
     input logic [REQ_COUNT_W-1:0] req_count,
-    input logic [ EV_COUNT_W-1:0] ev_count,
     input logic [ NP_COUNT_W-1:0] np_count,
-    input logic                   stall
+    input logic                   room,
+    input logic                   stall,
+    input logic [       SEGS-1:0] err_valid
 );
 
   // ==========================================================================
@@ -93,9 +92,14 @@ module ebl_rx_parser_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     int'(req_count) + int'(req_push[0]) + int'(req_push[1]) <= REQ_CAP);
 
-  a_ev_room :
+  // every event reaches the logger, one port per segment
+  a_ev_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid == $past(ev_push));
+
+  // only request room and a refused completion lane lower rx_ready
+  a_ready_causes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    int'(ev_count) + int'(ev_push[0]) + int'(ev_push[1]) <= EV_CAP);
+    !rx_ready |-> !room || ((|lane_valid) && !lane_ready));
 
   // no push while the route stage is held
   a_push_moving :
@@ -112,9 +116,7 @@ endmodule
 
 bind ebl_rx_parser ebl_rx_parser_chk #(
     .REQ_COUNT_W(REQ_COUNT_W),
-    .EV_COUNT_W (EV_COUNT_W),
     .REQ_CAP    (2 * REQ_DEPTH),
-    .EV_CAP     (2 * EVENT_DEPTH),
     .NP_COUNT_W (NP_COUNT_W),
     .NP_MAX     (NP_HOLD + 5)
 ) u_ebl_rx_parser_chk (
@@ -137,9 +139,10 @@ bind ebl_rx_parser ebl_rx_parser_chk #(
     .hreq_ready  (hreq.ready),
     .hreq_raw_hdr(hreq.raw_hdr),
     .req_push    (req_push),
-    .ev_push     (ev_push & ev_room),
+    .ev_push     (ev_push),
     .req_count   (req_count),
-    .ev_count    (ev_count),
     .np_count    (np_count_q),
-    .stall       (stall)
+    .room        (room_q),
+    .stall       (stall),
+    .err_valid   ({err1.valid, err0.valid})
 );

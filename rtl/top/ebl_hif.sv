@@ -181,7 +181,8 @@ module ebl_hif
   ebl_reg_if reg_tx ();
   ebl_reg_if reg_msix ();
 
-  ebl_err_ev_if err_rx ();
+  ebl_err_ev_if err_rx0 ();
+  ebl_err_ev_if err_rx1 ();
   ebl_err_ev_if err_mmio ();
   ebl_err_ev_if err_cpl0 ();
   ebl_err_ev_if err_cpl1 ();
@@ -333,7 +334,8 @@ module ebl_hif
       .func (func.unit),
       .hreq (hreq_rx.src),
       .cpl  (cpl_lane.src),
-      .err  (err_rx.src)
+      .err0 (err_rx0.src),
+      .err1 (err_rx1.src)
   );
 
   // ==========================================================================
@@ -415,7 +417,8 @@ module ebl_hif
       .func     (func.unit),
       .flr_ack  (flr_ack[ACK_ERR]),
       .regs     (reg_err.dev),
-      .ev_rx    (err_rx.dst),
+      .ev_rx0   (err_rx0.dst),
+      .ev_rx1   (err_rx1.dst),
       .ev_mmio  (err_mmio.dst),
       .ev_cpl0  (err_cpl0.dst),
       .ev_cpl1  (err_cpl1.dst),

@@ -33,18 +33,71 @@ module ebl_rx_parser_tb;
   ebl_func_if #(.NF(NF)) func ();
   ebl_hreq_if hreq ();
   ebl_cpl_lane_if cpl ();
-  ebl_err_ev_if err ();
+  ebl_err_ev_if err0 ();
+  ebl_err_ev_if err1 ();
+  ebl_err_ev_if idle_mmio ();
+  ebl_err_ev_if idle_cpl0 ();
+  ebl_err_ev_if idle_cpl1 ();
+  ebl_err_ev_if idle_tmo ();
+  ebl_reg_if regs ();
 
   ebl_rx_parser #(
       .NF(NF)
   ) u_dut (
-      .clk  (clk),
+      .clk (clk),
       .rst_n(rst_n),
-      .ctl  (ctl),
-      .func (func),
-      .hreq (hreq),
-      .cpl  (cpl),
-      .err  (err)
+      .ctl (ctl),
+      .func(func),
+      .hreq(hreq),
+      .cpl (cpl),
+      .err0(err0),
+      .err1(err1)
+  );
+
+  // the logger behind the parser, its other sources idle
+  logic [        NF-1:0] log_ack;
+  logic                  log_valid;
+  logic                  log_ready;
+  logic [    FUNC_W-1:0] log_func;
+  logic [           4:0] log_code;
+  logic [     HDR_W-1:0] log_hdr;
+
+  assign idle_mmio.valid = 1'b0;
+  assign idle_mmio.func  = '0;
+  assign idle_mmio.code  = ERR_NONE;
+  assign idle_mmio.hdr   = '0;
+  assign idle_cpl0.valid = 1'b0;
+  assign idle_cpl0.func  = '0;
+  assign idle_cpl0.code  = ERR_NONE;
+  assign idle_cpl0.hdr   = '0;
+  assign idle_cpl1.valid = 1'b0;
+  assign idle_cpl1.func  = '0;
+  assign idle_cpl1.code  = ERR_NONE;
+  assign idle_cpl1.hdr   = '0;
+  assign idle_tmo.valid  = 1'b0;
+  assign idle_tmo.func   = '0;
+  assign idle_tmo.code   = ERR_NONE;
+  assign idle_tmo.hdr    = '0;
+
+  ebl_err_log #(
+      .NF(NF)
+  ) u_log (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .func     (func),
+      .flr_ack  (log_ack),
+      .regs     (regs),
+      .ev_rx0   (err0),
+      .ev_rx1   (err1),
+      .ev_mmio  (idle_mmio),
+      .ev_cpl0  (idle_cpl0),
+      .ev_cpl1  (idle_cpl1),
+      .ev_tmo   (idle_tmo),
+      .err_valid(log_valid),
+      .err_ready(log_ready),
+      .err_func (log_func),
+      .err_code (log_code),
+      .err_hdr  (log_hdr)
   );
 
   // ==========================================================================
@@ -179,10 +232,6 @@ module ebl_rx_parser_tb;
   int beat_count;
   int hold_cycles;
 
-  // The parser drops an event that finds its queue full, so the stream
-  // pauses after each beat that starts an illegal TLP.
-  localparam int ILLEGAL_PAUSE = 8;
-
   always @(posedge clk) begin
     bit load;
     if (!rst_n) begin
@@ -196,11 +245,6 @@ module ebl_rx_parser_tb;
         hold_cycles--;
       end
       if (ctl.valid && ctl.ready) begin
-        for (int s = 0; s < beat_count; s++) begin
-          if (segments[s].illegal) begin
-            hold_cycles = ILLEGAL_PAUSE;
-          end
-        end
         void'(segments.pop_front());
         if (beat_count == SEGS) begin
           void'(segments.pop_front());
@@ -246,13 +290,17 @@ module ebl_rx_parser_tb;
 
   int ready_percent;
 
+  int log_ready_percent;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       hreq.ready <= 1'b0;
       cpl.ready  <= 1'b0;
+      log_ready  <= 1'b0;
     end else begin
       hreq.ready <= $urandom_range(99) < ready_percent;
       cpl.ready  <= $urandom_range(99) < ready_percent;
+      log_ready  <= $urandom_range(99) < log_ready_percent;
     end
   end
 
@@ -432,31 +480,32 @@ module ebl_rx_parser_tb;
     return -1;
   endfunction
 
-  function automatic void check_event();
+  function automatic void check_event(input logic [FUNC_W-1:0] ev_func, input ebl_err_code_e code,
+                                       input logic [HDR_W-1:0] hdr);
     int position;
     int serial;
 
-    position = find_serial(want_event, err.hdr);
+    position = find_serial(want_event, hdr);
     if (position >= 0) begin
       serial = want_event[position];
       want_event.delete(position);
       seen_event++;
-      if (err.code != ERR_MALFORMED) begin
+      if (code != ERR_MALFORMED) begin
         fail($sformatf("%s logged %s, expected ERR_MALFORMED", vectors[tlps[serial].vector].label,
-                       err.code.name()));
+                       code.name()));
       end
       return;
     end
 
     // a poisoned write dropped by the parser
-    if (err.code == ERR_POISONED_REQ) begin
-      position = find_serial(poisoned, err.hdr);
+    if (code == ERR_POISONED_REQ) begin
+      position = find_serial(poisoned, hdr);
       if (position < 0) begin
-        position = find_serial(want_req, err.hdr);
+        position = find_serial(want_req, hdr);
         if (position >= 0 && vectors[tlps[want_req[position]].vector].ep) begin
           poisoned.push_back(want_req[position]);
           want_req.delete(position);
-          position = find_serial(poisoned, err.hdr);
+          position = find_serial(poisoned, hdr);
         end else begin
           position = -1;
         end
@@ -468,14 +517,197 @@ module ebl_rx_parser_tb;
       end
     end
 
-    fail($sformatf("event %s for header %h, none expected", err.code.name(), err.hdr));
+    fail($sformatf("event %s for header %h, none expected", code.name(), hdr));
+  endfunction
+
+  // per function: events from the parser, events sent by the logger and the
+  // first event, segment 0 before segment 1 in one cycle
+  int               raised      [NF];
+  int               sent        [NF];
+  bit               first_seen  [NF];
+  ebl_err_code_e    first_code  [NF];
+  logic [HDR_W-1:0] first_hdr   [NF];
+
+  function automatic void note_event(input logic [FUNC_W-1:0] ev_func, input ebl_err_code_e code,
+                                     input logic [HDR_W-1:0] hdr);
+    if (int'(ev_func) >= NF) begin
+      fail($sformatf("event for function %0d", ev_func));
+      return;
+    end
+    raised[ev_func]++;
+    if (!first_seen[ev_func]) begin
+      first_seen[ev_func] = 1'b1;
+      first_code[ev_func] = code;
+      first_hdr[ev_func]  = hdr;
+    end
+    check_event(ev_func, code, hdr);
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && err.valid) begin
-      check_event();
+    if (rst_n && err0.valid) begin
+      note_event(err0.func, err0.code, err0.hdr);
+    end
+    if (rst_n && err1.valid) begin
+      note_event(err1.func, err1.code, err1.hdr);
+    end
+    if (rst_n && log_valid && log_ready) begin
+      sent[log_func]++;
     end
   end
+
+  // ==========================================================================
+  // Logger registers
+  // ==========================================================================
+
+  task automatic reg_access(input bit write, input int fn, input logic [REG_ADDR_W-1:0] addr,
+                            input logic [31:0] wdata, output logic [31:0] rdata);
+    regs.req_valid <= 1'b1;
+    regs.req_write <= write;
+    regs.req_func  <= FUNC_W'(fn);
+    regs.req_addr  <= addr;
+    regs.req_wdata <= wdata;
+    regs.req_be    <= 4'hF;
+    @(posedge clk);
+    while (!regs.req_ready) begin
+      @(posedge clk);
+    end
+    regs.req_valid <= 1'b0;
+    while (!regs.rsp_valid) begin
+      @(posedge clk);
+    end
+    rdata = regs.rsp_rdata;
+    if (regs.rsp_err) begin
+      fail($sformatf("register %h of function %0d answered with an error", addr, fn));
+    end
+  endtask
+
+  // Every event reached the controller or set ERR_LOST, the status holds
+  // every code, and the capture holds the function's first event.
+  task automatic check_logger(input bit want_lost);
+    logic [31:0] value;
+    logic [HDR_W-1:0] hdr;
+    int lost_functions;
+    lost_functions = 0;
+    for (int f = 0; f < NF; f++) begin
+      reg_access(1'b0, f, REG_ERR_LOST, '0, value);
+      lost_functions += int'(value[0]);
+      if (sent[f] > raised[f]) begin
+        fail($sformatf("function %0d: %0d events sent, %0d raised", f, sent[f], raised[f]));
+      end else if (sent[f] < raised[f] && !value[0]) begin
+        fail($sformatf("function %0d: %0d of %0d events sent and ERR_LOST clear", f, sent[f],
+                       raised[f]));
+      end
+      if (!first_seen[f]) begin
+        continue;
+      end
+      reg_access(1'b0, f, REG_ERR_STATUS, '0, value);
+      if (!value[first_code[f]]) begin
+        fail($sformatf("function %0d: ERR_STATUS %h without code %0d", f, value, first_code[f]));
+      end
+      reg_access(1'b0, f, REG_ERR_FIRST, '0, value);
+      if (value != {1'b1, 26'd0, 5'(first_code[f])}) begin
+        fail($sformatf("function %0d: ERR_FIRST %h, expected code %0d", f, value, first_code[f]));
+      end
+      for (int d = 0; d < 4; d++) begin
+        reg_access(1'b0, f, REG_ERR_HDR0 + REG_ADDR_W'(4 * d), '0, value);
+        hdr[32*d+:32] = value;
+      end
+      if (hdr != first_hdr[f]) begin
+        fail($sformatf("function %0d: captured header %h, first event %h", f, hdr, first_hdr[f]));
+      end
+    end
+    if (want_lost && lost_functions == 0) begin
+      fail("the flood set no ERR_LOST");
+    end
+    $display("events raised %0d, sent %0d, functions with ERR_LOST %0d",
+             raised.sum(), sent.sum(), lost_functions);
+  endtask
+
+  // ==========================================================================
+  // Flood of malformed TLPs
+  // ==========================================================================
+
+  // Two one-segment TLPs a beat, malformed ones with a good completion in
+  // every fourth beat, while the logger drains one event in three cycles.
+  localparam int FLOOD_BEATS = 4000;
+
+  bit flooding;
+  int refused;
+
+  always @(posedge clk) begin
+    if (rst_n && flooding && ctl.valid && !ctl.ready) begin
+      refused++;
+    end
+  end
+
+  task automatic run_flood(inout int position);
+    int bad[$];
+    int good[$];
+    int start;
+    int floods;
+
+    foreach (vectors[i]) begin
+      if (payload_dws(vectors[i]) > SEG_DW) begin
+        continue;
+      end
+      if (!rx_legal(vectors[i]) && is_completion(vectors[i])) begin
+        bad.push_back(i);
+      end else if (rx_legal(vectors[i]) && is_completion(vectors[i])) begin
+        good.push_back(i);
+      end
+    end
+    if (bad.size() == 0 || good.size() == 0) begin
+      fail("no one-segment malformed or good completion among the vectors");
+      return;
+    end
+
+    if (position % SEGS != 0) begin
+      add_tlp(good[0], position);
+      position++;
+    end
+    for (int b = 0; b < FLOOD_BEATS; b++) begin
+      for (int s = 0; s < SEGS; s++) begin
+        if (b % 4 == 3 && s == 1) begin
+          add_tlp(good[b % good.size()], position);
+        end else begin
+          add_tlp(bad[(b + s) % bad.size()], position);
+        end
+        position++;
+      end
+    end
+
+    gap_percent       = 0;
+    ready_percent     = 100;
+    log_ready_percent = 33;
+    repeat (2) @(posedge clk);
+    flooding = 1'b1;
+    floods   = raised.sum();
+    start    = cycle;
+    while (segments.size() != 0 && cycle - start < 4 * FLOOD_BEATS) begin
+      @(posedge clk);
+    end
+    flooding = 1'b0;
+    if (segments.size() != 0) begin
+      fail($sformatf("flood stalled with %0d segments left", segments.size()));
+    end
+    if (cycle - start > FLOOD_BEATS + 50) begin
+      fail($sformatf("flood of %0d beats took %0d cycles", FLOOD_BEATS, cycle - start));
+    end
+    if (refused != 0) begin
+      fail($sformatf("rx_ready low in %0d cycles of the flood", refused));
+    end
+    log_ready_percent = 100;
+    repeat (200) @(posedge clk);
+    foreach (want_cpl[i]) begin
+      fail($sformatf("%s completion not seen in the flood", vectors[tlps[want_cpl[i]].vector].label));
+    end
+    foreach (want_event[i]) begin
+      fail($sformatf("%s not logged in the flood", vectors[tlps[want_event[i]].vector].label));
+    end
+    $display("flood: %0d beats in %0d cycles, %0d events", FLOOD_BEATS, cycle - start,
+             raised.sum() - floods);
+    check_logger(1'b1);
+  endtask
 
   // ==========================================================================
   // Main
@@ -498,6 +730,13 @@ module ebl_rx_parser_tb;
     starts_in     = '{0, 0};
     gap_percent   = 15;
     ready_percent = 75;
+    log_ready_percent = 60;
+    flooding      = 1'b0;
+    refused       = 0;
+    raised        = '{default: 0};
+    sent          = '{default: 0};
+    first_seen    = '{default: 0};
+    regs.req_valid = 1'b0;
     rst_n         = 1'b0;
 
     func.link_up  = 1'b0;
@@ -544,7 +783,7 @@ module ebl_rx_parser_tb;
              tlps.size(), segments.size());
 
     repeat (4) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     @(posedge clk);
     func.link_up = 1'b1;
 
@@ -574,6 +813,11 @@ module ebl_rx_parser_tb;
     if (starts_in[0] == 0 || starts_in[1] == 0 || straddled == 0) begin
       fail("placement did not reach both segments and a straddle");
     end
+    log_ready_percent = 100;
+    repeat (50) @(posedge clk);
+    check_logger(1'b0);
+
+    run_flood(position);
 
     $display("requests %0d, completions %0d, malformed events %0d", seen_req, seen_cpl, seen_event);
     $display("poisoned writes forwarded %0d, logged %0d", poisoned_forwarded, poisoned_logged);
