@@ -37,6 +37,7 @@ mmio/ebl_mmio.sv
 mmio/ebl_mmio_axi.sv
 mmio/ebl_mmio_db.sv
 mmio/ebl_mmio_regbus.sv
+mmio/ebl_mmio_win.sv
 msix/ebl_msix.sv
 err_log/ebl_err_log.sv
 dma_req/ebl_dma_blk.sv

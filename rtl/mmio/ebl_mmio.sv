@@ -292,28 +292,29 @@ module ebl_mmio
     ST_REG_DONE
   } state_e;
 
-  typedef enum logic [2:0] {
-    RD_IDLE,
-    RD_HOLD,
-    RD_ADDR,
-    RD_DATA,
-    RD_DONE
-  } rd_state_e;
-
-  // window read, taken off the queue so later posted requests can pass it
-  rd_state_e                                      rd_state;
-  entry_t                                         rd_q;
-  logic                                           rd_busy;
-  logic                                           rd_quiesced;
-  logic                                           rd_done_go;
-  logic                                           rd_cpl_load;
-  logic                                           rd_failed_q;
-  logic            [           1:0][        31:0] rd_data_q;
+  // window reads, handed to their function's own queue
+  logic                                           win_push;
+  logic            [        NF-1:0]               win_refuse;
+  logic            [        NF-1:0]               win_hold;
+  logic            [        NF-1:0]               win_live;
+  logic                                           win_busy;
+  logic                                           win_out_valid;
+  logic                                           win_take;
+  logic                                           win_load;
+  logic            [    FUNC_W-1:0]               win_out_func;
+  logic            [     HDR_W-1:0]               win_out_raw;
+  logic            [    BAR0_W-1:0]               win_out_offset;
+  logic                                           win_out_two_dw;
+  logic            [           3:0]               win_out_first_be;
+  logic            [           3:0]               win_out_last_be;
+  logic            [ MM_DATA_W-1:0]               win_out_data;
+  logic                                           win_out_failed;
+  logic                                           win_out_quiesced;
   logic                                           head_held;
+  logic                                           head_refused;
 
   state_e                                         state;
   logic                                           go_reg;
-  logic                                           go_read;
   logic                                           go_db;
   logic                                           capture_local;
   logic                                           capture_bus;
@@ -335,10 +336,8 @@ module ebl_mmio
   logic                                           db_store;
   logic            [      DB_W-1:0]               db_index;
   logic            [          31:0]               db_value;
-  logic                                           rd_clear;
-  logic                                           ar_load;
-  logic                                           r_taken;
   logic            [        NF-1:0]               live_any;
+  logic            [        NF-1:0]               writes_open;
   logic            [        NF-1:0][WR_OUT_W-1:0] wr_out;
 
   // register access of the current DW
@@ -354,13 +353,16 @@ module ebl_mmio
   ebl_reg_unit_e                                  req_owner_q;
   logic            [          31:0]               local_data;
   logic                                           local_err;
+  logic            [          31:0]               win_timeout;
+  logic                                           win_timeout_write;
+  logic            [WIN_PERIOD_W-1:0]             win_tick_last;
   logic            [          31:0]               global_status;
 
   // Posted requests pass a non-posted one that has to wait, so a stalled
   // read never holds writes back. Non-posted requests keep their order and
   // never pass an older posted request.
   assign np_turn = !np_empty && (np_head.posted_seq == posted_popped);
-  assign pick_np = np_turn && !rd_busy;
+  assign pick_np = np_turn;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -391,6 +393,8 @@ module ebl_mmio
       local_data[ID_VERSION+:16]     = 16'(VERSION);
     end else if (part_addr == REG_GLOBAL_STATUS) begin
       local_data = global_status;
+    end else if (part_addr == REG_WIN_TIMEOUT) begin
+      local_data = win_timeout;
     end else begin
       local_err = 1'b1;
     end
@@ -408,8 +412,8 @@ module ebl_mmio
     db_index      = head.offset[2+:DB_W];
     db_value      = head.data[31:0];
     go_reg        = 1'b0;
-    go_read       = 1'b0;
     go_db         = 1'b0;
+    win_push      = 1'b0;
     capture_local = 1'b0;
 
     case (state)
@@ -470,9 +474,16 @@ module ebl_mmio
             if (!head_read) begin
               win_write = 1'b1;
               queue_pop = win_write_taken;
-            end else begin
-              go_read   = 1'b1;
+            end else if (!head_refused) begin
+              win_push  = 1'b1;
               queue_pop = 1'b1;
+            end else if (cpl_free) begin
+              // both read IDs held or the function's own queue full
+              queue_pop  = 1'b1;
+              cpl_load   = 1'b1;
+              cpl_status = CPL_CA;
+              err_load   = 1'b1;
+              err_code   = ERR_CA_SENT;
             end
           end else begin
             go_reg = 1'b1;
@@ -513,56 +524,78 @@ module ebl_mmio
   end
 
   // ==========================================================================
-  // Window read
+  // Window reads
   // ==========================================================================
 
-  // A read waits for its function's earlier writes and doorbells. Until it
-  // has passed that wait, later posted requests of its function are held,
-  // so that a stream of them cannot keep the read waiting.
-  assign rd_busy = rd_state != RD_IDLE;
-  assign rd_quiesced = ({1'b0, rd_q.func} < FUNC_LIMIT) ? func.quiesce[rd_q.func[FIDX_W-1:0]] : 1'b0;
-  assign rd_clear    = ({1'b0, rd_q.func} < FUNC_LIMIT)
-                     ? ((wr_out[rd_q.func[FIDX_W-1:0]] == '0) && !live_any[rd_q.func[FIDX_W-1:0]]) : 1'b0;
-  assign ar_load = (rd_state == RD_HOLD) && rd_clear;
-  assign r_taken = (rd_state == RD_DATA) && axi.rvalid;
-  assign head_held = (rd_state == RD_HOLD) && (head.func == rd_q.func);
+  // A function's later posted requests are held while a read of it waits for
+  // its earlier writes and doorbells, so that a stream of them cannot keep the
+  // read waiting.
+  assign head_held = !head_from_np && ({1'b0, head_view} < FUNC_LIMIT)
+                     && win_hold[head_view[FIDX_W-1:0]];
+  assign head_refused = ({1'b0, head_view} < FUNC_LIMIT) && win_refuse[head_view[FIDX_W-1:0]];
 
-  // the dispatcher's own event goes first
-  assign rd_done_go = (rd_state == RD_DONE) && (rd_quiesced || (cpl_free && !err_load));
-  assign rd_cpl_load = rd_done_go && !rd_quiesced;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rd_state <= RD_IDLE;
-    end else begin
-      case (rd_state)
-        RD_IDLE: if (go_read) rd_state <= RD_HOLD;
-        RD_HOLD: if (ar_load) rd_state <= RD_ADDR;
-        RD_ADDR: if (axi.arready) rd_state <= RD_DATA;
-        RD_DATA: if (r_taken) rd_state <= RD_DONE;
-        RD_DONE: if (rd_done_go) rd_state <= RD_IDLE;
-        default: rd_state <= RD_IDLE;
-      endcase
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      writes_open[f] = (wr_out[f] != '0) || live_any[f];
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (go_read) begin
-      rd_q <= head;
-    end
-  end
+  logic                 ar_valid;
+  logic                 ar_ready;
+  logic [  MM_ID_W-1:0] ar_id;
+  logic [MM_ADDR_W-1:0] ar_addr;
+  logic [          2:0] ar_size;
+  logic                 r_valid;
+  logic [  MM_ID_W-1:0] r_id;
+  logic [MM_DATA_W-1:0] r_data;
+  logic [          1:0] r_resp;
 
-  // a single window DW comes on its address lane
-  always_ff @(posedge clk) begin
-    if (r_taken) begin
-      rd_failed_q <= axi.rresp[1];
-      if (rd_q.two_dw) begin
-        rd_data_q <= axi.rdata;
-      end else begin
-        rd_data_q[0] <= axi.rdata[32*rd_q.offset[2]+:32];
-      end
-    end
-  end
+  // the dispatcher's own completion and event go first
+  assign win_out_quiesced = ({1'b0, win_out_func} < FUNC_LIMIT)
+                            && func.quiesce[win_out_func[FIDX_W-1:0]];
+  assign win_take = win_out_valid && (win_out_quiesced || (cpl_free && !cpl_load && !err_load));
+  assign win_load = win_take && !win_out_quiesced;
+
+  ebl_mmio_win #(
+      .NF(NF)
+  ) u_win (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .quiesce      (func.quiesce),
+      .push_valid   (win_push),
+      .push_func    (head.func),
+      .push_raw     (head.raw),
+      .push_offset  (head.offset),
+      .push_two_dw  (head.two_dw),
+      .push_first_be(head.first_be),
+      .push_last_be (head.last_be),
+      .refuse       (win_refuse),
+      .hold         (win_hold),
+      .writes_open  (writes_open),
+      .tick_last    (win_tick_last),
+      .tick_restart (win_timeout_write),
+      .ar_valid     (ar_valid),
+      .ar_ready     (ar_ready),
+      .ar_id        (ar_id),
+      .ar_addr      (ar_addr),
+      .ar_size      (ar_size),
+      .r_valid      (r_valid),
+      .r_id         (r_id),
+      .r_data       (r_data),
+      .r_resp       (r_resp),
+      .out_valid    (win_out_valid),
+      .out_take     (win_take),
+      .out_func     (win_out_func),
+      .out_raw      (win_out_raw),
+      .out_offset   (win_out_offset),
+      .out_two_dw   (win_out_two_dw),
+      .out_first_be (win_out_first_be),
+      .out_last_be  (win_out_last_be),
+      .out_data     (win_out_data),
+      .out_failed   (win_out_failed),
+      .live         (win_live),
+      .busy         (win_busy)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -642,6 +675,33 @@ module ebl_mmio
   end
 
   // ==========================================================================
+  // Window timeout register
+  // ==========================================================================
+
+  logic [31:0] win_timeout_act;
+
+  assign win_timeout_write = (state == ST_REG) && !head_read && (part_owner == REG_UNIT_MMIO)
+                             && (part_addr == REG_WIN_TIMEOUT);
+  assign win_timeout_act   = (win_timeout < WIN_TIMEOUT_MIN) ? WIN_TIMEOUT_MIN : win_timeout;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      win_timeout   <= WIN_TIMEOUT_RESET;
+      win_tick_last <= WIN_PERIOD_W'((WIN_TIMEOUT_RESET >> 3) - 1);
+    end else begin
+      if (win_timeout_write) begin
+        for (int b = 0; b < 4; b++) begin
+          if (part_be[b]) begin
+            win_timeout[8*b+:8] <= part_wdata[8*b+:8];
+          end
+        end
+        win_timeout[2:0] <= 3'd0;
+      end
+      win_tick_last <= WIN_PERIOD_W'((win_timeout_act >> 3) - 1);
+    end
+  end
+
+  // ==========================================================================
   // Register buses
   // ==========================================================================
 
@@ -694,13 +754,27 @@ module ebl_mmio
   logic            [ RID_W-1:0] src_completer;
   logic            [FUNC_W-1:0] cpl_func;
 
-  // the dispatcher and the window read never load in the same cycle
-  assign src        = rd_cpl_load ? rd_q : head;
-  assign src_load   = cpl_load || rd_cpl_load;
-  assign src_status = rd_cpl_load ? (rd_failed_q ? CPL_CA : CPL_SC) : cpl_status;
-  assign src_data   = rd_cpl_load ? !rd_failed_q : cpl_data;
-  assign src_err    = err_load || (rd_cpl_load && rd_failed_q);
-  assign src_code   = rd_cpl_load ? ERR_CA_SENT : err_code;
+  entry_t win_entry;
+
+  always_comb begin
+    win_entry          = '0;
+    win_entry.kind     = HREQ_MRD;
+    win_entry.region   = REGION_WINDOW;
+    win_entry.func     = win_out_func;
+    win_entry.offset   = win_out_offset;
+    win_entry.two_dw   = win_out_two_dw;
+    win_entry.first_be = win_out_first_be;
+    win_entry.last_be  = win_out_last_be;
+    win_entry.raw      = win_out_raw;
+  end
+
+  // the dispatcher and the window reads never load in the same cycle
+  assign src        = win_load ? win_entry : head;
+  assign src_load   = cpl_load || win_load;
+  assign src_status = win_load ? (win_out_failed ? CPL_CA : CPL_SC) : cpl_status;
+  assign src_data   = win_load ? !win_out_failed : cpl_data;
+  assign src_err    = err_load || (win_load && win_out_failed);
+  assign src_code   = win_load ? ERR_CA_SENT : err_code;
 
   logic unused_source_fields;
   assign unused_source_fields = ^{src.data, src.region, src.oversize, src.poisoned};
@@ -739,8 +813,8 @@ module ebl_mmio
       cpl.hdr.ep        <= 1'b0;
       cpl.hdr.length    <= src_data ? (src.two_dw ? LEN_W'(2) : LEN_W'(1)) : '0;
       cpl.has_data      <= src_data;
-      if (rd_cpl_load) begin
-        cpl.data <= src_data ? rd_data_q : '0;
+      if (win_load) begin
+        cpl.data <= src_data ? win_out_data : '0;
       end else begin
         cpl.data <= (src_data && (state != ST_HEAD)) ? read_data : '0;
       end
@@ -829,11 +903,15 @@ module ebl_mmio
       .db_value      (fwd_value),
       .db_commit     (db_commit),
       .db_commit_func(db_commit_func),
-      .rd_load       (ar_load),
-      .rd_func       (rd_q.func),
-      .rd_offset     (rd_q.offset),
-      .rd_two_dw     (rd_q.two_dw),
-      .rd_wait_data  (rd_state == RD_DATA),
+      .ar_valid      (ar_valid),
+      .ar_ready      (ar_ready),
+      .ar_id         (ar_id),
+      .ar_addr       (ar_addr),
+      .ar_size       (ar_size),
+      .r_valid       (r_valid),
+      .r_id          (r_id),
+      .r_data        (r_data),
+      .r_resp        (r_resp),
       .wr_out        (wr_out),
       .busy          (axi_busy)
   );
@@ -850,7 +928,7 @@ module ebl_mmio
     global_status              = '0;
     global_status[GS_LINK_UP]  = func.link_up;
     global_status[GS_FLR]      = |func.quiesce;
-    global_status[GS_AXI_BUSY] = axi_busy;
+    global_status[GS_AXI_BUSY] = axi_busy || win_busy;
   end
 
   always_ff @(posedge clk) begin
@@ -860,7 +938,7 @@ module ebl_mmio
       for (int f = 0; f < NF; f++) begin
         flr_ack[f] <= func.quiesce[f] && (queued_live[f] == '0) && (wr_out[f] == '0)
                       && !live_any[f] && !(cpl.valid && (cpl_func == FUNC_W'(f)))
-                      && !(rd_busy && (rd_q.func == FUNC_W'(f)));
+                      && !win_live[f];
       end
     end
   end

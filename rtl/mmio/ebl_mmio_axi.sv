@@ -31,12 +31,16 @@ module ebl_mmio_axi
     input  logic              db_commit,
     input  logic [FUNC_W-1:0] db_commit_func,
 
-    // window read, one at a time
-    input logic              rd_load,
-    input logic [FUNC_W-1:0] rd_func,
-    input logic [BAR0_W-1:0] rd_offset,
-    input logic              rd_two_dw,
-    input logic              rd_wait_data,
+    // window reads
+    input  logic                 ar_valid,
+    output logic                 ar_ready,
+    input  logic [  MM_ID_W-1:0] ar_id,
+    input  logic [MM_ADDR_W-1:0] ar_addr,
+    input  logic [          2:0] ar_size,
+    output logic                 r_valid,
+    output logic [  MM_ID_W-1:0] r_id,
+    output logic [MM_DATA_W-1:0] r_data,
+    output logic [          1:0] r_resp,
 
     // writes committed and not yet answered, per function
     output logic [NF-1:0][WR_OUT_W-1:0] wr_out,
@@ -81,14 +85,16 @@ module ebl_mmio_axi
   assign issue     = win_taken || db_ready;
 
   always_comb begin
+    // Writes and doorbells of a function share ID {f, 0}, so its B
+    // responses return in issue order.
     if (db_ready) begin
-      issue_id   = db_func;
+      issue_id   = {db_func, 1'b0};
       issue_addr = MM_DOORBELL_BASE | MM_ADDR_W'({db_index, 2'b00});
       issue_size = SIZE_4B;
       issue_data = {db_value, db_value};
       issue_strb = db_index[0] ? 8'hF0 : 8'h0F;
     end else begin
-      issue_id = win_func;
+      issue_id = {win_func, 1'b0};
       issue_addr = MM_ADDR_W'(win_offset);
       issue_size = win_two_dw ? SIZE_8B : SIZE_4B;
       issue_data = win_two_dw ? win_data : {win_data[31:0], win_data[31:0]};
@@ -145,7 +151,7 @@ module ebl_mmio_axi
   );
 
   assign axi.awvalid = rst_n && !aw_empty;
-  assign axi.awuser  = axi.awid;
+  assign axi.awuser  = axi.awid[MM_ID_W-1:1];
   assign axi.wvalid  = rst_n && !w_empty;
   assign axi.wlast   = 1'b1;
   assign axi.bready  = rst_n;
@@ -165,41 +171,29 @@ module ebl_mmio_axi
         wr_out[f] <= wr_out[f]
                      + WR_OUT_W'(win_taken && (win_func == FUNC_W'(f)))
                      + WR_OUT_W'(db_commit && (db_commit_func == FUNC_W'(f)))
-                     - WR_OUT_W'(b_taken && (axi.bid == FUNC_W'(f)));
+                     - WR_OUT_W'(b_taken && (axi.bid[MM_ID_W-1:1] == FUNC_W'(f)));
       end
     end
   end
 
   // ==========================================================================
-  // AR channel
+  // AR and R channels
   // ==========================================================================
 
-  logic ar_valid_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ar_valid_q <= 1'b0;
-    end else if (rd_load) begin
-      ar_valid_q <= 1'b1;
-    end else if (axi.arready) begin
-      ar_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rd_load) begin
-      axi.arid   <= rd_func;
-      axi.araddr <= MM_ADDR_W'(rd_offset);
-      axi.arsize <= rd_two_dw ? SIZE_8B : SIZE_4B;
-    end
-  end
-
-  assign axi.arvalid = rst_n && ar_valid_q;
-  assign axi.aruser  = axi.arid;
-  assign axi.rready  = rst_n && rd_wait_data;
-  assign busy        = (issued != '0) || ar_valid_q || rd_wait_data;
+  assign axi.arvalid = ar_valid;
+  assign axi.arid    = ar_id;
+  assign axi.araddr  = ar_addr;
+  assign axi.arsize  = ar_size;
+  assign axi.aruser  = ar_id[MM_ID_W-1:1];
+  assign ar_ready    = axi.arready;
+  assign axi.rready  = rst_n;
+  assign r_valid     = rst_n && axi.rvalid;
+  assign r_id        = axi.rid;
+  assign r_data      = axi.rdata;
+  assign r_resp      = axi.rresp;
+  assign busy        = issued != '0;
 
   logic unused_axi;
-  assign unused_axi = ^{axi.bresp, axi.rid, axi.rlast, aw_count, w_count};
+  assign unused_axi = ^{axi.bresp, axi.bid[0], axi.rlast, aw_count, w_count};
 
 endmodule

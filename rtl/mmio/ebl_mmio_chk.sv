@@ -33,8 +33,6 @@ module ebl_mmio_chk
     input logic                                                                       rready,
     input logic         [                                MM_ADDR_W-1:0]               araddr,
     input logic         [                                  MM_ID_W-1:0]               arid,
-    input logic                                                                       ar_load,
-    input logic         [                                   FUNC_W-1:0]               rd_func,
     input logic         [                                       NF-1:0][WR_OUT_W-1:0] wr_out,
     input logic         [                                       NF-1:0]               live_any,
     input logic                                                                       db_push,
@@ -86,14 +84,6 @@ module ebl_mmio_chk
   // Ordering and doorbells
   // ==========================================================================
 
-  // a read leaves only after its function's writes and doorbells
-  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
-
-  a_read_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ar_load |-> (int'(rd_func) < NF) && (wr_out[rd_func[FIDX_W-1:0]] == '0)
-                && !live_any[rd_func[FIDX_W-1:0]]);
-
   // every doorbell is queued at most once
   a_db_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(db_count) <= NF * DOORBELLS);
@@ -107,7 +97,7 @@ module ebl_mmio_chk
   end
 
   logic unused;
-  assign unused = db_push;
+  assign unused = ^{db_push, wr_out};
 
 endmodule
 
@@ -140,8 +130,6 @@ bind ebl_mmio ebl_mmio_chk #(
     .rready       (axi.rready),
     .araddr       (axi.araddr),
     .arid         (axi.arid),
-    .ar_load      (ar_load),
-    .rd_func      (rd_q.func),
     .wr_out       (wr_out),
     .live_any     (live_any),
     .db_push      (u_db.push),

@@ -162,7 +162,7 @@ package ebl_pkg;
   localparam int MM_DATA_W = 64;
   localparam int MM_STRB_W = MM_DATA_W / 8;
   localparam int MM_ADDR_W = 17;
-  localparam int MM_ID_W = FUNC_W;
+  localparam int MM_ID_W = FUNC_W + 1;
   localparam int MM_USER_W = FUNC_W;
 
   localparam int VEC_W = 4;
@@ -185,6 +185,12 @@ package ebl_pkg;
 
   // MMIO master address map, function in AxUSER
   localparam logic [MM_ADDR_W-1:0] MM_DOORBELL_BASE = 17'h1_0000;
+
+  // window reads: tracking slots, timeout register and its tick of an eighth
+  localparam int WIN_SLOTS = 8;
+  localparam logic [31:0] WIN_TIMEOUT_RESET = 32'h0001_0000;
+  localparam logic [31:0] WIN_TIMEOUT_MIN = 32'h0000_0400;
+  localparam int WIN_PERIOD_W = 29;
 
   // ==========================================================================
   // Function BAR decode

@@ -1,0 +1,181 @@
+// ============================================================================
+// ebl_mmio_win_chk.sv : assertions of the window reads
+// ============================================================================
+
+module ebl_mmio_win_chk
+  import ebl_pkg::*;
+#(
+    parameter int NF        = 33,
+    parameter int SLOTS     = 8,
+    parameter int OWN_DEPTH = 2,
+    parameter int FIDX_W    = 6
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [      NF-1:0]                quiesce,
+    input logic [      NF-1:0][          1:0] id_busy,
+    input logic [      NF-1:0][          1:0] id_held,
+    input logic [      NF-1:0][          1:0] own_count,
+    input logic [      NF-1:0]                refuse,
+    input logic [      NF-1:0]                fence,
+    input logic                               push_ok,
+    input logic [  FIDX_W-1:0]                push_view,
+    input logic                               take_valid,
+    input logic                               take_issue,
+    input logic [  FIDX_W-1:0]                take_func,
+    input logic                               take_id,
+    input logic [   SLOTS-1:0][          1:0] slot_state,
+    input logic [   SLOTS-1:0]                slot_has_id,
+    input logic [   SLOTS-1:0][         NF-1:0] slot_owner,
+    input logic                               r_q,
+    input logic [ MM_ID_W-1:0]                r_id_q,
+    input logic                               ar_push,
+    input logic                               ar_full,
+    input logic                               ar_valid,
+    input logic                               ar_ready,
+    input logic [ MM_ID_W-1:0]                ar_id,
+    input logic [MM_ADDR_W-1:0]               ar_addr,
+    input logic                               out_valid,
+    input logic                               out_take,
+    input logic [   HDR_W-1:0]                out_raw,
+    input logic [MM_DATA_W-1:0]               out_data
+);
+
+  localparam logic [1:0] STATE_FILL = 2'd1;
+  localparam logic [1:0] STATE_WAIT = 2'd2;
+
+  // ==========================================================================
+  // Tracking slots and read IDs
+  // ==========================================================================
+
+  // A busy ID is exactly a slot that tracks its read, so at most eight reads
+  // are tracked and at most two per function.
+  int tracked;
+  int busy_ids;
+
+  always_comb begin
+    tracked  = 0;
+    busy_ids = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if ((slot_state[s] == STATE_FILL || slot_state[s] == STATE_WAIT) && slot_has_id[s]) begin
+        tracked++;
+      end
+    end
+    for (int f = 0; f < NF; f++) begin
+      busy_ids += int'(id_busy[f][0]) + int'(id_busy[f][1]);
+    end
+  end
+
+  a_busy_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_ids == tracked);
+
+  a_slot_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) tracked <= SLOTS);
+
+  for (genvar f = 0; f < NF; f++) begin : g_func
+    int per_func;
+
+    always_comb begin
+      per_func = 0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_state[s] != 2'd0 && slot_has_id[s] && slot_owner[s][f]) begin
+          per_func++;
+        end
+      end
+    end
+
+    a_two_per_func :
+    assert property (@(posedge clk) disable iff (!rst_n) per_func <= 2);
+
+    a_busy_or_held :
+    assert property (@(posedge clk) disable iff (!rst_n) (id_busy[f] & id_held[f]) == 2'b00);
+
+    a_own_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(own_count[f]) <= OWN_DEPTH);
+
+    a_quiesce_flush :
+    assert property (@(posedge clk) disable iff (!rst_n) quiesce[f] |=> own_count[f] == '0);
+  end
+
+  // an ID is never taken while busy or held
+  a_id_free_on_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_issue |-> !id_busy[take_func][take_id] && !id_held[take_func][take_id]);
+
+  // a read leaves only after its function's earlier writes and doorbells
+  logic [NF-1:0] fence_d1;
+  logic [NF-1:0] fence_d2;
+
+  always_ff @(posedge clk) begin
+    fence_d1 <= fence;
+    fence_d2 <= fence_d1;
+  end
+
+  a_read_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_issue |-> !fence_d2[take_func] || $past(!rst_n, 2));
+
+  a_take_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> own_count[take_func] != '0);
+
+  a_push_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) push_ok |-> !refuse[push_view]);
+
+  // every response belongs to an ID in use
+  a_r_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r_q |-> id_busy[r_id_q[MM_ID_W-1:1]][r_id_q[0]] || id_held[r_id_q[MM_ID_W-1:1]][r_id_q[0]]);
+
+  // ==========================================================================
+  // Channels
+  // ==========================================================================
+
+  a_ar_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_push |-> !ar_full);
+
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_valid && !ar_ready |=> ar_valid && $stable({ar_id, ar_addr}));
+
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_take |=> out_valid && $stable({out_raw, out_data}));
+
+endmodule
+
+bind ebl_mmio_win ebl_mmio_win_chk #(
+    .NF       (NF),
+    .SLOTS    (SLOTS),
+    .OWN_DEPTH(OWN_DEPTH),
+    .FIDX_W   (FIDX_W)
+) u_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .quiesce    (quiesce),
+    .id_busy    (id_busy),
+    .id_held    (id_held),
+    .own_count  (own_count),
+    .refuse     (refuse),
+    .fence      (fence_q),
+    .push_ok    (push_ok),
+    .push_view  (push_view),
+    .take_valid (take_valid),
+    .take_issue (take_issue),
+    .take_func  (take_func),
+    .take_id    (take_id),
+    .slot_state (slot_state),
+    .slot_has_id(slot_has_id),
+    .slot_owner (slot_owner),
+    .r_q        (r_q),
+    .r_id_q     (r_id_q),
+    .ar_push    (fill_issue_q),
+    .ar_full    (ar_full),
+    .ar_valid   (ar_valid),
+    .ar_ready   (ar_ready),
+    .ar_id      (ar_id),
+    .ar_addr    (ar_addr),
+    .out_valid  (out_valid),
+    .out_take   (out_take),
+    .out_raw    (out_raw),
+    .out_data   (out_data)
+);
