@@ -183,10 +183,7 @@ The walker and the invalidation unit request a tag with the function and the
 64-byte line address. ``gnt`` pulses with the tag once its static context is
 written, and only in a cycle where ``req_valid`` is high. A request may be
 withdrawn when ``func_full`` or ``quiesce`` rises for its function. ``func_full[f]`` is set while *f* holds ``INT_TAG_CAP`` internal tags,
-quarantined ones included, and no request for *f* is made then. A request
-with ``req_prefetch`` set is a prefetch read. It is made only while
-``func_pf_full[f]`` is low, which is set one tag below the cap, so a demand
-walk of *f* always finds a tag that prefetches cannot take. A tag taken
+quarantined ones included, and no request for *f* is made then. A tag taken
 but not yet granted is not counted in ``func_full``, and the manager holds
 back a request at the cap itself. The user sends
 the read through its own transmit source with the granted tag and a length of

@@ -363,7 +363,6 @@ module ebl_dma_req
   logic           [           1:0]               int_gnt;
   logic           [     TAG_W-1:0]               int_gnt_tag;
   logic           [        NF-1:0]               int_func_full;
-  logic           [        NF-1:0]               int_func_pf_full;
   logic           [      SEGS-1:0]               tag_fence_dec;
   logic           [      SEGS-1:0][  FUNC_W-1:0] tag_fence_func;
   logic           [      SEGS-1:0]               tag_fence_epoch;
@@ -401,7 +400,6 @@ module ebl_dma_req
       .release_tag   (rdctx.release_tag),
       .release_quar  (rdctx.release_quarantine),
       .int_req_valid ({itag_inval.req_valid, itag_walk.req_valid}),
-      .int_req_prefetch({itag_inval.req_prefetch, itag_walk.req_prefetch}),
       .int_req_func  ({itag_inval.req_func, itag_walk.req_func}),
       .int_req_addr  ({itag_inval.req_addr[6:0], itag_walk.req_addr[6:0]}),
       .int_gnt       (int_gnt),
@@ -409,7 +407,6 @@ module ebl_dma_req
       .int_drop_valid({itag_inval.drop_valid, itag_walk.drop_valid}),
       .int_drop_tag  ({itag_inval.drop_tag, itag_walk.drop_tag}),
       .int_func_full (int_func_full),
-      .int_func_pf_full(int_func_pf_full),
       .int_ctx_valid (int_ctx_valid),
       .int_ctx_tag   (int_ctx_tag),
       .int_ctx_dest  (int_ctx_dest),
@@ -430,11 +427,9 @@ module ebl_dma_req
   assign itag_walk.gnt        = int_gnt[0];
   assign itag_walk.gnt_tag    = int_gnt_tag;
   assign itag_walk.func_full  = int_func_full;
-  assign itag_walk.func_pf_full = int_func_pf_full;
   assign itag_inval.gnt       = int_gnt[1];
   assign itag_inval.gnt_tag   = int_gnt_tag;
   assign itag_inval.func_full = int_func_full;
-  assign itag_inval.func_pf_full = int_func_pf_full;
 
   ebl_dma_blk #(
       .BLK_NUM (BLK_NUM),

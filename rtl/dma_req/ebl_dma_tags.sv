@@ -47,7 +47,6 @@ module ebl_dma_tags
 
     // internal tag users, walker first
     input  logic [      1:0]             int_req_valid,
-    input  logic [      1:0]             int_req_prefetch,
     input  logic [      1:0][FUNC_W-1:0] int_req_func,
     input  logic [      1:0][       6:0] int_req_addr,
     output logic [      1:0]             int_gnt,
@@ -55,7 +54,6 @@ module ebl_dma_tags
     input  logic [      1:0]             int_drop_valid,
     input  logic [      1:0][ TAG_W-1:0] int_drop_tag,
     output logic [   NF-1:0]             int_func_full,
-    output logic [   NF-1:0]             int_func_pf_full,
 
     // internal tag context, ahead of the read engine on the context port
     output logic                        int_ctx_valid,
@@ -191,8 +189,7 @@ module ebl_dma_tags
   // other user waits here until the grant.
   always_comb begin
     for (int u = 0; u < 2; u++) begin
-      int_at_cap[u] = (int_used[fi(int_req_func[u])] >=
-                       ICNT_W'(int_req_prefetch[u] ? INT_TAG_CAP - 1 : INT_TAG_CAP));
+      int_at_cap[u] = (int_used[fi(int_req_func[u])] >= ICNT_W'(INT_TAG_CAP));
       int_ready[u]  = int_req_valid[u] && !int_busy[u] && !int_at_cap[u];
     end
     int_user = int_ready[1] && (int_prio || !int_ready[0]);
@@ -594,7 +591,6 @@ module ebl_dma_tags
       end
       tags_busy[f]     = (tags_live[f] != '0) || (int_live[f] != '0);
       int_func_full[f] = (granted >= ICNT_W'(INT_TAG_CAP));
-      int_func_pf_full[f] = (granted >= ICNT_W'(INT_TAG_CAP - 1));
     end
   end
 

@@ -7,10 +7,8 @@ interface ebl_itag_if #(
 );
   import ebl_pkg::*;
 
-  // allocation, the tag and its static context are ready with gnt. A
-  // prefetch read may be granted only below the prefetch cap.
+  // allocation, the tag and its static context are ready with gnt
   logic              req_valid;
-  logic              req_prefetch;
   logic [FUNC_W-1:0] req_func;
   logic [  PA_W-1:0] req_addr;
   logic              gnt;
@@ -20,34 +18,28 @@ interface ebl_itag_if #(
   logic              drop_valid;
   logic [ TAG_W-1:0] drop_tag;
 
-  // functions at their internal tag cap and at their prefetch cap, with
-  // quarantined tags counted, or held off by the pool reservation
+  // functions at their internal tag cap, quarantined tags counted
   logic [    NF-1:0] func_full;
-  logic [    NF-1:0] func_pf_full;
 
   modport user(
       output req_valid,
-      output req_prefetch,
       output req_func,
       output req_addr,
       input gnt,
       input gnt_tag,
       output drop_valid,
       output drop_tag,
-      input func_full,
-      input func_pf_full
+      input func_full
   );
 
   modport mgr(
       input req_valid,
-      input req_prefetch,
       input req_func,
       input req_addr,
       output gnt,
       output gnt_tag,
       input drop_valid,
       input drop_tag,
-      output func_full,
-      output func_pf_full
+      output func_full
   );
 endinterface

@@ -255,7 +255,6 @@ module ebl_inval_fetch
       itag.func_full, FUNC_W'(req_func)
   ) && !req_abort;
   assign itag.req_func = FUNC_W'(req_func);
-  assign itag.req_prefetch = 1'b0;
   assign itag.req_addr = {req_addr, BLK_SHIFT'(0)};
 
   // ==========================================================================

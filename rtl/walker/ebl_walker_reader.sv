@@ -142,8 +142,7 @@ module ebl_walker_reader
   // demand walks ask first, and a function at its tag cap asks for nothing
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      tag_wanted[s] = state_q[s] == R_TAG && !abort[s] &&
-          !func_bit(demand_mask[s] ? itag.func_full : itag.func_pf_full, slot_func[s]) &&
+      tag_wanted[s] = state_q[s] == R_TAG && !abort[s] && !func_bit(itag.func_full, slot_func[s]) &&
           !func_bit(quiesce, slot_func[s]);
     end
     tag_pick = (|(tag_wanted & demand_mask)) ? (tag_wanted & demand_mask) : tag_wanted;
@@ -164,7 +163,7 @@ module ebl_walker_reader
   assign withdraw = ask_valid_q && (func_bit(
       quiesce, ask_func
   ) || func_bit(
-      demand_mask[ask_slot_q] ? itag.func_full : itag.func_pf_full, ask_func
+      itag.func_full, ask_func
   ));
 
   always_ff @(posedge clk) begin
@@ -183,7 +182,6 @@ module ebl_walker_reader
 
   assign itag.req_valid = ask_valid_q && !withdraw;
   assign itag.req_func  = ask_func;
-  assign itag.req_prefetch = !demand_mask[ask_slot_q];
   assign itag.req_addr  = {ask_line, 6'b000000};
 
   // ==========================================================================

@@ -68,7 +68,6 @@ module ebl_inval_fetch_flat
   assign itag_drop_valid = itag_if.drop_valid;
   assign itag_drop_tag = itag_if.drop_tag;
   assign itag_if.func_full = itag_func_full;
-  assign itag_if.func_pf_full = itag_func_full;
   ebl_icpl_if icpl_if ();
   assign icpl_if.valid = icpl_valid;
   assign icpl_if.tag = icpl_tag;

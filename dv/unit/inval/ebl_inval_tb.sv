@@ -147,10 +147,7 @@ module ebl_inval_tb;
     for (int t = 63; t >= 0; t--) if (!tag_busy[t]) free_idx = t;
   end
   always_comb
-    for (int f = 0; f < NF; f++) begin
-      itag.func_full[f]    = force_full[f] || (held[f] >= INT_TAG_CAP);
-      itag.func_pf_full[f] = force_full[f] || (held[f] >= INT_TAG_CAP - 1);
-    end
+    for (int f = 0; f < NF; f++) itag.func_full[f] = force_full[f] || (held[f] >= INT_TAG_CAP);
   // like the tag manager: take, then grant two cycles later
   logic take_busy = 0;
   logic [1:0] gnt_pipe = 0;

@@ -212,10 +212,7 @@ module ebl_xlate_tb;
   int gnt_delay = 0;
   always @(negedge clk) begin
     itag.gnt = 0;
-    for (int f = 0; f < NF; f++) begin
-      itag.func_full[f]    = tags_held[f] >= INT_TAG_CAP;
-      itag.func_pf_full[f] = tags_held[f] >= INT_TAG_CAP - 1;
-    end
+    for (int f = 0; f < NF; f++) itag.func_full[f] = tags_held[f] >= INT_TAG_CAP;
     #0;
     if (rst_n && itag.req_valid) begin
       if (gnt_delay == 0) gnt_delay = $urandom_range(3, 1);
