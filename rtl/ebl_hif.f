@@ -38,6 +38,8 @@ mmio/ebl_mmio_axi.sv
 mmio/ebl_mmio_db.sv
 mmio/ebl_mmio_regbus.sv
 mmio/ebl_mmio_win.sv
+mmio/ebl_mmio_queue.sv
+mmio/ebl_mmio_cpl.sv
 msix/ebl_msix.sv
 err_log/ebl_err_log.sv
 dma_req/ebl_dma_blk.sv

@@ -61,8 +61,12 @@ module ebl_err_log
   assign in_valid = {
     ev_tmo.valid, ev_cpl1.valid, ev_cpl0.valid, ev_mmio.valid, ev_rx1.valid, ev_rx0.valid
   };
-  assign in_func = {ev_tmo.func, ev_cpl1.func, ev_cpl0.func, ev_mmio.func, ev_rx1.func, ev_rx0.func};
-  assign in_code = {ev_tmo.code, ev_cpl1.code, ev_cpl0.code, ev_mmio.code, ev_rx1.code, ev_rx0.code};
+  assign in_func = {
+    ev_tmo.func, ev_cpl1.func, ev_cpl0.func, ev_mmio.func, ev_rx1.func, ev_rx0.func
+  };
+  assign in_code = {
+    ev_tmo.code, ev_cpl1.code, ev_cpl0.code, ev_mmio.code, ev_rx1.code, ev_rx0.code
+  };
   assign in_hdr = {ev_tmo.hdr, ev_cpl1.hdr, ev_cpl0.hdr, ev_mmio.hdr, ev_rx1.hdr, ev_rx0.hdr};
 
   // An event for a function that does not exist is logged on the PF, both in
@@ -75,14 +79,14 @@ module ebl_err_log
 
   // Input stage. Every event is registered with its decoded owner, code bit
   // and same-owner compares, so the capture cycle holds no compares.
-  logic [SOURCES-1:0]                         src_valid;
-  logic [SOURCES-1:0][   FUNC_W-1:0]          src_owner;
-  logic [SOURCES-1:0][   CODE_W-1:0]          src_code;
-  logic [SOURCES-1:0][    HDR_W-1:0]          src_hdr;
-  logic [SOURCES-1:0][       NF-1:0]          src_onehot;
-  logic [SOURCES-1:0][ERR_CODES-1:0]          src_bit;
-  logic [SOURCES-1:0][  SOURCES-1:0]          src_same;
-  logic [SOURCES-1:0]                         src_code_ok;
+  logic [SOURCES-1:0]                src_valid;
+  logic [SOURCES-1:0][   FUNC_W-1:0] src_owner;
+  logic [SOURCES-1:0][   CODE_W-1:0] src_code;
+  logic [SOURCES-1:0][    HDR_W-1:0] src_hdr;
+  logic [SOURCES-1:0][       NF-1:0] src_onehot;
+  logic [SOURCES-1:0][ERR_CODES-1:0] src_bit;
+  logic [SOURCES-1:0][  SOURCES-1:0] src_same;
+  logic [SOURCES-1:0]                src_code_ok;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -19,7 +19,7 @@ module ebl_err_log_chk
     input logic                             rsp_valid,
     input logic [       5:0]                src_valid,
     input logic [       5:0]                src_live,
-    input logic [       5:0][  FUNC_W-1:0]  src_owner,
+    input logic [       5:0][   FUNC_W-1:0] src_owner,
     input logic [       5:0]                queue_full,
     input logic [       5:0]                queue_pop,
     input logic [       5:0]                queue_empty,
@@ -68,7 +68,9 @@ module ebl_err_log_chk
   for (genvar s = 0; s < 6; s++) begin : g_src
     a_queued_or_lost :
     assert property (@(posedge clk) disable iff (!rst_n)
-      src_live[s] && queue_full[s] |=> lost[$past(src_owner[s][FIDX_W-1:0])]);
+      src_live[s] && queue_full[s] |=> lost[$past(
+        src_owner[s][FIDX_W-1:0]
+    )]);
   end
 
   // ==========================================================================
@@ -108,7 +110,9 @@ module ebl_err_log_chk
     // a capture is kept until its status bit is cleared or the function reset
     a_first_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-      first_valid[f] && !rearm[f] && !quiesce[f] |=> first_valid[f] && $stable(first_code[f]));
+      first_valid[f] && !rearm[f] && !quiesce[f] |=> first_valid[f] && $stable(
+        first_code[f]
+    ));
 
     // a captured code always has its status bit
     a_first_has_status :

@@ -28,235 +28,43 @@ module ebl_mmio
   // Sizes
   // ==========================================================================
 
-  localparam int QUEUE_DEPTH = 16;
-  localparam int QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int NP_DEPTH = 16;
-  localparam int NP_COUNT_W = $clog2(NP_DEPTH + 1);
-  // Non-posted requests that can still arrive after np_ready falls: those
-  // the parser holds (at most 9) and the function manager's register.
-  localparam int NP_UPSTREAM = 10;
-  localparam int SEQ_W = QCOUNT_W + 1;
   localparam int WR_OUT_W = 6;
   localparam int BUS_SLOTS = 1 << $bits(ebl_reg_unit_e);
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
-
-  // header DW0 and DW1 fields, DW i in bits [32*i +: 32]
-  localparam int HDR_T9 = 23;
-  localparam int HDR_TC = 20;
-  localparam int HDR_T8 = 19;
-  localparam int HDR_IDO = 18;
-  localparam int HDR_RO = 13;
-  localparam int HDR_NS = 12;
-  localparam int HDR_TAG = 32 + 8;
-  localparam int HDR_REQ = 32 + 16;
 
   // local registers
   localparam int ID_FUNC = 0;
   localparam int ID_NUM_VFS = 8;
   localparam int ID_VERSION = 16;
 
-  typedef struct packed {
-    ebl_hreq_kind_e       kind;
-    ebl_region_e          region;
-    logic [FUNC_W-1:0]    func;
-    logic [BAR0_W-1:0]    offset;
-    logic                 two_dw;
-    logic                 oversize;
-    logic                 poisoned;
-    logic [3:0]           first_be;
-    logic [3:0]           last_be;
-    logic [HDR_W-1:0]     raw;
-    logic [MM_DATA_W-1:0] data;
-  } entry_t;
-
-  // a non-posted request waits for the posted requests that came before it
-  typedef struct packed {
-    logic [SEQ_W-1:0] posted_seq;
-    entry_t           entry;
-  } np_entry_t;
+  typedef ebl_mmio_entry_t entry_t;
 
 
   // ==========================================================================
-  // Byte count and lower address
+  // Request queues
   // ==========================================================================
 
-  function automatic logic [1:0] low_byte(input logic [3:0] be);
-    logic [1:0] index;
-    index = 2'd0;
-    for (int b = 3; b >= 0; b--) begin
-      if (be[b]) begin
-        index = 2'(b);
-      end
-    end
-    return index;
-  endfunction
+  logic            at_head;
+  logic            head_from_np;
+  logic            head_valid;
+  logic            queue_pop;
+  entry_t          head;
+  logic   [NF-1:0] queued;
 
-  function automatic logic [1:0] high_byte(input logic [3:0] be);
-    logic [1:0] index;
-    index = 2'd0;
-    for (int b = 0; b < 4; b++) begin
-      if (be[b]) begin
-        index = 2'(b);
-      end
-    end
-    return index;
-  endfunction
-
-  // bytes of a memory read, a length of zero meaning 1,024 DWs
-  function automatic logic [BC_W-1:0] read_bytes(
-      input logic [LEN_W-1:0] length, input logic [3:0] first_be, input logic [3:0] last_be);
-    logic [BC_W:0] bytes;
-    if (length == LEN_W'(1)) begin
-      bytes = (first_be == 4'h0) ? (BC_W + 1)'(1) : (BC_W + 1)'(high_byte(first_be)) -
-          (BC_W + 1)'(low_byte(first_be)) + 1'b1;
-    end else begin
-      bytes = {1'b0, length, 2'b00};
-      if (length == '0) begin
-        bytes = (BC_W + 1)'(4096);
-      end
-      bytes = bytes - (BC_W + 1)'(low_byte(first_be)) - (BC_W + 1)'(2'd3 - high_byte(last_be));
-    end
-    return BC_W'(bytes);
-  endfunction
-
-  // ==========================================================================
-  // Request queue
-  // ==========================================================================
-
-  logic                       run;
-  logic                       head_from_np;
-  logic                       head_valid;
-  logic                       queue_pop;
-  entry_t                     in_entry;
-  entry_t                     head;
-  logic                       in_np;
-
-  // posted queue
-  logic                       posted_full;
-  logic                       posted_empty;
-  logic                       posted_push;
-  logic                       posted_pop;
-  logic      [  QCOUNT_W-1:0] posted_count;
-  entry_t                     posted_head;
-  logic      [     SEQ_W-1:0] posted_pushed;
-  logic      [     SEQ_W-1:0] posted_popped;
-
-  // non-posted queue
-  logic                       np_full;
-  logic                       np_empty;
-  logic                       np_push;
-  logic                       np_pop;
-  logic      [NP_COUNT_W-1:0] np_count;
-  np_entry_t                  np_head;
-  logic                       np_turn;
-  logic                       pick_np;
-  logic                       serving_np_q;
-  int                         np_next;
-
-  assign in_np   = (hreq.kind == HREQ_MRD) || (hreq.kind == HREQ_NP_UR);
-  assign np_next = int'(np_count) + int'(np_push) - int'(np_pop);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      run           <= 1'b0;
-      hreq.np_ready <= 1'b0;
-    end else begin
-      run           <= 1'b1;
-      hreq.np_ready <= run && ((NP_DEPTH - np_next) > NP_UPSTREAM);
-    end
-  end
-
-  assign hreq.ready  = run && (in_np ? !np_full : !posted_full);
-  assign posted_push = hreq.valid && hreq.ready && !in_np;
-  assign np_push     = hreq.valid && hreq.ready && in_np;
-
-  always_comb begin
-    in_entry = '0;
-    in_entry.kind = hreq.kind;
-    in_entry.region = hreq.region;
-    in_entry.func = hreq.func;
-    in_entry.offset = hreq.offset;
-    in_entry.two_dw = hreq.hdr.length == LEN_W'(2);
-    in_entry.oversize = !((hreq.hdr.length == LEN_W'(1))
-                          || ((hreq.hdr.length == LEN_W'(2)) && !hreq.offset[2]));
-    in_entry.poisoned = hreq.hdr.ep;
-    in_entry.first_be = hreq.hdr.first_be;
-    in_entry.last_be = hreq.hdr.last_be;
-    in_entry.raw = hreq.raw_hdr;
-    in_entry.data = hreq.data;
-  end
-
-  ebl_sync_fifo #(
-      .WIDTH($bits(entry_t)),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_posted (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .push     (posted_push),
-      .push_data(in_entry),
-      .full     (posted_full),
-      .pop      (posted_pop),
-      .pop_data (posted_head),
-      .empty    (posted_empty),
-      .count    (posted_count)
+  ebl_mmio_queue #(
+      .NF(NF)
+  ) u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .hreq        (hreq),
+      .at_head     (at_head),
+      .queue_pop   (queue_pop),
+      .head        (head),
+      .head_valid  (head_valid),
+      .head_from_np(head_from_np),
+      .queued      (queued)
   );
-
-  ebl_sync_fifo #(
-      .WIDTH($bits(np_entry_t)),
-      .DEPTH(NP_DEPTH)
-  ) u_nonposted (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .push     (np_push),
-      .push_data({posted_pushed, in_entry}),
-      .full     (np_full),
-      .pop      (np_pop),
-      .pop_data (np_head),
-      .empty    (np_empty),
-      .count    (np_count)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      posted_pushed <= '0;
-      posted_popped <= '0;
-    end else begin
-      posted_pushed <= posted_pushed + SEQ_W'(posted_push);
-      posted_popped <= posted_popped + SEQ_W'(posted_pop);
-    end
-  end
-
-  logic unused_posted_count;
-  assign unused_posted_count = ^posted_count;
-
-  // live entries per function, for the reset acknowledge
-  localparam int QLIVE_W = $clog2(QUEUE_DEPTH + NP_DEPTH + 1);
-
-  logic [NF-1:0][QLIVE_W-1:0] queued_live;
-  logic                       live_add;
-  logic                       live_sub;
-  logic                       live_same;
-
-  assign live_add  = (posted_push || np_push) && (hreq.region != REGION_NONE);
-  assign live_sub  = queue_pop && (head.region != REGION_NONE);
-  assign live_same = hreq.func == head.func;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queued_live <= '0;
-    end else begin
-      for (int f = 0; f < NF; f++) begin
-        if (live_add && (hreq.func == FUNC_W'(f)) && !(live_sub && live_same)) begin
-          queued_live[f] <= queued_live[f] + 1'b1;
-        end else if (live_sub && (head.func == FUNC_W'(f)) && !(live_add && live_same)) begin
-          queued_live[f] <= queued_live[f] - 1'b1;
-        end
-      end
-    end
-  end
 
   // ==========================================================================
   // Head fields
@@ -293,95 +101,78 @@ module ebl_mmio
   } state_e;
 
   // window reads, handed to their function's own queue
-  logic                                           win_push;
-  logic            [        NF-1:0]               win_refuse;
-  logic            [        NF-1:0]               win_hold;
-  logic            [        NF-1:0]               win_live;
-  logic                                           win_busy;
-  logic                                           win_out_valid;
-  logic                                           win_take;
-  logic                                           win_load;
-  logic            [    FUNC_W-1:0]               win_out_func;
-  logic            [     HDR_W-1:0]               win_out_raw;
-  logic            [    BAR0_W-1:0]               win_out_offset;
-  logic                                           win_out_two_dw;
-  logic            [           3:0]               win_out_first_be;
-  logic            [           3:0]               win_out_last_be;
-  logic            [ MM_DATA_W-1:0]               win_out_data;
-  logic                                           win_out_failed;
-  logic                                           win_out_quiesced;
-  logic                                           head_held;
-  logic                                           head_refused;
+  logic                                             win_push;
+  logic            [          NF-1:0]               win_refuse;
+  logic            [          NF-1:0]               win_hold;
+  logic            [          NF-1:0]               win_live;
+  logic                                             win_busy;
+  logic                                             win_out_valid;
+  logic                                             win_take;
+  logic                                             win_load;
+  logic            [      FUNC_W-1:0]               win_out_func;
+  logic            [       HDR_W-1:0]               win_out_raw;
+  logic            [      BAR0_W-1:0]               win_out_offset;
+  logic                                             win_out_two_dw;
+  logic            [             3:0]               win_out_first_be;
+  logic            [             3:0]               win_out_last_be;
+  logic            [   MM_DATA_W-1:0]               win_out_data;
+  logic                                             win_out_failed;
+  logic                                             win_out_quiesced;
+  logic                                             head_held;
+  logic                                             head_refused;
 
-  state_e                                         state;
-  logic                                           go_reg;
-  logic                                           go_db;
-  logic                                           capture_local;
-  logic                                           capture_bus;
-  logic                                           part;
-  logic                                           access_err;
-  logic            [           1:0][        31:0] read_data;
+  state_e                                           state;
+  logic                                             go_reg;
+  logic                                             go_db;
+  logic                                             capture_local;
+  logic                                             capture_bus;
+  logic                                             part;
+  logic                                             access_err;
+  logic            [             1:0][        31:0] read_data;
 
   // completion and error stages
-  logic                                           cpl_free;
-  logic                                           cpl_load;
-  ebl_cpl_status_e                                cpl_status;
-  logic                                           cpl_data;
-  logic                                           err_load;
-  ebl_err_code_e                                  err_code;
+  logic                                             cpl_free;
+  logic                                             cpl_load;
+  ebl_cpl_status_e                                  cpl_status;
+  logic                                             cpl_data;
+  logic                                             err_load;
+  ebl_err_code_e                                    err_code;
 
   // AXI write and doorbell hand-off
-  logic                                           win_write;
-  logic                                           win_write_taken;
-  logic                                           db_store;
-  logic            [      DB_W-1:0]               db_index;
-  logic            [          31:0]               db_value;
-  logic            [        NF-1:0]               live_any;
-  logic            [        NF-1:0]               writes_open;
-  logic            [        NF-1:0][WR_OUT_W-1:0] wr_out;
+  logic                                             win_write;
+  logic                                             win_write_taken;
+  logic                                             db_store;
+  logic            [        DB_W-1:0]               db_index;
+  logic            [            31:0]               db_value;
+  logic            [          NF-1:0]               live_any;
+  logic            [          NF-1:0]               writes_open;
+  logic            [          NF-1:0][WR_OUT_W-1:0] wr_out;
 
   // register access of the current DW
-  logic            [REG_ADDR_W-1:0]               part_addr;
-  logic            [           3:0]               part_be;
-  logic            [          31:0]               part_wdata;
-  ebl_reg_unit_e                                  part_owner;
-  logic            [ BUS_SLOTS-1:0]               bus_ready;
-  logic            [ BUS_SLOTS-1:0]               bus_rsp;
-  logic            [ BUS_SLOTS-1:0][        31:0] bus_rdata;
-  logic            [ BUS_SLOTS-1:0]               bus_err;
-  logic            [ BUS_SLOTS-1:0]               req_valid_q;
-  ebl_reg_unit_e                                  req_owner_q;
-  logic            [          31:0]               local_data;
-  logic                                           local_err;
-  logic            [          31:0]               win_timeout;
-  logic                                           win_timeout_write;
-  logic            [WIN_PERIOD_W-1:0]             win_tick_last;
-  logic            [          31:0]               global_status;
+  logic            [  REG_ADDR_W-1:0]               part_addr;
+  logic            [             3:0]               part_be;
+  logic            [            31:0]               part_wdata;
+  ebl_reg_unit_e                                    part_owner;
+  logic            [   BUS_SLOTS-1:0]               bus_ready;
+  logic            [   BUS_SLOTS-1:0]               bus_rsp;
+  logic            [   BUS_SLOTS-1:0][        31:0] bus_rdata;
+  logic            [   BUS_SLOTS-1:0]               bus_err;
+  logic            [   BUS_SLOTS-1:0]               req_valid_q;
+  ebl_reg_unit_e                                    req_owner_q;
+  logic            [            31:0]               local_data;
+  logic                                             local_err;
+  logic            [            31:0]               win_timeout;
+  logic                                             win_timeout_write;
+  logic            [WIN_PERIOD_W-1:0]               win_tick_last;
+  logic            [            31:0]               global_status;
 
-  // Posted requests pass a non-posted one that has to wait, so a stalled
-  // read never holds writes back. Non-posted requests keep their order and
-  // never pass an older posted request.
-  assign np_turn = !np_empty && (np_head.posted_seq == posted_popped);
-  assign pick_np = np_turn;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      serving_np_q <= 1'b0;
-    end else if (state == ST_HEAD) begin
-      serving_np_q <= pick_np;
-    end
-  end
+  assign at_head = state == ST_HEAD;
 
-  assign head_from_np = (state == ST_HEAD) ? pick_np : serving_np_q;
-  assign head         = head_from_np ? np_head.entry : posted_head;
-  assign head_valid   = head_from_np || !posted_empty;
-  assign posted_pop   = queue_pop && !head_from_np;
-  assign np_pop       = queue_pop && head_from_np;
-
-  assign part_addr    = head.offset[REG_ADDR_W-1:0] + REG_ADDR_W'({part, 2'b00});
-  assign part_be      = part ? head.last_be : head.first_be;
-  assign part_wdata   = head.data[32*part+:32];
-  assign part_owner   = reg_owner(part_addr, head.func == '0);
+  assign part_addr  = head.offset[REG_ADDR_W-1:0] + REG_ADDR_W'({part, 2'b00});
+  assign part_be    = part ? head.last_be : head.first_be;
+  assign part_wdata = head.data[32*part+:32];
+  assign part_owner = reg_owner(part_addr, head.func == '0);
 
   // local registers
   always_comb begin
@@ -682,7 +473,7 @@ module ebl_mmio
 
   assign win_timeout_write = (state == ST_REG) && !head_read && (part_owner == REG_UNIT_MMIO)
                              && (part_addr == REG_WIN_TIMEOUT);
-  assign win_timeout_act   = (win_timeout < WIN_TIMEOUT_MIN) ? WIN_TIMEOUT_MIN : win_timeout;
+  assign win_timeout_act = (win_timeout < WIN_TIMEOUT_MIN) ? WIN_TIMEOUT_MIN : win_timeout;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -741,112 +532,41 @@ module ebl_mmio
   );
 
   // ==========================================================================
-  // Completions
+  // Completions and error events
   // ==========================================================================
 
-  entry_t                       src;
-  logic                         src_load;
-  ebl_cpl_status_e              src_status;
-  logic                         src_data;
-  logic                         src_err;
-  ebl_err_code_e                src_code;
-  logic            [       2:0] src_attr;
-  logic            [ RID_W-1:0] src_completer;
-  logic            [FUNC_W-1:0] cpl_func;
+  logic              cpl_busy;
+  logic [FUNC_W-1:0] cpl_func;
 
-  entry_t win_entry;
-
-  always_comb begin
-    win_entry          = '0;
-    win_entry.kind     = HREQ_MRD;
-    win_entry.region   = REGION_WINDOW;
-    win_entry.func     = win_out_func;
-    win_entry.offset   = win_out_offset;
-    win_entry.two_dw   = win_out_two_dw;
-    win_entry.first_be = win_out_first_be;
-    win_entry.last_be  = win_out_last_be;
-    win_entry.raw      = win_out_raw;
-  end
-
-  // the dispatcher and the window reads never load in the same cycle
-  assign src        = win_load ? win_entry : head;
-  assign src_load   = cpl_load || win_load;
-  assign src_status = win_load ? (win_out_failed ? CPL_CA : CPL_SC) : cpl_status;
-  assign src_data   = win_load ? !win_out_failed : cpl_data;
-  assign src_err    = err_load || (win_load && win_out_failed);
-  assign src_code   = win_load ? ERR_CA_SENT : err_code;
-
-  logic unused_source_fields;
-  assign unused_source_fields = ^{src.data, src.region, src.oversize, src.poisoned};
-
-  assign src_completer = ({1'b0, src.func} < FUNC_LIMIT) ? func.rid[src.func[FIDX_W-1:0]] : func.rid[0];
-  assign cpl_free = !cpl.valid;
-
-  always_comb begin
-    src_attr           = '0;
-    src_attr[ATTR_NS]  = src.raw[HDR_NS];
-    src_attr[ATTR_RO]  = src.raw[HDR_RO];
-    src_attr[ATTR_IDO] = src.raw[HDR_IDO];
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cpl.valid <= 1'b0;
-    end else if (src_load) begin
-      cpl.valid <= 1'b1;
-    end else if (cpl.ready) begin
-      cpl.valid <= 1'b0;
-    end
-  end
-
-  // A completion for an unsupported type has a byte count of 4 and a lower
-  // address of 0, as for any completion of a request other than a memory read.
-  always_ff @(posedge clk) begin
-    if (src_load) begin
-      cpl.hdr.completer <= src_completer;
-      cpl.hdr.status    <= src_status;
-      cpl.hdr.bcm       <= 1'b0;
-      cpl.hdr.requester <= src.raw[HDR_REQ+:RID_W];
-      cpl.hdr.tag       <= {src.raw[HDR_T9], src.raw[HDR_T8], src.raw[HDR_TAG+:8]};
-      cpl.hdr.tc        <= src.raw[HDR_TC+:3];
-      cpl.hdr.attr      <= src_attr;
-      cpl.hdr.ep        <= 1'b0;
-      cpl.hdr.length    <= src_data ? (src.two_dw ? LEN_W'(2) : LEN_W'(1)) : '0;
-      cpl.has_data      <= src_data;
-      if (win_load) begin
-        cpl.data <= src_data ? win_out_data : '0;
-      end else begin
-        cpl.data <= (src_data && (state != ST_HEAD)) ? read_data : '0;
-      end
-      if (src.kind == HREQ_MRD) begin
-        cpl.hdr.byte_count <= read_bytes(src.raw[0+:LEN_W], src.first_be, src.last_be);
-        cpl.hdr.lower_addr <= {src.offset[LA_W-1:2], low_byte(src.first_be)};
-      end else begin
-        cpl.hdr.byte_count <= BC_W'(4);
-        cpl.hdr.lower_addr <= '0;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Error events
-  // ==========================================================================
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err.valid <= 1'b0;
-    end else begin
-      err.valid <= src_err;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (src_err) begin
-      err.func <= src.func;
-      err.code <= src_code;
-      err.hdr  <= src.raw;
-    end
-  end
+  ebl_mmio_cpl #(
+      .NF(NF)
+  ) u_cpl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rid           (func.rid),
+      .head          (head),
+      .cpl_load      (cpl_load),
+      .cpl_status    (cpl_status),
+      .cpl_data      (cpl_data),
+      .err_load      (err_load),
+      .err_code      (err_code),
+      .reg_data      (read_data),
+      .reg_data_valid(state != ST_HEAD),
+      .win_load      (win_load),
+      .win_func      (win_out_func),
+      .win_raw       (win_out_raw),
+      .win_offset    (win_out_offset),
+      .win_two_dw    (win_out_two_dw),
+      .win_first_be  (win_out_first_be),
+      .win_last_be   (win_out_last_be),
+      .win_data      (win_out_data),
+      .win_failed    (win_out_failed),
+      .cpl           (cpl),
+      .err           (err),
+      .cpl_free      (cpl_free),
+      .cpl_busy      (cpl_busy),
+      .cpl_func      (cpl_func)
+  );
 
   // ==========================================================================
   // AXI master and doorbells
@@ -936,21 +656,15 @@ module ebl_mmio
       flr_ack <= '0;
     end else begin
       for (int f = 0; f < NF; f++) begin
-        flr_ack[f] <= func.quiesce[f] && (queued_live[f] == '0) && (wr_out[f] == '0)
-                      && !live_any[f] && !(cpl.valid && (cpl_func == FUNC_W'(f)))
+        flr_ack[f] <= func.quiesce[f] && !queued[f] && (wr_out[f] == '0)
+                      && !live_any[f] && !(cpl_busy && (cpl_func == FUNC_W'(f)))
                       && !win_live[f];
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (src_load) begin
-      cpl_func <= src.func;
-    end
-  end
-
   logic unused_inputs;
   assign unused_inputs = ^{func.bme, func.mps, func.mrrs, func.msix_en, func.msix_mask,
-                           axi.rresp[0], hreq.bar, hreq.hdr};
+                           axi.rresp[0]};
 
 endmodule

@@ -12,15 +12,15 @@ module ebl_mmio_win
     input logic [NF-1:0] quiesce,
 
     // window reads taken off the non-posted queue
-    input  logic                push_valid,
-    input  logic [  FUNC_W-1:0] push_func,
-    input  logic [   HDR_W-1:0] push_raw,
-    input  logic [  BAR0_W-1:0] push_offset,
-    input  logic                push_two_dw,
-    input  logic [         3:0] push_first_be,
-    input  logic [         3:0] push_last_be,
-    output logic [      NF-1:0] refuse,
-    output logic [      NF-1:0] hold,
+    input  logic              push_valid,
+    input  logic [FUNC_W-1:0] push_func,
+    input  logic [ HDR_W-1:0] push_raw,
+    input  logic [BAR0_W-1:0] push_offset,
+    input  logic              push_two_dw,
+    input  logic [       3:0] push_first_be,
+    input  logic [       3:0] push_last_be,
+    output logic [    NF-1:0] refuse,
+    output logic [    NF-1:0] hold,
 
     // writes and doorbells of each function still to be answered
     input logic [NF-1:0] writes_open,
@@ -43,12 +43,12 @@ module ebl_mmio_win
     // finished reads, one at a time towards the completion stage
     output logic                 out_valid,
     input  logic                 out_take,
-    output logic [  FUNC_W-1:0] out_func,
-    output logic [   HDR_W-1:0] out_raw,
-    output logic [  BAR0_W-1:0] out_offset,
+    output logic [   FUNC_W-1:0] out_func,
+    output logic [    HDR_W-1:0] out_raw,
+    output logic [   BAR0_W-1:0] out_offset,
     output logic                 out_two_dw,
-    output logic [         3:0] out_first_be,
-    output logic [         3:0] out_last_be,
+    output logic [          3:0] out_first_be,
+    output logic [          3:0] out_last_be,
     output logic [MM_DATA_W-1:0] out_data,
     output logic                 out_failed,
 
@@ -133,12 +133,12 @@ module ebl_mmio_win
   // Own queues
   // ==========================================================================
 
-  logic                  push_q;
-  logic [FIDX_W-1:0]     push_func_q;
-  logic                  push_slot_q;
-  entry_t                push_entry_q;
-  logic                  push_ok;
-  logic [FIDX_W-1:0]     push_view;
+  logic                push_q;
+  logic   [FIDX_W-1:0] push_func_q;
+  logic                push_slot_q;
+  entry_t              push_entry_q;
+  logic                push_ok;
+  logic   [FIDX_W-1:0] push_view;
 
   assign push_view = fidx(push_func);
   assign push_ok   = push_valid && !quiesce[push_view];
@@ -164,9 +164,9 @@ module ebl_mmio_win
     end
   end
 
-  logic                  take_valid;
-  logic [FIDX_W-1:0]     take_func;
-  logic [ENTRY_W-1:0]    entry_rdata;
+  logic               take_valid;
+  logic [ FIDX_W-1:0] take_func;
+  logic [ENTRY_W-1:0] entry_rdata;
 
   ebl_ram_1r1w #(
       .WIDTH(ENTRY_W),
@@ -186,15 +186,15 @@ module ebl_mmio_win
   // ==========================================================================
 
   logic                  pick_busy;
-  logic [NF-1:0]         pick_gnt;
+  logic [        NF-1:0] pick_gnt;
   logic                  pick_valid;
-  logic [FIDX_W-1:0]     pick_idx;
+  logic [    FIDX_W-1:0] pick_idx;
   logic                  pick_go;
   logic                  pick_q;
-  logic [FIDX_W-1:0]     pick_func_q;
-  logic [SLOTS-1:0]      slot_free;
+  logic [    FIDX_W-1:0] pick_func_q;
+  logic [     SLOTS-1:0] slot_free;
   logic                  slot_found;
-  logic [SLOT_IDX_W-1:0]     slot_pick;
+  logic [SLOT_IDX_W-1:0] slot_pick;
 
   ebl_rr_arb #(
       .N    (NF),
@@ -241,21 +241,21 @@ module ebl_mmio_win
   logic       take_issue;
   logic       take_id;
 
-  assign take_func   = pick_func_q;
-  assign take_busy   = id_busy[take_func];
-  assign take_held   = id_held[take_func];
+  assign take_func = pick_func_q;
+  assign take_busy = id_busy[take_func];
+  assign take_held = id_held[take_func];
   assign take_reject = &take_held;
-  assign take_id     = take_busy[0] || take_held[0];
+  assign take_id = take_busy[0] || take_held[0];
   assign take_valid  = pick_q && slot_found && (own_count[take_func] != '0) && !quiesce[take_func]
                        && (take_reject || !(&(take_busy | take_held)));
-  assign take_issue  = take_valid && !take_reject;
+  assign take_issue = take_valid && !take_reject;
 
-  logic                  fill_q;
-  logic                  fill_issue_q;
-  logic [SLOT_IDX_W-1:0]     fill_slot_q;
-  logic [MM_ID_W-1:0]    fill_id_q;
-  logic                  fill_stage;
-  entry_t                fill_entry;
+  logic                    fill_q;
+  logic                    fill_issue_q;
+  logic   [SLOT_IDX_W-1:0] fill_slot_q;
+  logic   [   MM_ID_W-1:0] fill_id_q;
+  logic                    fill_stage;
+  entry_t                  fill_entry;
 
   assign pick_busy  = pick_q || fill_q;
   assign fill_entry = entry_rdata;
@@ -304,7 +304,7 @@ module ebl_mmio_win
   // ==========================================================================
 
   logic                 r_q;
-  logic [MM_ID_W-1:0]   r_id_q;
+  logic [  MM_ID_W-1:0] r_id_q;
   logic [MM_DATA_W-1:0] r_data_q;
   logic                 r_failed_q;
 
@@ -328,32 +328,32 @@ module ebl_mmio_win
   // Tracking slots
   // ==========================================================================
 
-  slot_state_e [SLOTS-1:0]                slot_state;
-  entry_t      [SLOTS-1:0]                slot_entry;
-  logic        [SLOTS-1:0][  MM_ID_W-1:0] slot_id;
-  logic        [SLOTS-1:0]                slot_has_id;
-  logic        [SLOTS-1:0][       NF-1:0] slot_owner;
-  logic        [SLOTS-1:0][    AGE_W-1:0] slot_age;
-  logic        [SLOTS-1:0][MM_DATA_W-1:0] slot_data;
-  logic        [SLOTS-1:0]                slot_failed;
+  slot_state_e [     SLOTS-1:0]                slot_state;
+  entry_t      [     SLOTS-1:0]                slot_entry;
+  logic        [     SLOTS-1:0][  MM_ID_W-1:0] slot_id;
+  logic        [     SLOTS-1:0]                slot_has_id;
+  logic        [     SLOTS-1:0][       NF-1:0] slot_owner;
+  logic        [     SLOTS-1:0][    AGE_W-1:0] slot_age;
+  logic        [     SLOTS-1:0][MM_DATA_W-1:0] slot_data;
+  logic        [     SLOTS-1:0]                slot_failed;
 
-  logic        [SLOTS-1:0]                slot_quiesced;
-  logic        [SLOTS-1:0]                slot_r_hit;
-  logic        [SLOTS-1:0]                slot_expire;
-  logic        [SLOTS-1:0]                slot_lose;
-  logic        [SLOTS-1:0]                slot_done;
-  logic                                   out_load;
-  logic                                   done_found;
-  logic        [   SLOT_IDX_W-1:0]            done_pick;
+  logic        [     SLOTS-1:0]                slot_quiesced;
+  logic        [     SLOTS-1:0]                slot_r_hit;
+  logic        [     SLOTS-1:0]                slot_expire;
+  logic        [     SLOTS-1:0]                slot_lose;
+  logic        [     SLOTS-1:0]                slot_done;
+  logic                                        out_load;
+  logic                                        done_found;
+  logic        [SLOT_IDX_W-1:0]                done_pick;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      slot_free[s]     = slot_state[s] == SLOT_FREE;
-      slot_done[s]     = slot_state[s] == SLOT_DONE;
+      slot_free[s] = slot_state[s] == SLOT_FREE;
+      slot_done[s] = slot_state[s] == SLOT_DONE;
       slot_quiesced[s] = !slot_free[s] && |(slot_owner[s] & quiesce);
       slot_r_hit[s]    = r_q && slot_has_id[s] && (slot_id[s] == r_id_q)
                          && (slot_state[s] == SLOT_WAIT);
-      slot_expire[s]   = (slot_state[s] == SLOT_WAIT) && (slot_age[s] == AGE_LIMIT);
+      slot_expire[s] = (slot_state[s] == SLOT_WAIT) && (slot_age[s] == AGE_LIMIT);
       // the ID of a read given up stays held until its response
       slot_lose[s]     = slot_has_id[s] && !slot_r_hit[s]
                          && (slot_expire[s] || (slot_quiesced[s] && !slot_done[s]));
@@ -455,8 +455,7 @@ module ebl_mmio_win
           // a late response frees a held ID, a timeout or reset holds a busy one
           id_busy[f][i] <= (id_busy[f][i] && !id_answer[f][i] && !id_lose[f][i])
                            || (take_issue && taken && (take_id == 1'(i)));
-          id_held[f][i] <= (id_held[f][i] && !id_answer[f][i])
-                           || (id_busy[f][i] && id_lose[f][i]);
+          id_held[f][i] <= (id_held[f][i] && !id_answer[f][i]) || (id_busy[f][i] && id_lose[f][i]);
         end
         if (quiesce[f]) begin
           own_count[f] <= '0;
@@ -476,10 +475,10 @@ module ebl_mmio_win
   // ==========================================================================
 
   // Every issued read has a slot, so the queue never overflows.
-  logic                 ar_empty;
-  logic                 ar_full;
-  logic [MM_ADDR_W-1:0] fill_addr;
-  logic [          2:0] fill_size;
+  logic                       ar_empty;
+  logic                       ar_full;
+  logic [      MM_ADDR_W-1:0] fill_addr;
+  logic [                2:0] fill_size;
   logic [$clog2(SLOTS+1)-1:0] ar_count;
 
   assign fill_addr = MM_ADDR_W'(fill_entry.offset);

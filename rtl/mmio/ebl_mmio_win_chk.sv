@@ -10,35 +10,35 @@ module ebl_mmio_win_chk
     parameter int OWN_DEPTH = 2,
     parameter int FIDX_W    = 6
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic [      NF-1:0]                quiesce,
-    input logic [      NF-1:0][          1:0] id_busy,
-    input logic [      NF-1:0][          1:0] id_held,
-    input logic [      NF-1:0][          1:0] own_count,
-    input logic [      NF-1:0]                refuse,
-    input logic [      NF-1:0]                fence,
-    input logic                               push_ok,
-    input logic [  FIDX_W-1:0]                push_view,
-    input logic                               take_valid,
-    input logic                               take_issue,
-    input logic [  FIDX_W-1:0]                take_func,
-    input logic                               take_id,
-    input logic [   SLOTS-1:0][          1:0] slot_state,
-    input logic [   SLOTS-1:0]                slot_has_id,
-    input logic [   SLOTS-1:0][         NF-1:0] slot_owner,
-    input logic                               r_q,
-    input logic [ MM_ID_W-1:0]                r_id_q,
-    input logic                               ar_push,
-    input logic                               ar_full,
-    input logic                               ar_valid,
-    input logic                               ar_ready,
-    input logic [ MM_ID_W-1:0]                ar_id,
-    input logic [MM_ADDR_W-1:0]               ar_addr,
-    input logic                               out_valid,
-    input logic                               out_take,
-    input logic [   HDR_W-1:0]                out_raw,
-    input logic [MM_DATA_W-1:0]               out_data
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [       NF-1:0]         quiesce,
+    input logic [       NF-1:0][   1:0] id_busy,
+    input logic [       NF-1:0][   1:0] id_held,
+    input logic [       NF-1:0][   1:0] own_count,
+    input logic [       NF-1:0]         refuse,
+    input logic [       NF-1:0]         fence,
+    input logic                         push_ok,
+    input logic [   FIDX_W-1:0]         push_view,
+    input logic                         take_valid,
+    input logic                         take_issue,
+    input logic [   FIDX_W-1:0]         take_func,
+    input logic                         take_id,
+    input logic [    SLOTS-1:0][   1:0] slot_state,
+    input logic [    SLOTS-1:0]         slot_has_id,
+    input logic [    SLOTS-1:0][NF-1:0] slot_owner,
+    input logic                         r_q,
+    input logic [  MM_ID_W-1:0]         r_id_q,
+    input logic                         ar_push,
+    input logic                         ar_full,
+    input logic                         ar_valid,
+    input logic                         ar_ready,
+    input logic [  MM_ID_W-1:0]         ar_id,
+    input logic [MM_ADDR_W-1:0]         ar_addr,
+    input logic                         out_valid,
+    input logic                         out_take,
+    input logic [    HDR_W-1:0]         out_raw,
+    input logic [MM_DATA_W-1:0]         out_data
 );
 
   localparam logic [1:0] STATE_FILL = 2'd1;
@@ -112,8 +112,9 @@ module ebl_mmio_win_chk
   end
 
   a_read_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    take_issue |-> !fence_d2[take_func] || $past(!rst_n, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) take_issue |-> !fence_d2[take_func] || $past(
+      !rst_n, 2
+  ));
 
   a_take_queued :
   assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> own_count[take_func] != '0);
@@ -135,11 +136,15 @@ module ebl_mmio_win_chk
 
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ar_valid && !ar_ready |=> ar_valid && $stable({ar_id, ar_addr}));
+    ar_valid && !ar_ready |=> ar_valid && $stable(
+      {ar_id, ar_addr}
+  ));
 
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_take |=> out_valid && $stable({out_raw, out_data}));
+    out_valid && !out_take |=> out_valid && $stable(
+      {out_raw, out_data}
+  ));
 
 endmodule
 

@@ -219,6 +219,21 @@ package ebl_pkg;
     HREQ_P_UR  = 2'd3
   } ebl_hreq_kind_e;
 
+  // host request as the MMIO target queues it
+  typedef struct packed {
+    ebl_hreq_kind_e       kind;
+    ebl_region_e          region;
+    logic [FUNC_W-1:0]    func;
+    logic [BAR0_W-1:0]    offset;
+    logic                 two_dw;
+    logic                 oversize;
+    logic                 poisoned;
+    logic [3:0]           first_be;
+    logic [3:0]           last_be;
+    logic [HDR_W-1:0]     raw;
+    logic [MM_DATA_W-1:0] data;
+  } ebl_mmio_entry_t;
+
   // ==========================================================================
   // Register map, offsets in BAR0 of every function
   // ==========================================================================

@@ -54,67 +54,67 @@ module ebl_rx_parser
   } tlp_info_t;
 
   // input stage
-  logic                                     in_valid_q;
-  logic      [       SEGS-1:0]              in_sop_q;
-  logic      [       SEGS-1:0]              in_eop_q;
-  logic      [       SEGS-1:0][DWIDX_W-1:0] in_last_dw_q;
-  logic      [       SEGS-1:0][  HDR_W-1:0] in_hdr_q;
-  logic      [       SEGS-1:0][ FUNC_W-1:0] in_func_q;
-  logic      [       SEGS-1:0][  BAR_W-1:0] in_bar_q;
-  logic      [     BEAT_W-1:0]              in_data_q;
-  logic      [       SEGS-1:0]              in_np_q;
+  logic                                         in_valid_q;
+  logic          [       SEGS-1:0]              in_sop_q;
+  logic          [       SEGS-1:0]              in_eop_q;
+  logic          [       SEGS-1:0][DWIDX_W-1:0] in_last_dw_q;
+  logic          [       SEGS-1:0][  HDR_W-1:0] in_hdr_q;
+  logic          [       SEGS-1:0][ FUNC_W-1:0] in_func_q;
+  logic          [       SEGS-1:0][  BAR_W-1:0] in_bar_q;
+  logic          [     BEAT_W-1:0]              in_data_q;
+  logic          [       SEGS-1:0]              in_np_q;
 
   // header checks of the two start segments
-  logic      [       SEGS-1:0][        2:0] seg_mps;
-  logic      [       SEGS-1:0][ FUNC_W-1:0] seg_rid_func;
-  tlp_info_t [       SEGS-1:0]              start_info;
+  logic          [       SEGS-1:0][        2:0] seg_mps;
+  logic          [       SEGS-1:0][ FUNC_W-1:0] seg_rid_func;
+  tlp_info_t     [       SEGS-1:0]              start_info;
 
   // TLP still open at the end of the last beat
-  logic                                     open_q;
-  tlp_info_t                                open_info_q;
-  logic      [    PIECE_W-1:0]              open_piece_q;
+  logic                                         open_q;
+  tlp_info_t                                    open_info_q;
+  logic          [    PIECE_W-1:0]              open_piece_q;
 
   // segments of the beat in the check stage
-  logic      [       SEGS-1:0]              seg_active;
-  tlp_info_t [       SEGS-1:0]              seg_info;
-  logic      [       SEGS-1:0][PIECE_W-1:0] seg_piece;
-  logic      [       SEGS-1:0]              seg_short;
+  logic          [       SEGS-1:0]              seg_active;
+  tlp_info_t     [       SEGS-1:0]              seg_info;
+  logic          [       SEGS-1:0][PIECE_W-1:0] seg_piece;
+  logic          [       SEGS-1:0]              seg_short;
 
   // route stage
-  logic                                     out_valid_q;
-  logic      [       SEGS-1:0]              out_active_q;
-  logic      [       SEGS-1:0]              out_eop_q;
-  logic      [       SEGS-1:0][PIECE_W-1:0] out_piece_q;
-  logic      [       SEGS-1:0][DWIDX_W-1:0] out_last_dw_q;
-  logic      [       SEGS-1:0]              out_short_q;
-  tlp_info_t [       SEGS-1:0]              out_info_q;
-  logic      [       SEGS-1:0][  SEG_W-1:0] out_data_q;
+  logic                                         out_valid_q;
+  logic          [       SEGS-1:0]              out_active_q;
+  logic          [       SEGS-1:0]              out_eop_q;
+  logic          [       SEGS-1:0][PIECE_W-1:0] out_piece_q;
+  logic          [       SEGS-1:0][DWIDX_W-1:0] out_last_dw_q;
+  logic          [       SEGS-1:0]              out_short_q;
+  tlp_info_t     [       SEGS-1:0]              out_info_q;
+  logic          [       SEGS-1:0][  SEG_W-1:0] out_data_q;
 
-  logic      [       SEGS-1:0]              lane_valid;
-  logic                                     stall;
-  logic                                     advance;
-  logic      [       SEGS-1:0]              ends;
-  logic      [       SEGS-1:0]              req_push;
-  logic      [       SEGS-1:0][  REQ_W-1:0] req_push_data;
-  logic      [       SEGS-1:0]              ev_push;
-  logic      [       SEGS-1:0][ FUNC_W-1:0] ev_func;
-  ebl_err_code_e [     SEGS-1:0]              ev_code;
-  logic      [       SEGS-1:0]              ev_malformed;
+  logic          [       SEGS-1:0]              lane_valid;
+  logic                                         stall;
+  logic                                         advance;
+  logic          [       SEGS-1:0]              ends;
+  logic          [       SEGS-1:0]              req_push;
+  logic          [       SEGS-1:0][  REQ_W-1:0] req_push_data;
+  logic          [       SEGS-1:0]              ev_push;
+  logic          [       SEGS-1:0][ FUNC_W-1:0] ev_func;
+  ebl_err_code_e [       SEGS-1:0]              ev_code;
+  logic          [       SEGS-1:0]              ev_malformed;
 
   // queue towards the function manager
-  logic      [      REQ_W-1:0]              req_head;
-  logic                                     req_empty;
-  logic      [REQ_COUNT_W-1:0]              req_count;
-  int                                       req_next;
-  logic                                     room_q;
-  logic                                     req_pop;
+  logic          [      REQ_W-1:0]              req_head;
+  logic                                         req_empty;
+  logic          [REQ_COUNT_W-1:0]              req_count;
+  int                                           req_next;
+  logic                                         room_q;
+  logic                                         req_pop;
 
   // non-posted requests between the port and the function manager
-  logic      [       SEGS-1:0]              port_np;
-  logic      [       SEGS-1:0]              np_leave;
-  logic      [ NP_COUNT_W-1:0]              np_count_q;
-  logic      [ NP_COUNT_W-1:0]              np_count_next;
-  logic                                     np_room_q;
+  logic          [       SEGS-1:0]              port_np;
+  logic          [       SEGS-1:0]              np_leave;
+  logic          [ NP_COUNT_W-1:0]              np_count_q;
+  logic          [ NP_COUNT_W-1:0]              np_count_next;
+  logic                                         np_room_q;
 
   // ==========================================================================
   // Input stage
@@ -466,10 +466,10 @@ module ebl_rx_parser
 
   // One port per segment, so two events a beat reach the logger and the
   // logger decides what is queued or counted as lost. Nothing here waits.
-  logic [SEGS-1:0]                  ev_valid_q;
-  logic [SEGS-1:0][     FUNC_W-1:0] ev_func_q;
-  ebl_err_code_e [SEGS-1:0]         ev_code_q;
-  logic [SEGS-1:0][      HDR_W-1:0] ev_hdr_q;
+  logic          [SEGS-1:0]             ev_valid_q;
+  logic          [SEGS-1:0][FUNC_W-1:0] ev_func_q;
+  ebl_err_code_e [SEGS-1:0]             ev_code_q;
+  logic          [SEGS-1:0][ HDR_W-1:0] ev_hdr_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

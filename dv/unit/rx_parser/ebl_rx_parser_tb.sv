@@ -44,23 +44,23 @@ module ebl_rx_parser_tb;
   ebl_rx_parser #(
       .NF(NF)
   ) u_dut (
-      .clk (clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .ctl (ctl),
-      .func(func),
-      .hreq(hreq),
-      .cpl (cpl),
-      .err0(err0),
-      .err1(err1)
+      .ctl  (ctl),
+      .func (func),
+      .hreq (hreq),
+      .cpl  (cpl),
+      .err0 (err0),
+      .err1 (err1)
   );
 
   // the logger behind the parser, its other sources idle
-  logic [        NF-1:0] log_ack;
-  logic                  log_valid;
-  logic                  log_ready;
-  logic [    FUNC_W-1:0] log_func;
-  logic [           4:0] log_code;
-  logic [     HDR_W-1:0] log_hdr;
+  logic [    NF-1:0] log_ack;
+  logic              log_valid;
+  logic              log_ready;
+  logic [FUNC_W-1:0] log_func;
+  logic [       4:0] log_code;
+  logic [ HDR_W-1:0] log_hdr;
 
   assign idle_mmio.valid = 1'b0;
   assign idle_mmio.func  = '0;
@@ -128,11 +128,11 @@ module ebl_rx_parser_tb;
   // ==========================================================================
 
   typedef struct {
-    int  vector;
-    int  serial;
-    int  func;
-    int  position;
-    bit  legal;
+    int vector;
+    int serial;
+    int func;
+    int position;
+    bit legal;
   } tlp_t;
 
   typedef struct {
@@ -146,22 +146,22 @@ module ebl_rx_parser_tb;
     logic [SEG_W-1:0]   data;
   } segment_t;
 
-  tlp_vector_t vectors     [$];
-  tlp_t        tlps        [$];
-  segment_t    segments    [$];
+  tlp_vector_t vectors            [   $];
+  tlp_t        tlps               [   $];
+  segment_t    segments           [   $];
 
   // per-TLP checks still open
-  int          want_req    [$];
-  int          want_cpl    [$];
-  int          want_event  [$];
-  int          poisoned    [$];
+  int          want_req           [   $];
+  int          want_cpl           [   $];
+  int          want_event         [   $];
+  int          poisoned           [   $];
 
   int          seen_req;
   int          seen_cpl;
   int          seen_event;
   int          poisoned_forwarded;
   int          poisoned_logged;
-  int          starts_in   [SEGS];
+  int          starts_in          [SEGS];
   int          straddled;
 
   function automatic logic [31:0] payload_dw(input int serial, input int index);
@@ -235,9 +235,9 @@ module ebl_rx_parser_tb;
   always @(posedge clk) begin
     bit load;
     if (!rst_n) begin
-      ctl.valid  <= 1'b0;
-      ctl.sop    <= '0;
-      ctl.eop    <= '0;
+      ctl.valid <= 1'b0;
+      ctl.sop   <= '0;
+      ctl.eop   <= '0;
       beat_count  = 0;
       hold_cycles = 0;
     end else begin
@@ -263,20 +263,20 @@ module ebl_rx_parser_tb;
         ctl.valid <= load;
         for (int s = 0; s < SEGS; s++) begin
           if (load && s < beat_count) begin
-            ctl.sop[s]              <= segments[s].sop;
-            ctl.eop[s]              <= segments[s].eop;
-            ctl.last_dw[s]          <= segments[s].last_dw;
-            ctl.hdr[s]              <= segments[s].hdr;
-            ctl.func[s]             <= segments[s].func;
-            ctl.bar[s]              <= '0;
+            ctl.sop[s]               <= segments[s].sop;
+            ctl.eop[s]               <= segments[s].eop;
+            ctl.last_dw[s]           <= segments[s].last_dw;
+            ctl.hdr[s]               <= segments[s].hdr;
+            ctl.func[s]              <= segments[s].func;
+            ctl.bar[s]               <= '0;
             ctl.data[SEG_W*s+:SEG_W] <= segments[s].data;
           end else begin
-            ctl.sop[s]              <= 1'b0;
-            ctl.eop[s]              <= 1'b0;
-            ctl.last_dw[s]          <= '0;
-            ctl.hdr[s]              <= '0;
-            ctl.func[s]             <= '0;
-            ctl.bar[s]              <= '0;
+            ctl.sop[s]               <= 1'b0;
+            ctl.eop[s]               <= 1'b0;
+            ctl.last_dw[s]           <= '0;
+            ctl.hdr[s]               <= '0;
+            ctl.func[s]              <= '0;
+            ctl.bar[s]               <= '0;
             ctl.data[SEG_W*s+:SEG_W] <= '0;
           end
         end
@@ -330,8 +330,9 @@ module ebl_rx_parser_tb;
 
     // a poisoned write may be dropped and logged instead
     while (want_req.size() != 0 && tlps[want_req[0]].legal
-           && vectors[tlps[want_req[0]].vector].ep && has_data(vectors[tlps[want_req[0]].vector])
-           && hreq.raw_hdr != vectors[tlps[want_req[0]].vector].header) begin
+           && vectors[tlps[want_req[0]].vector].ep && has_data(
+        vectors[tlps[want_req[0]].vector]
+    ) && hreq.raw_hdr != vectors[tlps[want_req[0]].vector].header) begin
       poisoned.push_back(want_req.pop_front());
     end
     if (want_req.size() == 0) begin
@@ -349,8 +350,13 @@ module ebl_rx_parser_tb;
     end
 
     if (hreq.hdr != want) begin
-      fail($sformatf("%s segment %0d decoded request %p, expected %p", v.label, t.position % SEGS,
-                     hreq.hdr, want));
+      fail($sformatf(
+           "%s segment %0d decoded request %p, expected %p",
+           v.label,
+           t.position % SEGS,
+           hreq.hdr,
+           want
+           ));
     end
     if (hreq.raw_hdr != v.header) begin
       fail($sformatf("%s raw header %h, expected %h", v.label, hreq.raw_hdr, v.header));
@@ -359,14 +365,21 @@ module ebl_rx_parser_tb;
       fail($sformatf("%s kind %s, expected %s", v.label, hreq.kind.name(), kind.name()));
     end
     if (hreq.func != FUNC_W'(t.func) || hreq.bar != '0) begin
-      fail($sformatf("%s function %0d bar %0d, expected %0d and 0", v.label, hreq.func, hreq.bar,
-                     t.func));
+      fail($sformatf(
+           "%s function %0d bar %0d, expected %0d and 0", v.label, hreq.func, hreq.bar, t.func));
     end
     dws = payload_dws(v);
     for (int i = 0; i < 2 && i < dws; i++) begin
       if (hreq.data[32*i+:32] != payload_dw(t.serial, i)) begin
-        fail($sformatf("%s data DW %0d is %h, expected %h", v.label, i, hreq.data[32*i+:32],
-                       payload_dw(t.serial, i)));
+        fail($sformatf(
+             "%s data DW %0d is %h, expected %h",
+             v.label,
+             i,
+             hreq.data[32*i+:32],
+             payload_dw(
+                 t.serial, i
+             )
+             ));
       end
     end
   endfunction
@@ -418,16 +431,29 @@ module ebl_rx_parser_tb;
     pieces = (dws == 0) ? 1 : (dws + SEG_DW - 1) / SEG_DW;
 
     if (cpl.hdr[lane] != want) begin
-      fail($sformatf("%s segment %0d piece %0d decoded completion %p, expected %p", v.label,
-                     t.position % SEGS, piece_index, cpl.hdr[lane], want));
+      fail($sformatf(
+           "%s segment %0d piece %0d decoded completion %p, expected %p",
+           v.label,
+           t.position % SEGS,
+           piece_index,
+           cpl.hdr[lane],
+           want
+           ));
     end
     if (cpl.raw_hdr[lane] != v.header) begin
       fail($sformatf("%s raw header %h, expected %h", v.label, cpl.raw_hdr[lane], v.header));
     end
     if (cpl.piece[lane] != 4'(piece_index) || cpl.first[lane] != (piece_index == 0)
         || cpl.last[lane] != (piece_index == pieces - 1)) begin
-      fail($sformatf("%s piece %0d first %0d last %0d, expected piece %0d of %0d", v.label,
-                     cpl.piece[lane], cpl.first[lane], cpl.last[lane], piece_index, pieces));
+      fail($sformatf(
+           "%s piece %0d first %0d last %0d, expected piece %0d of %0d",
+           v.label,
+           cpl.piece[lane],
+           cpl.first[lane],
+           cpl.last[lane],
+           piece_index,
+           pieces
+           ));
     end
     if (cpl.malformed[lane]) begin
       fail($sformatf("%s marked malformed", v.label));
@@ -440,8 +466,15 @@ module ebl_rx_parser_tb;
     end
     for (int i = 0; i < count; i++) begin
       if (cpl.data[lane][32*i+:32] != payload_dw(t.serial, SEG_DW * piece_index + i)) begin
-        fail($sformatf("%s payload DW %0d is %h, expected %h", v.label, SEG_DW * piece_index + i,
-                       cpl.data[lane][32*i+:32], payload_dw(t.serial, SEG_DW * piece_index + i)));
+        fail($sformatf(
+             "%s payload DW %0d is %h, expected %h",
+             v.label,
+             SEG_DW * piece_index + i,
+             cpl.data[lane][32*i+:32],
+             payload_dw(
+                 t.serial, SEG_DW * piece_index + i
+             )
+             ));
         break;
       end
     end
@@ -481,7 +514,7 @@ module ebl_rx_parser_tb;
   endfunction
 
   function automatic void check_event(input logic [FUNC_W-1:0] ev_func, input ebl_err_code_e code,
-                                       input logic [HDR_W-1:0] hdr);
+                                      input logic [HDR_W-1:0] hdr);
     int position;
     int serial;
 
@@ -491,8 +524,9 @@ module ebl_rx_parser_tb;
       want_event.delete(position);
       seen_event++;
       if (code != ERR_MALFORMED) begin
-        fail($sformatf("%s logged %s, expected ERR_MALFORMED", vectors[tlps[serial].vector].label,
-                       code.name()));
+        fail($sformatf(
+             "%s logged %s, expected ERR_MALFORMED", vectors[tlps[serial].vector].label, code.name()
+             ));
       end
       return;
     end
@@ -522,11 +556,11 @@ module ebl_rx_parser_tb;
 
   // per function: events from the parser, events sent by the logger and the
   // first event, segment 0 before segment 1 in one cycle
-  int               raised      [NF];
-  int               sent        [NF];
-  bit               first_seen  [NF];
-  ebl_err_code_e    first_code  [NF];
-  logic [HDR_W-1:0] first_hdr   [NF];
+  int                        raised    [NF];
+  int                        sent      [NF];
+  bit                        first_seen[NF];
+  ebl_err_code_e             first_code[NF];
+  logic          [HDR_W-1:0] first_hdr [NF];
 
   function automatic void note_event(input logic [FUNC_W-1:0] ev_func, input ebl_err_code_e code,
                                      input logic [HDR_W-1:0] hdr);
@@ -594,8 +628,8 @@ module ebl_rx_parser_tb;
       if (sent[f] > raised[f]) begin
         fail($sformatf("function %0d: %0d events sent, %0d raised", f, sent[f], raised[f]));
       end else if (sent[f] < raised[f] && !value[0]) begin
-        fail($sformatf("function %0d: %0d of %0d events sent and ERR_LOST clear", f, sent[f],
-                       raised[f]));
+        fail($sformatf(
+             "function %0d: %0d of %0d events sent and ERR_LOST clear", f, sent[f], raised[f]));
       end
       if (!first_seen[f]) begin
         continue;
@@ -619,8 +653,8 @@ module ebl_rx_parser_tb;
     if (want_lost && lost_functions == 0) begin
       fail("the flood set no ERR_LOST");
     end
-    $display("events raised %0d, sent %0d, functions with ERR_LOST %0d",
-             raised.sum(), sent.sum(), lost_functions);
+    $display("events raised %0d, sent %0d, functions with ERR_LOST %0d", raised.sum(), sent.sum(),
+             lost_functions);
   endtask
 
   // ==========================================================================
@@ -668,9 +702,9 @@ module ebl_rx_parser_tb;
     for (int b = 0; b < FLOOD_BEATS; b++) begin
       for (int s = 0; s < SEGS; s++) begin
         if (b % 4 == 3 && s == 1) begin
-          add_tlp(good[b % good.size()], position);
+          add_tlp(good[b%good.size()], position);
         end else begin
-          add_tlp(bad[(b + s) % bad.size()], position);
+          add_tlp(bad[(b+s)%bad.size()], position);
         end
         position++;
       end
@@ -699,7 +733,8 @@ module ebl_rx_parser_tb;
     log_ready_percent = 100;
     repeat (200) @(posedge clk);
     foreach (want_cpl[i]) begin
-      fail($sformatf("%s completion not seen in the flood", vectors[tlps[want_cpl[i]].vector].label));
+      fail($sformatf("%s completion not seen in the flood", vectors[tlps[want_cpl[i]].vector].label
+           ));
     end
     foreach (want_event[i]) begin
       fail($sformatf("%s not logged in the flood", vectors[tlps[want_event[i]].vector].label));
@@ -721,26 +756,26 @@ module ebl_rx_parser_tb;
     int    legal;
     int    start;
 
-    cycle         = 0;
-    fails         = 0;
-    seen_req      = 0;
-    seen_cpl      = 0;
-    seen_event    = 0;
-    straddled     = 0;
-    starts_in     = '{0, 0};
-    gap_percent   = 15;
-    ready_percent = 75;
+    cycle             = 0;
+    fails             = 0;
+    seen_req          = 0;
+    seen_cpl          = 0;
+    seen_event        = 0;
+    straddled         = 0;
+    starts_in         = '{0, 0};
+    gap_percent       = 15;
+    ready_percent     = 75;
     log_ready_percent = 60;
-    flooding      = 1'b0;
-    refused       = 0;
-    raised        = '{default: 0};
-    sent          = '{default: 0};
-    first_seen    = '{default: 0};
-    regs.req_valid = 1'b0;
-    rst_n         = 1'b0;
+    flooding          = 1'b0;
+    refused           = 0;
+    raised            = '{default: 0};
+    sent              = '{default: 0};
+    first_seen        = '{default: 0};
+    regs.req_valid    = 1'b0;
+    rst_n             = 1'b0;
 
-    func.link_up  = 1'b0;
-    func.quiesce  = '0;
+    func.link_up      = 1'b0;
+    func.quiesce      = '0;
     for (int f = 0; f < NF; f++) begin
       func.bme[f]       = 1'b1;
       func.mps[f]       = 3'd5;
@@ -768,11 +803,19 @@ module ebl_rx_parser_tb;
     for (int pass = 0; pass < 2; pass++) begin
       if (pass == 1 && position % SEGS == 0) begin
         add_tlp(0, position);
-        position += (payload_dws(vectors[0]) + SEG_DW - 1) / SEG_DW + (payload_dws(vectors[0]) == 0);
+        position += (payload_dws(
+            vectors[0]
+        ) + SEG_DW - 1) / SEG_DW + (payload_dws(
+            vectors[0]
+        ) == 0);
       end
       foreach (vectors[i]) begin
         add_tlp(i, position);
-        position += (payload_dws(vectors[i]) == 0) ? 1 : (payload_dws(vectors[i]) + SEG_DW - 1) / SEG_DW;
+        position += (payload_dws(
+            vectors[i]
+        ) == 0) ? 1 : (payload_dws(
+            vectors[i]
+        ) + SEG_DW - 1) / SEG_DW;
       end
     end
     legal = 0;
@@ -794,8 +837,12 @@ module ebl_rx_parser_tb;
     end
     repeat (200) @(posedge clk);
     if (segments.size() != 0) begin
-      fail($sformatf("stream stalled with %0d segments left, ready %0d, np_ready %0d",
-                     segments.size(), ctl.ready, ctl.np_ready));
+      fail($sformatf(
+           "stream stalled with %0d segments left, ready %0d, np_ready %0d",
+           segments.size(),
+           ctl.ready,
+           ctl.np_ready
+           ));
     end
 
     foreach (want_req[i]) begin
@@ -805,7 +852,8 @@ module ebl_rx_parser_tb;
       fail($sformatf("%s completion not seen", vectors[tlps[want_cpl[i]].vector].label));
     end
     foreach (want_event[i]) begin
-      fail($sformatf("%s dropped without ERR_MALFORMED", vectors[tlps[want_event[i]].vector].label));
+      fail($sformatf("%s dropped without ERR_MALFORMED", vectors[tlps[want_event[i]].vector].label
+           ));
     end
     foreach (poisoned[i]) begin
       fail($sformatf("%s neither sent nor logged", vectors[tlps[poisoned[i]].vector].label));
