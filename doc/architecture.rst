@@ -108,13 +108,14 @@ MSI-X unit overwrites the function's 16 table entries.
 -----------------
 
 The parser splits each receive beat into at most two TLPs and checks every
-header field. At the end of each TLP it pushes at most one request or one
-error event. Requests pass the function manager, which decodes the BAR and
-offset, and reach the MMIO target. The target keeps posted and non-posted requests in separate
-queues. Non-posted requests are served in order and never pass an older
-posted request, and posted requests pass a window read that waits for its
-function's writes. Register accesses go over the register bus, window
-accesses to the AXI4 master, and doorbell writes to the coalescing store.
+header field. At the end of each TLP it pushes at most one request or sends
+one error event. Requests pass the function manager, which decodes the BAR and
+offset, and reach the MMIO target. The target keeps posted and non-posted
+requests in separate queues. Non-posted requests are taken in order and never
+pass an older posted request. Register accesses go over the register bus,
+window writes to the AXI4 master, doorbell writes to the coalescing store, and
+window reads to their function's own queue, from which up to eight are sent
+on the master at a time.
 Completions do not enter the round robin of the transmit arbiter. The beat
 packer places a completion at the next TLP boundary ahead of queued request
 segments.
@@ -186,20 +187,23 @@ match its header is passed on and marked ``malformed`` on its last piece.
 Errors of a completion are logged against the function whose requester ID it
 carries, or the PF.
 
-Requests go to ``u_req_queue`` and events to ``u_event_queue``. Each is an
-``ebl_rx_pair_queue``, two FIFO banks written and read in turn, so that two
-entries can be pushed in one cycle. Beats are taken while the request queue
-can hold every entry that may still arrive (three beats of two segments). An
-event that finds its queue full is dropped rather than holding the link. The
-parser counts the non-posted TLPs it holds and lowers ``rx_np_ready`` at four,
+Requests go to ``u_req_queue``, an ``ebl_rx_pair_queue`` of two FIFO banks
+written and read in turn, so that two entries can be pushed in one cycle.
+Beats are taken while the request queue can hold every entry that may still
+arrive (three beats of two segments). Error events are not queued here. Each
+segment has its own registered event port (``err0``, ``err1``) to the error
+logger, which takes an event every cycle on each, so a flood of malformed TLPs
+at two a beat never lowers ``rx_ready``. The parser counts the non-posted TLPs it holds and lowers ``rx_np_ready`` at four,
 which bounds them at nine because the controller may send four more and two
 reach the count late.
 
 The checker ``ebl_rx_parser_chk`` asserts that a TLP starts only between
 TLPs in either segment, that the completion lanes and the host request port
 hold while refused, that a refused lane stalls the parser and lowers
-``rx_ready``, that neither queue is pushed beyond its capacity or while the
-route stage is held, and that the non-posted count stays within its bound.
+``rx_ready``, that only request room and a refused lane lower ``rx_ready``,
+that every event reaches its port in the next cycle, that the request queue
+is not pushed beyond its capacity, that nothing is pushed while the route
+stage is held, and that the non-posted count stays within its bound.
 
 3.2 Function and BAR manager
 ----------------------------
@@ -219,40 +223,74 @@ holds while refused, and that an unknown function is decoded as
 3.3 MMIO target
 ---------------
 
-Requests enter a posted queue and a non-posted queue of 16 entries each. A
-non-posted entry records the number of posted requests pushed before it and
-is taken only when that many have been popped. ``hreq.np_ready`` is
+``ebl_mmio_queue`` keeps a posted queue and a non-posted queue of 16 entries
+each. A non-posted entry records the number of posted requests pushed before
+it and is taken only when that many have been popped. ``hreq.np_ready`` is
 registered and falls while fewer than eleven non-posted entries are free, to
 cover the nine the parser may hold and the manager's register.
 
-A dispatcher serves one request at a time through the states ``ST_HEAD``,
-``ST_DB``, ``ST_REG``, ``ST_REG_REQ``, ``ST_REG_RSP`` and ``ST_REG_DONE``. A
-two-DW register access is made as two bus accesses. ``ebl_mmio_regbus`` fans
-the bus out to the six unit ports. A window read leaves the queue and is
-served by a separate state machine (``RD_IDLE``, ``RD_HOLD``, ``RD_ADDR``,
-``RD_DATA``, ``RD_DONE``), one at a time. It waits in ``RD_HOLD`` until its
-function has no window write without a B response and no doorbell still to be
-forwarded. Until then later posted requests of its function are held, so that
-a stream of them cannot keep the read waiting. The completion stage takes one
-completion at a time from the dispatcher or the window read.
+A dispatcher in ``ebl_mmio`` serves one request at a time through the states
+``ST_HEAD``, ``ST_DB``, ``ST_REG``, ``ST_REG_REQ``, ``ST_REG_RSP`` and
+``ST_REG_DONE``. A two-DW register access is made as two bus accesses.
+``ebl_mmio_regbus`` fans the bus out to the six unit ports. The MMIO target's
+own registers are FUNC_ID, GLOBAL_STATUS and WIN_TIMEOUT. ``ebl_mmio_cpl``
+holds the completion stage, which takes one completion a cycle from the
+dispatcher or the window reads, the dispatcher first, and the error event
+register.
+
+A window read leaves the non-posted queue in one cycle. If both read IDs of
+its function are held or the function's own queue is full, the dispatcher
+answers it CA at once. Otherwise it is pushed into ``ebl_mmio_win``, which
+holds the function's own queue of two entries in a 1R1W RAM addressed by
+function and entry, with the counts and ring indices in flops. Each function
+has two read IDs, each free, busy while a tracking slot uses it, or held after
+its read timed out or its function was reset. A function is eligible when
+its own queue is not empty and either both IDs are held or an ID is free and
+none of its window writes and doorbells is outstanding. Eligibility is
+registered. A round robin over the functions picks one, the next cycle reads
+the picked function's state again, takes a free slot and an ID and reads the
+queue entry, and the cycle after that fills the slot and pushes the AR into
+an eight-entry FIFO. A function with both IDs held gets a slot without an ID,
+which is finished at once as failed. One pick is made every three cycles.
+
+The eight tracking slots are flops with the states ``SLOT_FREE``,
+``SLOT_FILL``, ``SLOT_WAIT`` and ``SLOT_DONE``. The R channel is always ready
+and is registered, and a response is matched against the IDs of the waiting
+slots. A tick counter divides WIN_TIMEOUT by eight, and a slot that sees its
+eighth tick while waiting is finished as failed and its ID is held. A response
+whose ID is held frees the ID and is dropped. A function reset flushes the
+function's own queue and frees its slots without completions, and the IDs of
+its unanswered reads are held. Finished slots are moved in turn into an
+output register that feeds the completion stage.
+
+While a function has a read in its own queue and a window write or doorbell
+without B, its later posted requests are held at the head of the posted
+queue, so that a stream of them cannot keep the read waiting.
 
 ``ebl_mmio_axi`` issues window writes and forwarded doorbells on AW and W
 through FIFOs of two entries, alternating between the two sources when both
-wait. At most 16 writes are without a B response, and a count per function
-feeds the window read's wait. ``ebl_mmio_db`` stores each doorbell value in a
-1R1W RAM and keeps a ``live`` and a ``queued`` bit per doorbell in flops. A
-doorbell is queued in the index queue at most once, so a burst of writes to
-one doorbell is forwarded as its latest value and the queue never overflows.
-The forwarding pipeline pops an index, reads the value and pushes it into a
-four-entry output FIFO. A store to the doorbell being taken in the same cycle
-queues it again.
+wait. All writes of a function use ID ``{f, 0}``. At most 16 writes are
+without a B response, and a count per function feeds the window reads' wait.
+``ebl_mmio_db`` stores each doorbell value in a 1R1W RAM and keeps a ``live``
+and a ``queued`` bit per doorbell in flops. A doorbell is queued in the index
+queue at most once, so a burst of writes to one doorbell is forwarded as its
+latest value and the queue never overflows. The forwarding pipeline pops an
+index, reads the value and pushes it into a four-entry output FIFO. A store to
+the doorbell being taken in the same cycle queues it again.
 
 The checker ``ebl_mmio_chk`` asserts that the ports are not ready in reset,
 that the completion and AXI channels hold while refused, that one register bus
-is used at a time, that no event carries ``ERR_NONE``, that a window read
-leaves only after its function's writes and doorbells, that the doorbell queue
+is used at a time, that no event carries ``ERR_NONE``, that the doorbell queue
 holds at most ``NF * 16`` entries, that the acknowledge follows quiesce, and
-that a quiesced function keeps no live doorbell.
+that a quiesced function keeps no live doorbell. The checker
+``ebl_mmio_win_chk`` asserts that the busy IDs are exactly the slots that
+track a read, so at most eight reads are tracked and at most two per
+function, that no ID is both busy and held, that an ID is taken only when it
+is neither, that a read is issued only when its function's writes and
+doorbells were closed, that a function's own queue holds at most two entries
+and is flushed by a reset, that a refused function is not pushed, that every
+R response has a busy or held ID, that the AR FIFO is never pushed full, and
+that the AR channel and the output register hold while refused.
 
 3.4 MSI-X unit
 --------------
@@ -288,22 +326,29 @@ function has an unmasked eligible vector.
 3.5 Error logger
 ----------------
 
-Five sources report events: the parser, the MMIO target, the two completion
-lanes of the buffer and the DMA requester, in that order of priority. Status
-bits, the first-error code and the lost flag are updated in the cycle an event
-arrives. The first source in priority order captures for its function, and
-every source writes the captured header into its own header RAM, so five
-captures in one cycle need no arbitration. A register read fetches all five
-banks and keeps the one that captured. An event for a function that does not
-exist is logged on the PF. Events are queued in one four-entry FIFO per source
-and sent to the controller through a round robin and an output register. An
-event that finds its queue full sets the function's lost flag.
+Six sources report events: the two receive segments, the MMIO target, the two
+completion lanes of the buffer and the buffer's completion timeouts, in that
+order of priority. Each source can raise an event every cycle. An input stage
+registers every event with its owner decoded to one bit per function, its
+code decoded to one status bit, and its same-owner compares with the other
+sources, so the capture cycle holds no compares. Status bits, the first-error
+code and the lost flag are updated in the cycle after an event arrives. The
+first source in priority order captures for its function, and every source
+writes the captured header into its own header RAM, so six captures in one
+cycle need no arbitration. A register read fetches all six banks and keeps the
+one that captured. An event for a function that does not exist is logged on
+the PF. Events are queued in one four-entry FIFO per source and sent to the
+controller through a round robin and an output register. An event that finds
+its queue full sets the function's lost flag instead, so no logging path ever
+waits.
 
 The checker ``ebl_err_log_chk`` asserts that the event port holds while
 refused and carries a legal code, that one queue is popped at a time and never
-when empty, that one register access is open at a time, that quiesce clears
-status and capture, that the acknowledge follows quiesce, and that a captured
-code has its status bit set.
+when empty, that every event either enters its queue or sets its function's
+lost flag, that a capture is kept until its status bit is cleared or its
+function is reset, that one register access is open at a time, that quiesce
+clears status and capture, that the acknowledge follows quiesce, and that a
+captured code has its status bit set.
 
 3.6 DMA requester and tag manager
 ---------------------------------
@@ -686,10 +731,11 @@ in flops unless stated otherwise.
 Unit                    Queue                                     Depth
 ======================  ========================================  =============================
 ``ebl_rx_parser``       Host requests (pair queue)                16, two pushes a cycle
-``ebl_rx_parser``       Error events (pair queue)                 8, two pushes a cycle
 ``ebl_mmio``            Posted requests                           16
 ``ebl_mmio``            Non-posted requests                       16
 ``ebl_mmio``            AXI AW and W                              2 each
+``ebl_mmio``            Window reads per function (RAM)           2 each
+``ebl_mmio``            Window read AR                            8
 ``ebl_mmio``            Doorbell index queue (RAM)                ``NF * 16`` rounded up to 2^n
 ``ebl_mmio``            Forwarded doorbells                       4
 ``ebl_msix``            Messages                                  4
@@ -747,7 +793,8 @@ Write lines (2 banks)           128 x 1024 each          1RW    16 of 64 x 256
 MSI-X table                     1024 x 96                1RW    4 of 256 x 256
 Doorbell values                 1024 x 32                1R1W   8 of 128 x 64
 Doorbell index queue            1024 x 10                1R1W   8 of 128 x 64
-Error headers (5)               64 x 128 each            1R1W   10 of 64 x 64
+Error headers (6)               64 x 128 each            1R1W   12 of 64 x 64
+Window read queues              128 x 153                1R1W   3 of 128 x 64
 Command lines                   64 x 512                 1R1W   8 of 64 x 64
 WAIT status                     64 x 99                  1R1W   2 of 64 x 64
 Fault records                   256 x 73                 1R1W   4 of 128 x 64

@@ -178,3 +178,34 @@ The cases of the second reading are listed below. All six held for the plan.
      - The gate opens when one TLP fits, and further picks of the class wait
        until that TLP has been charged.
      - ``tx_arb_credit`` (single-TLP credit phases)
+
+4 Review of the revised plan
+============================
+
+The revision of the DMA read path, the translation supply and the window reads
+was reviewed in the same way. The finding on the window reads is listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - No.
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R17
+     - High
+     - A VF's hung GPU unit never answers two window reads. Both are answered
+       CA at the window timeout, but their slots stay busy, the VF's retries
+       fill its queue, its next read blocks the in-order host queue and
+       ``rx_np_ready`` falls for every function. Four such VFs hold all eight
+       slots.
+     - A window read uses one of its function's two AXI read IDs, so a held
+       ID blocks only that function. A timed-out read is answered CA and frees
+       its tracking slot, and its ID stays held until the late response,
+       which is dropped. A function with both IDs held, or whose own queue is
+       full, has its later window reads answered CA at once.
+     - ``test_win_slow_vf``, ``test_win_timeout_late``, ``test_win_hung_vf``
+       and the window-read checker

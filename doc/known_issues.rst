@@ -94,11 +94,11 @@ These are known limits of the design that no test fails on yet.
 * The reset quarantine counts with the completion timeout programmed after
   the reset. It protects against late completions only if software programs
   a timeout at least as long as the one in use before the reset.
-* Under a sustained flood of malformed TLPs, two a beat, the parser's event
-  queue can fill. An event that finds it full is dropped without setting
-  ERR_LOST.
-* Window reads are served one at a time, so a slow GPU register read delays
-  every function's later non-posted host requests.
+* A window read waits for the B responses of its function's earlier window
+  writes and doorbells, and while it waits that function's later posted
+  requests are held at the head of the posted queue. A GPU unit that never
+  answers a window write therefore holds every function's posted requests
+  once its function has a window read queued.
 * A function's own table prefetches can hold all four of its internal tags
   and delay its demand walk by up to one round trip.
 * With the buffer full of ready bursts, a timed-out burst could wait more

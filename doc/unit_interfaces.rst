@@ -105,8 +105,12 @@ input stages must still find room.
 ==================================
 
 An event is a pulse with the function, the error code and the header to log.
-It is never refused and never carries ``ERR_NONE``. The error logger updates status and first-error capture
-in the cycle it arrives and counts an event that finds its queue full as lost.
+It is never refused and never carries ``ERR_NONE``, and a source may raise one
+every cycle. The logger has six ports: one per receive segment (``err0`` and
+``err1`` of the parser), the MMIO target, the two completion lanes and the
+buffer's completion timeouts. It registers each event, updates status and
+first-error capture in the next cycle, and counts an event that finds its
+queue full as lost, so no source ever waits on logging.
 
 8 Transmit sources (``ebl_tx_src_if``, ``ebl_tx_cpl_if``, ``ebl_tag_issue_if``)
 ================================================================================
