@@ -48,6 +48,7 @@ dma_req/ebl_dma_rd_issue.sv
 dma_req/ebl_dma_regs.sv
 dma_req/ebl_dma_req.sv
 dma_req/ebl_dma_tags.sv
+dma_req/ebl_dma_itags.sv
 dma_req/ebl_dma_wbuf.sv
 dma_req/ebl_dma_wr.sv
 dma_req/ebl_dma_xsched.sv

@@ -24,10 +24,11 @@ module ebl_cpl_buf
            ebl_err_ev_if.src               err_tmo
 );
 
-  localparam int CTX_DEPTH = NUM_TAGS + INT_TAGS;
+  localparam int ITAGS = int_pool(NF);
+  localparam int CTX_DEPTH = NUM_TAGS + ITAGS;
   localparam int CTX_IDX_W = $clog2(CTX_DEPTH);
   localparam int DMA_IDX_W = $clog2(NUM_TAGS);
-  localparam int ITAG_W = $clog2(INT_TAGS);
+  localparam int ITAG_W = $clog2(ITAGS);
   localparam int BLK_NUM = RDBUF_BYTES / BLK_BYTES;
   localparam int BANKS = 8;
   localparam int WQ_DEPTH = 8;
@@ -502,6 +503,7 @@ module ebl_cpl_buf
 
   ebl_cpl_buf_icpl #(
       .NUM_TAGS (NUM_TAGS),
+      .ITAGS    (ITAGS),
       .DONE_SRCS(DONE_SRCS),
       .ITAG_W   (ITAG_W),
       .CTX_IDX_W(CTX_IDX_W)

@@ -6,6 +6,7 @@ module ebl_cpl_buf_chk
   import ebl_pkg::*;
 #(
     parameter int NUM_TAGS    = 512,
+    parameter int CTX_DEPTH   = NUM_TAGS + INT_TAGS,
     parameter int RDBUF_BYTES = 131072,
     parameter int BLK_ID_W    = 11,
     parameter int BLK_NUM     = RDBUF_BYTES / BLK_BYTES,
@@ -64,7 +65,6 @@ module ebl_cpl_buf_chk
     input logic [BLK_NUM-1:0]                             blk_written
 );
 
-  localparam int CTX_DEPTH = NUM_TAGS + INT_TAGS;
   localparam int CTX_IDX_W = $clog2(CTX_DEPTH);
   localparam int BANK_W = $clog2(BANKS);
 
@@ -295,6 +295,7 @@ endmodule
 
 bind ebl_cpl_buf ebl_cpl_buf_chk #(
     .NUM_TAGS   (NUM_TAGS),
+    .CTX_DEPTH  (CTX_DEPTH),
     .RDBUF_BYTES(RDBUF_BYTES),
     .BLK_ID_W   (BLK_ID_W)
 ) u_chk (

@@ -7,8 +7,9 @@ module ebl_cpl_buf_icpl
 #(
     parameter int NUM_TAGS  = 512,
     parameter int DONE_SRCS = SEGS + 1,
-    parameter int ITAG_W    = $clog2(INT_TAGS),
-    parameter int CTX_IDX_W = $clog2(NUM_TAGS + INT_TAGS)
+    parameter int ITAGS     = INT_TAGS,
+    parameter int ITAG_W    = $clog2(ITAGS),
+    parameter int CTX_IDX_W = $clog2(NUM_TAGS + ITAGS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,18 +48,18 @@ module ebl_cpl_buf_icpl
   // Answers waiting, one entry per internal tag
   // ==========================================================================
 
-  logic             [INT_TAGS-1:0]             pend;
-  ebl_icpl_status_e [INT_TAGS-1:0]             pend_status;
-  logic             [INT_TAGS-1:0]             pend_silent;
-  logic             [INT_TAGS-1:0]             pend_quarantine;
-  logic             [INT_TAGS-1:0]             pend_dest;
-  logic             [INT_TAGS-1:0]             pend_lane;
-  logic             [INT_TAGS-1:0][FUNC_W-1:0] pend_func;
+  logic             [ITAGS-1:0]             pend;
+  ebl_icpl_status_e [ITAGS-1:0]             pend_status;
+  logic             [ITAGS-1:0]             pend_silent;
+  logic             [ITAGS-1:0]             pend_quarantine;
+  logic             [ITAGS-1:0]             pend_dest;
+  logic             [ITAGS-1:0]             pend_lane;
+  logic             [ITAGS-1:0][FUNC_W-1:0] pend_func;
   logic                                        pop_found;
   logic             [  ITAG_W-1:0]             pop_idx;
 
   ebl_ffs2 #(
-      .N(INT_TAGS)
+      .N(ITAGS)
   ) u_pop_ffs (
       .vec  (pend),
       .found(pop_found),
@@ -102,7 +103,7 @@ module ebl_cpl_buf_icpl
   for (genvar l = 0; l < SEGS; l++) begin : g_line
     ebl_ram_1r1w #(
         .WIDTH(SEG_W),
-        .DEPTH(INT_TAGS)
+        .DEPTH(ITAGS)
     ) u_line (
         .clk  (clk),
         .we   (done[l+1] && done_internal[l+1] && done_status[l+1] == ICPL_OK),

@@ -52,21 +52,39 @@ module ebl_cpl_buf_order
   logic [RD_SLOTS-1:0]               ready_q;
 
   // ==========================================================================
-  // Pick, round robin over ready heads
+  // Pick, in rounds of the heads that were ready when the round began
   // ==========================================================================
 
   logic [RD_SLOTS-1:0]               pick_req;
-  // the index is enough, the one-hot grant is left unused
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [RD_SLOTS-1:0]               pick_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                              pick_found;
   logic [  SLOT_W-1:0]               pick_idx;
   logic                              pick_take;
+  logic [RD_SLOTS-1:0]               eligible;
+  logic [RD_SLOTS-1:0]               round_q;
+  logic [RD_SLOTS-1:0]               round_left;
+  logic                              round_over;
 
   // ready_q is a cycle old. The head bit masks a slot picked last cycle and
   // the armed bit one opened again last cycle.
-  assign pick_req = ready_q & slot_head & slot_armed & {RD_SLOTS{pick_ready}};
+  assign eligible = ready_q & slot_head & slot_armed;
+
+  // A round holds every slot that was ready when it began, heads or not, and
+  // it serves them as they reach the head of their ID. It ends when none of
+  // them can go, and the next one takes every ready slot again. A ready slot
+  // therefore waits for the rest of the round under way and for its own
+  // round, never for a slot that became ready after its round began.
+  assign round_left = round_q & eligible;
+  assign round_over = (round_left == '0);
+  assign pick_req = (round_over ? eligible : round_left) & {RD_SLOTS{pick_ready}};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      round_q <= '0;
+    end else if (pick_take) begin
+      round_q <= (round_over ? (ready_q & slot_armed) : round_q) & ~pick_gnt;
+    end
+  end
 
   ebl_rr_arb #(
       .N(RD_SLOTS)

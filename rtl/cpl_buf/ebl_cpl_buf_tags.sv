@@ -10,7 +10,7 @@ module ebl_cpl_buf_tags
     parameter int CTX_DEPTH = NUM_TAGS + INT_TAGS,
     parameter int CTX_IDX_W = $clog2(CTX_DEPTH),
     parameter int DMA_IDX_W = $clog2(NUM_TAGS),
-    parameter int ITAG_W    = $clog2(INT_TAGS)
+    parameter int ITAG_W    = $clog2(CTX_DEPTH - NUM_TAGS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -94,6 +94,8 @@ module ebl_cpl_buf_tags
 
   localparam int SOURCES = SEGS + 1;
   localparam int SRC_RETIRE = 0;
+  localparam int GROUP_SHIFT = 4;
+  localparam int GROUPS = (CTX_DEPTH + (1 << GROUP_SHIFT) - 1) >> GROUP_SHIFT;
 
   typedef enum logic [1:0] {
     TAG_FREE     = 2'd0,
@@ -107,9 +109,16 @@ module ebl_cpl_buf_tags
     logic [CHUNK_MAX_BLKS-1:0] recv;
     logic                      err;
     logic                      term;
+    logic                      drop;
   } tag_dyn_t;
 
-  localparam tag_dyn_t DYN_FRESH = '{state: TAG_ACTIVE, recv: '0, err: 1'b0, term: 1'b0};
+  localparam tag_dyn_t DYN_FRESH = '{
+      state: TAG_ACTIVE,
+      recv: '0,
+      err: 1'b0,
+      term: 1'b0,
+      drop: 1'b0
+  };
 
   // ==========================================================================
   // Dynamic state and its read stage
@@ -249,9 +258,15 @@ module ebl_cpl_buf_tags
     ret_we = 1'b0;
     ret_done = 1'b0;
     if (rc_valid && rc_in_range) begin
-      if (ret_cur.state == TAG_ACTIVE) begin
+      if (ret_cur.state == TAG_ACTIVE && rc_reason == RET_STALE) begin
+        // The user no longer wants the line. The tag waits for its
+        // terminating completion and is then given back unquarantined.
+        ret_new.drop = 1'b1;
+        ret_we       = 1'b1;
+      end else if (ret_cur.state == TAG_ACTIVE) begin
         ret_new.state = TAG_RETIRED;
         ret_new.err   = 1'b1;
+        ret_new.term  = ret_cur.term || (rc_reason == RET_CANCEL);
         ret_we        = 1'b1;
         ret_done      = 1'b1;
       end else if (ret_cur.state == TAG_COMPLETE && !rc_internal && rc_reason == RET_FLR) begin
@@ -451,18 +466,42 @@ module ebl_cpl_buf_tags
     end
   end
 
+  // The group of sixteen tags that each source writes is decoded from the
+  // read stage a cycle early, so the late write enables fan out to one gate
+  // per group instead of to every entry.
+  logic [SOURCES-1:0][GROUPS-1:0] src_group;
+  logic [SOURCES-1:0][GROUPS-1:0] group_we;
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      src_group[SRC_RETIRE][g] <= (32'(read_retire_tag >> GROUP_SHIFT) == g);
+      for (int l = 0; l < SEGS; l++) begin
+        src_group[l+1][g] <= (32'(read_tag[l] >> GROUP_SHIFT) == g);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      group_we[s] = src_group[s] & {GROUPS{src_we[s]}};
+    end
+  end
+
   // A new allocation wins over a release, and both over completions, whose
   // later source already holds the merged value. Every entry decodes its own
   // write enables, so the state stays a flop array and never a memory.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dyn_q <= '0;
+      for (int t = 0; t < CTX_DEPTH; t++) begin
+        dyn_q[t] <= '0;
+      end
     end else begin
       for (int t = 0; t < CTX_DEPTH; t++) begin
         tag_dyn_t value;
         value = dyn_q[t];
         for (int s = 0; s < SOURCES; s++) begin
-          if (src_we[s] && src_tag[s] == CTX_IDX_W'(t)) begin
+          if (group_we[s][t>>GROUP_SHIFT] &&
+              src_tag[s][GROUP_SHIFT-1:0] == GROUP_SHIFT'(t)) begin
             value = src_val[s];
           end
         end
@@ -529,7 +568,7 @@ module ebl_cpl_buf_tags
     d_done_slot[SRC_RETIRE]       <= rc_slot;
     d_done_itag[SRC_RETIRE]       <= rc_tag[ITAG_W-1:0];
     d_done_status[SRC_RETIRE]     <= ret_status;
-    d_done_silent[SRC_RETIRE]     <= (rc_reason == RET_STALE);
+    d_done_silent[SRC_RETIRE]     <= ret_cur.drop || (rc_reason == RET_CANCEL);
     d_done_quarantine[SRC_RETIRE] <= !ret_new.term;
     d_done_dest[SRC_RETIRE]       <= rc_dest;
     d_done_func[SRC_RETIRE]       <= rc_func;
@@ -538,7 +577,7 @@ module ebl_cpl_buf_tags
       d_done_slot[l+1]       <= c_slot[l];
       d_done_itag[l+1]       <= c_tag[l][ITAG_W-1:0];
       d_done_status[l+1]     <= lane_status[l];
-      d_done_silent[l+1]     <= 1'b0;
+      d_done_silent[l+1]     <= lane_new[l].drop;
       d_done_quarantine[l+1] <= (lane_new[l].state == TAG_RETIRED) && !lane_new[l].term;
       d_done_dest[l+1]       <= c_dest[l];
       d_done_func[l+1]       <= c_func[l];

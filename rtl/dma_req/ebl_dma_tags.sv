@@ -85,10 +85,11 @@ module ebl_dma_tags
   // Tag state
   // ==========================================================================
 
-  localparam int TAGS = NUM_TAGS + INT_TAGS;
+  localparam int ITAGS = int_pool(NF);
+  localparam int TAGS = NUM_TAGS + ITAGS;
   localparam int DTAG_W = $clog2(NUM_TAGS);
-  localparam int ITAG_W = $clog2(INT_TAGS);
-  localparam int ICNT_W = $clog2(INT_TAG_CAP + 1) + 1;
+  localparam int ITAG_W = $clog2(ITAGS);
+  localparam int ICNT_W = $clog2(INT_TAG_CAP + 1);
 
   typedef enum logic [1:0] {
     TS_FREE,
@@ -102,6 +103,9 @@ module ebl_dma_tags
   logic        [    TAGS-1:0]                 pending;
   logic        [    TAGS-1:0]                 listed;
   logic        [    TAGS-1:0]                 held;
+  logic        [    TAGS-1:0]                 dropped;
+  logic        [    TAGS-1:0]                 aged;
+  logic        [    TAGS-1:0]                 quar_aged;
   ebl_retire_e [    TAGS-1:0]                 reason;
   logic        [    TAGS-1:0][    FUNC_W-1:0] owner;
   logic        [NUM_TAGS-1:0][TICK_CNT_W-1:0] accept_stamp;
@@ -136,8 +140,7 @@ module ebl_dma_tags
   // ==========================================================================
 
   logic [NUM_TAGS-1:0] dma_free;
-  logic [INT_TAGS-1:0] int_free;
-  logic                int_found;
+  logic [   ITAGS-1:0] int_free;
   logic [  ITAG_W-1:0] int_index;
   logic [  DTAG_W-1:0] dma_index;
   // found is read only by the bound checker
@@ -149,7 +152,7 @@ module ebl_dma_tags
     assign dma_free[t] = (state[t] == TS_FREE);
   end
 
-  for (genvar i = 0; i < INT_TAGS; i++) begin : g_int_free
+  for (genvar i = 0; i < ITAGS; i++) begin : g_int_free
     assign int_free[i] = (state[NUM_TAGS+i] == TS_FREE);
   end
 
@@ -162,80 +165,61 @@ module ebl_dma_tags
       .idx  (dma_index)
   );
 
-  ebl_ffs2 #(
-      .N(INT_TAGS)
-  ) u_int_ffs (
-      .vec  (int_free),
-      .found(int_found),
-      .idx  (int_index)
-  );
-
   assign alloc_tag = TAG_W'(dma_index);
 
   // ==========================================================================
   // Internal allocation
   // ==========================================================================
 
-  logic [      1:0]             int_busy;
-  logic [      1:0][FUNC_W-1:0] int_busy_func;
-  logic [      1:0]             int_at_cap;
-  logic [      1:0]             int_ready;
-  logic                         int_prio;
   logic                         int_take;
-  logic                         int_user;
-  logic [TAG_W-1:0]             int_tag;
-  logic [      1:0]             int_gnt_next;
-  logic [   NF-1:0][ICNT_W-1:0] int_used;
+  logic [       TAG_W-1:0]      int_tag;
+  logic [      FUNC_W-1:0]      int_take_func;
+  logic                         int_cancel;
+  logic [       TAG_W-1:0]      int_cancel_tag;
+  logic [        SEGS:0]        int_put;
+  logic [        SEGS:0][FUNC_W-1:0] int_put_func;
+  logic [      SEGS-1:0]        int_rel;
+  logic [      SEGS-1:0][FUNC_W-1:0] int_rel_func;
+  logic [          NF-1:0][ICNT_W-1:0] int_used;
+  logic [          NF-1:0]      int_busy_func;
 
-  // The cap counts tags taken but not yet granted, so a request of the
-  // other user waits here until the grant.
-  always_comb begin
-    for (int u = 0; u < 2; u++) begin
-      int_at_cap[u] = (int_used[fi(int_req_func[u])] >=
-                       ICNT_W'(int_req_prefetch[u] ? INT_TAG_CAP - 1 : INT_TAG_CAP));
-      int_ready[u]  = int_req_valid[u] && !int_busy[u] && !int_at_cap[u];
-    end
-    int_user = int_ready[1] && (int_prio || !int_ready[0]);
-    int_take = int_ready[int_user] && int_found && !reset_quar;
-    int_tag  = TAG_W'(NUM_TAGS) + TAG_W'(int_index);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      int_busy      <= '0;
-      int_prio      <= 1'b0;
-      int_ctx_valid <= 1'b0;
-      int_gnt_next  <= '0;
-      int_gnt       <= '0;
-    end else begin
-      int_ctx_valid <= int_take;
-      int_gnt       <= int_gnt_next;
-      int_gnt_next  <= '0;
-      if (int_take) begin
-        int_busy[int_user]      <= 1'b1;
-        int_busy_func[int_user] <= int_req_func[int_user];
-        int_prio                <= !int_user;
-        int_gnt_next[int_user]  <= 1'b1;
-      end
-      for (int u = 0; u < 2; u++) begin
-        if (int_gnt[u]) begin
-          int_busy[u] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (int_take) begin
-      int_ctx_tag  <= int_tag;
-      int_ctx_dest <= int_user ? ITAG_INVAL : ITAG_WALK;
-      int_ctx_func <= int_req_func[int_user];
-      int_ctx_addr <= int_req_addr[int_user];
-    end
-    if (int_ctx_valid) begin
-      int_gnt_tag <= int_ctx_tag;
-    end
-  end
+  ebl_dma_itags #(
+      .NF      (NF),
+      .NUM_TAGS(NUM_TAGS),
+      .ITAGS   (ITAGS),
+      .ITAG_W  (ITAG_W),
+      .ICNT_W  (ICNT_W)
+  ) u_itags (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reset_quar   (reset_quar),
+      .req_valid    (int_req_valid),
+      .req_prefetch (int_req_prefetch),
+      .req_func     (int_req_func),
+      .req_addr     (int_req_addr),
+      .gnt          (int_gnt),
+      .gnt_tag      (int_gnt_tag),
+      .func_full    (int_func_full),
+      .func_pf_full (int_func_pf_full),
+      .pool_free    (int_free),
+      .take         (int_take),
+      .take_index   (int_index),
+      .take_tag     (int_tag),
+      .take_func    (int_take_func),
+      .cancel_valid (int_cancel),
+      .cancel_tag   (int_cancel_tag),
+      .ctx_valid    (int_ctx_valid),
+      .ctx_tag      (int_ctx_tag),
+      .ctx_dest     (int_ctx_dest),
+      .ctx_func     (int_ctx_func),
+      .ctx_addr     (int_ctx_addr),
+      .put_valid    (int_put),
+      .put_func     (int_put_func),
+      .rel_valid    (int_rel),
+      .rel_func     (int_rel_func),
+      .int_used     (int_used),
+      .int_busy_func(int_busy_func)
+  );
 
   // ==========================================================================
   // Deadlines, function reset sweep and retire candidates
@@ -263,6 +247,33 @@ module ebl_dma_tags
 
   assign sweep_on = quiesce[fi(sweep_func)];
 
+  // stamps written in this cycle
+  logic [TAGS-1:0] accept_write;
+  logic [TAGS-1:0] issue_write;
+
+  always_comb begin
+    accept_write = '0;
+    issue_write  = '0;
+    if (alloc_valid) begin
+      accept_write[ti(alloc_tag)] = 1'b1;
+      issue_write[ti(alloc_tag)]  = 1'b1;
+    end
+    if (int_take) begin
+      issue_write[ti(int_tag)] = 1'b1;
+    end
+    if (sent_valid) begin
+      issue_write[ti(sent_tag)] = 1'b1;
+    end
+    for (int s = 0; s < SEGS; s++) begin
+      if (issue_valid[s]) begin
+        issue_write[ti(issue_tag[s])] = 1'b1;
+      end
+    end
+  end
+
+  // The age compares are registered per tag, so the tick count reaches no
+  // further than these flops. A deadline is seen one cycle after its tick,
+  // and a compare against a stamp written in the same cycle is discarded.
   for (genvar t = 0; t < TAGS; t++) begin : g_deadline
     logic [TICK_CNT_W-1:0] since;
     logic [TICK_CNT_W-1:0] since_issue;
@@ -274,11 +285,22 @@ module ebl_dma_tags
       assign since = since_issue;
     end
 
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        aged[t]      <= 1'b0;
+        quar_aged[t] <= 1'b0;
+      end else begin
+        aged[t] <= !accept_write[t] && !(t >= NUM_TAGS && issue_write[t]) &&
+            (since >= TICK_CNT_W'(TIMEOUT_TICKS));
+        quar_aged[t] <= !issue_write[t] && (since_issue >= TICK_CNT_W'(QUAR_TICKS));
+      end
+    end
+
     assign live[t] = (state[t] == TS_RSV || state[t] == TS_SENT) && !retired[t] && !pending[t];
-    assign expired[t] = live[t] && (since >= TICK_CNT_W'(TIMEOUT_TICKS));
+    assign expired[t] = live[t] && aged[t];
     assign swept[t] = live[t] && sweep_on && (owner[t] == sweep_func);
     assign quar_done[t] = (state[t] == TS_QUAR) && !listed[t] &&
-        (held[t] ? !retire_lane[t] : (since_issue >= TICK_CNT_W'(QUAR_TICKS)));
+        (held[t] ? !retire_lane[t] : quar_aged[t]);
   end
 
   logic             retire_found;
@@ -288,6 +310,9 @@ module ebl_dma_tags
 
   // a tag released in this cycle is no longer the manager's to retire
   logic [ TAGS-1:0] releasing;
+  logic             qexit_q;
+  logic [TAG_W-1:0] qexit_tag_q;
+  logic [FUNC_W-1:0] qexit_owner_q;
   logic [ TAGS-1:0] retire_vec;
 
   always_comb begin
@@ -297,7 +322,7 @@ module ebl_dma_tags
         releasing[ti(release_tag[s])] = 1'b1;
       end
     end
-    retire_vec = pending & ~releasing;
+    retire_vec = pending;
   end
 
   ebl_ffs2 #(
@@ -327,12 +352,12 @@ module ebl_dma_tags
   logic [SEGS-1:0] release_free;
   logic [SEGS-1:0] release_hold;
 
-  // A tag whose retire is still on its way to the buffer is held back from
-  // the free pool until the retire has passed, so that the retire cannot
-  // reach a new owner of the tag.
+  // A tag whose retire is still on its way to the buffer, or may be picked
+  // in this cycle, is held back from the free pool until the retire has
+  // passed, so that the retire cannot reach a new owner of the tag.
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
-      release_hold[s] = retire_lane[ti(release_tag[s])];
+      release_hold[s] = retire_lane[ti(release_tag[s])] || pending[ti(release_tag[s])];
       release_free[s] = release_valid[s] && (state[ti(release_tag[s])] == TS_SENT) &&
           !release_quar[s] && !listed[ti(release_tag[s])] && !release_hold[s];
     end
@@ -347,6 +372,7 @@ module ebl_dma_tags
       pending <= '0;
       listed  <= '0;
       held    <= '0;
+      dropped <= '0;
     end else begin
       for (int t = 0; t < TAGS; t++) begin
         // deadlines and resets
@@ -367,18 +393,26 @@ module ebl_dma_tags
           reason[ti(flush_tag)]  <= RET_FLR;
         end
       end
+      // A drop only tells the buffer that the line is unwanted. The tag stays
+      // live, so it still times out, and it is freed without quarantine when
+      // its terminating completion arrives.
       for (int u = 0; u < 2; u++) begin
-        // a drop of a tag answered in this cycle or earlier is ignored
-        if (int_drop_valid[u] && live[ti(int_drop_tag[u])] && !releasing[ti(int_drop_tag[u])]) begin
+        if (int_drop_valid[u] && live[ti(int_drop_tag[u])] && !dropped[ti(int_drop_tag[u])] &&
+            !releasing[ti(int_drop_tag[u])]) begin
           pending[ti(int_drop_tag[u])] <= 1'b1;
+          dropped[ti(int_drop_tag[u])] <= 1'b1;
           reason[ti(int_drop_tag[u])]  <= RET_STALE;
         end
+      end
+      if (int_cancel && live[ti(int_cancel_tag)]) begin
+        pending[ti(int_cancel_tag)] <= 1'b1;
+        reason[ti(int_cancel_tag)]  <= RET_CANCEL;
       end
 
       // retire lane
       if (retire_found) begin
         pending[ti(retire_pick)] <= 1'b0;
-        retired[ti(retire_pick)] <= 1'b1;
+        retired[ti(retire_pick)] <= (reason[ti(retire_pick)] != RET_STALE);
       end
 
       // hand-off and issue stamps
@@ -425,7 +459,8 @@ module ebl_dma_tags
         state[ti(int_tag)]       <= TS_SENT;
         retired[ti(int_tag)]     <= 1'b0;
         pending[ti(int_tag)]     <= 1'b0;
-        owner[ti(int_tag)]       <= int_req_func[int_user];
+        dropped[ti(int_tag)]     <= 1'b0;
+        owner[ti(int_tag)]       <= int_take_func;
         issue_stamp[ti(int_tag)] <= tick_count;
       end
     end
@@ -497,9 +532,28 @@ module ebl_dma_tags
   // Per-function usage
   // ==========================================================================
 
-  logic [ NF-1:0][ TAG_W-1:0] tags_live;
-  logic [ NF-1:0][ICNT_W-1:0] int_live;
-  logic [TAG_W:0]             dma_freed;
+  // A tag leaving quarantine is counted free a cycle after its state, which
+  // keeps the owner look-up off the search path and only ever undercounts.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      qexit_q <= 1'b0;
+    end else begin
+      qexit_q <= qexit_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (qexit_found) begin
+      qexit_tag_q   <= qexit_tag;
+      qexit_owner_q <= owner[ti(qexit_tag)];
+    end
+  end
+
+  logic [NF-1:0][TAG_W-1:0] tags_live;
+  logic [   TAG_W:0]        dma_freed;
+  logic                     qexit_dma;
+
+  assign qexit_dma = qexit_q && (int'(qexit_tag_q) < NUM_TAGS);
 
   always_comb begin
     dma_freed = '0;
@@ -508,9 +562,21 @@ module ebl_dma_tags
         dma_freed = dma_freed + 1'b1;
       end
     end
-    if (qexit_found && int'(qexit_tag) < NUM_TAGS) begin
+    if (qexit_dma) begin
       dma_freed = dma_freed + 1'b1;
     end
+  end
+
+  // internal tags given back and contexts released
+  always_comb begin
+    for (int s = 0; s < SEGS; s++) begin
+      int_put[s]      = release_free[s] && (int'(release_tag[s]) >= NUM_TAGS);
+      int_put_func[s] = owner[ti(release_tag[s])];
+      int_rel[s]      = release_valid[s] && (int'(release_tag[s]) >= NUM_TAGS);
+      int_rel_func[s] = owner[ti(release_tag[s])];
+    end
+    int_put[SEGS]      = qexit_q && !qexit_dma;
+    int_put_func[SEGS] = qexit_owner_q;
   end
 
   always_ff @(posedge clk) begin
@@ -519,32 +585,22 @@ module ebl_dma_tags
       tags_used   <= '0;
       tags_live   <= '0;
       blocks_used <= '0;
-      int_used    <= '0;
-      int_live    <= '0;
       tags_freed  <= '0;
     end else begin
       dtag_avail <= dtag_avail + dma_freed - (rsv_commit ? (TAG_W + 1)'(rsv_tags) : '0);
       for (int f = 0; f < NF; f++) begin
-        logic [ TAG_W-1:0] used_next;
-        logic [ TAG_W-1:0] live_next;
-        logic [      12:0] blocks_next;
-        logic [ICNT_W-1:0] iused_next;
-        logic [ICNT_W-1:0] ilive_next;
-        logic              freed;
+        logic [TAG_W-1:0] used_next;
+        logic [TAG_W-1:0] live_next;
+        logic [     12:0] blocks_next;
+        logic             freed;
         used_next   = tags_used[f];
         live_next   = tags_live[f];
         blocks_next = blocks_used[f];
-        iused_next  = int_used[f];
-        ilive_next  = int_live[f];
         freed       = 1'b0;
         if (rsv_commit && rsv_func == FUNC_W'(f)) begin
           used_next   = used_next + TAG_W'(rsv_tags);
           live_next   = live_next + TAG_W'(rsv_tags);
           blocks_next = blocks_next + 13'(rsv_blocks);
-        end
-        if (int_take && int_req_func[int_user] == FUNC_W'(f)) begin
-          iused_next = iused_next + 1'b1;
-          ilive_next = ilive_next + 1'b1;
         end
         for (int s = 0; s < SEGS; s++) begin
           if (release_valid[s] && owner[ti(release_tag[s])] == FUNC_W'(f)) begin
@@ -555,46 +611,26 @@ module ebl_dma_tags
               if (release_free[s]) begin
                 used_next = used_next - 1'b1;
               end
-            end else begin
-              ilive_next = ilive_next - 1'b1;
-              if (release_free[s]) begin
-                iused_next = iused_next - 1'b1;
-              end
             end
           end
         end
-        if (qexit_found && owner[ti(qexit_tag)] == FUNC_W'(f)) begin
+        if (qexit_q && qexit_owner_q == FUNC_W'(f)) begin
           freed = 1'b1;
-          if (int'(qexit_tag) < NUM_TAGS) begin
+          if (qexit_dma) begin
             used_next = used_next - 1'b1;
-          end else begin
-            iused_next = iused_next - 1'b1;
           end
         end
         tags_used[f]   <= used_next;
         tags_live[f]   <= live_next;
         blocks_used[f] <= blocks_next;
-        int_used[f]    <= iused_next;
-        int_live[f]    <= ilive_next;
         tags_freed[f]  <= freed;
       end
     end
   end
 
-  // A tag taken but not yet granted is left out of the full flag, so that
-  // the user holds its request until the grant.
   always_comb begin
     for (int f = 0; f < NF; f++) begin
-      logic [ICNT_W-1:0] granted;
-      granted = int_used[f];
-      for (int u = 0; u < 2; u++) begin
-        if (int_busy[u] && int_busy_func[u] == FUNC_W'(f)) begin
-          granted = granted - 1'b1;
-        end
-      end
-      tags_busy[f]     = (tags_live[f] != '0) || (int_live[f] != '0);
-      int_func_full[f] = (granted >= ICNT_W'(INT_TAG_CAP));
-      int_func_pf_full[f] = (granted >= ICNT_W'(INT_TAG_CAP - 1));
+      tags_busy[f] = (tags_live[f] != '0) || int_busy_func[f];
     end
   end
 

@@ -19,8 +19,9 @@ package ebl_pkg;
 
   // tags and blocks
   localparam int TAG_W = 10;
-  localparam int INT_TAGS = 64;
-  localparam int INT_TAG_CAP = 4;
+  localparam int INT_TAGS = 128;
+  localparam int INT_TAG_CAP = 8;
+  localparam int INT_TAG_PF_CAP = 7;
   localparam int BLK_BYTES = 64;
   localparam int BLK_SHIFT = 6;
   localparam int CHUNK_MAX_BLKS = 8;
@@ -51,6 +52,12 @@ package ebl_pkg;
   localparam int TICK_CNT_W = 6;
   localparam int TIMEOUT_TICKS = 8;
   localparam int QUAR_TICKS = 17;
+
+  // Internal tag pool of a build with the given number of functions. INT_TAGS
+  // is the largest pool, so tags from NUM_TAGS + INT_TAGS up are never used.
+  function automatic int int_pool(input int funcs);
+    return (2 * funcs > 64) ? (1 << $clog2(2 * funcs)) : 64;
+  endfunction
 
   // ==========================================================================
   // Link side
@@ -486,7 +493,8 @@ package ebl_pkg;
   typedef enum logic [1:0] {
     RET_TIMEOUT = 2'd0,
     RET_FLR     = 2'd1,
-    RET_STALE   = 2'd2
+    RET_STALE   = 2'd2,
+    RET_CANCEL  = 2'd3
   } ebl_retire_e;
 
   // FLR acknowledges, one per unit

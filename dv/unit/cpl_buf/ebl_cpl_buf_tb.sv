@@ -14,9 +14,15 @@ module ebl_cpl_buf_tb
   localparam int BLK_ID_W = $clog2(BLK_NUM);
   localparam int BANKS = 8;
   localparam int ROWS = BLK_NUM / BANKS;
-  localparam int CTX_DEPTH = NUM_TAGS + INT_TAGS;
+  localparam int ITAGS = int_pool(NF);
+  localparam int CTX_DEPTH = NUM_TAGS + ITAGS;
   localparam int WATCHDOG = 400000;
   localparam int QUARANTINE_CYCLES = 300;
+
+  // drain bound of the specification, from the retire of a read's last
+  // chunk to its last R beat, with R accepted every cycle
+  localparam int DRAIN_LATENCY = 32;
+  localparam int DRAIN_BOUND = BLK_NUM + 3 * RD_SLOTS + DRAIN_LATENCY;
 
   // completion kinds the link can send
   typedef enum int {
@@ -162,6 +168,7 @@ module ebl_cpl_buf_tb
   int                      t_nblk           [CTX_DEPTH];
   int                      t_recv           [CTX_DEPTH];
   bit                      t_term           [CTX_DEPTH];
+  bit                      t_drop           [CTX_DEPTH];
   bit                      t_err            [CTX_DEPTH];
   int                      t_nonce          [CTX_DEPTH];
   int                      t_blocks         [CTX_DEPTH] [ 8];
@@ -209,7 +216,7 @@ module ebl_cpl_buf_tb
     free_itags.delete();
     for (int s = 0; s < RD_SLOTS; s++) free_slots.push_back(s);
     for (int t = 0; t < NUM_TAGS; t++) free_tags.push_back(t);
-    for (int t = 0; t < INT_TAGS; t++) free_itags.push_back(NUM_TAGS + t);
+    for (int t = 0; t < ITAGS; t++) free_itags.push_back(NUM_TAGS + t);
     for (int b = 0; b < BANKS; b++) begin
       free_rows[b].delete();
       for (int r = 0; r < ROWS; r++) free_rows[b].push_back(r);
@@ -386,6 +393,7 @@ module ebl_cpl_buf_tb
       t_nblk[tag]       = nblk[c];
       t_recv[tag]       = 0;
       t_term[tag]       = 0;
+      t_drop[tag]       = 0;
       t_err[tag]        = 0;
       t_nonce[tag]      = s_nonce[slot];
       t_blocks[tag]     = blks[c];
@@ -463,6 +471,7 @@ module ebl_cpl_buf_tb
     t_nblk[tag]     = 1;
     t_recv[tag]     = 0;
     t_term[tag]     = 0;
+    t_drop[tag]     = 0;
     t_err[tag]      = 0;
     t_nonce[tag]    = $urandom;
     t_icpl_exp[tag] = 0;
@@ -728,10 +737,13 @@ module ebl_cpl_buf_tb
   endtask
 
   // A timeout of a tag whose data is all in changes nothing, a function
-  // reset still answers its chunk SLVERR.
+  // reset still answers its chunk SLVERR. A drop only marks the line
+  // unwanted, and a cancelled tag leaves without quarantine.
   task automatic model_retire(int tag, ebl_retire_e why);
-    if (t_state[tag] == T_ACTIVE) begin
-      retire_ref(tag, 0);
+    if (t_state[tag] == T_ACTIVE && why == RET_STALE) begin
+      t_drop[tag] = 1;
+    end else if (t_state[tag] == T_ACTIVE) begin
+      retire_ref(tag, why == RET_CANCEL);
       t_icpl_st[tag] = (why == RET_TIMEOUT) ? ICPL_TIMEOUT : (why == RET_FLR) ? ICPL_FLUSH : -1;
       if (why == RET_TIMEOUT) begin
         exp_tmo_func.push_back(t_func[tag]);
@@ -1028,6 +1040,7 @@ module ebl_cpl_buf_tb
     end
     if (t_dest[tag] != dest) fail($sformatf("tag %0d answered to the wrong unit", tag));
     if (t_icpl_exp[tag]) fail($sformatf("tag %0d answered twice", tag));
+    if (t_drop[tag]) fail($sformatf("dropped tag %0d answered", tag));
     t_icpl_exp[tag] = 1;
     if (t_state[tag] == T_ACTIVE || int'(st) != t_icpl_st[tag]) begin
       fail($sformatf("tag %0d answered %s, expected %0d", tag, st.name(), t_icpl_st[tag]));
@@ -1094,7 +1107,7 @@ module ebl_cpl_buf_tb
     end
     foreach (itag_issued[i]) begin
       int t = itag_issued[i];
-      if (t_icpl_st[t] >= 0 && !t_icpl_exp[t]) begin
+      if (t_icpl_st[t] >= 0 && !t_drop[t] && !t_icpl_exp[t]) begin
         fail($sformatf("%s: internal tag %0d never answered", phase, t));
       end
       if (t_icpl_st[t] < 0 && t_icpl_exp[t]) begin
@@ -1444,6 +1457,115 @@ module ebl_cpl_buf_tb
     check_drained("retire");
   endtask
 
+  // ==========================================================================
+  // Drain bound
+  // ==========================================================================
+
+  function automatic int blocks_free();
+    int n = 0;
+    for (int b = 0; b < BANKS; b++) n += free_rows[b].size();
+    return n;
+  endfunction
+
+  // The buffer is filled with complete bursts while R is held, the late
+  // burst sits behind ready bursts of its own ID, and its chunks time out.
+  // From the last retire, its last beat must leave within the bound.
+  task automatic phase_drain_bound(int ahead_same_id);
+    localparam int LATE_ID = 210;
+    int     slot;
+    int     late_slot;
+    int     late_tags[$];
+    int     last_tag;
+    int     fill_id;
+    int     fillers;
+    int     lasts;
+    longint t_retired;
+    longint t_done;
+    cpl_t   cs[$];
+    cpl_t   late[$];
+
+    rready_pct = 0;
+    link_hold  = 1;
+    for (int k = 0; k < ahead_same_id; k++) begin
+      read_now(LATE_ID, 1, 64'hB000_0000 + 64'(k) * 64'h1000, 31, 512, 8, 0);
+    end
+    do begin
+      issue_read(LATE_ID, 2, 64'hB100_0000, 31, 512, 8, 0, late_slot, late);
+      if (late_slot < 0) @(posedge clk);
+    end while (late_slot < 0);
+    foreach (late[i]) begin
+      bit seen = 0;
+      foreach (late_tags[j]) if (late_tags[j] == late[i].tag) seen = 1;
+      if (!seen) late_tags.push_back(late[i].tag);
+    end
+
+    // fill every block left with 4 KB bursts, then single blocks
+    fill_id = 0;
+    fillers = 0;
+    forever begin
+      if (fill_id == LATE_ID) fill_id++;
+      cs.delete();
+      issue_read(fill_id % 256, 3, 64'hC000_0000 + 64'(fillers) * 64'h1000, 31, 512, 8, 0, slot, cs);
+      if (slot < 0) break;
+      foreach (cs[i]) pool.push_back(cs[i]);
+      fill_id++;
+      fillers++;
+    end
+    // the blocks of the beats already in the R queue are refilled once
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        forever begin
+          if (fill_id == LATE_ID) fill_id++;
+          cs.delete();
+          issue_read(fill_id % 256, 3, 64'hC000_0040 + 64'(fillers) * 64'h1000, 0, 512, 8, b,
+                     slot, cs);
+          if (slot < 0) break;
+          foreach (cs[i]) pool.push_back(cs[i]);
+          fill_id++;
+          fillers++;
+        end
+      end
+      link_hold = 0;
+      while (pool.size() != 0 || cur_busy || beat_valid) @(posedge clk);
+      repeat (100) @(posedge clk);
+    end
+    if (blocks_free() != 0) begin
+      fail($sformatf("drain bound: %0d blocks left free", blocks_free()));
+    end
+
+    // time out the late burst, then accept R every cycle
+    last_tag = late_tags[late_tags.size()-1];
+    foreach (late_tags[i]) begin
+      retire_q.push_back(late_tags[i]);
+      retire_why.push_back(RET_TIMEOUT);
+    end
+    t_retired = -1;
+    while (t_retired < 0) begin
+      @(posedge clk);
+      if (rdctx.retire_valid && int'(rdctx.retire_tag) == last_tag) t_retired = cycle;
+    end
+    rready_pct = 100;
+    lasts = 0;
+    t_done = -1;
+    while (t_done < 0 && cycle - t_retired < 4 * DRAIN_BOUND) begin
+      @(posedge clk);
+      if (axi.rvalid && axi.rready && axi.rlast && int'(axi.rid) == LATE_ID) begin
+        lasts++;
+        if (lasts == ahead_same_id + 1) t_done = cycle;
+      end
+    end
+    if (t_done < 0) begin
+      fail("drain bound: late burst never answered");
+    end else if (t_done - t_retired > DRAIN_BOUND) begin
+      fail($sformatf("drain bound: last beat %0d cycles after the retire, bound %0d",
+                     t_done - t_retired, DRAIN_BOUND));
+    end
+    $display("drain bound: %0d bursts ahead, last beat %0d cycles after the retire, bound %0d",
+             fillers + ahead_same_id, t_done - t_retired, DRAIN_BOUND);
+    wait_quiet(20000);
+    check_drained("drain bound");
+  endtask
+
   // slots answered whole and internal reads
   task automatic phase_internal();
     int   tag;
@@ -1463,8 +1585,21 @@ module ebl_cpl_buf_tb
         3: cs[0].kind = K_POISON;
         4: begin
           retire_q.push_back(tag);
-          retire_why.push_back((n % 4 == 0) ? RET_STALE : RET_TIMEOUT);
+          retire_why.push_back((n % 4 == 0) ? RET_CANCEL : RET_TIMEOUT);
           continue;
+        end
+        5: begin
+          // dropped, then completed, timed out or answered badly
+          retire_q.push_back(tag);
+          retire_why.push_back(RET_STALE);
+          repeat (12) @(posedge clk);
+          if ((n / 6) % 3 == 2) begin
+            cs[0].kind = K_BAD_LA;
+          end else if ((n / 6) % 3 == 1) begin
+            retire_q.push_back(tag);
+            retire_why.push_back(RET_TIMEOUT);
+            continue;
+          end
         end
         default: begin
         end
@@ -1546,6 +1681,8 @@ module ebl_cpl_buf_tb
     phase_retire();
     phase_internal();
     phase_flr();
+    phase_drain_bound(0);
+    phase_drain_bound(3);
     phase_random(300, 60, "random with backpressure");
 
     if (errors == 0) begin
