@@ -18,6 +18,8 @@ module ebl_cpl_buf_chk
 
     // completion lanes
     input logic                               lane_ready,
+    input logic                               bank_room,
+    input logic                               bank_running,
     input logic         [SEGS-1:0]            lane_valid,
     input logic         [SEGS-1:0]            lane_first,
     input logic         [SEGS-1:0]            lane_last,
@@ -83,6 +85,11 @@ module ebl_cpl_buf_chk
       lane_data
   ))
   else $error("completion lanes changed while held");
+
+  // only a bank write queue near full, or the RAMs starting up, hold the link
+  lane_ready_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_ready == (bank_room && bank_running))
+  else $error("completion lanes held for a reason other than the bank write queues");
 
   r_hold :
   assert property (@(posedge clk) disable iff (!rst_n) (rvalid && !rready) |=> rvalid && $stable(
@@ -302,6 +309,8 @@ bind ebl_cpl_buf ebl_cpl_buf_chk #(
     .clk             (clk),
     .rst_n           (rst_n),
     .lane_ready      (lane_ready),
+    .bank_room       (u_bank.room),
+    .bank_running    (u_bank.running),
     .lane_valid      (cpl.valid),
     .lane_first      (cpl.first),
     .lane_last       (cpl.last),

@@ -67,7 +67,7 @@ module ebl_cpl_buf_order
 
   // ready_q is a cycle old. The head bit masks a slot picked last cycle and
   // the armed bit one opened again last cycle.
-  assign eligible = ready_q & slot_head & slot_armed;
+  assign eligible   = ready_q & slot_head & slot_armed;
 
   // A round holds every slot that was ready when it began, heads or not, and
   // it serves them as they reach the head of their ID. It ends when none of
@@ -76,7 +76,7 @@ module ebl_cpl_buf_order
   // round, never for a slot that became ready after its round began.
   assign round_left = round_q & eligible;
   assign round_over = (round_left == '0);
-  assign pick_req = (round_over ? eligible : round_left) & {RD_SLOTS{pick_ready}};
+  assign pick_req   = (round_over ? eligible : round_left) & {RD_SLOTS{pick_ready}};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

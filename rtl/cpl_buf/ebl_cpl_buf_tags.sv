@@ -500,8 +500,7 @@ module ebl_cpl_buf_tags
         tag_dyn_t value;
         value = dyn_q[t];
         for (int s = 0; s < SOURCES; s++) begin
-          if (group_we[s][t>>GROUP_SHIFT] &&
-              src_tag[s][GROUP_SHIFT-1:0] == GROUP_SHIFT'(t)) begin
+          if (group_we[s][t>>GROUP_SHIFT] && src_tag[s][GROUP_SHIFT-1:0] == GROUP_SHIFT'(t)) begin
             value = src_val[s];
           end
         end

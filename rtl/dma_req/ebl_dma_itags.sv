@@ -17,14 +17,14 @@ module ebl_dma_itags
     input logic reset_quar,
 
     // requests, walker first
-    input  logic [   1:0]             req_valid,
-    input  logic [   1:0]             req_prefetch,
-    input  logic [   1:0][FUNC_W-1:0] req_func,
-    input  logic [   1:0][       6:0] req_addr,
-    output logic [   1:0]             gnt,
-    output logic [TAG_W-1:0]          gnt_tag,
-    output logic [  NF-1:0]           func_full,
-    output logic [  NF-1:0]           func_pf_full,
+    input  logic [      1:0]             req_valid,
+    input  logic [      1:0]             req_prefetch,
+    input  logic [      1:0][FUNC_W-1:0] req_func,
+    input  logic [      1:0][       6:0] req_addr,
+    output logic [      1:0]             gnt,
+    output logic [TAG_W-1:0]             gnt_tag,
+    output logic [   NF-1:0]             func_full,
+    output logic [   NF-1:0]             func_pf_full,
 
     // pool state kept by the tag array
     input  logic [ ITAGS-1:0] pool_free,
@@ -32,6 +32,10 @@ module ebl_dma_itags
     output logic [ITAG_W-1:0] take_index,
     output logic [ TAG_W-1:0] take_tag,
     output logic [FUNC_W-1:0] take_func,
+
+    // taken tags not yet granted, still live in the tag array
+    output logic [1:0][TAG_W-1:0] busy_tag,
+    input  logic [1:0]            busy_live,
 
     // a taken tag whose request went away before its grant
     output logic             cancel_valid,
@@ -45,14 +49,14 @@ module ebl_dma_itags
     output logic           [       6:0] ctx_addr,
 
     // internal tags given back to the pool, and contexts released
-    input logic [SEGS:0]             put_valid,
-    input logic [SEGS:0][FUNC_W-1:0] put_func,
+    input logic [  SEGS:0]             put_valid,
+    input logic [  SEGS:0][FUNC_W-1:0] put_func,
     input logic [SEGS-1:0]             rel_valid,
     input logic [SEGS-1:0][FUNC_W-1:0] rel_func,
 
     // per-function counts, quarantined tags included in used
     output logic [NF-1:0][ICNT_W-1:0] int_used,
-    output logic [NF-1:0]             int_busy_func
+    output logic [NF-1:0]             int_live_func
 );
 
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
@@ -74,8 +78,8 @@ module ebl_dma_itags
   // so a holder may take another only while the free tags outnumber those
   // functions. The spare count is taken from the registered state a cycle
   // old, less a take of that cycle, so it never counts a tag that is gone.
-  logic [POOL_W-1:0]  free_count;
-  logic [FCNT_W-1:0]  empty_funcs;
+  logic [ POOL_W-1:0] free_count;
+  logic [ FCNT_W-1:0] empty_funcs;
   logic [SPARE_W-1:0] spare_q;
   logic               spare_took_q;
   logic               spare_ok;
@@ -103,18 +107,17 @@ module ebl_dma_itags
   // Take
   // ==========================================================================
 
-  logic [     1:0]             busy;
-  logic [     1:0][FUNC_W-1:0] busy_func;
-  logic [     1:0]             withdrawn;
-  logic [     1:0]             at_cap;
-  logic [     1:0]             held_off;
-  logic [     1:0]             ready;
-  logic                        prio;
-  logic                        user;
-  logic                        found;
-  logic [     1:0]             gnt_due;
-  logic [     1:0]             ctx_due;
-  logic [     1:0][ TAG_W-1:0] busy_tag;
+  logic [1:0]             busy;
+  logic [1:0][FUNC_W-1:0] busy_func;
+  logic [1:0]             withdrawn;
+  logic [1:0]             at_cap;
+  logic [1:0]             held_off;
+  logic [1:0]             ready;
+  logic                   prio;
+  logic                   user;
+  logic                   found;
+  logic [1:0]             gnt_due;
+  logic [1:0]             ctx_due;
 
   ebl_ffs2 #(
       .N(ITAGS)
@@ -129,10 +132,10 @@ module ebl_dma_itags
   always_comb begin
     for (int u = 0; u < 2; u++) begin
       logic [ICNT_W-1:0] held;
-      held      = int_used[fi(req_func[u])];
-      at_cap[u] = (held >= ICNT_W'(req_prefetch[u] ? INT_TAG_PF_CAP : INT_TAG_CAP));
+      held        = int_used[fi(req_func[u])];
+      at_cap[u]   = (held >= ICNT_W'(req_prefetch[u] ? INT_TAG_PF_CAP : INT_TAG_CAP));
       held_off[u] = (held != '0) && !spare_ok;
-      ready[u]  = req_valid[u] && !busy[u] && !at_cap[u] && !held_off[u];
+      ready[u]    = req_valid[u] && !busy[u] && !at_cap[u] && !held_off[u];
     end
     user      = ready[1] && (prio || !ready[0]);
     take      = ready[user] && found && !reset_quar;
@@ -147,10 +150,11 @@ module ebl_dma_itags
   // A tag is granted two cycles after the take, once its context is written,
   // and only if the request stayed raised the whole time. A withdrawn
   // request leaves its tag to be cancelled, which returns it to the pool
-  // through the buffer without quarantine, as no read was ever sent.
+  // through the buffer without quarantine, as no read was ever sent. A tag
+  // that a function reset retired meanwhile is not granted either.
   always_comb begin
     for (int u = 0; u < 2; u++) begin
-      gnt[u] = gnt_due[u] && req_valid[u] && !withdrawn[u];
+      gnt[u] = gnt_due[u] && req_valid[u] && !withdrawn[u] && busy_live[u];
     end
   end
 
@@ -269,9 +273,8 @@ module ebl_dma_itags
           taking  = 1'b1;
         end
       end
-      int_busy_func[f] = (int_live[f] != '0);
-      func_full[f] = (granted >= ICNT_W'(INT_TAG_CAP)) ||
-          (!taking && granted != '0 && !spare_ok);
+      int_live_func[f] = (int_live[f] != '0);
+      func_full[f] = (granted >= ICNT_W'(INT_TAG_CAP)) || (!taking && granted != '0 && !spare_ok);
       func_pf_full[f] = (granted >= ICNT_W'(INT_TAG_PF_CAP)) ||
           (!taking && granted != '0 && !spare_ok);
     end

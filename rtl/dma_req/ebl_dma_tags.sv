@@ -171,17 +171,19 @@ module ebl_dma_tags
   // Internal allocation
   // ==========================================================================
 
-  logic                         int_take;
-  logic [       TAG_W-1:0]      int_tag;
-  logic [      FUNC_W-1:0]      int_take_func;
-  logic                         int_cancel;
-  logic [       TAG_W-1:0]      int_cancel_tag;
-  logic [        SEGS:0]        int_put;
-  logic [        SEGS:0][FUNC_W-1:0] int_put_func;
-  logic [      SEGS-1:0]        int_rel;
-  logic [      SEGS-1:0][FUNC_W-1:0] int_rel_func;
-  logic [          NF-1:0][ICNT_W-1:0] int_used;
-  logic [          NF-1:0]      int_busy_func;
+  logic                          int_take;
+  logic [ TAG_W-1:0]             int_tag;
+  logic [FUNC_W-1:0]             int_take_func;
+  logic                          int_cancel;
+  logic [       1:0][ TAG_W-1:0] int_busy_tag;
+  logic [       1:0]             int_busy_live;
+  logic [ TAG_W-1:0]             int_cancel_tag;
+  logic [    SEGS:0]             int_put;
+  logic [    SEGS:0][FUNC_W-1:0] int_put_func;
+  logic [  SEGS-1:0]             int_rel;
+  logic [  SEGS-1:0][FUNC_W-1:0] int_rel_func;
+  logic [    NF-1:0][ICNT_W-1:0] int_used;
+  logic [    NF-1:0]             int_live_func;
 
   ebl_dma_itags #(
       .NF      (NF),
@@ -206,6 +208,8 @@ module ebl_dma_tags
       .take_index   (int_index),
       .take_tag     (int_tag),
       .take_func    (int_take_func),
+      .busy_tag     (int_busy_tag),
+      .busy_live    (int_busy_live),
       .cancel_valid (int_cancel),
       .cancel_tag   (int_cancel_tag),
       .ctx_valid    (int_ctx_valid),
@@ -218,8 +222,18 @@ module ebl_dma_tags
       .rel_valid    (int_rel),
       .rel_func     (int_rel_func),
       .int_used     (int_used),
-      .int_busy_func(int_busy_func)
+      .int_live_func(int_live_func)
   );
+
+  for (genvar u = 0; u < 2; u++) begin : g_busy_live
+    assign int_busy_live[u] = (state[ti(
+        int_busy_tag[u]
+    )] == TS_SENT) && !pending[ti(
+        int_busy_tag[u]
+    )] && !retired[ti(
+        int_busy_tag[u]
+    )];
+  end
 
   // ==========================================================================
   // Deadlines, function reset sweep and retire candidates
@@ -303,17 +317,17 @@ module ebl_dma_tags
         (held[t] ? !retire_lane[t] : quar_aged[t]);
   end
 
-  logic             retire_found;
-  logic [TAG_W-1:0] retire_pick;
-  logic             qexit_found;
-  logic [TAG_W-1:0] qexit_tag;
+  logic              retire_found;
+  logic [ TAG_W-1:0] retire_pick;
+  logic              qexit_found;
+  logic [ TAG_W-1:0] qexit_tag;
 
   // a tag released in this cycle is no longer the manager's to retire
-  logic [ TAGS-1:0] releasing;
-  logic             qexit_q;
-  logic [TAG_W-1:0] qexit_tag_q;
+  logic [  TAGS-1:0] releasing;
+  logic              qexit_q;
+  logic [ TAG_W-1:0] qexit_tag_q;
   logic [FUNC_W-1:0] qexit_owner_q;
-  logic [ TAGS-1:0] retire_vec;
+  logic [  TAGS-1:0] retire_vec;
 
   always_comb begin
     releasing = '0;
@@ -397,8 +411,13 @@ module ebl_dma_tags
       // live, so it still times out, and it is freed without quarantine when
       // its terminating completion arrives.
       for (int u = 0; u < 2; u++) begin
-        if (int_drop_valid[u] && live[ti(int_drop_tag[u])] && !dropped[ti(int_drop_tag[u])] &&
-            !releasing[ti(int_drop_tag[u])]) begin
+        if (int_drop_valid[u] && live[ti(
+                int_drop_tag[u]
+            )] && !dropped[ti(
+                int_drop_tag[u]
+            )] && !releasing[ti(
+                int_drop_tag[u]
+            )]) begin
           pending[ti(int_drop_tag[u])] <= 1'b1;
           dropped[ti(int_drop_tag[u])] <= 1'b1;
           reason[ti(int_drop_tag[u])]  <= RET_STALE;
@@ -549,9 +568,9 @@ module ebl_dma_tags
     end
   end
 
-  logic [NF-1:0][TAG_W-1:0] tags_live;
-  logic [   TAG_W:0]        dma_freed;
-  logic                     qexit_dma;
+  logic [ NF-1:0][TAG_W-1:0] tags_live;
+  logic [TAG_W:0]            dma_freed;
+  logic                      qexit_dma;
 
   assign qexit_dma = qexit_q && (int'(qexit_tag_q) < NUM_TAGS);
 
@@ -630,7 +649,7 @@ module ebl_dma_tags
 
   always_comb begin
     for (int f = 0; f < NF; f++) begin
-      tags_busy[f] = (tags_live[f] != '0) || int_busy_func[f];
+      tags_busy[f] = (tags_live[f] != '0) || int_live_func[f];
     end
   end
 
