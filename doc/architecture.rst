@@ -317,7 +317,8 @@ Submodule              Function
 ``ebl_dma_front``      AR and AW skid buffers, checks, ID ownership, slot and line reservation
 ``ebl_dma_xsched``     Untranslated list per function, lookup pipeline to the TLB, cancels
 ``ebl_dma_desc``       Descriptor pool, read and write queue per function, head pick
-``ebl_dma_tags``       Tag state, deadlines, quarantine, retire lane, internal tag grants
+``ebl_dma_tags``       Tag state, deadlines, quarantine, retire lane
+``ebl_dma_itags``      Internal tag takes and grants, caps and pool reservation
 ``ebl_dma_blk``        Free maps of the read blocks, one per data bank
 ``ebl_dma_rd``         Read burst reservation, chunk split, tag contexts and arm
 ``ebl_dma_rd_issue``   Read issue list per function, read transmit source
@@ -371,18 +372,36 @@ read fields in an info RAM, and leave in grant order through a four-entry
 request FIFO. When BME clears or the function is reset the list is flushed to
 the tag manager.
 
-**Tags.** There are ``NUM_TAGS`` DMA tags and 64 internal tags (tags
-``NUM_TAGS`` and up). Each has a state (``TS_FREE``, ``TS_RSV``, ``TS_SENT``,
-``TS_QUAR``), an owner and stamps in flops. The tick of ``ebl_dma_regs`` is
-CPL_TIMEOUT divided by eight, and the divider restarts on every write of the
-timeout. A DMA tag times out eight ticks after its request's acceptance and an
-internal tag eight ticks after its issue. Retires leave one a cycle on the
-retire lane and take effect in the buffer three cycles later. A tag whose
-retire is still on its way is held out of the free pool until the retire has
-passed, so that it cannot reach a new owner. A released tag that was retired
-before its terminating completion stays in ``TS_QUAR`` until 17 ticks after
-its issue. Internal tags are granted to the walker first, then to the
-invalidation unit, up to four per function, quarantined ones included.
+**Tags.** There are ``NUM_TAGS`` DMA tags and P internal tags (tags
+``NUM_TAGS`` and up), where P is ``int_pool(NF)`` of ``ebl_pkg``, 64 with 0
+VFs and 128 otherwise. Each tag has a state (``TS_FREE``, ``TS_RSV``,
+``TS_SENT``, ``TS_QUAR``), an owner and stamps in flops. The tick of
+``ebl_dma_regs`` is CPL_TIMEOUT divided by eight, and the divider restarts on
+every write of the timeout. A DMA tag times out eight ticks after its
+request's acceptance and an internal tag eight ticks after its issue. The age
+compares are registered per tag, with a compare against a stamp written in
+the same cycle discarded, so the tick count drives only these flops and a
+deadline is seen one cycle after its tick. Retires are picked from the
+pending flags one a cycle by find-first, leave on the retire lane and take
+effect in the buffer three cycles later. A tag whose retire is pending or on
+its way is held out of the free pool when it is released, until the retire
+has passed, so that the retire cannot reach a new owner. This keeps the
+release out of the retire search. A released tag that was retired before its
+terminating completion stays in ``TS_QUAR`` until 17 ticks after its issue.
+A tag leaving quarantine is counted free one cycle after its state changes.
+
+**Internal tags.** ``ebl_dma_itags`` takes one request a cycle, the walker
+and the invalidation unit in turn, writes the tag's context in the next cycle
+and grants it in the cycle after, provided the request stayed raised. A
+withdrawn request's tag is cancelled through the retire lane. A function may
+hold eight tags, quarantined ones included, and seven for prefetches. The
+free count and the number of functions holding none are compared in a
+registered spare count, which is taken from the state a cycle old less any
+take of that cycle, so it can only undercount. A function that holds tags may
+take another only while the spare count is positive, and a function that
+holds none may always take one, so the reservation holds without a search. A
+drop marks the line unwanted on the retire lane (``RET_STALE``) and leaves
+the tag outstanding until its completion, timeout or bad completion.
 
 **Read blocks.** The 64-byte blocks of the reassembly buffer are kept as one
 free bitmap per data bank in flops, each searched by find-first. Blocks are
@@ -419,7 +438,8 @@ The checker ``ebl_dma_req_chk`` asserts the following:
 * a tag is allocated only when free and covered by a reservation, the count
   of free DMA tags stays within ``NUM_TAGS``, and a retire names a live tag
 * no tag is allocated while a retire for it is on the retire lane
-* internal tags of a function never exceed four
+* internal tags of a function never exceed eight (checked again by
+  ``ebl_dma_tags_chk``)
 * a block is allocated only when free, freed once, and two blocks freed in one
   cycle lie in different banks
 * grants hit ready functions and are never given in two consecutive cycles,
@@ -427,6 +447,17 @@ The checker ``ebl_dma_req_chk`` asserts the following:
 * the request, job and write order FIFOs are never pushed when full, and the
   B queue never exceeds 256 entries
 * a cancelled descriptor gets no translation result from the next cycle on
+
+The checker ``ebl_dma_tags_chk`` asserts the following:
+
+* an internal tag is taken only from the free pool, never while live,
+  quarantined or on the retire lane
+* a take leaves the function at eight tags at most, and a prefetch take at
+  seven
+* a grant goes only to a raised request, never twice in a row, and with a tag
+  still live
+* the free internal tags never fall below the number of functions that hold
+  none, and never exceed the pool
 
 3.7 Completion reassembly buffer
 --------------------------------
@@ -441,7 +472,13 @@ and lower address. The update stage (``d``) in ``ebl_cpl_buf_tags`` applies
 the retire lane first, then lane 0, then lane 1, merging updates of one tag in
 one cycle, and forwards the last cycle's writes to the read stage. The dynamic
 state (``TAG_ACTIVE``, ``TAG_COMPLETE``, ``TAG_RETIRED``, received block map,
-error and terminating flags) is an array in flops of one entry per tag.
+error, terminating and dropped flags) is an array in flops of one entry per
+tag. The group of sixteen entries that each source writes is decoded from
+the read stage a cycle early, so the late write enables of the update stage
+drive one gate per group. A stale retire only sets the dropped flag, and a
+dropped tag is finished silently and released without quarantine when its
+terminating completion arrives. A cancel retire ends an internal tag without
+quarantine.
 Reserved status values count as UR. A function reset answers a complete chunk
 SLVERR, and a timeout of a complete tag is ignored because every tag of a
 burst expires at the same age.
@@ -462,9 +499,14 @@ waits behind the logging of a timeout.
 
 ``ebl_cpl_buf_order`` keeps the read slots in flops: per slot the ID, the
 chunk count, the finished count, an armed and an error bit, and a link to the
-next slot of its ID. A slot is ready when its chunks are all finished. A round
-robin over ready, armed slots at the head of their ID's list picks one a
-cycle, and the picked slot leaves its list in the next cycle.
+next slot of its ID. A slot is ready when its chunks are all finished. Slots
+are drained in rounds. A round takes every ready, armed slot when it begins,
+and a round robin picks one of its slots that is at the head of its ID's list
+each cycle. The round ends when none of its slots can go. A new round then
+takes the ready slots again, so a ready slot never waits for one that became
+ready after its round began, which gives the drain bound of the Eboli-HIF Host
+Interface Specification, section 11.1. The picked slot leaves its list in the
+next cycle.
 
 ``ebl_cpl_buf_drain`` takes picked slots into a four-entry slot FIFO, walks
 the slot's tags in chunk order through the first-tag and next-tag link RAMs
@@ -482,6 +524,8 @@ the walker or the invalidation unit by the tag's destination.
 The checker ``ebl_cpl_buf_chk`` asserts the following:
 
 * the lanes hold while refused, and R holds while refused
+* the lanes are refused only while a bank write queue is near full or the
+  RAMs start up, never for error logging
 * no bank write queue and no R FIFO is pushed when full
 * a block is queued and written once per allocation, the two blocks of a
   piece lie in different banks, and the two blocks of a beat are read from
@@ -730,13 +774,13 @@ The RAMs of the default build are listed below with their tiles.
 RAM                             Words x bits             Ports  Tiles
 ==============================  =======================  =====  ================================
 Read data banks (8)             256 x 512 each           1RW    16 of 256 x 256
-Lane tag contexts (2)           576 x 121 each           1R1W   36 of 64 x 64
-Retire tag context              576 x 16                 1R1W   9 of 64 x 64
+Lane tag contexts (2)           640 x 121 each           1R1W   20 of 128 x 64
+Retire tag context              640 x 16                 1R1W   5 of 128 x 64
 Drain slot information          256 x 22                 1R1W   2 of 128 x 64
 Drain next-tag links            512 x 9                  1R1W   4 of 128 x 64
 Drain tag contexts              512 x 111                1R1W   8 of 128 x 64
 Drain first-tag links           256 x 9                  1R1W   flops
-Internal lines (2)              64 x 512 each            1R1W   16 of 64 x 64
+Internal lines (2)              128 x 512 each           1R1W   16 of 128 x 64
 Descriptor head                 256 x 84                 1R1W   4 of 128 x 64
 Descriptor write information    256 x 24                 1R1W   2 of 128 x 64
 Translation results (2)         256 x 45 each            1R1W   4 of 128 x 64

@@ -151,10 +151,10 @@ The cases of the second reading are listed below. All six held for the plan.
      - High
      - A VF whose PASID table reads end in UR quarantines all 64 internal tags
        for 2T and stops every function's walks.
-     - At most four internal tags per function, quarantined ones counted, and
-       no quarantine for a tag whose terminating completion has arrived. The
-       reservation of one tag for every other function is not built.
-     - ``test_int_tag_cap``
+     - At most eight internal tags per function, quarantined ones counted,
+       no quarantine for a tag whose terminating completion has arrived, and
+       one free tag kept for every function that holds none.
+     - ``test_int_tag_cap``, ``test_itag_reserve``, ``itags_unit``
    * - S4
      - High
      - A function at its write-line quota holds WREADY low, so every other
@@ -178,3 +178,44 @@ The cases of the second reading are listed below. All six held for the plan.
      - The gate opens when one TLP fits, and further picks of the class wait
        until that TLP has been charged.
      - ``tx_arb_credit`` (single-TLP credit phases)
+
+4 Review of the read path and translation supply
+================================================
+
+The revised read path, translation supply and window reads were reviewed
+once more in the same way. The findings on the internal tags are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - No.
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R14
+     - High
+     - Four routine INV_PASID commands land on the two walks in flight of a
+       function. Each stale tag is quarantined for 2T and counts against the
+       function's cap, so it can start no walk, prefetch or ring read for 2T,
+       and every miss of the function ends in SLVERR with no error present.
+     - A stale walk keeps its tag until the terminating completion arrives,
+       discards the line and frees the tag without quarantine. Only a
+       timeout, a bad completion, FLR, link down and ``rst_n`` quarantine.
+       Tags quarantined by FLR count against the function's own cap and leave
+       quarantine within 17 ticks of ``flr_done``.
+     - ``cpl_buf_unit`` (drops followed by a completion, a timeout or a bad
+       completion), ``test_itag_flr_in_grant_window``,
+       ``test_itag_pool_vf63``
+   * - R16
+     - High
+     - With 64 functions and 64 internal tags, and one tag kept for each
+       function that holds none, a function holding one tag can never take a
+       second, so a translation stream with one tag reaches about 31% of its
+       target.
+     - The pool holds the larger of 64 and twice the number of functions,
+       rounded up to a power of two (128 at 63 VFs), with eight tags per
+       function and seven for prefetches.
+     - ``test_itag_pool_vf63``, ``itags_unit``, ``test_itag_reserve``

@@ -51,8 +51,8 @@ The fixed sizes are given in the next table.
 ==========================  =======  ==========================================
 Item                        Value    Note
 ==========================  =======  ==========================================
-Internal tags               64       Tags ``NUM_TAGS`` to ``NUM_TAGS+63``
-Internal tags per function  4        Quarantined tags are counted
+Internal tags               P        Tags ``NUM_TAGS`` to ``NUM_TAGS+P-1`` (section 11.3)
+Internal tags per function  8        Quarantined tags are counted, 7 for prefetches
 DMA descriptors             256      Shared by reads and writes of all functions
 Read order slots            256
 Write order slots           256
@@ -252,7 +252,7 @@ stays low until the MSI-X tables are initialized (1,024 cycles in the default
 build). ``rx_ready`` rises one cycle after reset, and a host request to a
 register or table that is still being initialized waits inside the block
 until it can be served. After reset every
-DMA and internal tag is quarantined (section 12), and ``s_axi_arready`` and
+DMA and internal tag is quarantined (section 11), and ``s_axi_arready`` and
 ``s_axi_awready`` stay low until that quarantine ends. A transfer offered in
 the first cycle after these conditions end is accepted.
 
@@ -780,18 +780,87 @@ Every accepted AXI request is stamped with the tick count at acceptance, and
 every tag with its issue tick. A DMA read tag times out eight ticks after its
 request's acceptance, so its request gets SLVERR between 7T/8 and T after
 acceptance. A request still queued at the head of its function when it is
-eight ticks old is answered SLVERR then. Every accepted request is answered
-within T plus 1,000 cycles. A table or ring read times out eight ticks after
-its issue.
+eight ticks old is answered SLVERR then. Every accepted read gets its last R
+beat within T plus the drain bound D of section 11.1, and every accepted write
+its B response within T plus 1,000 cycles. A table or ring read times out
+eight ticks after its issue.
 
-A tag retired before its terminating completion has arrived (timeout, FLR,
-link down, a stale walk) is quarantined until seventeen ticks after its issue,
-which is at least 2T. The terminating completion is the one that completes the
-request's byte count or carries UR or CA status. A tag retired after its
-terminating completion, including one retired by a bad completion that was
-terminating, is not quarantined. A completion for a quarantined tag is
-unexpected. The link partner must never return a completion more than 2T after
-the request was issued.
+A tag retired before its terminating completion has arrived (timeout, a bad
+completion, FLR, link down or ``rst_n``) is quarantined until seventeen ticks
+after its issue, which is at least 2T. The terminating completion is the one
+that completes the request's byte count or carries UR or CA status. A tag
+retired after its terminating completion, including one retired by a bad
+completion that was terminating, is not quarantined. A completion for a
+quarantined tag is unexpected. The link partner must never return a
+completion more than 2T after the request was issued.
+
+11.1 Drain bound
+----------------
+
+The drain bound D is the longest time from a read's deadline (eight ticks
+after its acceptance) to its last R beat, provided the engine accepts R in
+every cycle. It is the sum of the terms below, where P is the internal tag
+pool (section 11.3), B = ``RDBUF_BYTES``/64 is the number of buffer blocks
+and S = 256 is the number of read slots, so D = ``NUM_TAGS`` + P + B + 3S + 32.
+
+==========  ==================================  ==========================================================
+Term        Cycles                              Cause
+==========  ==================================  ==========================================================
+Retirement  ``NUM_TAGS`` + P                    The retire lane ends one tag a cycle, and every tag that
+                                                expired by the deadline is ahead of the read at most once
+Drain       B + 3S                              Two drain rounds of at most the whole buffer, two blocks
+                                                a beat, plus up to 1.5 cycles per read for a partial beat
+                                                and the fetch of its first chunk
+Pipeline    32                                  Retire lane, completion checks, order lists, chunk fetch
+                                                and R queue
+==========  ==================================  ==========================================================
+
+The drain serves ready reads in rounds. A round holds every read whose chunks
+had all completed or been retired when the round began, and sends each of
+them as it reaches the head of its ID. The next round begins when none of
+them can go. A read that is ready therefore waits only for the rest of the
+round under way and for the reads of its own round, and every read ahead of
+it on its ID is ready by then because it was accepted earlier.
+
+The resulting bounds are given below.
+
+=========================================  =========  ==============
+Build                                      P          D (cycles)
+=========================================  =========  ==============
+Default, 63 VFs, 32 or 128 TLB entries     128        3,488
+0 VFs                                      64         3,424
+128 tags, 32 KB buffer                     128        1,568
+=========================================  =========  ==============
+
+A burst answered SLVERR whole at its function's queue head, without any tag
+(section 7.1), holds no block but takes one cycle per beat, so each such
+burst sent ahead of the read adds at most 33 cycles to D.
+
+11.2 Function reset
+-------------------
+
+Internal tags quarantined by a function reset stay counted against the
+function's own cap until their quarantine ends. They all leave quarantine
+within seventeen ticks of ``flr_done``, well inside the 100 ms that software
+waits after a function-level reset, and the function's table reads are
+issued again from then on.
+
+11.3 Internal tags
+------------------
+
+Table walks and command-ring reads use internal tags from a pool of P tags
+numbered from ``NUM_TAGS``. P is the larger of 64 and twice the number of
+functions, rounded up to a power of two, so it is 64 with 0 VFs and 128 in
+every other shipped build. A function holds at most eight internal tags,
+quarantined ones included, and a prefetch read is issued only while the
+function holds fewer than seven, so a demand walk never waits for the
+function's own prefetches. One free tag is kept for every function that
+holds none, so no set of functions can hold the whole pool.
+
+A walk made stale by an invalidation keeps its tag until the tag's
+terminating completion arrives. The line is then discarded and the tag is
+freed without quarantine. If the stale read times out or its completion is
+bad instead, the tag is quarantined as in section 11.
 
 12 Ordering
 ===========

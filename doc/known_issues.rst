@@ -87,10 +87,6 @@ The sign-off steps below are not part of this delivery.
 
 These are known limits of the design that no test fails on yet.
 
-* The internal tag pool has 64 tags and each function may hold four, so
-  sixteen functions whose table reads all time out can hold the whole pool
-  in quarantine for up to 2T. The protocol model's reservation rule, which
-  keeps one tag for every function that holds none, is not built.
 * The reset quarantine counts with the completion timeout programmed after
   the reset. It protects against late completions only if software programs
   a timeout at least as long as the one in use before the reset.
@@ -99,17 +95,8 @@ These are known limits of the design that no test fails on yet.
   ERR_LOST.
 * Window reads are served one at a time, so a slow GPU register read delays
   every function's later non-posted host requests.
-* A function's own table prefetches can hold all four of its internal tags
-  and delay its demand walk by up to one round trip.
-* With the buffer full of ready bursts, a timed-out burst could wait more
-  than 1,000 cycles for the drain. No test shows this.
 * ``ebl_walker_slots.sv`` holds about 685 lines of logic, over the 600-line
   guide.
-* The internal tag manager grants a tag two cycles after taking a request
-  without checking that the request is still raised, which the contract of
-  the internal tags forbids. The walker withdraws a request when its function
-  enters reset, so such a grant would be orphaned until the reset sweep
-  retires it. No test reaches it.
 * A table read that times out before it is sent now ends its walk with a
   fault, but no test makes a table read wait that long.
 * Scattered cold misses are slow: after a function reset, 48 misses 2 MB
@@ -118,3 +105,10 @@ These are known limits of the design that no test fails on yet.
 * The DMA requester's error-event port stays idle, because completion
   timeouts are logged by the buffer, which knows whether a tag's data has
   arrived.
+* Each burst answered SLVERR whole without any tag that is drained ahead of a
+  read adds up to 33 cycles to the read's drain bound (Eboli-HIF Host
+  Interface Specification, section 11.1), because such a burst holds no
+  buffer block but takes one cycle per beat.
+* The invalidation unit keeps a ring read request raised while its function
+  is held off by the internal pool reservation, so the ring reads of other
+  functions wait until a tag of the pool is freed, at most 17 ticks.

@@ -180,25 +180,42 @@ the other epoch is in flight.
 ===================================================
 
 The walker and the invalidation unit request a tag with the function and the
-64-byte line address. ``gnt`` pulses with the tag once its static context is
-written, and only in a cycle where ``req_valid`` is high. A request may be
-withdrawn when ``func_full`` or ``quiesce`` rises for its function. ``func_full[f]`` is set while *f* holds ``INT_TAG_CAP`` internal tags,
-quarantined ones included, and no request for *f* is made then. A request
-with ``req_prefetch`` set is a prefetch read. It is made only while
-``func_pf_full[f]`` is low, which is set one tag below the cap, so a demand
-walk of *f* always finds a tag that prefetches cannot take. A tag taken
-but not yet granted is not counted in ``func_full``, and the manager holds
-back a request at the cap itself. The user sends
-the read through its own transmit source with the granted tag and a length of
-16 DWs. Each granted tag is answered by exactly one ``ebl_icpl_if`` pulse with
-the line (byte *i* in ``data[8*i +: 8]``) or an error status, unless the user
-has dropped it first. A dropped tag is retired and gets no answer. A drop of a tag that
-is answered in the same cycle, or was already released, is ignored. Because a
+64-byte line address. The manager takes a request when a tag is free and the
+function is below its cap, and ``gnt`` pulses with the tag two cycles later,
+once its static context is written. ``gnt`` is given only in a cycle where
+``req_valid`` is high and only if it stayed high since the take. A request
+withdrawn in between gets no grant, and its tag is cancelled on the retire
+lane (``RET_CANCEL``) and returns to the pool without quarantine, because no
+read was sent with it. A request may be withdrawn when ``func_full`` or
+``quiesce`` rises for its function.
+
+``func_full[f]`` is set while *f* holds eight internal tags
+(``INT_TAG_CAP``), quarantined ones included, and ``func_pf_full[f]`` while
+it holds seven (``INT_TAG_PF_CAP``). A request with ``req_prefetch`` set is
+made only while ``func_pf_full[f]`` is low, so a demand walk of *f* always
+finds a tag that prefetches cannot take. Both flags are also set while *f*
+holds at least one tag and the pool has no tag to spare, because one free
+tag is kept for every function that holds none. A tag taken but not yet
+granted is not counted in either flag, and the manager holds back a request
+at the cap or the reservation itself.
+
+The user sends the read through its own transmit source with the granted tag
+and a length of 16 DWs. Each granted tag is answered by exactly one
+``ebl_icpl_if`` pulse with the line (byte *i* in ``data[8*i +: 8]``) or an
+error status, unless the user has dropped it first. A tag retired by timeout
+is answered ``ICPL_TIMEOUT`` and one retired by a function reset
+``ICPL_FLUSH``.
+
+A drop tells the manager that the line is no longer wanted. It does not end
+the tag. The manager passes it to the buffer on the retire lane
+(``RET_STALE``), the tag stays outstanding, and its terminating completion is
+still taken and checked. The tag then gets no answer and is released without
+quarantine. A dropped tag that times out or gets a bad completion is
+released with quarantine, also without an answer. A drop of a tag that is
+answered in the same cycle, or was already released, is ignored. Because a
 drop reaches the buffer a few cycles late, the user also ignores an answer
-for a tag it has dropped. The buffer
-returns internal tags on ``release`` like DMA tags. A tag
-retired by timeout is answered ``ICPL_TIMEOUT`` and one retired by a function
-reset ``ICPL_FLUSH``.
+for a tag it has dropped. The buffer returns internal tags on ``release``
+like DMA tags.
 
 13 Read contexts (``ebl_rdctx_if``)
 ===================================
@@ -213,9 +230,10 @@ in that order. Internal context writes may come between them. Consecutive
 blocks of a chunk are in consecutive banks (bank is block number modulo 8). ``arm`` follows
 the last context write of a slot and gives its chunk count, or, with
 ``arm_error``, answers the whole slot SLVERR without any tag. ``retire`` ends
-one tag with the given reason, and the buffer answers its chunk SLVERR. A
-retire of a tag that the buffer releases in the same cycle, or has released,
-is ignored. A timeout retire of a tag whose terminating completion has
+one tag with the given reason, and the buffer answers its chunk SLVERR.
+``RET_STALE`` and ``RET_CANCEL`` are used for internal tags only and are
+described in section 12. A retire of a tag that the buffer releases in the
+same cycle, or has released, is ignored. A timeout retire of a tag whose terminating completion has
 arrived is ignored and logs nothing, while a function-reset retire still
 answers that chunk SLVERR. The buffer raises the completion-timeout event
 on its own logger port (``err_tmo``) when a timeout retire ends a tag that
@@ -223,7 +241,8 @@ is still waiting. The
 buffer returns a tag on ``release`` when its context is no longer needed, with
 ``release_quarantine`` set if the tag was retired before its terminating
 completion (the one that completed its byte count, or one with UR or CA
-status) arrived. Blocks return on ``free`` and slots on ``slot_free`` after the
+status) arrived, except for a cancelled tag. Blocks return on ``free`` and
+slots on ``slot_free`` after the
 last R beat of the slot.
 
 14 Faults and write order (``ebl_fault_if``, ``ebl_wr_order_if``)

@@ -19,8 +19,9 @@ module ebl_cpl_buf_tb
   localparam int WATCHDOG = 400000;
   localparam int QUARANTINE_CYCLES = 300;
 
-  // drain bound of the specification, from the retire of a read's last
-  // chunk to its last R beat, with R accepted every cycle
+  // drain and pipeline terms of the specification's drain bound, from the
+  // retire of a read's last chunk to its last R beat with R accepted every
+  // cycle, the retirement term being the testbench's own retire queue
   localparam int DRAIN_LATENCY = 32;
   localparam int DRAIN_BOUND = BLK_NUM + 3 * RD_SLOTS + DRAIN_LATENCY;
 
