@@ -56,7 +56,10 @@ module ebl_cpl_buf_order
   // ==========================================================================
 
   logic [RD_SLOTS-1:0]               pick_req;
+  // the index is enough, the one-hot grant is left unused
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [RD_SLOTS-1:0]               pick_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                              pick_found;
   logic [  SLOT_W-1:0]               pick_idx;
   logic                              pick_take;
@@ -78,11 +81,19 @@ module ebl_cpl_buf_order
   assign round_over = (round_left == '0);
   assign pick_req   = (round_over ? eligible : round_left) & {RD_SLOTS{pick_ready}};
 
+  // A new round also holds the slot picked as it begins, which is harmless
+  // because that slot is no longer a head from the next cycle. A slot opened
+  // again leaves the round.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       round_q <= '0;
-    end else if (pick_take) begin
-      round_q <= (round_over ? (ready_q & slot_armed) : round_q) & ~pick_gnt;
+    end else begin
+      if (round_over && pick_ready && eligible != '0) begin
+        round_q <= ready_q & slot_armed;
+      end
+      if (open_valid) begin
+        round_q[open_slot] <= 1'b0;
+      end
     end
   end
 
