@@ -67,10 +67,12 @@ module ebl_cpl_buf_order
   logic [RD_SLOTS-1:0]               round_q;
   logic [RD_SLOTS-1:0]               round_left;
   logic                              round_over;
+  logic                              round_start;
+  logic                              round_idle_q;
 
   // ready_q is a cycle old. The head bit masks a slot picked last cycle and
   // the armed bit one opened again last cycle.
-  assign eligible   = ready_q & slot_head & slot_armed;
+  assign eligible = ready_q & slot_head & slot_armed;
 
   // A round holds every slot that was ready when it began, heads or not, and
   // it serves them as they reach the head of their ID. It ends when none of
@@ -79,17 +81,27 @@ module ebl_cpl_buf_order
   // round, never for a slot that became ready after its round began.
   assign round_left = round_q & eligible;
   assign round_over = (round_left == '0);
-  assign pick_req   = (round_over ? eligible : round_left) & {RD_SLOTS{pick_ready}};
+  assign round_start = round_over && pick_ready && (eligible != '0);
+
+  // The pick looks only at whether the last cycle left no round, so the
+  // round's end stays off the arbiter. A round that ends while another
+  // starts costs one cycle without a pick.
+  assign pick_req = eligible & (round_idle_q ? '1 : round_q) & {RD_SLOTS{pick_ready}};
 
   // A new round also holds the slot picked as it begins, which is harmless
-  // because that slot is no longer a head from the next cycle. A slot opened
-  // again leaves the round.
+  // because that slot is no longer a head from the next cycle. A round that
+  // ends with no successor is emptied, and a slot opened again leaves the
+  // round.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      round_q <= '0;
+      round_q      <= '0;
+      round_idle_q <= 1'b1;
     end else begin
-      if (round_over && pick_ready && eligible != '0) begin
+      round_idle_q <= round_over && !round_start;
+      if (round_start) begin
         round_q <= ready_q & slot_armed;
+      end else if (round_over) begin
+        round_q <= '0;
       end
       if (open_valid) begin
         round_q[open_slot] <= 1'b0;
