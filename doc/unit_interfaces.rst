@@ -186,8 +186,9 @@ once its static context is written. ``gnt`` is given only in a cycle where
 ``req_valid`` is high and only if it stayed high since the take. A request
 withdrawn in between gets no grant, and its tag is cancelled on the retire
 lane (``RET_CANCEL``) and returns to the pool without quarantine, because no
-read was sent with it. A request may be withdrawn when ``func_full`` or
-``quiesce`` rises for its function.
+read was sent with it. A taken tag that a function reset retires before its
+grant is not granted either. A request may be withdrawn when ``func_full``
+or ``quiesce`` rises for its function.
 
 ``func_full[f]`` is set while *f* holds eight internal tags
 (``INT_TAG_CAP``), quarantined ones included, and ``func_pf_full[f]`` while
@@ -214,8 +215,9 @@ quarantine. A dropped tag that times out or gets a bad completion is
 released with quarantine, also without an answer. A drop of a tag that is
 answered in the same cycle, or was already released, is ignored. Because a
 drop reaches the buffer a few cycles late, the user also ignores an answer
-for a tag it has dropped. The buffer returns internal tags on ``release``
-like DMA tags.
+for a tag it has dropped. A user may instead keep a tag whose line it no
+longer wants and ignore its answer, as the walker does for a stale walk. The
+buffer returns internal tags on ``release`` like DMA tags.
 
 13 Read contexts (``ebl_rdctx_if``)
 ===================================
