@@ -155,11 +155,18 @@ module ebl_cpl_buf_tags
   assign drain_quarantine = (drain_state == TAG_RETIRED) && !drain_term;
 
   // ==========================================================================
-  // Forwarding of the last cycle's writes
+  // Forwarding of the last two cycles' writes
   // ==========================================================================
 
+  // A completion or retire write is registered and applied to the state a
+  // cycle after it is decided, to keep the decision off the fan-out into
+  // every entry. The read stage therefore misses the writes of the last two
+  // cycles, and both are forwarded.
   logic     [SOURCES-1:0]                last_we;
+  logic     [SOURCES-1:0][CTX_IDX_W-1:0] last_tag;
   tag_dyn_t [SOURCES-1:0]                last_val;
+  logic     [SOURCES-1:0]                prev_we;
+  tag_dyn_t [SOURCES-1:0]                prev_val;
   logic     [   SEGS-1:0]                last_release;
   logic                                  last_ctx;
 
@@ -183,13 +190,20 @@ module ebl_cpl_buf_tags
   end
 
   // The tag compares of every forward are registered from the read stage,
-  // so only the write enables of the last cycle are left on the path.
+  // so only the write enables of the last cycles are left on the path.
   function automatic tag_dyn_t forward(
-      input tag_dyn_t stored, input logic [SOURCES-1:0] we, input logic [SOURCES-1:0] we_hit,
-      input tag_dyn_t [SOURCES-1:0] we_val, input logic [SEGS-1:0] rel,
-      input logic [SEGS-1:0] rel_hit, input logic alloc, input logic alloc_hit);
+      input tag_dyn_t stored, input logic [SOURCES-1:0] old_we, input logic [SOURCES-1:0] old_hit,
+      input tag_dyn_t [SOURCES-1:0] old_val, input logic [SOURCES-1:0] we,
+      input logic [SOURCES-1:0] we_hit, input tag_dyn_t [SOURCES-1:0] we_val,
+      input logic [SEGS-1:0] rel, input logic [SEGS-1:0] rel_hit, input logic alloc,
+      input logic alloc_hit);
     tag_dyn_t value;
     value = stored;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (old_we[s] && old_hit[s]) begin
+        value = old_val[s];
+      end
+    end
     for (int s = 0; s < SOURCES; s++) begin
       if (we[s] && we_hit[s]) begin
         value = we_val[s];
@@ -211,11 +225,13 @@ module ebl_cpl_buf_tags
   tag_dyn_t [SOURCES-1:0]                src_val;
 
   // tag matches, one stage early
+  logic     [   SEGS-1:0][  SOURCES-1:0] lane_old_hit;
   logic     [   SEGS-1:0][  SOURCES-1:0] lane_we_hit;
   logic     [   SEGS-1:0][     SEGS-1:0] lane_rel_hit;
   logic     [   SEGS-1:0]                lane_ctx_hit;
   logic     [   SEGS-1:0]                lane_ret_hit;
   logic     [   SEGS-1:0][     SEGS-1:0] lane_pair_hit;
+  logic     [SOURCES-1:0]                ret_old_hit;
   logic     [SOURCES-1:0]                ret_we_hit;
   logic     [   SEGS-1:0]                ret_rel_hit;
   logic                                  ret_ctx_hit;
@@ -223,7 +239,8 @@ module ebl_cpl_buf_tags
   always_ff @(posedge clk) begin
     for (int l = 0; l < SEGS; l++) begin
       for (int s = 0; s < SOURCES; s++) begin
-        lane_we_hit[l][s] <= (src_tag[s] == read_tag[l]);
+        lane_old_hit[l][s] <= (last_tag[s] == read_tag[l]);
+        lane_we_hit[l][s]  <= (src_tag[s] == read_tag[l]);
       end
       for (int r = 0; r < SEGS; r++) begin
         lane_rel_hit[l][r]  <= (release_tag_q[r] == read_tag[l]);
@@ -233,7 +250,8 @@ module ebl_cpl_buf_tags
       lane_ret_hit[l] <= (read_retire_tag == read_tag[l]);
     end
     for (int s = 0; s < SOURCES; s++) begin
-      ret_we_hit[s] <= (src_tag[s] == read_retire_tag);
+      ret_old_hit[s] <= (last_tag[s] == read_retire_tag);
+      ret_we_hit[s]  <= (src_tag[s] == read_retire_tag);
     end
     for (int r = 0; r < SEGS; r++) begin
       ret_rel_hit[r] <= (release_tag_q[r] == read_retire_tag);
@@ -252,8 +270,19 @@ module ebl_cpl_buf_tags
   ebl_icpl_status_e ret_status;
 
   always_comb begin
-    ret_cur = forward(rc_dyn, last_we, ret_we_hit, last_val, last_release, ret_rel_hit, last_ctx,
-                      ret_ctx_hit);
+    ret_cur = forward(
+      rc_dyn,
+      prev_we,
+      ret_old_hit,
+      prev_val,
+      last_we,
+      ret_we_hit,
+      last_val,
+      last_release,
+      ret_rel_hit,
+      last_ctx,
+      ret_ctx_hit
+    );
     ret_new = ret_cur;
     ret_we = 1'b0;
     ret_done = 1'b0;
@@ -318,6 +347,9 @@ module ebl_cpl_buf_tags
       // same-tag merge with the sources already applied this cycle
       lane_cur[l] = forward(
         c_dyn[l],
+        prev_we,
+        lane_old_hit[l],
+        prev_val,
         last_we,
         lane_we_hit[l],
         last_val,
@@ -467,9 +499,10 @@ module ebl_cpl_buf_tags
   end
 
   // The group of sixteen tags that each source writes is decoded from the
-  // read stage a cycle early, so the late write enables fan out to one gate
-  // per group instead of to every entry.
+  // read stage two cycles ahead, so each write enable drives one gate per
+  // group instead of every entry.
   logic [SOURCES-1:0][GROUPS-1:0] src_group;
+  logic [SOURCES-1:0][GROUPS-1:0] last_group;
   logic [SOURCES-1:0][GROUPS-1:0] group_we;
 
   always_ff @(posedge clk) begin
@@ -479,16 +512,19 @@ module ebl_cpl_buf_tags
         src_group[l+1][g] <= (32'(read_tag[l] >> GROUP_SHIFT) == g);
       end
     end
+    last_group <= src_group;
   end
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
-      group_we[s] = src_group[s] & {GROUPS{src_we[s]}};
+      group_we[s] = last_group[s] & {GROUPS{last_we[s]}};
     end
   end
 
-  // A new allocation wins over a release, and both over completions, whose
-  // later source already holds the merged value. Every entry decodes its own
+  // A new allocation wins over a release, and both over the registered
+  // completion and retire writes, whose later source already holds the
+  // merged value. A retire write that lands just after its tag's release
+  // leaves a state that is not active, which the next allocation replaces. Every entry decodes its own
   // write enables, so the state stays a flop array and never a memory.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -500,8 +536,8 @@ module ebl_cpl_buf_tags
         tag_dyn_t value;
         value = dyn_q[t];
         for (int s = 0; s < SOURCES; s++) begin
-          if (group_we[s][t>>GROUP_SHIFT] && src_tag[s][GROUP_SHIFT-1:0] == GROUP_SHIFT'(t)) begin
-            value = src_val[s];
+          if (group_we[s][t>>GROUP_SHIFT] && last_tag[s][GROUP_SHIFT-1:0] == GROUP_SHIFT'(t)) begin
+            value = last_val[s];
           end
         end
         for (int l = 0; l < SEGS; l++) begin
@@ -520,17 +556,21 @@ module ebl_cpl_buf_tags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_we      <= '0;
+      prev_we      <= '0;
       last_release <= '0;
       last_ctx     <= 1'b0;
     end else begin
       last_we      <= src_we;
+      prev_we      <= last_we;
       last_release <= release_q;
       last_ctx     <= ctx_valid;
     end
   end
 
   always_ff @(posedge clk) begin
+    last_tag <= src_tag;
     last_val <= src_val;
+    prev_val <= last_val;
   end
 
   // ==========================================================================
