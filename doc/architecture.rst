@@ -470,12 +470,13 @@ The check stage (``c``) checks the header against the request in
 ``ebl_cpl_buf_check`` and places the completion in the request by byte count
 and lower address. The update stage (``d``) in ``ebl_cpl_buf_tags`` applies
 the retire lane first, then lane 0, then lane 1, merging updates of one tag in
-one cycle, and forwards the last cycle's writes to the read stage. The dynamic
+one cycle. Its writes are registered and applied to the state a cycle later,
+so the writes of the last two cycles are forwarded to the read stage. The dynamic
 state (``TAG_ACTIVE``, ``TAG_COMPLETE``, ``TAG_RETIRED``, received block map,
 error, terminating and dropped flags) is an array in flops of one entry per
 tag. The group of sixteen entries that each source writes is decoded from
-the read stage a cycle early, so the late write enables of the update stage
-drive one gate per group. A stale retire only sets the dropped flag, and a
+the read stage ahead of the write, so a write enable drives one gate per
+group. A stale retire only sets the dropped flag, and a
 dropped tag is finished silently and released without quarantine when its
 terminating completion arrives. A cancel retire ends an internal tag without
 quarantine.
