@@ -6,6 +6,7 @@ module ebl_cpl_buf_chk
   import ebl_pkg::*;
 #(
     parameter int NUM_TAGS    = 512,
+    parameter int CTX_DEPTH   = NUM_TAGS + INT_TAGS,
     parameter int RDBUF_BYTES = 131072,
     parameter int BLK_ID_W    = 11,
     parameter int BLK_NUM     = RDBUF_BYTES / BLK_BYTES,
@@ -17,6 +18,8 @@ module ebl_cpl_buf_chk
 
     // completion lanes
     input logic                               lane_ready,
+    input logic                               bank_room,
+    input logic                               bank_running,
     input logic         [SEGS-1:0]            lane_valid,
     input logic         [SEGS-1:0]            lane_first,
     input logic         [SEGS-1:0]            lane_last,
@@ -64,7 +67,6 @@ module ebl_cpl_buf_chk
     input logic [BLK_NUM-1:0]                             blk_written
 );
 
-  localparam int CTX_DEPTH = NUM_TAGS + INT_TAGS;
   localparam int CTX_IDX_W = $clog2(CTX_DEPTH);
   localparam int BANK_W = $clog2(BANKS);
 
@@ -83,6 +85,11 @@ module ebl_cpl_buf_chk
       lane_data
   ))
   else $error("completion lanes changed while held");
+
+  // only a bank write queue near full, or the RAMs starting up, hold the link
+  lane_ready_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_ready == (bank_room && bank_running))
+  else $error("completion lanes held for a reason other than the bank write queues");
 
   r_hold :
   assert property (@(posedge clk) disable iff (!rst_n) (rvalid && !rready) |=> rvalid && $stable(
@@ -295,12 +302,15 @@ endmodule
 
 bind ebl_cpl_buf ebl_cpl_buf_chk #(
     .NUM_TAGS   (NUM_TAGS),
+    .CTX_DEPTH  (CTX_DEPTH),
     .RDBUF_BYTES(RDBUF_BYTES),
     .BLK_ID_W   (BLK_ID_W)
 ) u_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .lane_ready      (lane_ready),
+    .bank_room       (u_bank.room),
+    .bank_running    (u_bank.running),
     .lane_valid      (cpl.valid),
     .lane_first      (cpl.first),
     .lane_last       (cpl.last),

@@ -10,7 +10,7 @@ module ebl_cpl_buf_tags
     parameter int CTX_DEPTH = NUM_TAGS + INT_TAGS,
     parameter int CTX_IDX_W = $clog2(CTX_DEPTH),
     parameter int DMA_IDX_W = $clog2(NUM_TAGS),
-    parameter int ITAG_W    = $clog2(INT_TAGS)
+    parameter int ITAG_W    = $clog2(CTX_DEPTH - NUM_TAGS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -94,6 +94,8 @@ module ebl_cpl_buf_tags
 
   localparam int SOURCES = SEGS + 1;
   localparam int SRC_RETIRE = 0;
+  localparam int GROUP_SHIFT = 4;
+  localparam int GROUPS = (CTX_DEPTH + (1 << GROUP_SHIFT) - 1) >> GROUP_SHIFT;
 
   typedef enum logic [1:0] {
     TAG_FREE     = 2'd0,
@@ -107,9 +109,16 @@ module ebl_cpl_buf_tags
     logic [CHUNK_MAX_BLKS-1:0] recv;
     logic                      err;
     logic                      term;
+    logic                      drop;
   } tag_dyn_t;
 
-  localparam tag_dyn_t DYN_FRESH = '{state: TAG_ACTIVE, recv: '0, err: 1'b0, term: 1'b0};
+  localparam tag_dyn_t DYN_FRESH = '{
+      state: TAG_ACTIVE,
+      recv: '0,
+      err: 1'b0,
+      term: 1'b0,
+      drop: 1'b0
+  };
 
   // ==========================================================================
   // Dynamic state and its read stage
@@ -146,11 +155,18 @@ module ebl_cpl_buf_tags
   assign drain_quarantine = (drain_state == TAG_RETIRED) && !drain_term;
 
   // ==========================================================================
-  // Forwarding of the last cycle's writes
+  // Forwarding of the last two cycles' writes
   // ==========================================================================
 
+  // A completion or retire write is registered and applied to the state a
+  // cycle after it is decided, to keep the decision off the fan-out into
+  // every entry. The read stage therefore misses the writes of the last two
+  // cycles, and both are forwarded.
   logic     [SOURCES-1:0]                last_we;
+  logic     [SOURCES-1:0][CTX_IDX_W-1:0] last_tag;
   tag_dyn_t [SOURCES-1:0]                last_val;
+  logic     [SOURCES-1:0]                prev_we;
+  tag_dyn_t [SOURCES-1:0]                prev_val;
   logic     [   SEGS-1:0]                last_release;
   logic                                  last_ctx;
 
@@ -174,13 +190,20 @@ module ebl_cpl_buf_tags
   end
 
   // The tag compares of every forward are registered from the read stage,
-  // so only the write enables of the last cycle are left on the path.
+  // so only the write enables of the last cycles are left on the path.
   function automatic tag_dyn_t forward(
-      input tag_dyn_t stored, input logic [SOURCES-1:0] we, input logic [SOURCES-1:0] we_hit,
-      input tag_dyn_t [SOURCES-1:0] we_val, input logic [SEGS-1:0] rel,
-      input logic [SEGS-1:0] rel_hit, input logic alloc, input logic alloc_hit);
+      input tag_dyn_t stored, input logic [SOURCES-1:0] old_we, input logic [SOURCES-1:0] old_hit,
+      input tag_dyn_t [SOURCES-1:0] old_val, input logic [SOURCES-1:0] we,
+      input logic [SOURCES-1:0] we_hit, input tag_dyn_t [SOURCES-1:0] we_val,
+      input logic [SEGS-1:0] rel, input logic [SEGS-1:0] rel_hit, input logic alloc,
+      input logic alloc_hit);
     tag_dyn_t value;
     value = stored;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (old_we[s] && old_hit[s]) begin
+        value = old_val[s];
+      end
+    end
     for (int s = 0; s < SOURCES; s++) begin
       if (we[s] && we_hit[s]) begin
         value = we_val[s];
@@ -202,11 +225,13 @@ module ebl_cpl_buf_tags
   tag_dyn_t [SOURCES-1:0]                src_val;
 
   // tag matches, one stage early
+  logic     [   SEGS-1:0][  SOURCES-1:0] lane_old_hit;
   logic     [   SEGS-1:0][  SOURCES-1:0] lane_we_hit;
   logic     [   SEGS-1:0][     SEGS-1:0] lane_rel_hit;
   logic     [   SEGS-1:0]                lane_ctx_hit;
   logic     [   SEGS-1:0]                lane_ret_hit;
   logic     [   SEGS-1:0][     SEGS-1:0] lane_pair_hit;
+  logic     [SOURCES-1:0]                ret_old_hit;
   logic     [SOURCES-1:0]                ret_we_hit;
   logic     [   SEGS-1:0]                ret_rel_hit;
   logic                                  ret_ctx_hit;
@@ -214,7 +239,8 @@ module ebl_cpl_buf_tags
   always_ff @(posedge clk) begin
     for (int l = 0; l < SEGS; l++) begin
       for (int s = 0; s < SOURCES; s++) begin
-        lane_we_hit[l][s] <= (src_tag[s] == read_tag[l]);
+        lane_old_hit[l][s] <= (last_tag[s] == read_tag[l]);
+        lane_we_hit[l][s]  <= (src_tag[s] == read_tag[l]);
       end
       for (int r = 0; r < SEGS; r++) begin
         lane_rel_hit[l][r]  <= (release_tag_q[r] == read_tag[l]);
@@ -224,7 +250,8 @@ module ebl_cpl_buf_tags
       lane_ret_hit[l] <= (read_retire_tag == read_tag[l]);
     end
     for (int s = 0; s < SOURCES; s++) begin
-      ret_we_hit[s] <= (src_tag[s] == read_retire_tag);
+      ret_old_hit[s] <= (last_tag[s] == read_retire_tag);
+      ret_we_hit[s]  <= (src_tag[s] == read_retire_tag);
     end
     for (int r = 0; r < SEGS; r++) begin
       ret_rel_hit[r] <= (release_tag_q[r] == read_retire_tag);
@@ -243,15 +270,32 @@ module ebl_cpl_buf_tags
   ebl_icpl_status_e ret_status;
 
   always_comb begin
-    ret_cur = forward(rc_dyn, last_we, ret_we_hit, last_val, last_release, ret_rel_hit, last_ctx,
-                      ret_ctx_hit);
+    ret_cur = forward(
+      rc_dyn,
+      prev_we,
+      ret_old_hit,
+      prev_val,
+      last_we,
+      ret_we_hit,
+      last_val,
+      last_release,
+      ret_rel_hit,
+      last_ctx,
+      ret_ctx_hit
+    );
     ret_new = ret_cur;
     ret_we = 1'b0;
     ret_done = 1'b0;
     if (rc_valid && rc_in_range) begin
-      if (ret_cur.state == TAG_ACTIVE) begin
+      if (ret_cur.state == TAG_ACTIVE && rc_reason == RET_STALE) begin
+        // The user no longer wants the line. The tag waits for its
+        // terminating completion and is then given back unquarantined.
+        ret_new.drop = 1'b1;
+        ret_we       = 1'b1;
+      end else if (ret_cur.state == TAG_ACTIVE) begin
         ret_new.state = TAG_RETIRED;
         ret_new.err   = 1'b1;
+        ret_new.term  = ret_cur.term || (rc_reason == RET_CANCEL);
         ret_we        = 1'b1;
         ret_done      = 1'b1;
       end else if (ret_cur.state == TAG_COMPLETE && !rc_internal && rc_reason == RET_FLR) begin
@@ -303,6 +347,9 @@ module ebl_cpl_buf_tags
       // same-tag merge with the sources already applied this cycle
       lane_cur[l] = forward(
         c_dyn[l],
+        prev_we,
+        lane_old_hit[l],
+        prev_val,
         last_we,
         lane_we_hit[l],
         last_val,
@@ -451,19 +498,46 @@ module ebl_cpl_buf_tags
     end
   end
 
-  // A new allocation wins over a release, and both over completions, whose
-  // later source already holds the merged value. Every entry decodes its own
+  // The group of sixteen tags that each source writes is decoded from the
+  // read stage two cycles ahead, so each write enable drives one gate per
+  // group instead of every entry.
+  logic [SOURCES-1:0][GROUPS-1:0] src_group;
+  logic [SOURCES-1:0][GROUPS-1:0] last_group;
+  logic [SOURCES-1:0][GROUPS-1:0] group_we;
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      src_group[SRC_RETIRE][g] <= (32'(read_retire_tag >> GROUP_SHIFT) == g);
+      for (int l = 0; l < SEGS; l++) begin
+        src_group[l+1][g] <= (32'(read_tag[l] >> GROUP_SHIFT) == g);
+      end
+    end
+    last_group <= src_group;
+  end
+
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      group_we[s] = last_group[s] & {GROUPS{last_we[s]}};
+    end
+  end
+
+  // A new allocation wins over a release, and both over the registered
+  // completion and retire writes, whose later source already holds the
+  // merged value. A retire write that lands just after its tag's release
+  // leaves a state that is not active, which the next allocation replaces. Every entry decodes its own
   // write enables, so the state stays a flop array and never a memory.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dyn_q <= '0;
+      for (int t = 0; t < CTX_DEPTH; t++) begin
+        dyn_q[t] <= '0;
+      end
     end else begin
       for (int t = 0; t < CTX_DEPTH; t++) begin
         tag_dyn_t value;
         value = dyn_q[t];
         for (int s = 0; s < SOURCES; s++) begin
-          if (src_we[s] && src_tag[s] == CTX_IDX_W'(t)) begin
-            value = src_val[s];
+          if (group_we[s][t>>GROUP_SHIFT] && last_tag[s][GROUP_SHIFT-1:0] == GROUP_SHIFT'(t)) begin
+            value = last_val[s];
           end
         end
         for (int l = 0; l < SEGS; l++) begin
@@ -482,17 +556,21 @@ module ebl_cpl_buf_tags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_we      <= '0;
+      prev_we      <= '0;
       last_release <= '0;
       last_ctx     <= 1'b0;
     end else begin
       last_we      <= src_we;
+      prev_we      <= last_we;
       last_release <= release_q;
       last_ctx     <= ctx_valid;
     end
   end
 
   always_ff @(posedge clk) begin
+    last_tag <= src_tag;
     last_val <= src_val;
+    prev_val <= last_val;
   end
 
   // ==========================================================================
@@ -529,7 +607,7 @@ module ebl_cpl_buf_tags
     d_done_slot[SRC_RETIRE]       <= rc_slot;
     d_done_itag[SRC_RETIRE]       <= rc_tag[ITAG_W-1:0];
     d_done_status[SRC_RETIRE]     <= ret_status;
-    d_done_silent[SRC_RETIRE]     <= (rc_reason == RET_STALE);
+    d_done_silent[SRC_RETIRE]     <= ret_cur.drop || (rc_reason == RET_CANCEL);
     d_done_quarantine[SRC_RETIRE] <= !ret_new.term;
     d_done_dest[SRC_RETIRE]       <= rc_dest;
     d_done_func[SRC_RETIRE]       <= rc_func;
@@ -538,7 +616,7 @@ module ebl_cpl_buf_tags
       d_done_slot[l+1]       <= c_slot[l];
       d_done_itag[l+1]       <= c_tag[l][ITAG_W-1:0];
       d_done_status[l+1]     <= lane_status[l];
-      d_done_silent[l+1]     <= 1'b0;
+      d_done_silent[l+1]     <= lane_new[l].drop;
       d_done_quarantine[l+1] <= (lane_new[l].state == TAG_RETIRED) && !lane_new[l].term;
       d_done_dest[l+1]       <= c_dest[l];
       d_done_func[l+1]       <= c_func[l];
