@@ -14,8 +14,10 @@ interface ebl_walk_if #(
   logic           [  VPN_W-1:0] req_vpn;
   logic           [     NF-1:0] func_busy;
 
-  // result, a fault or the leaf for the demanded page
+  // result, a fault or the leaf for the demanded page, or a checked leaf
+  // of a neighbouring page of a used line, which answers no walk
   logic                         rsp_valid;
+  logic                         rsp_neighbour;
   logic           [ FUNC_W-1:0] rsp_func;
   logic           [PASID_W-1:0] rsp_pasid;
   logic           [  VPN_W-1:0] rsp_vpn;
@@ -34,6 +36,7 @@ interface ebl_walk_if #(
       output req_vpn,
       input func_busy,
       input rsp_valid,
+      input rsp_neighbour,
       input rsp_func,
       input rsp_pasid,
       input rsp_vpn,
@@ -53,6 +56,7 @@ interface ebl_walk_if #(
       input req_vpn,
       output func_busy,
       output rsp_valid,
+      output rsp_neighbour,
       output rsp_func,
       output rsp_pasid,
       output rsp_vpn,

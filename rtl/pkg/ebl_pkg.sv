@@ -43,8 +43,11 @@ package ebl_pkg;
   localparam int WALKS = 8;
   localparam int WALK_CAP = 2;
   localparam int UPPER_ENTRIES = 32;
-  localparam int LEAF_LINES = 16;
+  localparam int LEAF_LINES = 32;
+  localparam int LEAF_FUNC_CAP = 16;
   localparam int PREFETCH_AHEAD = 4;
+  localparam int PREFETCH_SLOTS = 16;
+  localparam int NEIGHBOUR_LINES = 4;
   localparam int CTX_ENTRIES = 128;
 
   // deadlines

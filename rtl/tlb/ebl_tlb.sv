@@ -51,6 +51,7 @@ module ebl_tlb
   // walk results: registered, then installed and applied to parked misses
   logic                            result_valid_q;
   logic                            result_early_stale_q;
+  logic                            result_neighbour_q;
   logic              [ FUNC_W-1:0] result_func_q;
   logic              [PASID_W-1:0] result_pasid_q;
   logic              [  VPN_W-1:0] result_vpn_q;
@@ -230,7 +231,9 @@ module ebl_tlb
   // ==========================================================================
 
   // A result is stale when an invalidation in scope of its page, or a reset
-  // of its function, arrives with it or while it is installed.
+  // of its function, arrives with it or while it is installed. A neighbour
+  // install is dropped by any invalidation of its function, because the
+  // walker drops its queued ones in that cycle too.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       result_valid_q <= 1'b0;
@@ -241,9 +244,10 @@ module ebl_tlb
 
   always_ff @(posedge clk) begin
     if (walk.rsp_valid) begin
+      result_neighbour_q <= walk.rsp_neighbour;
       result_early_stale_q <= func_bit(
           func.quiesce, walk.rsp_func
-      ) || inv_covers(
+      ) || (walk.rsp_neighbour && inv.valid && inv.func == walk.rsp_func) || inv_covers(
           inv.valid,
           inv.kind,
           inv.func,
@@ -269,7 +273,7 @@ module ebl_tlb
 
   assign result_stale = result_early_stale_q || func_bit(
       func.quiesce, result_func_q
-  ) || inv_covers(
+  ) || (result_neighbour_q && inv.valid && inv.func == result_func_q) || inv_covers(
       inv.valid,
       inv.kind,
       inv.func,
@@ -301,7 +305,7 @@ module ebl_tlb
       .alloc_write (select_write_q),
       .alloc_room  (alloc_room),
       .result_valid(result_usable),
-      .result_stale(result_valid_q && result_stale),
+      .result_stale(result_valid_q && result_stale && !result_neighbour_q),
       .result_func (result_func_q),
       .result_pasid(result_pasid_q),
       .result_vpn  (result_vpn_q),

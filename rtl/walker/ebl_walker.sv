@@ -20,7 +20,7 @@ module ebl_walker
            ebl_inv_if.dst              inv
 );
 
-  localparam int SLOTS = WALKS + PREFETCH_AHEAD;
+  localparam int SLOTS = WALKS + PREFETCH_SLOTS;
   localparam int SLOT_IDX_W = $clog2(SLOTS);
   localparam int CLEAR_W = (NF > 1) ? $clog2(NF) : 1;
 
@@ -50,10 +50,46 @@ module ebl_walker
   logic             [     PFN_W-1:0]                      upper_install_table;
   logic                                                   leaf_hit;
   logic             [          63:0]                      leaf_hit_pte;
+  logic             [     SEG_W-1:0]                      leaf_hit_line;
+  logic                                                   leaf_mark_used;
   logic                                                   leaf_install_valid;
+  logic                                                   leaf_install_used;
+  logic             [LEAF_LINES-1:0]                      leaf_line_valid;
+  logic             [LEAF_LINES-1:0][         FUNC_W-1:0] leaf_line_func;
+  logic                                                   leaf_place_valid;
+  logic             [LEAF_LINES-1:0]                      leaf_place_target;
   logic             [    FUNC_W-1:0]                      install_func;
   logic             [   PASID_W-1:0]                      install_pasid;
   logic             [     VPN_W-4:0]                      install_line_number;
+
+  // answers and neighbour installs
+  logic             [     SLOTS-1:0]                      answer_want;
+  logic             [     SLOTS-1:0]                      answer_kill;
+  logic             [     SLOTS-1:0]                      answer_taken;
+  logic             [     SLOTS-1:0][        PASID_W-1:0] slot_pasid;
+  logic             [     SLOTS-1:0][          VPN_W-1:0] slot_vpn;
+  ebl_fault_e       [     SLOTS-1:0]                      slot_fault;
+  ebl_page_size_e   [     SLOTS-1:0]                      slot_size;
+  logic             [     SLOTS-1:0][          PFN_W-1:0] slot_pfn;
+  logic             [     SLOTS-1:0]                      slot_read;
+  logic             [     SLOTS-1:0]                      slot_write;
+  logic             [     SLOTS-1:0]                      slot_ns;
+  logic                                                   nb_done_valid;
+  logic             [     VPN_W-1:0]                      nb_done_vpn;
+  logic                                                   nb_hit_valid;
+  logic                                                   nb_valid;
+  logic                                                   nb_ready;
+  logic             [    FUNC_W-1:0]                      nb_func;
+  logic             [   PASID_W-1:0]                      nb_pasid;
+  logic             [     VPN_W-1:0]                      nb_vpn;
+  ebl_page_size_e                                         nb_size;
+  logic             [     PFN_W-1:0]                      nb_pfn;
+  logic                                                   nb_read;
+  logic                                                   nb_write;
+  logic                                                   nb_ns;
+  logic                                                   nb_lost;
+  logic             [          63:0]                      nb_pte;
+  logic             [        NF-1:0]                      nb_held;
 
   // prefetch
   logic                                                   use_valid;
@@ -122,10 +158,26 @@ module ebl_walker
       .upper_install_table(upper_install_table),
       .leaf_hit           (leaf_hit),
       .leaf_hit_pte       (leaf_hit_pte),
+      .leaf_mark_used     (leaf_mark_used),
       .leaf_install_valid (leaf_install_valid),
+      .leaf_install_used  (leaf_install_used),
       .install_func       (install_func),
       .install_pasid      (install_pasid),
       .install_line_number(install_line_number),
+      .nb_done_valid      (nb_done_valid),
+      .nb_done_vpn        (nb_done_vpn),
+      .nb_hit_valid       (nb_hit_valid),
+      .answer_want        (answer_want),
+      .answer_kill        (answer_kill),
+      .slot_pasid         (slot_pasid),
+      .slot_vpn           (slot_vpn),
+      .slot_fault         (slot_fault),
+      .slot_size          (slot_size),
+      .slot_pfn           (slot_pfn),
+      .slot_read          (slot_read),
+      .slot_write         (slot_write),
+      .slot_ns            (slot_ns),
+      .answer_taken       (answer_taken),
       .use_valid          (use_valid),
       .use_func           (use_func),
       .use_pasid          (use_pasid),
@@ -179,14 +231,89 @@ module ebl_walker
       .lookup_vpn         (upper_lookup_vpn),
       .hit                (leaf_hit),
       .hit_pte            (leaf_hit_pte),
+      .hit_line           (leaf_hit_line),
+      .mark_used          (leaf_mark_used),
       .install_valid      (leaf_install_valid),
+      .install_used       (leaf_install_used),
       .install_func       (install_func),
       .install_pasid      (install_pasid),
       .install_line_number(install_line_number),
       .install_line       (done_line),
       .inv                (inv),
       .clear_valid        (clear_valid),
-      .clear_func         (clear_func)
+      .clear_func         (clear_func),
+      .line_valid         (leaf_line_valid),
+      .line_func          (leaf_line_func),
+      .place_valid        (leaf_place_valid),
+      .place_target       (leaf_place_target)
+  );
+
+  // ==========================================================================
+  // Answers and neighbour installs
+  // ==========================================================================
+
+  ebl_walker_neighbour #(
+      .NF(NF)
+  ) u_neighbour (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .done_valid   (nb_done_valid),
+      .done_func    (install_func),
+      .done_pasid   (install_pasid),
+      .done_vpn     (nb_done_vpn),
+      .done_line    (done_line),
+      .hit_valid    (nb_hit_valid),
+      .hit_func     (upper_lookup_func),
+      .hit_pasid    (upper_lookup_pasid),
+      .hit_vpn      (upper_lookup_vpn),
+      .hit_line     (leaf_hit_line),
+      .install_valid(nb_valid),
+      .install_ready(nb_ready),
+      .install_func (nb_func),
+      .install_pasid(nb_pasid),
+      .install_vpn  (nb_vpn),
+      .install_size (nb_size),
+      .install_pfn  (nb_pfn),
+      .install_read (nb_read),
+      .install_write(nb_write),
+      .install_ns   (nb_ns),
+      .inv          (inv),
+      .clear_valid  (clear_valid),
+      .clear_func   (clear_func),
+      .quiesce      (func.quiesce),
+      .lost         (nb_lost),
+      .install_pte  (nb_pte),
+      .held         (nb_held)
+  );
+
+  ebl_walker_answer #(
+      .SLOTS(SLOTS)
+  ) u_answer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .want      (answer_want),
+      .kill      (answer_kill),
+      .slot_func (slot_func),
+      .slot_pasid(slot_pasid),
+      .slot_vpn  (slot_vpn),
+      .slot_fault(slot_fault),
+      .slot_size (slot_size),
+      .slot_pfn  (slot_pfn),
+      .slot_read (slot_read),
+      .slot_write(slot_write),
+      .slot_ns   (slot_ns),
+      .taken     (answer_taken),
+      .nb_valid  (nb_valid),
+      .nb_ready  (nb_ready),
+      .nb_func   (nb_func),
+      .nb_pasid  (nb_pasid),
+      .nb_vpn    (nb_vpn),
+      .nb_size   (nb_size),
+      .nb_pfn    (nb_pfn),
+      .nb_read   (nb_read),
+      .nb_write  (nb_write),
+      .nb_ns     (nb_ns),
+      .walk      (walk)
   );
 
   ebl_walker_prefetch #(

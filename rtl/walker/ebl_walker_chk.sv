@@ -25,6 +25,23 @@ module ebl_walker_chk
     input logic [ FUNC_W-1:0] walk_rsp_func,
     input logic [PASID_W-1:0] walk_rsp_pasid,
     input logic [  VPN_W-1:0] walk_rsp_vpn,
+    input logic               walk_rsp_neighbour,
+
+    // neighbour installs and invalidations
+    input logic               nb_valid,
+    input logic               nb_ready,
+    input logic [ FUNC_W-1:0] nb_func,
+    input logic [       63:0] nb_pte,
+    input logic [     NF-1:0] nb_held,
+    input logic               nb_lost,
+    input logic               inv_valid,
+    input logic [ FUNC_W-1:0] inv_func,
+
+    // leaf-line buffer
+    input logic [LEAF_LINES-1:0]             leaf_valid,
+    input logic [LEAF_LINES-1:0][FUNC_W-1:0] leaf_func,
+    input logic                              leaf_place_valid,
+    input logic [LEAF_LINES-1:0]             leaf_place_target,
 
     // internal tags
     input logic              tag_req_valid,
@@ -114,7 +131,7 @@ module ebl_walker_chk
       for (int i = 0; i < OPEN; i++) begin
         if (open_valid_q[i] && func_bit(quiesce, open_func_q[i])) begin
           open_valid_q[i] <= 1'b0;
-        end else if (!removed && walk_rsp_valid && open_valid_q[i]
+        end else if (!removed && walk_rsp_valid && !walk_rsp_neighbour && open_valid_q[i]
                      && open_func_q[i] == walk_rsp_func && open_pasid_q[i] == walk_rsp_pasid
                      && open_vpn_q[i] == walk_rsp_vpn) begin
           open_valid_q[i] <= 1'b0;
@@ -133,7 +150,8 @@ module ebl_walker_chk
   end
 
   a_answer_once :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid && !func_bit(
+  assert property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid && !walk_rsp_neighbour
+      && !func_bit(
       quiesce, walk_rsp_func
   ) |-> answer_known)
   else failed("a_answer_once");
@@ -159,6 +177,70 @@ module ebl_walker_chk
     assert property (@(posedge clk) disable iff (!rst_n) flr_ack[f] |-> quiesce[f] && !func_active[f])
     else failed("a_ack_clean");
   end
+
+  // ==========================================================================
+  // Neighbour installs
+  // ==========================================================================
+
+  ebl_fault_e nb_fault;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ebl_walker_check u_nb_check (
+      .level(3'd1),
+      .entry(nb_pte),
+      .fault(nb_fault),
+      .size ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  a_nb_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) nb_valid |-> nb_fault == FLT_NONE)
+  else failed("a_nb_checked");
+
+  a_nb_not_in_inv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nb_valid && nb_ready |-> !(inv_valid && inv_func == nb_func) && !func_bit(
+      quiesce, nb_func
+  ))
+  else failed("a_nb_not_in_inv");
+
+  // nothing queued before an invalidation of the function survives it
+  a_nb_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_valid |=> !func_bit(
+      nb_held, $past(inv_func)
+  ))
+  else failed("a_nb_dropped");
+
+  // ==========================================================================
+  // Leaf-line buffer
+  // ==========================================================================
+
+  logic [$clog2(LEAF_LINES+1)-1:0] leaf_count[NF];
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      leaf_count[f] = '0;
+      for (int i = 0; i < LEAF_LINES; i++) begin
+        if (leaf_valid[i] && leaf_func[i] == FUNC_W'(f)) begin
+          leaf_count[f] = leaf_count[f] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_leaf_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leaf_place_valid |-> $onehot(leaf_place_target))
+  else failed("a_leaf_victim");
+
+  for (genvar f = 0; f < NF; f++) begin : g_leaf
+    a_leaf_cap :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(leaf_count[f]) <= LEAF_FUNC_CAP)
+    else failed("a_leaf_cap");
+  end
+
+  c_nb_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) nb_lost);
 
   // ==========================================================================
   // Internal tags
@@ -230,6 +312,19 @@ bind ebl_walker ebl_walker_chk #(
     .walk_rsp_func (walk.rsp_func),
     .walk_rsp_pasid(walk.rsp_pasid),
     .walk_rsp_vpn  (walk.rsp_vpn),
+    .walk_rsp_neighbour(walk.rsp_neighbour),
+    .nb_valid      (nb_valid),
+    .nb_ready      (nb_ready),
+    .nb_func       (nb_func),
+    .nb_pte        (nb_pte),
+    .nb_held       (nb_held),
+    .nb_lost       (nb_lost),
+    .inv_valid     (inv.valid),
+    .inv_func      (inv.func),
+    .leaf_valid    (leaf_line_valid),
+    .leaf_func     (leaf_line_func),
+    .leaf_place_valid(leaf_place_valid),
+    .leaf_place_target(leaf_place_target),
     .tag_req_valid (itag.req_valid),
     .tag_req_func  (itag.req_func),
     .tag_req_addr  (itag.req_addr),

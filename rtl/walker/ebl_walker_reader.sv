@@ -66,6 +66,8 @@ module ebl_walker_reader
   logic             [     SLOTS-1:0]            tag_wanted;
   logic             [     SLOTS-1:0]            tag_pick;
   logic             [     SLOTS-1:0]            demand_mask;
+  logic             [     SLOTS-1:0]            in_reset;
+  logic             [     SLOTS-1:0]            given_up;
   logic                                         pick_valid;
   logic             [SLOT_IDX_W-1:0]            pick_index;
   logic                                         withdraw;
@@ -128,10 +130,15 @@ module ebl_walker_reader
     end
   end
 
+  // A read given up because its walk went stale keeps its tag: the read is
+  // still sent, and its completion then matches no slot and is discarded.
+  // Only a function reset gives the tag back to the manager.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       idle[s]        = state_q[s] == R_IDLE;
       demand_mask[s] = s < DEMANDS;
+      in_reset[s]    = func_bit(quiesce, slot_func[s]);
+      given_up[s]    = abort[s] || aborted_q[s];
     end
   end
 
@@ -356,9 +363,9 @@ module ebl_walker_reader
         end
         R_ASK: begin
           if (itag.gnt) begin
-            state_next[s] = (abort[s] || aborted_q[s]) ? R_DROP : R_TX;
+            state_next[s] = (given_up[s] && in_reset[s]) ? R_DROP : R_TX;
           end else if (withdraw) begin
-            state_next[s] = (abort[s] || aborted_q[s]) ? R_IDLE : R_TAG;
+            state_next[s] = given_up[s] ? R_IDLE : R_TAG;
           end
         end
         R_TX: begin
@@ -366,16 +373,18 @@ module ebl_walker_reader
             state_next[s] = R_GRANTED;
           end else if (cpl_match[s]) begin
             state_next[s] = R_IDLE;
-          end else if (abort[s]) begin
+          end else if (given_up[s] && in_reset[s]) begin
             state_next[s] = R_DROP;
           end
         end
         R_GRANTED: begin
           if (sent && fifo_head == SLOT_IDX_W'(s)) begin
             if (early_q[s] || cpl_match[s]) begin
-              state_next[s] = (abort[s] || aborted_q[s]) ? R_IDLE : R_LATE;
+              state_next[s] = given_up[s] ? R_IDLE : R_LATE;
+            end else if (given_up[s]) begin
+              state_next[s] = in_reset[s] ? R_DROP : R_IDLE;
             end else begin
-              state_next[s] = (abort[s] || aborted_q[s]) ? R_DROP : R_SENT;
+              state_next[s] = R_SENT;
             end
           end
         end
@@ -383,7 +392,7 @@ module ebl_walker_reader
           if (cpl_match[s]) begin
             state_next[s] = R_IDLE;
           end else if (abort[s]) begin
-            state_next[s] = R_DROP;
+            state_next[s] = in_reset[s] ? R_DROP : R_IDLE;
           end
         end
         R_DROP: begin

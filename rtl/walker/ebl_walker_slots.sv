@@ -6,7 +6,7 @@ module ebl_walker_slots
   import ebl_pkg::*;
 #(
     parameter int NF         = 33,
-    parameter int SLOTS      = WALKS + PREFETCH_AHEAD,
+    parameter int SLOTS      = WALKS + PREFETCH_SLOTS,
     parameter int DEMANDS    = WALKS,
     parameter int SLOT_IDX_W = $clog2(SLOTS)
 ) (
@@ -36,12 +36,32 @@ module ebl_walker_slots
     // leaf-line buffer
     input  logic        leaf_hit,
     input  logic [63:0] leaf_hit_pte,
+    output logic        leaf_mark_used,
     output logic        leaf_install_valid,
+    output logic        leaf_install_used,
 
     // fields of the slot whose line is being installed
     output logic [ FUNC_W-1:0] install_func,
     output logic [PASID_W-1:0] install_pasid,
     output logic [  VPN_W-4:0] install_line_number,
+
+    // demand uses of a leaf line, whose other PTEs go to the TLB
+    output logic               nb_done_valid,
+    output logic [  VPN_W-1:0] nb_done_vpn,
+    output logic               nb_hit_valid,
+
+    // answers
+    output logic           [SLOTS-1:0]              answer_want,
+    output logic           [SLOTS-1:0]              answer_kill,
+    output logic           [SLOTS-1:0][PASID_W-1:0] slot_pasid,
+    output logic           [SLOTS-1:0][  VPN_W-1:0] slot_vpn,
+    output ebl_fault_e     [SLOTS-1:0]              slot_fault,
+    output ebl_page_size_e [SLOTS-1:0]              slot_size,
+    output logic           [SLOTS-1:0][  PFN_W-1:0] slot_pfn,
+    output logic           [SLOTS-1:0]              slot_read,
+    output logic           [SLOTS-1:0]              slot_write,
+    output logic           [SLOTS-1:0]              slot_ns,
+    input  logic           [SLOTS-1:0]              answer_taken,
 
     // prefetcher
     output logic               use_valid,
@@ -149,7 +169,6 @@ module ebl_walker_slots
   view_t                                        look;
   view_t                                        ctxv;
   view_t                                        done;
-  view_t                                        answer;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // allocation
@@ -200,13 +219,7 @@ module ebl_walker_slots
   logic        [          63:0]                 done_entry;
   check_t                                       done_check;
   logic                                         wake_joins;
-
-  // answers
-  logic        [     SLOTS-1:0]                 answer_req;
-  logic                                         answer_pick;
-  logic        [SLOT_IDX_W-1:0]                 answer_index;
-  logic                                         answer_kill;
-  logic        [     SLOTS-1:0]                 answer_gnt;
+  logic                                         look_used;
 
   // ==========================================================================
   // Helpers
@@ -317,7 +330,6 @@ module ebl_walker_slots
     look   = select(view, look_slot_q);
     ctxv   = select(view, ctx_slot);
     done   = select(view, done_slot);
-    answer = select(view, answer_index);
   end
 
   // ==========================================================================
@@ -602,11 +614,19 @@ module ebl_walker_slots
   assign upper_install_table = done_entry[PTE_ADDR_HI:PTE_ADDR_LO];
 
   assign leaf_install_valid = done_live && done_status == ICPL_OK && done.level == 3'd1;
+  assign leaf_install_used = done.demand;
 
   // a finished leaf line read sends every joined walk back to its start
   assign wake_joins = done_valid || (|stale) || (|killed);
 
-  // a demand walk that took its PTE from a leaf line tells the prefetcher
+  // a demand walk that took its PTE from a leaf line tells the prefetcher,
+  // and the line's other PTEs are installed
+  assign look_used = look_live && look_demand && leaf_hit && !look_fault_bme && !look_fault_range;
+  assign leaf_mark_used = look_used;
+  assign nb_hit_valid = look_used;
+  assign nb_done_valid = done_live && done.demand && done.level == 3'd1 && done_status == ICPL_OK;
+  assign nb_done_vpn = done.vpn;
+
   always_comb begin
     use_valid = 1'b0;
     use_func = done.func;
@@ -614,7 +634,7 @@ module ebl_walker_slots
     use_line_number = done.vpn[VPN_W-1:3];
     if (done_live && done.demand && done.level == 3'd1) begin
       use_valid = done_status == ICPL_OK;
-    end else if (look_live && look_demand && leaf_hit && !look_fault_bme && !look_fault_range) begin
+    end else if (look_used) begin
       use_valid = 1'b1;
       use_func = look.func;
       use_pasid = look.pasid;
@@ -628,43 +648,16 @@ module ebl_walker_slots
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      answer_req[s] = state_q[s] == W_DONE && is_demand[s];
-    end
-  end
-
-  ebl_rr_arb #(
-      .N(SLOTS)
-  ) u_answer_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (answer_req),
-      .advance  (answer_pick),
-      .gnt      (answer_gnt),
-      .gnt_valid(answer_pick),
-      .gnt_idx  (answer_index)
-  );
-
-  assign answer_kill = answer.stale || answer.killed;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk.rsp_valid <= 1'b0;
-    end else begin
-      walk.rsp_valid <= answer_pick && !answer_kill;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (answer_pick) begin
-      walk.rsp_func  <= answer.func;
-      walk.rsp_pasid <= answer.pasid;
-      walk.rsp_vpn   <= answer.vpn;
-      walk.rsp_fault <= answer.result.fault;
-      walk.rsp_size  <= answer.result.size;
-      walk.rsp_pfn   <= answer.result.pfn;
-      walk.rsp_read  <= answer.result.read;
-      walk.rsp_write <= answer.result.write;
-      walk.rsp_ns    <= answer.result.ns;
+      answer_want[s] = state_q[s] == W_DONE && is_demand[s];
+      answer_kill[s] = stale[s] || killed[s];
+      slot_pasid[s]  = pasid_q[s];
+      slot_vpn[s]    = vpn_q[s];
+      slot_fault[s]  = result_q[s].fault;
+      slot_size[s]   = result_q[s].size;
+      slot_pfn[s]    = result_q[s].pfn;
+      slot_read[s]   = result_q[s].read;
+      slot_write[s]  = result_q[s].write;
+      slot_ns[s]     = result_q[s].ns;
     end
   end
 
@@ -797,7 +790,7 @@ module ebl_walker_slots
           end
 
           W_DONE: begin
-            if (answer_gnt[s] && answer_pick) begin
+            if (answer_taken[s]) begin
               state_next[s] = W_FREE;
             end
           end

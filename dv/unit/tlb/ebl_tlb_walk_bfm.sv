@@ -45,6 +45,7 @@ module ebl_tlb_walk_bfm
     walk.req_ready = 1'b0;
     walk.func_busy = '0;
     walk.rsp_valid = 1'b0;
+    walk.rsp_neighbour = 1'b0;
   end
 
   task automatic clear();
@@ -126,6 +127,7 @@ module ebl_tlb_walk_bfm
       end
     end
     walk.rsp_valid = 1'b0;
+    walk.rsp_neighbour = 1'b0;
     if (pick >= 0) begin
       xlate_t result;
       sync_tables(cycle);

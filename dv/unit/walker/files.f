@@ -22,6 +22,8 @@
 ../../../rtl/walker/ebl_walker_regs.sv
 ../../../rtl/walker/ebl_walker_upper.sv
 ../../../rtl/walker/ebl_walker_leaf.sv
+../../../rtl/walker/ebl_walker_neighbour.sv
+../../../rtl/walker/ebl_walker_answer.sv
 ../../../rtl/walker/ebl_walker_prefetch.sv
 ../../../rtl/walker/ebl_walker_reader.sv
 ../../../rtl/walker/ebl_walker_check.sv

@@ -1,0 +1,362 @@
+// ============================================================================
+// ebl_walker_neighbour.sv : queued TLB installs of a used leaf line
+// ============================================================================
+
+module ebl_walker_neighbour
+  import ebl_pkg::*;
+#(
+    parameter int NF    = 33,
+    parameter int LINES = NEIGHBOUR_LINES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // a demand walk took its PTE from a line it read
+    input logic               done_valid,
+    input logic [ FUNC_W-1:0] done_func,
+    input logic [PASID_W-1:0] done_pasid,
+    input logic [  VPN_W-1:0] done_vpn,
+    input logic [  SEG_W-1:0] done_line,
+
+    // a demand walk took its PTE from the leaf-line buffer
+    input logic               hit_valid,
+    input logic [ FUNC_W-1:0] hit_func,
+    input logic [PASID_W-1:0] hit_pasid,
+    input logic [  VPN_W-1:0] hit_vpn,
+    input logic [  SEG_W-1:0] hit_line,
+
+    // one install a cycle, taken when no walk is answered
+    output logic                         install_valid,
+    input  logic                         install_ready,
+    output logic           [ FUNC_W-1:0] install_func,
+    output logic           [PASID_W-1:0] install_pasid,
+    output logic           [  VPN_W-1:0] install_vpn,
+    output ebl_page_size_e               install_size,
+    output logic           [  PFN_W-1:0] install_pfn,
+    output logic                         install_read,
+    output logic                         install_write,
+    output logic                         install_ns,
+
+          ebl_inv_if.dst              inv,
+    input logic                       clear_valid,
+    input logic          [FUNC_W-1:0] clear_func,
+    input logic          [    NF-1:0] quiesce,
+
+    // a used line whose neighbours found no queue entry
+    output logic lost,
+
+    // for the checker, the installed PTE and the functions with installs held
+    output logic [   63:0] install_pte,
+    output logic [NF-1:0] held
+);
+
+  localparam int PTES = SEG_W / 64;
+  localparam int LINE_W = VPN_W - 3;
+  localparam int IDX_W = (LINES > 1) ? $clog2(LINES) : 1;
+
+  typedef struct packed {
+    logic               valid;
+    logic [FUNC_W-1:0]  func;
+    logic [PASID_W-1:0] pasid;
+    logic [VPN_W-1:0]   vpn;
+    logic [SEG_W-1:0]   line;
+  } source_t;
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  source_t                                         done_q;
+  source_t                                         hit_q;
+  logic                                            done_keep;
+  logic                                            hit_keep;
+  logic    [PTES-1:0]                              done_mask;
+  logic    [PTES-1:0]                              hit_mask;
+  logic    [    63:0]                              done_demand;
+  logic    [    63:0]                              hit_demand;
+
+  // queued lines, an entry is live while any of its PTEs waits
+  logic    [LINES-1:0][           PTES-1:0]        mask_q;
+  logic    [LINES-1:0][         FUNC_W-1:0]        func_q;
+  logic    [LINES-1:0][        PASID_W-1:0]        pasid_q;
+  logic    [LINES-1:0][         LINE_W-1:0]        line_q;
+  logic    [LINES-1:0][           PTES-1:0][ 63:0] pte_q;
+
+  logic    [LINES-1:0]                             live;
+  logic    [LINES-1:0]                             dropped;
+  logic                                            first_found;
+  logic    [IDX_W-1:0]                             first_index;
+  logic                                            second_found;
+  logic    [IDX_W-1:0]                             second_index;
+  logic    [LINES-1:0]                             second_free;
+  logic                                            done_write;
+  logic                                            hit_write;
+  logic    [IDX_W-1:0]                             done_slot;
+  logic    [IDX_W-1:0]                             hit_slot;
+
+  logic    [LINES-1:0]                             pick_gnt;
+  logic                                            pick_valid;
+  logic    [IDX_W-1:0]                             pick_index;
+  logic    [PTES-1:0]                              pick_mask;
+  logic                                            pte_found;
+  logic    [      2:0]                             pte_index;
+  logic    [     63:0]                             pte;
+  logic                                            take;
+
+  function automatic logic func_bit(input logic [NF-1:0] vec, input logic [FUNC_W-1:0] index);
+    logic bit_value;
+    bit_value = 1'b0;
+    for (int f = 0; f < NF; f++) begin
+      if (index == FUNC_W'(f)) begin
+        bit_value = vec[f];
+      end
+    end
+    return bit_value;
+  endfunction
+
+  // any invalidation of the function, or its reset, drops its installs
+  function automatic logic cleared(input logic [FUNC_W-1:0] func);
+    return (inv.valid && inv.func == func) || (clear_valid && clear_func == func)
+        || func_bit(quiesce, func);
+  endfunction
+
+  // ==========================================================================
+  // Sources, registered
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_q.valid <= 1'b0;
+      hit_q.valid  <= 1'b0;
+    end else begin
+      done_q.valid <= done_valid && !cleared(done_func);
+      hit_q.valid  <= hit_valid && !cleared(hit_func);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_valid) begin
+      done_q.func  <= done_func;
+      done_q.pasid <= done_pasid;
+      done_q.vpn   <= done_vpn;
+      done_q.line  <= done_line;
+    end
+    if (hit_valid) begin
+      hit_q.func  <= hit_func;
+      hit_q.pasid <= hit_pasid;
+      hit_q.vpn   <= hit_vpn;
+      hit_q.line  <= hit_line;
+    end
+  end
+
+  // ==========================================================================
+  // Check and queue
+  // ==========================================================================
+
+  always_comb begin
+    done_demand = '0;
+    hit_demand  = '0;
+    for (int p = 0; p < PTES; p++) begin
+      if (done_q.vpn[2:0] == 3'(p)) begin
+        done_demand = done_q.line[64*p+:64];
+      end
+      if (hit_q.vpn[2:0] == 3'(p)) begin
+        hit_demand = hit_q.line[64*p+:64];
+      end
+    end
+  end
+
+  // A PTE that fails a check is never queued, nor is the demanded one. The
+  // 64 KB entries of a line all map the demanded page when it is a 64 KB
+  // page, so they are skipped then.
+  for (genvar p = 0; p < PTES; p++) begin : g_check
+    ebl_fault_e done_fault;
+    ebl_fault_e hit_fault;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    ebl_walker_check u_done_check (
+        .level(3'd1),
+        .entry(done_q.line[64*p+:64]),
+        .fault(done_fault),
+        .size ()
+    );
+
+    ebl_walker_check u_hit_check (
+        .level(3'd1),
+        .entry(hit_q.line[64*p+:64]),
+        .fault(hit_fault),
+        .size ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign done_mask[p] = done_fault == FLT_NONE && done_q.vpn[2:0] != 3'(p)
+        && !(done_demand[PTE_SIZE64K] && done_q.line[64*p+PTE_SIZE64K]);
+    assign hit_mask[p] = hit_fault == FLT_NONE && hit_q.vpn[2:0] != 3'(p)
+        && !(hit_demand[PTE_SIZE64K] && hit_q.line[64*p+PTE_SIZE64K]);
+  end
+
+  assign done_keep = done_q.valid && !cleared(done_q.func) && (|done_mask);
+  assign hit_keep  = hit_q.valid && !cleared(hit_q.func) && (|hit_mask);
+
+  always_comb begin
+    for (int i = 0; i < LINES; i++) begin
+      live[i]    = mask_q[i] != '0;
+      dropped[i] = live[i] && cleared(func_q[i]);
+    end
+  end
+
+  ebl_ffs2 #(
+      .N(LINES)
+  ) u_first_ffs (
+      .vec  (~live),
+      .found(first_found),
+      .idx  (first_index)
+  );
+
+  always_comb begin
+    second_free = ~live;
+    second_free[first_index] = 1'b0;
+  end
+
+  ebl_ffs2 #(
+      .N(LINES)
+  ) u_second_ffs (
+      .vec  (second_free),
+      .found(second_found),
+      .idx  (second_index)
+  );
+
+  // the completion takes the first free entry, the buffer hit the next one
+  always_comb begin
+    done_write = done_keep && first_found;
+    done_slot  = first_index;
+    hit_write  = 1'b0;
+    hit_slot   = first_index;
+    if (hit_keep) begin
+      if (!done_keep) begin
+        hit_write = first_found;
+      end else begin
+        hit_write = second_found;
+        hit_slot  = second_index;
+      end
+    end
+  end
+
+  assign lost = (done_keep && !done_write) || (hit_keep && !hit_write);
+
+  // ==========================================================================
+  // Installs
+  // ==========================================================================
+
+  ebl_rr_arb #(
+      .N(LINES)
+  ) u_pick_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (live),
+      .advance  (take),
+      .gnt      (pick_gnt),
+      .gnt_valid(pick_valid),
+      .gnt_idx  (pick_index)
+  );
+
+  always_comb begin
+    pick_mask     = '0;
+    install_func  = '0;
+    install_pasid = '0;
+    install_vpn   = '0;
+    for (int i = 0; i < LINES; i++) begin
+      if (pick_index == IDX_W'(i)) begin
+        pick_mask     = mask_q[i];
+        install_func  = func_q[i];
+        install_pasid = pasid_q[i];
+        install_vpn   = {line_q[i], 3'b000};
+      end
+    end
+    pte_found = pick_mask != '0;
+    pte_index = '0;
+    for (int p = PTES - 1; p >= 0; p--) begin
+      if (pick_mask[p]) begin
+        pte_index = 3'(p);
+      end
+    end
+    pte = '0;
+    for (int i = 0; i < LINES; i++) begin
+      for (int p = 0; p < PTES; p++) begin
+        if (pick_index == IDX_W'(i) && pte_index == 3'(p)) begin
+          pte = pte_q[i][p];
+        end
+      end
+    end
+    install_vpn[2:0] = pte_index;
+  end
+
+  // an install of a function is held back in the cycle it is invalidated
+  assign install_valid = pick_valid && pte_found && !cleared(install_func);
+  assign install_size  = pte[PTE_SIZE64K] ? PAGE_64K : PAGE_4K;
+  assign install_pfn   = pte[PTE_ADDR_HI:PTE_ADDR_LO];
+  assign install_read  = pte[PTE_R];
+  assign install_write = pte[PTE_W];
+  assign install_ns    = pte[PTE_NS];
+  assign take          = install_valid && install_ready;
+  assign install_pte   = pte;
+
+  always_comb begin
+    held = '0;
+    for (int f = 0; f < NF; f++) begin
+      held[f] = (done_q.valid && done_q.func == FUNC_W'(f))
+          || (hit_q.valid && hit_q.func == FUNC_W'(f));
+      for (int i = 0; i < LINES; i++) begin
+        if (live[i] && func_q[i] == FUNC_W'(f)) begin
+          held[f] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Entry state
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mask_q <= '0;
+    end else begin
+      for (int i = 0; i < LINES; i++) begin
+        if (dropped[i]) begin
+          mask_q[i] <= '0;
+        end else if (take && pick_gnt[i]) begin
+          mask_q[i][pte_index] <= 1'b0;
+        end
+        if (done_write && done_slot == IDX_W'(i)) begin
+          mask_q[i] <= done_mask;
+        end
+        if (hit_write && hit_slot == IDX_W'(i)) begin
+          mask_q[i] <= hit_mask;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LINES; i++) begin
+      if (done_write && done_slot == IDX_W'(i)) begin
+        func_q[i]  <= done_q.func;
+        pasid_q[i] <= done_q.pasid;
+        line_q[i]  <= done_q.vpn[VPN_W-1:3];
+        for (int p = 0; p < PTES; p++) begin
+          pte_q[i][p] <= done_q.line[64*p+:64];
+        end
+      end
+      if (hit_write && hit_slot == IDX_W'(i)) begin
+        func_q[i]  <= hit_q.func;
+        pasid_q[i] <= hit_q.pasid;
+        line_q[i]  <= hit_q.vpn[VPN_W-1:3];
+        for (int p = 0; p < PTES; p++) begin
+          pte_q[i][p] <= hit_q.line[64*p+:64];
+        end
+      end
+    end
+  end
+
+endmodule
