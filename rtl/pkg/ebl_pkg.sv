@@ -41,7 +41,7 @@ package ebl_pkg;
   localparam int MISS_ENTRIES = 16;
   localparam int MISS_CAP = 4;
   localparam int WALKS = 8;
-  localparam int WALK_CAP = 2;
+  localparam int WALK_CAP = 4;
   localparam int UPPER_ENTRIES = 32;
   localparam int LEAF_LINES = 32;
   localparam int LEAF_FUNC_CAP = 16;

@@ -63,8 +63,9 @@ module ebl_walker_chk
     input logic [       5:0] tx_req_offset
 );
 
-  // the walker holds a request in its input register beside its slots
-  localparam int OPEN = WALKS + 1;
+  // The walker holds a request in its input register beside its slots, and
+  // a slot is free again in the cycle its answer is in the output register.
+  localparam int OPEN = WALKS + 2;
   localparam int CNT_W = $clog2(OPEN + 1);
 
   // failures are counted for a testbench's verdict

@@ -9,6 +9,8 @@ module ebl_xlate_tb;
   parameter int RTT = 40;
   parameter int SEQ_PAGES = 0;
   parameter int RANDOM_STEPS = 3000;
+  parameter int RTT_JITTER = RTT / 4;
+  parameter int SCATTER = 0;
 
   logic   clk = 0;
   logic   rst_n = 0;
@@ -266,7 +268,7 @@ module ebl_xlate_tb;
     if (tx.req_valid && tx.req_ready) begin
       cpl_t c;
       open_grants--;
-      c.due  = cycle + RTT + $urandom_range(RTT / 4, 0);
+      c.due  = cycle + RTT + $urandom_range(RTT_JITTER, 0);
       c.tag  = int'(tx.req_tag);
       c.addr = tx.req_addr;
       c.func = int'(tx.req_func);
@@ -380,11 +382,13 @@ module ebl_xlate_tb;
   endtask
 
   bit retry[int];
+  bit hit0[int];
   longint inv_cycle[int];
   always @(posedge clk)
     if (rst_n) begin
       if (xlate.rsp_valid[0] && live.exists(int'(xlate.rsp_desc[0]))) begin
         automatic int d = int'(xlate.rsp_desc[0]);
+        if (xlate.rsp_status[0] == XLATE_HIT) hit0[d] = 1;
         case (xlate.rsp_status[0])
           XLATE_HIT, XLATE_FAULT:
           check(d, xlate.rsp_status[0], xlate.rsp_pfn[0], xlate.rsp_fault[0]);
@@ -434,6 +438,39 @@ module ebl_xlate_tb;
     if (live.size() > 0) fail($sformatf("%0d lookups unanswered", live.size()));
   endtask
 
+  // ------------------------------------------------------------ neighbour installs
+  typedef struct {
+    int f;
+    int pasid;
+    longint vpn;
+    logic [39:0] pfn;
+    longint at;
+  } install_t;
+  install_t nb_installs[$];
+  bit nb_fence = 0;
+  int nb_fence_func = 0;
+  always @(posedge clk)
+    if (rst_n && u_tlb.install_valid && u_tlb.result_neighbour_q) begin
+      nb_installs.push_back('{int'(u_tlb.result_func_q), int'(u_tlb.result_pasid_q),
+                             longint'(u_tlb.result_vpn_q), u_tlb.result_pfn_q, cycle});
+      if (nb_fence && int'(u_tlb.result_func_q) == nb_fence_func)
+        fail($sformatf("neighbour install of vpn %h after the invalidation of its function",
+                       u_tlb.result_vpn_q));
+    end
+
+  // a neighbour is installed when its PTE passes every check of a 4 KB or 64 KB leaf
+  function automatic bit ref_installable(int f, int pasid, longint vpn);
+    automatic ref_t r = ref_walk(f, pasid, vpn, 0);
+    return r.fault == FLT_NONE || r.fault == FLT_PERM_R;
+  endfunction
+
+  int prefetch_hits[int];
+  always @(posedge clk)
+    if (rst_n && u_walker.u_slots.look_used) begin
+      automatic int f = int'(u_walker.u_slots.upper_lookup_func);
+      prefetch_hits[f] = prefetch_hits.exists(f) ? prefetch_hits[f] + 1 : 1;
+    end
+
   task automatic invalidate(ebl_inv_kind_e kind, int f, int pasid, longint vpn, int order);
     @(negedge clk);
     inv.valid = 1;
@@ -475,6 +512,27 @@ module ebl_xlate_tb;
       reg_write(f, REG_PASID_BASE_LO, 32'(pasid_table[f]));
       reg_write(f, REG_PASID_BASE_HI, 32'(pasid_table[f] >> 32));
       reg_write(f, REG_PASID_SIZE, 8);
+    end
+
+    // Cold misses 2 MB apart, each one leaf line of its own, all at once.
+    // A walk slot is one of the WALK_CAP walks the function may hold.
+    if (SCATTER > 0) begin
+      longint start, stop;
+      int slot_cycles;
+      for (int i = 0; i < SCATTER; i++) map(1, 9, 64'h80000 + 512 * i, 64'h90000 + i, 0, 1, 1);
+      start = cycle;
+      for (int i = 0; i < SCATTER; i++) lookup(i, 1, 9, 64'h80000 + 512 * i, 0);
+      drain();
+      stop = cycle;
+      slot_cycles = int'((stop - start) * WALK_CAP / SCATTER);
+      $display("SCATTER misses=%0d latency=%0d..%0d cycles=%0d per_walk=%0d per_walk_slot=%0d reads=%0d",
+               SCATTER, RTT, RTT + RTT_JITTER, stop - start, (stop - start) / SCATTER, slot_cycles,
+               reads);
+      $display("EBL_MEASURE scatter_walk_slot %0d cycles %0d", slot_cycles, 5 * (RTT + RTT_JITTER));
+      if (slot_cycles > 5 * (RTT + RTT_JITTER))
+        fail($sformatf("%0d cycles per walk slot, above five dependent reads", slot_cycles));
+      if (errors == 0) $display("EBL_TEST_PASS");
+      $finish;
     end
 
     if (SEQ_PAGES > 0) begin
@@ -520,6 +578,98 @@ module ebl_xlate_tb;
     map(0, 4, 64'h8000 + i, 64'h9000 + i, 0, 1, 1, (i == 21) ? 64'h80 : 0);
     for (int i = 0; i < 64; i++) translate(100 + (i % 50), 0, 4, 64'h8000 + i, 0);
     $display("[%0d] prefetch pass done, reads %0d", cycle, reads);
+
+    // neighbour fill: the other valid PTEs of the line, of its own PASID only
+    for (int i = 0; i < 8; i++) begin
+      map(0, 6, 64'h9000 + i, 64'hC000 + i, 0, 1, i != 6, (i == 3) ? 64'h80 : 0);
+      map(0, 7, 64'h9000 + i, 64'hD000 + i, 0, 1, 1);
+    end
+    nb_installs.delete();
+    translate(60, 0, 6, 64'h9000, 0);
+    repeat (30) @(negedge clk);
+    begin
+      bit seen[longint];
+      foreach (nb_installs[i]) begin
+        automatic install_t n = nb_installs[i];
+        automatic ref_t r = ref_walk(n.f, n.pasid, n.vpn, 0);
+        if (n.f != 0 || n.pasid != 6 || n.vpn[63:3] != 64'h9000 >> 3 || n.vpn == 64'h9000)
+          fail($sformatf("neighbour install of f %0d PASID %0d vpn %h", n.f, n.pasid, n.vpn));
+        else if (!ref_installable(0, 6, n.vpn) || n.pfn != r.pfn)
+          fail($sformatf("neighbour vpn %h installed with pfn %h, expected %s %h", n.vpn, n.pfn,
+                         r.fault.name(), r.pfn));
+        seen[n.vpn] = 1;
+      end
+      for (int i = 1; i < 8; i++)
+        if (ref_installable(0, 6, 64'h9000 + i) != seen.exists(64'h9000 + i))
+          fail($sformatf("neighbour vpn %h installed %0d times", 64'h9000 + i,
+                         seen.exists(64'h9000 + i)));
+      if (seen.size() != 6) fail($sformatf("%0d neighbours installed, expected 6", seen.size()));
+    end
+    begin
+      automatic longint reads_then = reads;
+      for (int i = 1; i < 8; i++) begin
+        hit0.delete(61);
+        translate(61, 0, 6, 64'h9000 + i, 0);
+        if (ref_installable(0, 6, 64'h9000 + i) && !hit0.exists(61))
+          fail($sformatf("vpn %h missed the TLB after its line was used", 64'h9000 + i));
+      end
+      if (reads != reads_then) fail("a neighbour of a used line was read again");
+      hit0.delete(62);
+      translate(62, 0, 7, 64'h9001, 0);
+      if (hit0.exists(62)) fail("a page of another PASID hit a neighbour install");
+    end
+    $display("[%0d] neighbour fill done, reads %0d", cycle, reads);
+
+    // Two invalidations of the function while the install of page 5 of a used
+    // line is queued: nothing of the function is installed after the first.
+    for (int i = 0; i < 8; i++) map(0, 6, 64'hA000 + i, 64'hE000 + i, 0, 1, 1);
+    nb_installs.delete();
+    fork
+      translate(63, 0, 6, 64'hA000, 0);
+      begin
+        while (!(walk.rsp_valid && walk.rsp_neighbour && walk.rsp_vpn == VPN_W'(64'hA001)))
+          @(posedge clk);
+        map(0, 6, 64'hA005, 64'hF005, 0, 1, 1);
+        @(negedge clk);
+        // the first invalidation is raised here so that the fence starts with it
+        if (!u_walker.nb_held[0]) fail("no neighbour install queued at the invalidation");
+        nb_fence = 1;
+        nb_fence_func = 0;
+        inv.valid = 1;
+        inv.kind  = INV_RANGE;
+        inv.func  = 0;
+        inv.pasid = 6;
+        inv.vpn   = VPN_W'(64'hA005);
+        inv.order = 0;
+        @(negedge clk);
+        inv.valid = 0;
+        inv.epoch[0] = !inv.epoch[0];
+        invalidate(INV_RANGE, 0, 6, 64'hA005, 0);
+      end
+    join
+    repeat (20) @(negedge clk);
+    nb_fence = 0;
+    foreach (nb_installs[i])
+      if (nb_installs[i].vpn == 64'hA005) fail("the invalidated page was installed");
+    translate(64, 0, 6, 64'hA005, 0);
+    translate(65, 0, 6, 64'hA006, 0);
+    $display("[%0d] neighbour invalidation done, %0d installed", cycle, nb_installs.size());
+
+    // Short sequential buffers leave prefetched lines that are never used.
+    // Another function's stream must still be prefetched.
+    for (int b = 0; b < 12; b++)
+      for (int i = 0; i < 16; i++)
+        map(0, 8, 64'h10_0000 + 64'h1000 * b + i, 64'h1_0000 + 64 * b + i, 0, 1, 1);
+    for (int i = 0; i < 128; i++) map(1, 4, 64'h20_0000 + i, 64'h2_0000 + i, 0, 1, 1);
+    for (int b = 0; b < 12; b++)
+      for (int i = 0; i < 16; i++) translate(66, 0, 8, 64'h10_0000 + 64'h1000 * b + i, 0);
+    repeat (4 * RTT) @(negedge clk);
+    prefetch_hits.delete();
+    for (int i = 0; i < 128; i++) translate(67, 1, 4, 64'h20_0000 + i, 0);
+    $display("[%0d] dead lines done, %0d of 16 lines of the stream were prefetched", cycle,
+             prefetch_hits.exists(1) ? prefetch_hits[1] : 0);
+    if (!prefetch_hits.exists(1) || prefetch_hits[1] < 12)
+      fail("the stream after the dead lines was not prefetched");
 
     // many lookups at once across functions
     for (int i = 0; i < 120; i++) begin
