@@ -64,9 +64,11 @@ tlb/ebl_tlb_array.sv
 tlb/ebl_tlb_miss.sv
 tlb/ebl_tlb_plru.sv
 ctx_cache/ebl_ctx_cache.sv
+walker/ebl_walker_pkg.sv
 walker/ebl_walker.sv
 walker/ebl_walker_answer.sv
 walker/ebl_walker_check.sv
+walker/ebl_walker_entry.sv
 walker/ebl_walker_leaf.sv
 walker/ebl_walker_neighbour.sv
 walker/ebl_walker_pasid_line.sv

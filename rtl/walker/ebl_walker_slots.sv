@@ -4,6 +4,7 @@
 
 module ebl_walker_slots
   import ebl_pkg::*;
+  import ebl_walker_pkg::*;
 #(
     parameter int NF         = 33,
     parameter int SLOTS      = WALKS + PREFETCH_SLOTS,
@@ -107,20 +108,6 @@ module ebl_walker_slots
     W_ABORT
   } slot_state_e;
 
-  typedef struct packed {
-    ebl_fault_e       fault;
-    ebl_page_size_e   size;
-    logic [PFN_W-1:0] pfn;
-    logic             read;
-    logic             write;
-    logic             ns;
-  } result_t;
-
-  // the outcome of checking one table entry
-  typedef struct packed {
-    ebl_fault_e     fault;
-    ebl_page_size_e size;
-  } check_t;
 
   // fields of one slot, chosen by a slot number
   typedef struct packed {
@@ -172,17 +159,13 @@ module ebl_walker_slots
   /* verilator lint_on UNUSEDSIGNAL */
 
   // allocation
-  logic                                         entry_valid_q;
+  logic        [     SLOTS-1:0]                 slot_busy;
   logic        [    FUNC_W-1:0]                 entry_func_q;
   logic        [   PASID_W-1:0]                 entry_pasid_q;
   logic        [     VPN_W-1:0]                 entry_vpn_q;
   logic                                         accept;
-  logic                                         demand_free_found;
   logic        [SLOT_IDX_W-1:0]                 demand_free_index;
-  logic                                         prefetch_free_found;
   logic        [SLOT_IDX_W-1:0]                 prefetch_free_index;
-  logic        [     SLOTS-1:0]                 demand_free;
-  logic        [     SLOTS-1:0]                 prefetch_free;
 
   // start step: pick, then look up the caches in the next cycle
   logic        [     SLOTS-1:0]                 start_req;
@@ -248,64 +231,6 @@ module ebl_walker_slots
     return chosen;
   endfunction
 
-  // line of a table that holds a page's entry at one level, and the entry in
-  // it, each level taking its own bits of the page number
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [5:0] line_index(input logic [2:0] level, input logic [VPN_W-1:0] vpn);
-    case (level)
-      3'd4:    return vpn[35:30];
-      3'd3:    return vpn[26:21];
-      3'd2:    return vpn[17:12];
-      default: return vpn[8:3];
-    endcase
-  endfunction
-
-  function automatic logic [2:0] entry_index(input logic [2:0] level, input logic [VPN_W-1:0] vpn);
-    case (level)
-      3'd4:    return vpn[29:27];
-      3'd3:    return vpn[20:18];
-      3'd2:    return vpn[11:9];
-      default: return vpn[2:0];
-    endcase
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic [LINE_W-1:0] table_line(
-      input logic [PFN_W-1:0] table_pfn, input logic [2:0] level, input logic [VPN_W-1:0] vpn);
-    return LINE_W'({table_pfn, line_index(level, vpn)});
-  endfunction
-
-  // VA bits that an entry read at this level covers, as a page number mask
-  function automatic logic [VPN_W-1:0] region_mask(input logic [2:0] level);
-    logic [VPN_W-1:0] mask;
-    mask = '1;
-    case (level)
-      3'd1:    mask[2:0] = '0;
-      3'd2:    mask[8:0] = '0;
-      3'd3:    mask[17:0] = '0;
-      default: mask[26:0] = '0;
-    endcase
-    return mask;
-  endfunction
-
-  function automatic result_t leaf_result(input ebl_fault_e fault, input ebl_page_size_e size,
-                                          input logic [63:0] entry);
-    result_t result;
-    result.fault = fault;
-    result.size  = size;
-    result.pfn   = entry[PTE_ADDR_HI:PTE_ADDR_LO];
-    result.read  = entry[PTE_R];
-    result.write = entry[PTE_W];
-    result.ns    = entry[PTE_NS];
-    return result;
-  endfunction
-
-  function automatic result_t fault_result(input ebl_fault_e fault);
-    result_t result;
-    result       = '0;
-    result.fault = fault;
-    return result;
-  endfunction
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -365,83 +290,37 @@ module ebl_walker_slots
     end
   end
 
-  always_comb begin
-    func_active = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      for (int f = 0; f < NF; f++) begin
-        if (state_q[s] != W_FREE && func_q[s] == FUNC_W'(f)) begin
-          func_active[f] = 1'b1;
-        end
-      end
-    end
-  end
-
   // ==========================================================================
   // Walk requests and prefetch launches
   // ==========================================================================
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      demand_free[s]   = is_demand[s] && state_q[s] == W_FREE;
-      prefetch_free[s] = !is_demand[s] && state_q[s] == W_FREE;
+      slot_busy[s] = state_q[s] != W_FREE;
     end
   end
 
-  ebl_ffs2 #(
-      .N(SLOTS)
-  ) u_demand_ffs (
-      .vec  (demand_free),
-      .found(demand_free_found),
-      .idx  (demand_free_index)
+  ebl_walker_entry #(
+      .NF     (NF),
+      .SLOTS  (SLOTS),
+      .DEMANDS(DEMANDS)
+  ) u_entry (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .walk             (walk),
+      .quiesce          (quiesce),
+      .slot_busy        (slot_busy),
+      .slot_func        (func_q),
+      .accept           (accept),
+      .demand_index     (demand_free_index),
+      .entry_func       (entry_func_q),
+      .entry_pasid      (entry_pasid_q),
+      .entry_vpn        (entry_vpn_q),
+      .launch_func_reset(func_bit(quiesce, launch_func)),
+      .launch_ready     (launch_ready),
+      .prefetch_index   (prefetch_free_index),
+      .func_active      (func_active)
   );
-
-  ebl_ffs2 #(
-      .N(SLOTS)
-  ) u_prefetch_ffs (
-      .vec  (prefetch_free),
-      .found(prefetch_free_found),
-      .idx  (prefetch_free_index)
-  );
-
-  // A walk request is registered before it takes a slot, because the TLB
-  // forms it late in its cycle. A walk of a function in reset is dropped.
-  assign walk.req_ready = !entry_valid_q || demand_free_found;
-  assign accept = entry_valid_q && demand_free_found && !func_bit(quiesce, entry_func_q);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      entry_valid_q <= 1'b0;
-    end else if (walk.req_valid && walk.req_ready) begin
-      entry_valid_q <= 1'b1;
-    end else if (accept || func_bit(quiesce, entry_func_q)) begin
-      entry_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk.req_valid && walk.req_ready) begin
-      entry_func_q  <= walk.req_func;
-      entry_pasid_q <= walk.req_pasid;
-      entry_vpn_q   <= walk.req_vpn;
-    end
-  end
-
-  assign launch_ready = prefetch_free_found && !func_bit(quiesce, launch_func);
-
-  // the registered request counts towards its function's walks
-  always_comb begin
-    walk.func_busy = '0;
-    for (int f = 0; f < NF; f++) begin
-      int count;
-      count = (entry_valid_q && entry_func_q == FUNC_W'(f)) ? 1 : 0;
-      for (int s = 0; s < DEMANDS; s++) begin
-        if (state_q[s] != W_FREE && func_q[s] == FUNC_W'(f)) begin
-          count++;
-        end
-      end
-      walk.func_busy[f] = count >= WALK_CAP;
-    end
-  end
 
   // ==========================================================================
   // Start step

@@ -19,11 +19,13 @@
 ../../../rtl/tlb/ebl_tlb_chk.sv
 ../../../rtl/ctx_cache/ebl_ctx_cache.sv
 ../../../rtl/ctx_cache/ebl_ctx_cache_chk.sv
+../../../rtl/walker/ebl_walker_pkg.sv
 ../../../rtl/walker/ebl_walker_regs.sv
 ../../../rtl/walker/ebl_walker_upper.sv
 ../../../rtl/walker/ebl_walker_leaf.sv
 ../../../rtl/walker/ebl_walker_neighbour.sv
 ../../../rtl/walker/ebl_walker_answer.sv
+../../../rtl/walker/ebl_walker_entry.sv
 ../../../rtl/walker/ebl_walker_prefetch.sv
 ../../../rtl/walker/ebl_walker_reader.sv
 ../../../rtl/walker/ebl_walker_check.sv

@@ -1,0 +1,84 @@
+// ============================================================================
+// ebl_walker_pkg.sv : walk results and table index helpers
+// ============================================================================
+
+package ebl_walker_pkg;
+  import ebl_pkg::*;
+
+  localparam int TABLE_LINE_W = PA_W - 6;
+
+  typedef struct packed {
+    ebl_fault_e       fault;
+    ebl_page_size_e   size;
+    logic [PFN_W-1:0] pfn;
+    logic             read;
+    logic             write;
+    logic             ns;
+  } result_t;
+
+  // the outcome of checking one table entry
+  typedef struct packed {
+    ebl_fault_e     fault;
+    ebl_page_size_e size;
+  } check_t;
+
+  // line of a table that holds a page's entry at one level, and the entry in
+  // it, each level taking its own bits of the page number
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [5:0] line_index(input logic [2:0] level, input logic [VPN_W-1:0] vpn);
+    case (level)
+      3'd4:    return vpn[35:30];
+      3'd3:    return vpn[26:21];
+      3'd2:    return vpn[17:12];
+      default: return vpn[8:3];
+    endcase
+  endfunction
+
+  function automatic logic [2:0] entry_index(input logic [2:0] level, input logic [VPN_W-1:0] vpn);
+    case (level)
+      3'd4:    return vpn[29:27];
+      3'd3:    return vpn[20:18];
+      3'd2:    return vpn[11:9];
+      default: return vpn[2:0];
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [TABLE_LINE_W-1:0] table_line(
+      input logic [PFN_W-1:0] table_pfn, input logic [2:0] level, input logic [VPN_W-1:0] vpn);
+    return TABLE_LINE_W'({table_pfn, line_index(level, vpn)});
+  endfunction
+
+  // VA bits that an entry read at this level covers, as a page number mask
+  function automatic logic [VPN_W-1:0] region_mask(input logic [2:0] level);
+    logic [VPN_W-1:0] mask;
+    mask = '1;
+    case (level)
+      3'd1:    mask[2:0] = '0;
+      3'd2:    mask[8:0] = '0;
+      3'd3:    mask[17:0] = '0;
+      default: mask[26:0] = '0;
+    endcase
+    return mask;
+  endfunction
+
+  function automatic result_t leaf_result(input ebl_fault_e fault, input ebl_page_size_e size,
+                                          input logic [63:0] entry);
+    result_t result;
+    result.fault = fault;
+    result.size  = size;
+    result.pfn   = entry[PTE_ADDR_HI:PTE_ADDR_LO];
+    result.read  = entry[PTE_R];
+    result.write = entry[PTE_W];
+    result.ns    = entry[PTE_NS];
+    return result;
+  endfunction
+
+  function automatic result_t fault_result(input ebl_fault_e fault);
+    result_t result;
+    result       = '0;
+    result.fault = fault;
+    return result;
+  endfunction
+
+endpackage
