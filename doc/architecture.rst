@@ -43,7 +43,9 @@ Context cache                  ``ebl_ctx_cache``  none
 Table walker                   ``ebl_walker``     ``ebl_walker_regs``, ``ebl_walker_slots``,
                                                   ``ebl_walker_pasid_line``, ``ebl_walker_check``,
                                                   ``ebl_walker_upper``, ``ebl_walker_leaf``,
-                                                  ``ebl_walker_prefetch``, ``ebl_walker_reader``
+                                                  ``ebl_walker_prefetch``, ``ebl_walker_reader``,
+                                                  ``ebl_walker_entry``, ``ebl_walker_neighbour``,
+                                                  ``ebl_walker_answer``, ``ebl_walker_pkg``
 Invalidation and fault unit    ``ebl_inval``      ``ebl_inval_regs``, ``ebl_inval_fetch``, ``ebl_inval_exec``,
                                                   ``ebl_inval_fault``, ``ebl_inval_txwr``
 Transmit arbiter and packer    ``ebl_tx_arb``     ``ebl_tx_drr``, ``ebl_tx_credit``, ``ebl_tx_packer``,
@@ -56,8 +58,8 @@ The library (``rtl/lib``) holds the RAM wrappers ``ebl_ram_1rw`` and
 a two-level find-first ``ebl_ffs2`` in which the lowest index wins, and
 ``ebl_fill_slots``, which picks the slot of a cache install (the same key,
 else the lowest free slot, else a rotating victim) and keeps the valid bits,
-an install winning over a drop of the same slot. The context cache, the
-upper-level cache and the leaf-line buffer use it. Every FIFO and every round
+an install winning over a drop of the same slot. The context cache and the
+upper-level cache use it. Every FIFO and every round
 robin named in this document is one of these. Arrays that
 are not in a RAM wrapper are flops.
 
@@ -150,11 +152,14 @@ write, and B responses leave in the order in which writes finish.
 The TLB holds its entries in flops. All entries are compared in the first
 cycle, and the hit is selected and the pseudo-LRU tree updated in the second.
 Misses park in a 16-entry miss buffer, and a miss joins a walk already issued
-for the same page. The walker runs eight demand walks and four prefetches. A
-walk looks up the leaf-line buffer and the upper-level cache, reads the
+for the same page. The walker runs eight demand walks and sixteen prefetches.
+A walk looks up the leaf-line buffer and the upper-level cache, reads the
 context cache for the PASID-table entry, and reads one aligned 64-byte line
-per table level through an internal tag. Two demanded leaf lines in a row
-start a prefetch of up to four lines ahead.
+per table level through an internal tag. When a demand walk uses a leaf line,
+the demanded translation goes to the TLB first and the line's other good
+leaves follow one per cycle, so a sequential stream misses the TLB once per
+line. Two demanded leaf lines in a row start a prefetch of up to four lines
+ahead.
 
 2.5 Invalidation
 ----------------
@@ -517,7 +522,10 @@ over ``MISS_NEED`` entries whose function is not walker-busy issues walks, and
 every entry of the same page moves to ``MISS_WALK`` with it. A walk result is
 registered, installed and applied to parked misses. A result is stale when an
 invalidation in scope of its page, or a reset of its function, arrives with
-it or while it is installed, and its misses return to ``MISS_NEED``. A round
+it or while it is installed, and its misses return to ``MISS_NEED``. A
+neighbour install (``rsp_neighbour``) takes the same path and wakes parked
+misses of its page, but it is stale on any invalidation of its function and
+sends no miss back to ``MISS_NEED``. A round
 robin over ``MISS_READY`` entries sends one wakeup a cycle on lane 1, with the
 epoch sampled in the delivery cycle.
 
@@ -549,16 +557,18 @@ install carries known values.
 3.10 Table walker
 -----------------
 
-``ebl_walker_slots`` holds twelve slots, eight for demand walks and four for
-prefetches, with at most two demand walks per function (``func_busy``). A
-walk request is registered before it takes a slot, because the TLB forms it
-late in its cycle. A slot steps through ``W_START``, ``W_LOOK``, ``W_CTX``,
+``ebl_walker_slots`` holds 24 slots, eight for demand walks and sixteen for
+prefetches. ``ebl_walker_entry`` registers a walk request before it takes a
+slot, because the TLB forms it late in its cycle, and limits a function to
+four demand walks (``func_busy``), so that every parked miss of a function
+can walk at once. The types and table index helpers of the slots are in
+``ebl_walker_pkg``. A slot steps through ``W_START``, ``W_LOOK``, ``W_CTX``,
 ``W_PASID``, ``W_ADDR``, ``W_READ``, ``W_JOIN``, ``W_DONE`` and ``W_ABORT``.
 In the start step a round robin picks one slot a cycle and the caches are
 looked up in the next cycle:
 
-* a hit in ``ebl_walker_leaf`` (16 level-1 lines of eight PTEs) finishes the
-  walk
+* a hit in ``ebl_walker_leaf`` (32 level-1 lines of eight PTEs) finishes the
+  walk and marks the line used
 * a leaf line already being read parks a demand walk in ``W_JOIN`` until a
   line read finishes, and frees a prefetch slot
 * a hit in ``ebl_walker_upper`` (32 checked level-4, 3 and 2 pointers)
@@ -571,10 +581,35 @@ Each table read fetches one aligned 64-byte line through
 ``ebl_walker_reader``, and ``ebl_walker_check`` checks the entry, the first
 failing check naming the fault. A slot becomes stale once an invalidation
 covers an entry it has read or the context it is fetching, and it restarts
-through ``W_ABORT`` after the reader lets go of the slot. Both caches choose their install slot with ``ebl_fill_slots``.
+through ``W_ABORT`` after the reader lets go of the slot. The upper-level
+cache chooses its install slot with ``ebl_fill_slots``.
+
+A level-1 line is registered before it is placed in the leaf-line buffer, and
+the victim is chosen in the next cycle from registered state alone. A line
+already held is rewritten in place. A function that holds 16 lines replaces
+its own oldest used line, else its own oldest line. Otherwise a free line is
+taken, else the oldest used line, whose leaves are already in the TLB, else
+the oldest unused prefetched line. The age order is a 32 x 32 matrix of
+older-than bits, updated when a line is placed or used, so the oldest member
+of any set is found by one AND over each row and a victim always exists.
+Lines read by a demand walk are placed as used and prefetched lines as
+unused.
+
+``ebl_walker_neighbour`` installs the other leaves of a used line. A line
+used by a completion and one used by a buffer hit are each registered, their
+eight PTEs are checked in the next cycle, and the line is queued in one of
+four entries with a mask of the PTEs that pass, the demanded one excluded.
+One PTE a cycle leaves the queue, lowest first, and ``ebl_walker_answer``
+sends it to the TLB in a cycle without a walk answer. An invalidation or reset
+of a function clears every queued entry and registered line of it in its
+cycle and holds back an install of it in that cycle. A used line that finds
+no free entry installs no neighbours.
 
 The reader requests one internal tag at a time, demand walks first, and
 withdraws the request when its function enters reset or reaches its tag cap.
+A read given up because its walk went stale keeps its tag. The read is still
+sent if the tag was granted, the slot lets go of it, and its completion
+matches no slot and is discarded. Only a function reset drops a tag.
 Grants of the transmit source go into a four-entry FIFO, and a grant takes the
 lowest ready slot of its function. A completion is matched in the cycle it
 arrives, so an answered tag is never dropped afterwards.
@@ -587,8 +622,12 @@ PASID_BASE and PASID_SIZE per function and answers in the next cycle.
 
 The checker ``ebl_walker_chk`` asserts that every answer belongs to an open
 walk, that a walk is taken only with room and for a function that is not
-busy, that a function has at most two open walks, that the acknowledge comes
-with no work of the function left, that a tag request respects the cap and
+busy, that a function has at most four open walks, that the acknowledge comes
+with no work of the function left, that every neighbour install passes the
+leaf checks, that none of a function is sent in a cycle with an invalidation
+or reset of it and none queued before an invalidation survives it, that every
+placed leaf line has exactly one victim and that no function holds more than
+16 leaf lines, that a tag request respects the cap and
 reset, holds until its grant unless withdrawn for those reasons, is granted
 only while requested and names an aligned line, that no answered tag is
 dropped, that a grant hits a ready function, and that every table read is
@@ -705,6 +744,7 @@ Unit                    Queue                                     Depth
 ``ebl_cpl_buf``         Drain slots, chunks, R beats              4 each
 ``ebl_tlb``             Miss buffer (flops)                       16, 4 per function
 ``ebl_walker``          Transmit grants                           4
+``ebl_walker``          Neighbour installs (flops array)          4 leaf lines
 ``ebl_inval``           Ring read requests, write requests        4 each
 ``ebl_inval``           Interrupts                                8
 ``ebl_inval``           Fault records per function (RAM)          4

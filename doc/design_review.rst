@@ -178,3 +178,44 @@ The cases of the second reading are listed below. All six held for the plan.
      - The gate opens when one TLP fits, and further picks of the class wait
        until that TLP has been charged.
      - ``tx_arb_credit`` (single-TLP credit phases)
+
+4 Third review
+==============
+
+The findings of the third review that concern translation are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - No.
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R13
+     - High
+     - Line L of f is used at epoch 0 and the install of page p+5 waits
+       behind demand installs. INV_RANGE(p+5) flips the epoch to 1, the
+       request drains, a second invalidation flips it back to 0, and the
+       queued install then matches the epoch and writes the stale PTE. WAIT
+       completes and a later DMA uses the freed frame. An install checked in
+       the flip cycle itself fails the same way.
+     - An invalidation of f drops every queued neighbour install of f in the
+       cycle it clears the caches, and holds back an install of f in that
+       cycle. The TLB drops a neighbour install that meets an invalidation
+       of its function in its delivery or install cycle.
+     - ``xlate_unit`` (two invalidations of f while the install of the
+       invalidated page is queued, the walker checker's drop assertions)
+   * - R15
+     - High
+     - Short buffers read sequentially each start a stream that prefetches
+       past their end. Nothing uses or invalidates those lines, and after
+       eight such buffers all leaf lines are dead. No function can prefetch,
+       and a demand line has nowhere to land.
+     - Prefetched lines are replaceable, the oldest used line first and then
+       the oldest unused one. A function holds at most 16 of the 32 lines,
+       and a demand line always finds a victim.
+     - ``xlate_unit`` (twelve short buffers of one function, then another
+       function's stream prefetched on 14 of its 16 lines, the victim and cap
+       assertions)

@@ -58,10 +58,10 @@ Read order slots            256
 Write order slots           256
 Write data lines            256      128 bytes each
 Parked TLB misses           16       At most 4 per function
-Parallel walks              8        At most 2 per function
+Parallel walks              8        At most 4 per function
 Upper-level cache           32       Entries
-Leaf-line buffer            16       64-byte lines
-Prefetch distance           4        Leaf lines ahead
+Leaf-line buffer            32       64-byte lines, at most 16 per function
+Prefetch distance           4        Leaf lines ahead, 4 streams at once
 Context cache               128      Entries
 MSI-X vectors               16       Per function
 Doorbells                   16       Per function
@@ -397,6 +397,20 @@ the function, attribute bits 0. A level-2 leaf maps a 2 MB page and a level-1
 leaf a 4 KB page, or a 64 KB page when its SIZE64K bit is set. Software keeps
 the 16 level-1 entries of a 64 KB page identical.
 
+When a demand walk uses a level-1 line, because its read returns or because
+the line is already held by the block, the demanded translation is installed
+in the TLB first. The other leaves of the line that pass every check are
+installed after it, one per cycle, under the same function and PASID. A 64 KB
+leaf of the line is skipped when the demanded page is itself a 64 KB page,
+because it maps the same page. An invalidation of the function drops every
+such install not yet made, and no install of the function is made in the
+invalidation cycle.
+
+Two demanded lines in a row of one function and PASID start a stream, and
+the block then reads up to four lines ahead of the last demanded line. At
+least four streams are followed at once. A stream crosses into the next
+level-1 table through the upper-level cache.
+
 5.2 Entry formats
 -----------------
 
@@ -449,8 +463,10 @@ Code  Name             Cause
 10    BME              Bus master enable clear when a table read was needed
 ====  ===============  ========================================================
 
-A page-table entry of a leaf line is checked only when an access uses it, so
-a bad entry in a prefetched line faults only the accesses to its own page.
+A page-table entry of a leaf line is checked when an access uses it or when
+it is installed as a neighbour of the demanded entry. An entry that fails a
+check is never installed, so a bad entry in a prefetched line faults only
+the accesses to its own page.
 
 6 Command ring and fault ring
 =============================

@@ -157,9 +157,18 @@ may fall without a transfer. A walk of a function in reset is taken and
 never answered. The walker answers each walk once
 with a fault code or the leaf (size, frame of the page aligned to its size,
 read, write, no-snoop), keyed by the request's function, PASID and page. A walk
-made stale by an invalidation restarts inside the walker and is never
-answered with its old result. The TLB installs the leaf and wakes every parked
-lookup whose page lies in the returned page.
+made stale by an invalidation restarts inside the walker on a new tag and is
+never answered with its old result. The TLB installs the leaf and wakes every
+parked lookup whose page lies in the returned page.
+
+A pulse with ``rsp_neighbour`` set answers no walk. It carries a checked leaf
+of another page of a leaf line that a demand walk has used, never with a
+fault, and the TLB installs it and wakes parked lookups of its page like a
+walk result. Neighbour pulses go only in cycles without a walk answer, so
+the demanded translation of a line is delivered before its neighbours. The
+walker sends none for a function in a cycle with an invalidation or a reset
+of that function, and the TLB drops one that meets an invalidation of its
+function in its delivery or install cycle.
 
 A context lookup started in cycle *t* is answered in *t+2*. An invalidation
 and an install in scope of it in the same cycle leave no entry.

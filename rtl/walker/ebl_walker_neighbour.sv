@@ -54,6 +54,11 @@ module ebl_walker_neighbour
   localparam int LINE_W = VPN_W - 3;
   localparam int IDX_W = (LINES > 1) ? $clog2(LINES) : 1;
 
+  // the ring pointers wrap by overflow
+  if (LINES != (1 << IDX_W)) begin : g_lines_check
+    $error("LINES must be a power of two");
+  end
+
   typedef struct packed {
     logic               valid;
     logic [FUNC_W-1:0]  func;
@@ -84,17 +89,20 @@ module ebl_walker_neighbour
 
   logic    [LINES-1:0]                             live;
   logic    [LINES-1:0]                             dropped;
-  logic                                            first_found;
-  logic    [IDX_W-1:0]                             first_index;
-  logic                                            second_found;
-  logic    [IDX_W-1:0]                             second_index;
-  logic    [LINES-1:0]                             second_free;
+  logic                                            done_same;
+  logic                                            hit_same;
   logic                                            done_write;
   logic                                            hit_write;
   logic    [IDX_W-1:0]                             done_slot;
   logic    [IDX_W-1:0]                             hit_slot;
 
-  logic    [LINES-1:0]                             pick_gnt;
+  // the entries form a ring, oldest at the head
+  logic    [IDX_W-1:0]                             head_q;
+  logic    [IDX_W-1:0]                             tail_q;
+  logic    [IDX_W:0]                               count_q;
+  logic    [IDX_W:0]                               room;
+  logic                                            head_done;
+
   logic                                            pick_valid;
   logic    [IDX_W-1:0]                             pick_index;
   logic    [PTES-1:0]                              pick_mask;
@@ -195,51 +203,37 @@ module ebl_walker_neighbour
         && !(hit_demand[PTE_SIZE64K] && hit_q.line[64*p+PTE_SIZE64K]);
   end
 
-  assign done_keep = done_q.valid && !cleared(done_q.func) && (|done_mask);
-  assign hit_keep  = hit_q.valid && !cleared(hit_q.func) && (|hit_mask);
-
+  // A line already queued under the same key installs the same PTEs, so a
+  // second use of it while queued adds nothing.
   always_comb begin
+    done_same = 1'b0;
+    hit_same  = done_q.valid && done_q.func == hit_q.func && done_q.pasid == hit_q.pasid
+        && done_q.vpn[VPN_W-1:3] == hit_q.vpn[VPN_W-1:3];
     for (int i = 0; i < LINES; i++) begin
       live[i]    = mask_q[i] != '0;
       dropped[i] = live[i] && cleared(func_q[i]);
-    end
-  end
-
-  ebl_ffs2 #(
-      .N(LINES)
-  ) u_first_ffs (
-      .vec  (~live),
-      .found(first_found),
-      .idx  (first_index)
-  );
-
-  always_comb begin
-    second_free = ~live;
-    second_free[first_index] = 1'b0;
-  end
-
-  ebl_ffs2 #(
-      .N(LINES)
-  ) u_second_ffs (
-      .vec  (second_free),
-      .found(second_found),
-      .idx  (second_index)
-  );
-
-  // the completion takes the first free entry, the buffer hit the next one
-  always_comb begin
-    done_write = done_keep && first_found;
-    done_slot  = first_index;
-    hit_write  = 1'b0;
-    hit_slot   = first_index;
-    if (hit_keep) begin
-      if (!done_keep) begin
-        hit_write = first_found;
-      end else begin
-        hit_write = second_found;
-        hit_slot  = second_index;
+      if (live[i] && func_q[i] == done_q.func && pasid_q[i] == done_q.pasid
+          && line_q[i] == done_q.vpn[VPN_W-1:3]) begin
+        done_same = 1'b1;
+      end
+      if (live[i] && func_q[i] == hit_q.func && pasid_q[i] == hit_q.pasid
+          && line_q[i] == hit_q.vpn[VPN_W-1:3]) begin
+        hit_same = 1'b1;
       end
     end
+  end
+
+  assign done_keep = done_q.valid && !cleared(done_q.func) && (|done_mask) && !done_same;
+  assign hit_keep  = hit_q.valid && !cleared(hit_q.func) && (|hit_mask) && !hit_same;
+
+  // the completion goes in first, at the tail, and the buffer hit after it
+  assign room = (IDX_W + 1)'(LINES) - count_q;
+
+  always_comb begin
+    done_write = done_keep && room != '0;
+    done_slot  = tail_q;
+    hit_write  = hit_keep && room > (IDX_W + 1)'(done_write);
+    hit_slot   = tail_q + IDX_W'(done_write);
   end
 
   assign lost = (done_keep && !done_write) || (hit_keep && !hit_write);
@@ -248,17 +242,11 @@ module ebl_walker_neighbour
   // Installs
   // ==========================================================================
 
-  ebl_rr_arb #(
-      .N(LINES)
-  ) u_pick_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (live),
-      .advance  (take),
-      .gnt      (pick_gnt),
-      .gnt_valid(pick_valid),
-      .gnt_idx  (pick_index)
-  );
+  // The head entry installs its PTEs lowest first. An entry emptied by its
+  // last install or by an invalidation leaves the ring at the head.
+  assign pick_index = head_q;
+  assign pick_valid = count_q != '0;
+  assign head_done  = pick_valid && (pick_mask == '0 || (take && pick_mask == (PTES'(1) << pte_index)));
 
   always_comb begin
     pick_mask     = '0;
@@ -320,12 +308,25 @@ module ebl_walker_neighbour
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      head_q  <= head_q + IDX_W'(head_done);
+      tail_q  <= tail_q + IDX_W'(done_write) + IDX_W'(hit_write);
+      count_q <= count_q + (IDX_W + 1)'(done_write) + (IDX_W + 1)'(hit_write)
+          - (IDX_W + 1)'(head_done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       mask_q <= '0;
     end else begin
       for (int i = 0; i < LINES; i++) begin
         if (dropped[i]) begin
           mask_q[i] <= '0;
-        end else if (take && pick_gnt[i]) begin
+        end else if (take && pick_index == IDX_W'(i)) begin
           mask_q[i][pte_index] <= 1'b0;
         end
         if (done_write && done_slot == IDX_W'(i)) begin

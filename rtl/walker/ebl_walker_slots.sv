@@ -370,9 +370,11 @@ module ebl_walker_slots
   assign look_live = look_valid_q && look.state == W_LOOK && !look.killed && !inv.valid;
   assign look_demand = look.demand;
 
+  // A walk of any page of the same leaf line is joined, because the line it
+  // reads serves this page too and neighbour fill installs it.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      look_same_line[s] = state_q[s] == W_READ && level_q[s] == 3'd1
+      look_same_line[s] = state_q[s] inside {W_CTX, W_PASID, W_ADDR, W_READ}
           && func_q[s] == look.func && pasid_q[s] == look.pasid
           && vpn_q[s][VPN_W-1:3] == look.vpn[VPN_W-1:3];
     end
