@@ -4,9 +4,10 @@
 
 module ebl_walker_slots
   import ebl_pkg::*;
+  import ebl_walker_pkg::*;
 #(
     parameter int NF         = 33,
-    parameter int SLOTS      = WALKS + PREFETCH_AHEAD,
+    parameter int SLOTS      = WALKS + PREFETCH_SLOTS,
     parameter int DEMANDS    = WALKS,
     parameter int SLOT_IDX_W = $clog2(SLOTS)
 ) (
@@ -36,12 +37,32 @@ module ebl_walker_slots
     // leaf-line buffer
     input  logic        leaf_hit,
     input  logic [63:0] leaf_hit_pte,
+    output logic        leaf_mark_used,
     output logic        leaf_install_valid,
+    output logic        leaf_install_used,
 
     // fields of the slot whose line is being installed
     output logic [ FUNC_W-1:0] install_func,
     output logic [PASID_W-1:0] install_pasid,
     output logic [  VPN_W-4:0] install_line_number,
+
+    // demand uses of a leaf line, whose other PTEs go to the TLB
+    output logic               nb_done_valid,
+    output logic [  VPN_W-1:0] nb_done_vpn,
+    output logic               nb_hit_valid,
+
+    // answers
+    output logic           [SLOTS-1:0]              answer_want,
+    output logic           [SLOTS-1:0]              answer_kill,
+    output logic           [SLOTS-1:0][PASID_W-1:0] slot_pasid,
+    output logic           [SLOTS-1:0][  VPN_W-1:0] slot_vpn,
+    output ebl_fault_e     [SLOTS-1:0]              slot_fault,
+    output ebl_page_size_e [SLOTS-1:0]              slot_size,
+    output logic           [SLOTS-1:0][  PFN_W-1:0] slot_pfn,
+    output logic           [SLOTS-1:0]              slot_read,
+    output logic           [SLOTS-1:0]              slot_write,
+    output logic           [SLOTS-1:0]              slot_ns,
+    input  logic           [SLOTS-1:0]              answer_taken,
 
     // prefetcher
     output logic               use_valid,
@@ -87,20 +108,6 @@ module ebl_walker_slots
     W_ABORT
   } slot_state_e;
 
-  typedef struct packed {
-    ebl_fault_e       fault;
-    ebl_page_size_e   size;
-    logic [PFN_W-1:0] pfn;
-    logic             read;
-    logic             write;
-    logic             ns;
-  } result_t;
-
-  // the outcome of checking one table entry
-  typedef struct packed {
-    ebl_fault_e     fault;
-    ebl_page_size_e size;
-  } check_t;
 
   // fields of one slot, chosen by a slot number
   typedef struct packed {
@@ -149,21 +156,16 @@ module ebl_walker_slots
   view_t                                        look;
   view_t                                        ctxv;
   view_t                                        done;
-  view_t                                        answer;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // allocation
-  logic                                         entry_valid_q;
+  logic        [     SLOTS-1:0]                 slot_busy;
   logic        [    FUNC_W-1:0]                 entry_func_q;
   logic        [   PASID_W-1:0]                 entry_pasid_q;
   logic        [     VPN_W-1:0]                 entry_vpn_q;
   logic                                         accept;
-  logic                                         demand_free_found;
   logic        [SLOT_IDX_W-1:0]                 demand_free_index;
-  logic                                         prefetch_free_found;
   logic        [SLOT_IDX_W-1:0]                 prefetch_free_index;
-  logic        [     SLOTS-1:0]                 demand_free;
-  logic        [     SLOTS-1:0]                 prefetch_free;
 
   // start step: pick, then look up the caches in the next cycle
   logic        [     SLOTS-1:0]                 start_req;
@@ -200,13 +202,7 @@ module ebl_walker_slots
   logic        [          63:0]                 done_entry;
   check_t                                       done_check;
   logic                                         wake_joins;
-
-  // answers
-  logic        [     SLOTS-1:0]                 answer_req;
-  logic                                         answer_pick;
-  logic        [SLOT_IDX_W-1:0]                 answer_index;
-  logic                                         answer_kill;
-  logic        [     SLOTS-1:0]                 answer_gnt;
+  logic                                         look_used;
 
   // ==========================================================================
   // Helpers
@@ -235,64 +231,6 @@ module ebl_walker_slots
     return chosen;
   endfunction
 
-  // line of a table that holds a page's entry at one level, and the entry in
-  // it, each level taking its own bits of the page number
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [5:0] line_index(input logic [2:0] level, input logic [VPN_W-1:0] vpn);
-    case (level)
-      3'd4:    return vpn[35:30];
-      3'd3:    return vpn[26:21];
-      3'd2:    return vpn[17:12];
-      default: return vpn[8:3];
-    endcase
-  endfunction
-
-  function automatic logic [2:0] entry_index(input logic [2:0] level, input logic [VPN_W-1:0] vpn);
-    case (level)
-      3'd4:    return vpn[29:27];
-      3'd3:    return vpn[20:18];
-      3'd2:    return vpn[11:9];
-      default: return vpn[2:0];
-    endcase
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic [LINE_W-1:0] table_line(
-      input logic [PFN_W-1:0] table_pfn, input logic [2:0] level, input logic [VPN_W-1:0] vpn);
-    return LINE_W'({table_pfn, line_index(level, vpn)});
-  endfunction
-
-  // VA bits that an entry read at this level covers, as a page number mask
-  function automatic logic [VPN_W-1:0] region_mask(input logic [2:0] level);
-    logic [VPN_W-1:0] mask;
-    mask = '1;
-    case (level)
-      3'd1:    mask[2:0] = '0;
-      3'd2:    mask[8:0] = '0;
-      3'd3:    mask[17:0] = '0;
-      default: mask[26:0] = '0;
-    endcase
-    return mask;
-  endfunction
-
-  function automatic result_t leaf_result(input ebl_fault_e fault, input ebl_page_size_e size,
-                                          input logic [63:0] entry);
-    result_t result;
-    result.fault = fault;
-    result.size  = size;
-    result.pfn   = entry[PTE_ADDR_HI:PTE_ADDR_LO];
-    result.read  = entry[PTE_R];
-    result.write = entry[PTE_W];
-    result.ns    = entry[PTE_NS];
-    return result;
-  endfunction
-
-  function automatic result_t fault_result(input ebl_fault_e fault);
-    result_t result;
-    result       = '0;
-    result.fault = fault;
-    return result;
-  endfunction
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -317,7 +255,6 @@ module ebl_walker_slots
     look   = select(view, look_slot_q);
     ctxv   = select(view, ctx_slot);
     done   = select(view, done_slot);
-    answer = select(view, answer_index);
   end
 
   // ==========================================================================
@@ -353,83 +290,37 @@ module ebl_walker_slots
     end
   end
 
-  always_comb begin
-    func_active = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      for (int f = 0; f < NF; f++) begin
-        if (state_q[s] != W_FREE && func_q[s] == FUNC_W'(f)) begin
-          func_active[f] = 1'b1;
-        end
-      end
-    end
-  end
-
   // ==========================================================================
   // Walk requests and prefetch launches
   // ==========================================================================
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      demand_free[s]   = is_demand[s] && state_q[s] == W_FREE;
-      prefetch_free[s] = !is_demand[s] && state_q[s] == W_FREE;
+      slot_busy[s] = state_q[s] != W_FREE;
     end
   end
 
-  ebl_ffs2 #(
-      .N(SLOTS)
-  ) u_demand_ffs (
-      .vec  (demand_free),
-      .found(demand_free_found),
-      .idx  (demand_free_index)
+  ebl_walker_entry #(
+      .NF     (NF),
+      .SLOTS  (SLOTS),
+      .DEMANDS(DEMANDS)
+  ) u_entry (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .walk             (walk),
+      .quiesce          (quiesce),
+      .slot_busy        (slot_busy),
+      .slot_func        (func_q),
+      .accept           (accept),
+      .demand_index     (demand_free_index),
+      .entry_func       (entry_func_q),
+      .entry_pasid      (entry_pasid_q),
+      .entry_vpn        (entry_vpn_q),
+      .launch_func_reset(func_bit(quiesce, launch_func)),
+      .launch_ready     (launch_ready),
+      .prefetch_index   (prefetch_free_index),
+      .func_active      (func_active)
   );
-
-  ebl_ffs2 #(
-      .N(SLOTS)
-  ) u_prefetch_ffs (
-      .vec  (prefetch_free),
-      .found(prefetch_free_found),
-      .idx  (prefetch_free_index)
-  );
-
-  // A walk request is registered before it takes a slot, because the TLB
-  // forms it late in its cycle. A walk of a function in reset is dropped.
-  assign walk.req_ready = !entry_valid_q || demand_free_found;
-  assign accept = entry_valid_q && demand_free_found && !func_bit(quiesce, entry_func_q);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      entry_valid_q <= 1'b0;
-    end else if (walk.req_valid && walk.req_ready) begin
-      entry_valid_q <= 1'b1;
-    end else if (accept || func_bit(quiesce, entry_func_q)) begin
-      entry_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk.req_valid && walk.req_ready) begin
-      entry_func_q  <= walk.req_func;
-      entry_pasid_q <= walk.req_pasid;
-      entry_vpn_q   <= walk.req_vpn;
-    end
-  end
-
-  assign launch_ready = prefetch_free_found && !func_bit(quiesce, launch_func);
-
-  // the registered request counts towards its function's walks
-  always_comb begin
-    walk.func_busy = '0;
-    for (int f = 0; f < NF; f++) begin
-      int count;
-      count = (entry_valid_q && entry_func_q == FUNC_W'(f)) ? 1 : 0;
-      for (int s = 0; s < DEMANDS; s++) begin
-        if (state_q[s] != W_FREE && func_q[s] == FUNC_W'(f)) begin
-          count++;
-        end
-      end
-      walk.func_busy[f] = count >= WALK_CAP;
-    end
-  end
 
   // ==========================================================================
   // Start step
@@ -479,9 +370,11 @@ module ebl_walker_slots
   assign look_live = look_valid_q && look.state == W_LOOK && !look.killed && !inv.valid;
   assign look_demand = look.demand;
 
+  // A walk of any page of the same leaf line is joined, because the line it
+  // reads serves this page too and neighbour fill installs it.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      look_same_line[s] = state_q[s] == W_READ && level_q[s] == 3'd1
+      look_same_line[s] = state_q[s] inside {W_CTX, W_PASID, W_ADDR, W_READ}
           && func_q[s] == look.func && pasid_q[s] == look.pasid
           && vpn_q[s][VPN_W-1:3] == look.vpn[VPN_W-1:3];
     end
@@ -602,11 +495,19 @@ module ebl_walker_slots
   assign upper_install_table = done_entry[PTE_ADDR_HI:PTE_ADDR_LO];
 
   assign leaf_install_valid = done_live && done_status == ICPL_OK && done.level == 3'd1;
+  assign leaf_install_used = done.demand;
 
   // a finished leaf line read sends every joined walk back to its start
   assign wake_joins = done_valid || (|stale) || (|killed);
 
-  // a demand walk that took its PTE from a leaf line tells the prefetcher
+  // a demand walk that took its PTE from a leaf line tells the prefetcher,
+  // and the line's other PTEs are installed
+  assign look_used = look_live && look_demand && leaf_hit && !look_fault_bme && !look_fault_range;
+  assign leaf_mark_used = look_used;
+  assign nb_hit_valid = look_used;
+  assign nb_done_valid = done_live && done.demand && done.level == 3'd1 && done_status == ICPL_OK;
+  assign nb_done_vpn = done.vpn;
+
   always_comb begin
     use_valid = 1'b0;
     use_func = done.func;
@@ -614,7 +515,7 @@ module ebl_walker_slots
     use_line_number = done.vpn[VPN_W-1:3];
     if (done_live && done.demand && done.level == 3'd1) begin
       use_valid = done_status == ICPL_OK;
-    end else if (look_live && look_demand && leaf_hit && !look_fault_bme && !look_fault_range) begin
+    end else if (look_used) begin
       use_valid = 1'b1;
       use_func = look.func;
       use_pasid = look.pasid;
@@ -628,43 +529,16 @@ module ebl_walker_slots
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      answer_req[s] = state_q[s] == W_DONE && is_demand[s];
-    end
-  end
-
-  ebl_rr_arb #(
-      .N(SLOTS)
-  ) u_answer_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (answer_req),
-      .advance  (answer_pick),
-      .gnt      (answer_gnt),
-      .gnt_valid(answer_pick),
-      .gnt_idx  (answer_index)
-  );
-
-  assign answer_kill = answer.stale || answer.killed;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk.rsp_valid <= 1'b0;
-    end else begin
-      walk.rsp_valid <= answer_pick && !answer_kill;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (answer_pick) begin
-      walk.rsp_func  <= answer.func;
-      walk.rsp_pasid <= answer.pasid;
-      walk.rsp_vpn   <= answer.vpn;
-      walk.rsp_fault <= answer.result.fault;
-      walk.rsp_size  <= answer.result.size;
-      walk.rsp_pfn   <= answer.result.pfn;
-      walk.rsp_read  <= answer.result.read;
-      walk.rsp_write <= answer.result.write;
-      walk.rsp_ns    <= answer.result.ns;
+      answer_want[s] = state_q[s] == W_DONE && is_demand[s];
+      answer_kill[s] = stale[s] || killed[s];
+      slot_pasid[s]  = pasid_q[s];
+      slot_vpn[s]    = vpn_q[s];
+      slot_fault[s]  = result_q[s].fault;
+      slot_size[s]   = result_q[s].size;
+      slot_pfn[s]    = result_q[s].pfn;
+      slot_read[s]   = result_q[s].read;
+      slot_write[s]  = result_q[s].write;
+      slot_ns[s]     = result_q[s].ns;
     end
   end
 
@@ -797,7 +671,7 @@ module ebl_walker_slots
           end
 
           W_DONE: begin
-            if (answer_gnt[s] && answer_pick) begin
+            if (answer_taken[s]) begin
               state_next[s] = W_FREE;
             end
           end
