@@ -140,6 +140,9 @@ module ebl_dma_xsched
   logic              push_retry;
   logic [FUNC_W-1:0] retry_func;
   logic [DESC_W-1:0] retry_desc;
+  logic              retry_valid;
+  logic [FUNC_W-1:0] retry_func_q;
+  logic [DESC_W-1:0] retry_desc_q;
 
   assign push_new = acc_valid && !acc_err;
 
@@ -154,7 +157,7 @@ module ebl_dma_xsched
         logic [8:0] remain;
         popping = pick_valid && pick_func == FUNC_W'(f);
         first   = push_new && acc_func == FUNC_W'(f);
-        second  = push_retry && retry_func == FUNC_W'(f);
+        second  = retry_valid && retry_func_q == FUNC_W'(f);
         remain  = ucount[f] - 9'(popping);
         ucount[f] <= remain + 9'(first) + 9'(second);
 
@@ -163,7 +166,7 @@ module ebl_dma_xsched
           if (first) begin
             uhead[f] <= acc_desc;
           end else if (second) begin
-            uhead[f] <= retry_desc;
+            uhead[f] <= retry_desc_q;
           end
         end else if (popping) begin
           uhead[f] <= unext[uhead[f]];
@@ -171,15 +174,15 @@ module ebl_dma_xsched
 
         // tail and links
         if (first && second) begin
-          unext[acc_desc] <= retry_desc;
-          utail[f]        <= retry_desc;
+          unext[acc_desc] <= retry_desc_q;
+          utail[f]        <= retry_desc_q;
         end else if (first) begin
           utail[f] <= acc_desc;
         end else if (second) begin
-          utail[f] <= retry_desc;
+          utail[f] <= retry_desc_q;
         end
         if (remain != '0 && (first || second)) begin
-          unext[utail[f]] <= first ? acc_desc : retry_desc;
+          unext[utail[f]] <= first ? acc_desc : retry_desc_q;
         end
       end
     end
@@ -193,9 +196,12 @@ module ebl_dma_xsched
   logic [DESC_W-1:0] q1_desc;
   logic [FUNC_W-1:0] q1_func;
   logic              q2_valid;
+  logic [DESC_W-1:0] q2_desc;
   logic [FUNC_W-1:0] q2_func;
   logic              q3_valid;
+  logic [DESC_W-1:0] q3_desc;
   logic [FUNC_W-1:0] q3_func;
+  logic              q3_lost;
   logic [SREQ_W-1:0] sreq;
 
   ebl_ram_1r1w #(
@@ -228,7 +234,13 @@ module ebl_dma_xsched
     q1_func <= pick_func;
     q2_func <= q1_func;
     q3_func <= q2_func;
+    q2_desc <= q1_desc;
+    q3_desc <= q2_desc;
   end
+
+  // The TLB drops the answer of a function in reset. Such a lookup is
+  // cleared when its answer is due, so that its descriptor can be freed.
+  assign q3_lost = q3_valid && !(rsp_valid[0] && rsp_desc[0] == q3_desc);
 
   assign req_valid = q1_valid;
   assign req_desc = q1_desc;
@@ -260,6 +272,22 @@ module ebl_dma_xsched
     push_retry = rsp_live[0] && rsp_status[0] == XLATE_RETRY && !dead[rsp_desc[0]];
     retry_desc = rsp_desc[0];
     retry_func = q3_func;
+  end
+
+  // The retry push is registered to keep the TLB response off the list
+  // links. The descriptor stays queued in its state meanwhile, so nothing
+  // can pick or free it in the cycle between.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retry_valid <= 1'b0;
+    end else begin
+      retry_valid <= push_retry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    retry_func_q <= retry_func;
+    retry_desc_q <= retry_desc;
   end
 
   // ==========================================================================
@@ -319,6 +347,10 @@ module ebl_dma_xsched
       end
       if (pick_valid) begin
         xstate[pick_desc] <= pick_drop ? XS_NONE : XS_LOOKUP;
+      end
+
+      if (q3_lost && xstate[q3_desc] == XS_LOOKUP) begin
+        xstate[q3_desc] <= XS_NONE;
       end
 
       // lane 0 answers every lookup, lane 1 the parked ones
