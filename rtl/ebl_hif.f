@@ -45,11 +45,14 @@ dma_req/ebl_dma_fence.sv
 dma_req/ebl_dma_front.sv
 dma_req/ebl_dma_rd.sv
 dma_req/ebl_dma_rd_issue.sv
+dma_req/ebl_dma_rd_path.sv
+dma_req/ebl_dma_rd_split.sv
 dma_req/ebl_dma_regs.sv
 dma_req/ebl_dma_req.sv
 dma_req/ebl_dma_tags.sv
 dma_req/ebl_dma_wbuf.sv
 dma_req/ebl_dma_wr.sv
+dma_req/ebl_dma_wr_path.sv
 dma_req/ebl_dma_xsched.sv
 cpl_buf/ebl_cpl_buf.sv
 cpl_buf/ebl_cpl_buf_align.sv

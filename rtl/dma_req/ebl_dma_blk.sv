@@ -1,13 +1,12 @@
 // ============================================================================
-// ebl_dma_blk.sv : banked read block free lists
+// ebl_dma_blk.sv : read block free lists, one per bank
 // ============================================================================
 
 module ebl_dma_blk
   import ebl_pkg::*;
 #(
-    parameter int BLK_NUM     = 2048,
-    parameter int BLK_ID_W    = 11,
-    parameter int ALLOC_LANES = 4
+    parameter int BLK_NUM  = 2048,
+    parameter int BLK_ID_W = 11
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,11 +16,13 @@ module ebl_dma_blk
     output logic       rsv_fits,
     input  logic       rsv_commit,
 
-    // allocation of up to four blocks on consecutive banks
-    input  logic [            2:0]               alloc_num,
-    output logic [ALLOC_LANES-1:0][BLK_ID_W-1:0] alloc_block,
+    // one chunk a cycle, one block from each of up to eight banks
+    input  logic [                 3:0]               alloc_num,
+    output logic                                      alloc_ready,
+    input  logic                                      alloc_go,
+    output logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] alloc_block,
 
-    // blocks given back by the drain
+    // blocks given back by the buffer, never two of one bank in a cycle
     input logic [SEGS-1:0]               free_valid,
     input logic [SEGS-1:0][BLK_ID_W-1:0] free_block
 );
@@ -37,66 +38,122 @@ module ebl_dma_blk
   localparam int CNT_W = ROW_W + 1;
 
   // ==========================================================================
-  // Free maps, one per data bank
+  // Bank take masks
   // ==========================================================================
 
-  logic [BANKS-1:0][BANK_BLKS-1:0] free_map;
-  logic [BANKS-1:0]                bank_found;
-  logic [BANKS-1:0][    ROW_W-1:0] bank_row;
+  logic [BANK_W-1:0]            alloc_ptr;
+  logic [ BANKS-1:0]            take;
+  logic [ BANKS-1:0]            head_ok;
+  logic [ BANKS-1:0][ROW_W-1:0] head_row;
+  logic [ BANKS-1:0]            freed;
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    ebl_ffs2 #(
-        .N    (BANK_BLKS),
-        .GROUP(16)
-    ) u_ffs (
-        .vec  (free_map[b]),
-        .found(bank_found[b]),
-        .idx  (bank_row[b])
-    );
+  // lane l takes bank alloc_ptr + l
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      take[b] = alloc_num[3] || ((BANK_W'(b) - alloc_ptr) < alloc_num[2:0]);
+    end
+    for (int l = 0; l < CHUNK_MAX_BLKS; l++) begin
+      logic [BANK_W-1:0] bank;
+      bank           = alloc_ptr + BANK_W'(l);
+      alloc_block[l] = {head_row[bank], bank};
+    end
   end
 
-  // ==========================================================================
-  // Allocation lanes
-  // ==========================================================================
-
-  logic [     BANK_W-1:0]             alloc_ptr;
-  logic [ALLOC_LANES-1:0][BANK_W-1:0] lane_bank;
-  // read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                               alloc_ok;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [      BANKS-1:0]             take;
+  assign alloc_ready = &(head_ok | ~take);
 
   always_comb begin
-    take     = '0;
-    alloc_ok = 1'b1;
-    for (int l = 0; l < ALLOC_LANES; l++) begin
-      lane_bank[l]   = alloc_ptr + BANK_W'(l);
-      alloc_block[l] = {bank_row[lane_bank[l]], lane_bank[l]};
-      if (l < int'(alloc_num)) begin
-        take[lane_bank[l]] = 1'b1;
-        alloc_ok           = alloc_ok && bank_found[lane_bank[l]];
+    freed = '0;
+    for (int s = 0; s < SEGS; s++) begin
+      if (free_valid[s]) begin
+        freed[free_block[s][BANK_W-1:0]] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      free_map  <= '1;
       alloc_ptr <= '0;
-    end else begin
+    end else if (alloc_go) begin
       alloc_ptr <= alloc_ptr + BANK_W'(alloc_num);
-      for (int b = 0; b < BANKS; b++) begin
-        if (take[b]) begin
-          free_map[b][bank_row[b]] <= 1'b0;
-        end
-      end
+    end
+  end
+
+  // ==========================================================================
+  // Free lists
+  // ==========================================================================
+
+  // Rows never handed out since reset are counted, not listed, so the lists
+  // need no fill after reset. A bank hands out its unused rows first.
+  logic [BANKS-1:0][CNT_W-1:0] fresh_row;
+  logic [BANKS-1:0][CNT_W-1:0] list_count;
+  logic [BANKS-1:0][ROW_W-1:0] wr_ptr;
+  logic [BANKS-1:0][ROW_W-1:0] rd_ptr;
+  logic [BANKS-1:0]            list_head_valid;
+  logic [BANKS-1:0][ROW_W-1:0] list_head;
+  logic [BANKS-1:0]            list_read;
+  logic [BANKS-1:0][ROW_W-1:0] free_row;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic fresh_left;
+    logic pop;
+    logic list_pop;
+
+    assign fresh_left  = (fresh_row[b] < CNT_W'(BANK_BLKS));
+    assign head_ok[b]  = fresh_left || list_head_valid[b];
+    assign head_row[b] = fresh_left ? ROW_W'(fresh_row[b]) : list_head[b];
+    assign pop         = alloc_go && take[b];
+    assign list_pop    = pop && !fresh_left;
+
+    // the registered read refills the head while the list holds entries
+    assign list_read[b] = (list_count[b] != '0) && (list_pop || !list_head_valid[b]);
+
+    always_comb begin
+      free_row[b] = '0;
       for (int s = 0; s < SEGS; s++) begin
-        if (free_valid[s]) begin
-          free_map[free_block[s][BANK_W-1:0]][free_block[s][BLK_ID_W-1:BANK_W]] <= 1'b1;
+        if (free_valid[s] && free_block[s][BANK_W-1:0] == BANK_W'(b)) begin
+          free_row[b] = free_block[s][BLK_ID_W-1:BANK_W];
         end
       end
     end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fresh_row[b]       <= '0;
+        list_count[b]      <= '0;
+        wr_ptr[b]          <= '0;
+        rd_ptr[b]          <= '0;
+        list_head_valid[b] <= 1'b0;
+      end else begin
+        if (pop && fresh_left) begin
+          fresh_row[b] <= fresh_row[b] + 1'b1;
+        end
+        if (freed[b]) begin
+          wr_ptr[b] <= wr_ptr[b] + 1'b1;
+        end
+        if (list_read[b]) begin
+          rd_ptr[b] <= rd_ptr[b] + 1'b1;
+        end
+        list_count[b] <= list_count[b] + CNT_W'(freed[b]) - CNT_W'(list_read[b]);
+        if (list_read[b]) begin
+          list_head_valid[b] <= 1'b1;
+        end else if (list_pop) begin
+          list_head_valid[b] <= 1'b0;
+        end
+      end
+    end
+
+    ebl_ram_1r1w #(
+        .WIDTH(ROW_W),
+        .DEPTH(BANK_BLKS)
+    ) u_list_ram (
+        .clk  (clk),
+        .we   (freed[b]),
+        .waddr(wr_ptr[b]),
+        .wdata(free_row[b]),
+        .re   (list_read[b]),
+        .raddr(rd_ptr[b]),
+        .rdata(list_head[b])
+    );
   end
 
   // ==========================================================================
@@ -104,29 +161,23 @@ module ebl_dma_blk
   // ==========================================================================
 
   // A burst of n blocks uses banks ptr .. ptr+n-1, wrapping, in the order in
-  // which the lanes will later allocate them, so the count check is exact.
+  // which its chunks later allocate them, so the count check is exact.
   logic [BANK_W-1:0]            rsv_ptr;
   logic [ BANKS-1:0][CNT_W-1:0] avail;
+  logic [ BANKS-1:0]            extra;
   logic [ BANKS-1:0][CNT_W-1:0] need;
-  logic [ BANKS-1:0][      1:0] freed;
+  logic [ BANKS-1:0]            bank_fits;
 
   always_comb begin
-    rsv_fits = 1'b1;
     for (int b = 0; b < BANKS; b++) begin
-      need[b] = CNT_W'(rsv_count[6:3])
-              + CNT_W'((BANK_W'(b) - rsv_ptr) < BANK_W'(rsv_count[2:0])
-                       && rsv_count[2:0] != '0);
-      if (avail[b] < need[b]) begin
-        rsv_fits = 1'b0;
-      end
-      freed[b] = '0;
-      for (int s = 0; s < SEGS; s++) begin
-        if (free_valid[s] && free_block[s][BANK_W-1:0] == BANK_W'(b)) begin
-          freed[b] = freed[b] + 1'b1;
-        end
-      end
+      extra[b]     = (BANK_W'(b) - rsv_ptr) < rsv_count[2:0];
+      need[b]      = CNT_W'(rsv_count[6:3]) + CNT_W'(extra[b]);
+      bank_fits[b] = extra[b] ? (avail[b] > CNT_W'(rsv_count[6:3]))
+                              : (avail[b] >= CNT_W'(rsv_count[6:3]));
     end
   end
+
+  assign rsv_fits = &bank_fits;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -151,6 +151,20 @@ module ebl_dma_desc
   logic [1:0][    NF-1:0][TICK_CNT_W-1:0] head_stamp;
   logic [1:0][    NF-1:0]                 head_late;
 
+  // Read heads are picked ahead of their predecessors' outcome. Each
+  // function keeps the count in the engine and the next one to pick.
+  localparam int AHEAD_MAX = 4;
+  localparam int AHEAD_W = 3;
+
+  logic [    NF-1:0][   AHEAD_W-1:0] ahead;
+  logic [    NF-1:0][    DESC_W-1:0] next_rd;
+  logic [    NF-1:0]                 next_xr;
+  logic [    NF-1:0]                 next_ok;
+  logic                              take_rd;
+  logic [    FUNC_W-1:0]             rd_gnt_idx;
+  logic [    DESC_W-1:0]             after_desc;
+  logic                              after_xr;
+
   logic [1:0]                             pop;
   logic [1:0][FUNC_W-1:0]                 pop_func;
   logic [1:0][DESC_W-1:0]                 pop_head;
@@ -163,12 +177,18 @@ module ebl_dma_desc
     end
   end
 
+  // the descriptor behind the one being picked, for the next pick
+  assign after_desc = next[next_rd[fi(rd_gnt_idx)]];
+  assign after_xr   = x_done[after_desc] || err[after_desc];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count     <= '0;
       head_xr   <= '0;
       head_dd   <= '0;
       head_late <= '0;
+      ahead     <= '0;
+      next_ok   <= '0;
     end else begin
       for (int q = 0; q < 2; q++) begin
         for (int f = 0; f < NF; f++) begin
@@ -223,6 +243,48 @@ module ebl_dma_desc
           if (!changed && count[q][f] == '0 && !pushing) begin
             head_xr[q][f] <= 1'b0;
             head_dd[q][f] <= 1'b0;
+          end
+
+          if (q == RD) begin
+            logic               taking;
+            logic               sent_back;
+            logic [AHEAD_W-1:0] ahead_next;
+            logic [ DESC_W-1:0] pick_next;
+            logic               pick_xr;
+            logic [        8:0] left;
+
+            taking    = take_rd && rd_gnt_idx == FUNC_W'(f);
+            sent_back = (rd_return || rd_yield) && rd_done_func == FUNC_W'(f);
+            left      = count[RD][f] - 9'(ahead[f]);
+            pick_next = next_rd[f];
+            pick_xr   = next_xr[f];
+
+            // A head sent back cancels the picks behind it, and the engine
+            // drops those, so the queue head is the next pick again.
+            if (sent_back) begin
+              ahead_next = '0;
+              pick_next  = head_next;
+              pick_xr    = xr_next;
+            end else begin
+              ahead_next = ahead[f] + AHEAD_W'(taking) - AHEAD_W'(popping);
+              if (taking && left > 9'd1) begin
+                pick_next = after_desc;
+                pick_xr   = after_xr;
+              end else if ((taking || !next_ok[f]) && pushing) begin
+                pick_next = acc_desc;
+                pick_xr   = acc_err;
+              end
+              for (int k = 0; k < 2; k++) begin
+                if (res_valid[k] && res_desc[k] == pick_next) begin
+                  pick_xr = 1'b1;
+                end
+              end
+            end
+
+            ahead[f]   <= ahead_next;
+            next_rd[f] <= pick_next;
+            next_xr[f] <= pick_xr;
+            next_ok[f] <= (count[RD][f] + 9'(pushing) - 9'(popping)) > 9'(ahead_next);
           end
 
           // The deadline of a head is compared a cycle ahead, from the stamp
@@ -316,7 +378,6 @@ module ebl_dma_desc
   // Head pick
   // ==========================================================================
 
-  logic [    NF-1:0] rd_busy;
   logic [    NF-1:0] rd_blocked;
   logic [    NF-1:0] wr_busy;
   logic [    NF-1:0] rd_cand;
@@ -324,10 +385,8 @@ module ebl_dma_desc
   logic [    NF-1:0] rd_req;
   logic [    NF-1:0] wr_cand;
   logic              rd_gnt_valid;
-  logic [FUNC_W-1:0] rd_gnt_idx;
   logic              wr_gnt_valid;
   logic [FUNC_W-1:0] wr_gnt_idx;
-  logic              take_rd;
   logic              take_wr;
   logic              prefer_wr;
   logic [FIDX_W-1:0] rd_gnt_index;
@@ -335,7 +394,6 @@ module ebl_dma_desc
 
   assign rd_gnt_idx = FUNC_W'(rd_gnt_index);
   assign wr_gnt_idx = FUNC_W'(wr_gnt_index);
-  logic rd_inflight;
 
   // The stop of a function is registered to keep bme and quiesce off the
   // pick. A head picked in the cycle its function stops is still refused by
@@ -356,9 +414,15 @@ module ebl_dma_desc
       logic urgent_wr;
       urgent_rd = stopped[f] || head_late[RD][f];
       urgent_wr = stopped[f] || head_late[WR][f];
-      rd_cand[f] = (count[RD][f] != '0) && !rd_busy[f]
-                && (head_xr[RD][f] || urgent_rd) && (!rd_blocked[f] || urgent_rd);
-      rd_urgent[f] = rd_cand[f] && urgent_rd;
+      if (ahead[f] == '0) begin
+        rd_cand[f]   = (count[RD][f] != '0) && (head_xr[RD][f] || urgent_rd)
+                    && (!rd_blocked[f] || urgent_rd);
+        rd_urgent[f] = rd_cand[f] && urgent_rd;
+      end else begin
+        rd_cand[f]   = next_ok[f] && next_xr[f] && !rd_blocked[f] && !stopped[f]
+                    && (ahead[f] != AHEAD_W'(AHEAD_MAX));
+        rd_urgent[f] = 1'b0;
+      end
       wr_cand[f] = (count[WR][f] != '0) && !wr_busy[f] && wr_idle[f]
                 && head_dd[WR][f] && (head_xr[WR][f] || urgent_wr);
     end
@@ -399,7 +463,7 @@ module ebl_dma_desc
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign take_rd = rd_gnt_valid && rd_engine_free && !rd_inflight && (!wr_gnt_valid || !prefer_wr);
+  assign take_rd = rd_gnt_valid && rd_engine_free && (!wr_gnt_valid || !prefer_wr);
   assign take_wr = wr_gnt_valid && !take_rd;
   assign pop[WR] = take_wr;
   assign pop_func[WR] = wr_gnt_idx;
@@ -410,35 +474,26 @@ module ebl_dma_desc
   logic [FUNC_W-1:0] sel_func;
 
   assign sel_func = take_rd ? rd_gnt_idx : wr_gnt_idx;
-  assign sel_desc = take_rd ? head[RD][fi(rd_gnt_idx)] : head[WR][fi(wr_gnt_idx)];
+  assign sel_desc = take_rd ? next_rd[fi(rd_gnt_idx)] : head[WR][fi(wr_gnt_idx)];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_busy       <= '0;
       rd_blocked    <= '0;
       wr_busy       <= '0;
       prefer_wr     <= 1'b0;
-      rd_inflight   <= 1'b0;
       rd_pick_valid <= 1'b0;
       wr_pick_valid <= 1'b0;
     end else begin
       rd_pick_valid <= take_rd;
       wr_pick_valid <= take_wr;
-      rd_inflight   <= take_rd;
       if (take_rd || take_wr) begin
         prefer_wr <= take_rd;
-      end
-      if (take_rd) begin
-        rd_busy[rd_gnt_index] <= 1'b1;
       end
       if (take_wr) begin
         wr_busy[wr_gnt_index] <= 1'b1;
       end
       if (wr_pick_valid) begin
         wr_busy[fi(pick_func)] <= 1'b0;
-      end
-      if (rd_pop || rd_return || rd_yield) begin
-        rd_busy[fi(rd_done_func)] <= 1'b0;
       end
       rd_blocked <= rd_blocked & ~rd_unblock;
       if (rd_return) begin

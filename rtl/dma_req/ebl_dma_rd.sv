@@ -1,5 +1,5 @@
 // ============================================================================
-// ebl_dma_rd.sv : read splitting, reservation and tag contexts
+// ebl_dma_rd.sv : read head check, reservation and error exit
 // ============================================================================
 
 module ebl_dma_rd
@@ -21,7 +21,7 @@ module ebl_dma_rd
     input logic [        NF-1:0][TAG_W-1:0] tag_quota,
     input logic [        NF-1:0][     12:0] blk_quota,
 
-    // picked read head
+    // picked read heads
     input  logic                  pick_valid,
     input  logic [    FUNC_W-1:0] pick_func,
     input  logic                  pick_err,
@@ -37,22 +37,26 @@ module ebl_dma_rd
     output logic                  rd_yield,
     input  logic                  urgent_wait,
     output logic [    FUNC_W-1:0] rd_func,
+    output logic [        NF-1:0] err_busy,
 
     // tag and block pools
-    input  logic [        NF-1:0][   TAG_W-1:0] tags_used,
-    input  logic [        NF-1:0][        12:0] blocks_used,
-    input  logic [       TAG_W:0]               dtag_avail,
-    output logic                                rsv_commit,
-    output logic [           5:0]               rsv_tags,
-    output logic [           6:0]               rsv_blocks,
-    input  logic                                blk_fits,
-    output logic [           2:0]               blk_alloc_num,
-    input  logic [           3:0][BLK_ID_W-1:0] blk_alloc,
-    output logic                                tag_alloc,
-    output logic [           3:0]               tag_alloc_blocks,
-    output logic [TICK_CNT_W-1:0]               tag_alloc_stamp,
-    output logic                                tag_alloc_epoch,
-    input  logic [     TAG_W-1:0]               tag_alloc_tag,
+    input  logic [        NF-1:0][   TAG_W-1:0]               tags_used,
+    input  logic [        NF-1:0][        12:0]               blocks_used,
+    input  logic [       TAG_W:0]                             dtag_avail,
+    output logic                                              rsv_commit,
+    output logic [           5:0]                             rsv_tags,
+    output logic [           6:0]                             rsv_blocks,
+    input  logic                                              blk_fits,
+    output logic [           3:0]                             blk_alloc_num,
+    input  logic                                              blk_ready,
+    output logic                                              blk_alloc_go,
+    input  logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0]           blk_alloc,
+    output logic                                              tag_alloc,
+    output logic [        FUNC_W-1:0]                         tag_alloc_func,
+    output logic [           3:0]                             tag_alloc_blocks,
+    output logic [    TICK_CNT_W-1:0]                         tag_alloc_stamp,
+    output logic                                              tag_alloc_epoch,
+    input  logic [         TAG_W-1:0]                         tag_alloc_tag,
 
     // internal tag contexts go first on the context port
     input logic                        int_ctx_valid,
@@ -92,6 +96,7 @@ module ebl_dma_rd
     // fault report, held until taken
     output logic                     fault_valid,
     input  logic                     fault_ack,
+    output logic       [ FUNC_W-1:0] fault_func,
     output logic       [PASID_W-1:0] fault_pasid,
     output logic       [   VA_W-1:0] fault_va,
     output ebl_fault_e               fault_code,
@@ -117,54 +122,6 @@ module ebl_dma_rd
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // ==========================================================================
-  // Burst register
-  // ==========================================================================
-
-  typedef enum logic [1:0] {
-    RS_IDLE,
-    RS_EVAL,
-    RS_CHUNK,
-    RS_ARM
-  } rd_state_e;
-
-  rd_state_e                   state;
-  logic       [    FUNC_W-1:0] func;
-  logic                        err;
-  logic                        xdone;
-  logic       [TICK_CNT_W-1:0] stamp;
-  logic                        epoch;
-  logic                        counted;
-  logic       [      VA_W-1:0] va;
-  logic       [   PASID_W-1:0] pasid;
-  logic       [ AXI_LEN_W-1:0] len;
-  logic       [    SLOT_W-1:0] slot;
-  logic       [     PFN_W-1:0] pfn;
-  logic                        ns;
-  ebl_fault_e                  fault;
-
-  always_ff @(posedge clk) begin
-    if (pick_valid) begin
-      func                   <= pick_func;
-      err                    <= pick_err;
-      xdone                  <= pick_xdone;
-      stamp                  <= pick_stamp;
-      epoch                  <= pick_epoch;
-      counted                <= pick_counted;
-      {va, pasid, len, slot} <= pick_data;
-      {pfn, ns, fault}       <= pick_xres;
-    end
-  end
-
-  // ==========================================================================
-  // Burst shape and limits
-  // ==========================================================================
-
-  // The chunk and block counts, the age and the quota headroom are all
-  // registered a cycle before the reservation, to keep the per-function
-  // counters off the commit path. Only this engine adds to the counters and
-  // it never evaluates within four cycles of a commit, so the headroom it
-  // reads already holds the last commit, and releases only make it larger.
   function automatic logic [3:0] chunk_shift(input logic [2:0] size);
     return 4'd7 + ((size > 3'd2) ? 4'd2 : 4'(size));
   endfunction
@@ -174,39 +131,150 @@ module ebl_dma_rd
     return 12'({line, 7'h7F} + {beats, 7'h00});
   endfunction
 
-  logic [         11:0]            start;
-  logic [         11:0]            last_byte;
-  logic [          3:0]            shift;
-  logic [          5:0]            chunks;
-  logic [          6:0]            blocks;
-  logic                            late;
-  logic                            bad;
-  logic                            quota_ok;
-  logic                            pool_ok;
-  logic [         11:0]            pick_va;
-  logic [AXI_LEN_W-1:0]            pick_len;
-  logic [         11:0]            pick_last;
-  logic [          3:0]            pick_shift;
-  logic [       NF-1:0][TAG_W-1:0] tag_room;
-  logic [       NF-1:0][     12:0] blk_room;
+  // ==========================================================================
+  // Head shape
+  // ==========================================================================
 
-  assign start      = va[11:0];
-  assign last_byte  = end_byte(va[11:7], len);
-  assign shift      = chunk_shift(mrrs[fi(func)]);
-  assign pick_va    = pick_data[DESC_D_W-VA_W+:12];
-  assign pick_len   = pick_data[SLOT_W+:AXI_LEN_W];
-  assign pick_last  = end_byte(pick_va[11:7], pick_len);
-  assign pick_shift = chunk_shift(mrrs[fi(pick_func)]);
+  typedef struct packed {
+    logic [FUNC_W-1:0]     func;
+    logic                  err;
+    logic                  xdone;
+    logic [TICK_CNT_W-1:0] stamp;
+    logic                  epoch;
+    logic                  counted;
+    logic [VA_W-1:0]       va;
+    logic [PASID_W-1:0]    pasid;
+    logic [SLOT_W-1:0]     slot;
+    logic [PFN_W-1:0]      pfn;
+    logic                  ns;
+    ebl_fault_e            fault;
+    logic [3:0]            shift;
+    logic [11:0]           last;
+    logic [5:0]            chunks;
+    logic [6:0]            blocks;
+    logic [11:0]           first_last;
+    logic [3:0]            first_blocks;
+    logic                  first_only;
+  } head_t;
+
+  head_t                 in_head;
+  logic [ AXI_LEN_W-1:0] in_len;
+  logic [          11:0] in_start;
+  logic [          12:0] in_bound;
+
+  // The chunk geometry is fixed here, from the MRRS seen at the pick.
+  always_comb begin
+    {in_head.va, in_head.pasid, in_len, in_head.slot} = pick_data;
+    {in_head.pfn, in_head.ns, in_head.fault}          = pick_xres;
+    in_head.func    = pick_func;
+    in_head.err     = pick_err;
+    in_head.xdone   = pick_xdone;
+    in_head.stamp   = pick_stamp;
+    in_head.epoch   = pick_epoch;
+    in_head.counted = pick_counted;
+    in_head.shift   = chunk_shift(mrrs[fi(pick_func)]);
+
+    in_start       = in_head.va[11:0];
+    in_head.last   = end_byte(in_head.va[11:7], in_len);
+    in_head.chunks = 6'((in_head.last >> in_head.shift) - (in_start >> in_head.shift)) + 6'd1;
+    in_head.blocks = 7'((in_head.last >> BLK_SHIFT) - (in_start >> BLK_SHIFT)) + 7'd1;
+
+    in_bound = 13'((13'(in_start >> in_head.shift) + 13'd1) << in_head.shift);
+    in_head.first_only = (in_bound > {1'b0, in_head.last});
+    in_head.first_last = in_head.first_only ? in_head.last : 12'(in_bound - 13'd1);
+    in_head.first_blocks = 4'((in_head.first_last >> BLK_SHIFT) - (in_start >> BLK_SHIFT)) + 4'd1;
+  end
+
+  // ==========================================================================
+  // Head queue
+  // ==========================================================================
+
+  // Three entries cover a pick in flight and the head in the check, so the
+  // pick needs only registered state to go ahead every cycle.
+  localparam int IQ_DEPTH = 3;
+
+  head_t [IQ_DEPTH-1:0]      iq;
+  logic  [IQ_DEPTH-1:0]      iq_live;
+  logic  [           1:0]    iq_count;
+  logic                      kill;
+  logic                      kill_q;
+  logic  [    FUNC_W-1:0]    kill_func_q;
+  logic                      in_push;
+  logic                      iq_pop;
+  head_t                     head;
+  logic                      head_live;
+
+  assign engine_free = (32'(iq_count) + 32'(pick_valid)) < IQ_DEPTH;
+  assign head        = iq[0];
+  assign head_live   = (iq_count != '0) && iq_live[0];
+
+  // A head sent back takes every younger head of its function with it,
+  // including the one picked in the same cycle, which arrives a cycle later.
+  assign in_push = pick_valid && !(kill && pick_func == head.func)
+                && !(kill_q && pick_func == kill_func_q);
 
   always_ff @(posedge clk) begin
-    if (pick_valid) begin
-      chunks <= 6'((pick_last >> pick_shift) - (pick_va >> pick_shift)) + 6'd1;
-      blocks <= 7'((pick_last >> BLK_SHIFT) - (pick_va >> BLK_SHIFT)) + 7'd1;
-      late   <= ((tick_count - pick_stamp) >= TICK_CNT_W'(TIMEOUT_TICKS));
+    if (!rst_n) begin
+      iq_count <= '0;
+      iq_live  <= '0;
+      kill_q   <= 1'b0;
     end else begin
-      late <= ((tick_count - stamp) >= TICK_CNT_W'(TIMEOUT_TICKS));
+      logic [IQ_DEPTH-1:0] live;
+      logic [         1:0] kept;
+
+      kill_q <= kill;
+      live   = iq_live;
+      for (int i = 1; i < IQ_DEPTH; i++) begin
+        if (kill && iq[i].func == head.func) begin
+          live[i] = 1'b0;
+        end
+      end
+      kept = iq_count - 2'(iq_pop);
+      for (int i = 0; i < IQ_DEPTH; i++) begin
+        logic [1:0] src;
+        src = 2'(i) + 2'(iq_pop);
+        if (int'(src) < IQ_DEPTH) begin
+          iq_live[i] <= live[src];
+        end else begin
+          iq_live[i] <= 1'b0;
+        end
+        if (in_push && 2'(i) == kept) begin
+          iq_live[i] <= 1'b1;
+        end
+      end
+      iq_count <= kept + 2'(in_push);
     end
   end
+
+  always_ff @(posedge clk) begin
+    logic [1:0] kept;
+    kept = iq_count - 2'(iq_pop);
+    for (int i = 0; i < IQ_DEPTH; i++) begin
+      logic [1:0] src;
+      src = 2'(i) + 2'(iq_pop);
+      if (in_push && 2'(i) == kept) begin
+        iq[i] <= in_head;
+      end else if (iq_pop && int'(src) < IQ_DEPTH) begin
+        iq[i] <= iq[src];
+      end
+    end
+    kill_func_q <= head.func;
+  end
+
+  // ==========================================================================
+  // Quota headroom
+  // ==========================================================================
+
+  // The headroom registers trail the tag manager's counts by one cycle, and
+  // the counts trail a reservation by one more. The reservation of the
+  // previous cycle is therefore added here, and anything older is already
+  // in the counts. Releases only widen the headroom, so their lag is safe.
+  logic [NF-1:0][TAG_W-1:0] tag_room;
+  logic [NF-1:0][     12:0] blk_room;
+  logic                     prev_commit;
+  logic [  FUNC_W-1:0]      prev_func;
+  logic [         5:0]      prev_chunks;
+  logic [         6:0]      prev_blocks;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -220,255 +288,211 @@ module ebl_dma_rd
     end
   end
 
-  assign rsv_tags = chunks;
-  assign rsv_blocks = blocks;
-
-  assign bad = err || !xdone || fault != FLT_NONE || fbit(
-      quiesce, func
-  ) || !fbit(
-      bme, func
-  ) || late;
-  assign quota_ok = (TAG_W'(chunks) <= tag_room[fi(func)]) && (13'(blocks) <= blk_room[fi(func)]);
-  assign pool_ok = (dtag_avail >= (TAG_W + 1)'(chunks)) && blk_fits;
-
-  // ==========================================================================
-  // Chunk walk
-  // ==========================================================================
-
-  logic [              11:0]               chunk_start;
-  logic [              11:0]               chunk_last;
-  logic [              11:0]               boundary;
-  logic [               5:0]               chunk_index;
-  logic [               3:0]               chunk_blocks;
-  logic [               3:0]               blocks_done;
-  logic [               3:0]               blocks_left;
-  logic [               2:0]               take;
-  logic                                    chunk_complete;
-  logic                                    ctx_pending;
-  logic                                    ctx_send;
-  logic                                    ctx_load;
-  logic                                    last_chunk;
-  logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] block_list;
-
-  assign boundary     = ((chunk_start >> shift) + 1'b1) << shift;
-  assign last_chunk   = (boundary > last_byte) || (boundary == '0);
-  assign chunk_last   = last_chunk ? last_byte : boundary - 1'b1;
-  assign chunk_blocks = 4'((chunk_last >> BLK_SHIFT) - (chunk_start >> BLK_SHIFT)) + 4'd1;
-  assign blocks_left  = chunk_blocks - blocks_done;
-
-  // the context register frees up when it is sent or was empty
-  assign ctx_send     = ctx_pending && !int_ctx_valid;
-
-  always_comb begin
-    take = '0;
-    if (state == RS_CHUNK && (!ctx_pending || ctx_send)) begin
-      take = (blocks_left > 4'd4) ? 3'd4 : 3'(blocks_left);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prev_commit <= 1'b0;
+    end else begin
+      prev_commit <= rsv_commit;
     end
   end
 
-  assign chunk_complete = (state == RS_CHUNK) && (!ctx_pending || ctx_send)
-                       && (4'(take) == blocks_left);
-  assign ctx_load = chunk_complete;
-  assign blk_alloc_num = take;
-  assign tag_alloc = ctx_load;
-  assign tag_alloc_blocks = chunk_blocks;
-  assign tag_alloc_stamp = stamp;
-  assign tag_alloc_epoch = epoch;
+  always_ff @(posedge clk) begin
+    prev_func   <= head.func;
+    prev_chunks <= head.chunks;
+    prev_blocks <= head.blocks;
+  end
 
   // ==========================================================================
-  // Sequence
+  // Check and reservation
   // ==========================================================================
 
-  logic arm_pending;
-  logic error_arm;
-  logic fault_done;
+  logic       bad;
+  logic       same;
+  logic [6:0] tag_need;
+  logic [7:0] blk_need;
+  logic       quota_ok;
+  logic       pool_ok;
+  logic       split_room;
+  logic       err_free;
+  logic       to_err;
 
-  // The next head can be picked in the cycle the burst arms, because the
-  // burst register is loaded only in the cycle after the pick.
-  assign engine_free = (state == RS_IDLE) || (state == RS_ARM && !ctx_pending);
+  function automatic logic head_bad(input logic err, input logic xdone, input ebl_fault_e fault,
+                                    input logic [TICK_CNT_W-1:0] stamp,
+                                    input logic [FUNC_W-1:0] f);
+    return err || !xdone || fault != FLT_NONE
+        || ((tick_count - stamp) >= TICK_CNT_W'(TIMEOUT_TICKS))
+        || fbit(quiesce, f) || !fbit(bme, f);
+  endfunction
+
+  // bad heads queued behind a head that waits for space
+  logic behind_bad;
 
   always_comb begin
-    rd_pop     = 1'b0;
-    rd_return  = 1'b0;
-    rd_yield   = 1'b0;
-    rsv_commit = 1'b0;
-    if (state == RS_EVAL) begin
-      if (bad) begin
-        rd_pop = !arm_pending && (fault == FLT_NONE || !xdone || fault_done);
-      end else if (!quota_ok) begin
-        rd_return = 1'b1;
-      end else if (pool_ok) begin
-        rd_pop     = 1'b1;
-        rsv_commit = 1'b1;
-      end else if (urgent_wait) begin
-        rd_yield = 1'b1;
+    behind_bad = 1'b0;
+    for (int i = 1; i < IQ_DEPTH; i++) begin
+      if (32'(iq_count) > i && iq_live[i]
+          && head_bad(iq[i].err, iq[i].xdone, iq[i].fault, iq[i].stamp, iq[i].func)) begin
+        behind_bad = 1'b1;
       end
     end
   end
 
-  assign rd_func = func;
+  assign bad      = head_bad(head.err, head.xdone, head.fault, head.stamp, head.func);
+  assign same     = prev_commit && (prev_func == head.func);
+  assign tag_need = 7'(head.chunks) + (same ? 7'(prev_chunks) : 7'd0);
+  assign blk_need = 8'(head.blocks) + (same ? 8'(prev_blocks) : 8'd0);
+  assign quota_ok = (TAG_W'(tag_need) <= tag_room[fi(head.func)])
+                 && (13'(blk_need) <= blk_room[fi(head.func)]);
+  assign pool_ok  = (dtag_avail >= (TAG_W + 1)'(head.chunks)) && blk_fits;
+
+  // A bad head leaves through the error register. With that register busy,
+  // it goes back to its queue rather than wait here in front of good heads.
+  // A good head that waits for space goes back for a bad head behind it or
+  // an urgent head still in its queue.
+  assign to_err     = head_live && bad && err_free;
+  assign rsv_commit = head_live && !bad && quota_ok && pool_ok && split_room;
+  assign rd_return  = head_live && !bad && !quota_ok;
+  assign rd_yield   = head_live && ((bad && !err_free)
+                   || (!bad && quota_ok && !pool_ok && (urgent_wait || behind_bad)));
+  assign rd_pop     = rsv_commit || to_err;
+  assign rd_func    = head.func;
+  assign kill       = rd_return || rd_yield;
+  assign iq_pop     = (iq_count != '0) && (!iq_live[0] || rd_pop || kill);
+
+  assign rsv_tags   = head.chunks;
+  assign rsv_blocks = head.blocks;
+
+  // The descriptor's fence count moves to its tags, one per chunk.
+  assign fence_add       = rsv_commit && head.counted;
+  assign fence_add_count = head.chunks - 1'b1;
+  assign fence_dec       = to_err && head.counted;
+  assign fence_func      = head.func;
+  assign fence_epoch     = head.epoch;
+
+  // ==========================================================================
+  // Splitter
+  // ==========================================================================
+
+  logic              good_arm;
+  logic [SLOT_W-1:0] good_arm_slot;
+  logic [       5:0] good_arm_chunks;
+  logic              arm_hold;
+
+  ebl_dma_rd_split #(
+      .BLK_ID_W(BLK_ID_W),
+      .MRD_W   (MRD_W)
+  ) u_split (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .push            (rsv_commit),
+      .push_func       (head.func),
+      .push_slot       (head.slot),
+      .push_stamp      (head.stamp),
+      .push_epoch      (head.epoch),
+      .push_pfn        (head.pfn),
+      .push_ns         (head.ns),
+      .push_shift      (head.shift),
+      .push_start      (head.va[11:0]),
+      .push_last       (head.last),
+      .push_first_last (head.first_last),
+      .push_first_blks (head.first_blocks),
+      .push_first_only (head.first_only),
+      .room            (split_room),
+      .arm_hold        (arm_hold),
+      .blk_alloc_num   (blk_alloc_num),
+      .blk_ready       (blk_ready),
+      .blk_alloc_go    (blk_alloc_go),
+      .blk_alloc       (blk_alloc),
+      .tag_alloc       (tag_alloc),
+      .tag_alloc_func  (tag_alloc_func),
+      .tag_alloc_blocks(tag_alloc_blocks),
+      .tag_alloc_stamp (tag_alloc_stamp),
+      .tag_alloc_epoch (tag_alloc_epoch),
+      .tag_alloc_tag   (tag_alloc_tag),
+      .int_ctx_valid   (int_ctx_valid),
+      .int_ctx_tag     (int_ctx_tag),
+      .int_ctx_dest    (int_ctx_dest),
+      .int_ctx_func    (int_ctx_func),
+      .int_ctx_addr    (int_ctx_addr),
+      .ctx_valid       (ctx_valid),
+      .ctx_tag         (ctx_tag),
+      .ctx_internal    (ctx_internal),
+      .ctx_dest        (ctx_dest),
+      .ctx_func        (ctx_func),
+      .ctx_slot        (ctx_slot),
+      .ctx_chunk       (ctx_chunk),
+      .ctx_offset      (ctx_offset),
+      .ctx_bytes       (ctx_bytes),
+      .ctx_addr        (ctx_addr),
+      .ctx_blocks      (ctx_blocks),
+      .issue_push      (issue_push),
+      .issue_tag       (issue_tag),
+      .issue_func      (issue_func),
+      .issue_info      (issue_info),
+      .arm_valid       (good_arm),
+      .arm_slot        (good_arm_slot),
+      .arm_chunks      (good_arm_chunks)
+  );
+
+  // ==========================================================================
+  // Error exit
+  // ==========================================================================
+
+  logic                     err_valid;
+  logic                     err_report;
+  logic       [FUNC_W-1:0]  err_func;
+  logic       [SLOT_W-1:0]  err_slot;
+  logic       [PASID_W-1:0] err_pasid;
+  logic       [VA_W-1:0]    err_va;
+  ebl_fault_e               err_fault;
+  logic                     err_arm_req;
+  logic                     err_arm_go;
+
+  // A faulted head reports its fault before its slot is answered.
+  assign err_free    = !err_valid;
+  assign err_arm_req = err_valid && !err_report;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state       <= RS_IDLE;
-      fault_valid <= 1'b0;
-      fault_done  <= 1'b0;
-      error_arm   <= 1'b0;
+      err_valid  <= 1'b0;
+      err_report <= 1'b0;
     end else begin
-      error_arm <= 1'b0;
-      unique case (state)
-        RS_IDLE: begin
-          fault_done <= 1'b0;
-          if (pick_valid) begin
-            state <= RS_EVAL;
-          end
+      if (to_err) begin
+        err_valid  <= 1'b1;
+        err_report <= head.xdone && head.fault != FLT_NONE;
+      end else begin
+        if (err_report && fault_ack) begin
+          err_report <= 1'b0;
         end
-        RS_EVAL: begin
-          if (bad) begin
-            if (xdone && fault != FLT_NONE && !fault_done && !fault_valid) begin
-              fault_valid <= 1'b1;
-            end
-            if (rd_pop) begin
-              error_arm <= 1'b1;
-              state     <= RS_IDLE;
-            end
-          end else if (rd_return || rd_yield) begin
-            state <= RS_IDLE;
-          end else if (rsv_commit) begin
-            state       <= RS_CHUNK;
-            chunk_start <= start;
-            chunk_index <= '0;
-            blocks_done <= '0;
-          end
+        if (err_arm_go) begin
+          err_valid <= 1'b0;
         end
-        RS_CHUNK: begin
-          if (chunk_complete) begin
-            blocks_done <= '0;
-            chunk_start <= chunk_last + 1'b1;
-            chunk_index <= chunk_index + 1'b1;
-            if (last_chunk) begin
-              state <= RS_ARM;
-            end
-          end else begin
-            blocks_done <= blocks_done + 4'(take);
-          end
-        end
-        RS_ARM: begin
-          if (!ctx_pending) begin
-            state <= RS_IDLE;
-          end
-        end
-        default: state <= RS_IDLE;
-      endcase
-      if (fault_valid && fault_ack) begin
-        fault_valid <= 1'b0;
-        fault_done  <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int l = 0; l < 4; l++) begin
-      if (l < int'(take)) begin
-        block_list[3'(blocks_done)+3'(l)] <= blk_alloc[l];
-      end
+    if (to_err) begin
+      err_func  <= head.func;
+      err_slot  <= head.slot;
+      err_pasid <= head.pasid;
+      err_va    <= head.va;
+      err_fault <= head.fault;
     end
   end
 
-  assign fault_pasid     = pasid;
-  assign fault_va        = va;
-  assign fault_code      = fault;
-
-  // ==========================================================================
-  // Fence counts
-  // ==========================================================================
-
-  // The descriptor's count moves to its tags, one per chunk.
-  assign fence_add       = rsv_commit && counted;
-  assign fence_add_count = chunks - 1'b1;
-  assign fence_dec       = rd_pop && bad && counted;
-  assign fence_func      = func;
-  assign fence_epoch     = epoch;
-
-  // ==========================================================================
-  // Context register
-  // ==========================================================================
-
-  logic [         TAG_W-1:0]               dma_tag;
-  logic [        FUNC_W-1:0]               dma_func;
-  logic [        SLOT_W-1:0]               dma_slot;
-  logic [               4:0]               dma_chunk;
-  logic [              11:0]               dma_offset;
-  logic [               9:0]               dma_bytes;
-  logic [               6:0]               dma_addr;
-  logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] dma_blocks;
-  logic [         MRD_W-1:0]               dma_info;
-  logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] load_blocks;
-  logic [         MRD_W-1:0]               load_info;
-
-  // blocks of the last allocation cycle join those already taken
   always_comb begin
-    load_blocks = block_list;
-    for (int l = 0; l < 4; l++) begin
-      if (l < int'(take)) begin
-        load_blocks[3'(blocks_done)+3'(l)] = blk_alloc[l];
-      end
+    err_busy = '0;
+    if (err_valid) begin
+      err_busy[fi(err_func)] = 1'b1;
     end
   end
 
-  // memory read: address, DW count and byte enables
-  always_comb begin
-    logic [9:0] dwords;
-    logic [3:0] first_be;
-    logic [3:0] last_be;
-    dwords   = 10'((chunk_last >> 2) - (chunk_start >> 2)) + 10'd1;
-    first_be = 4'b1111 << chunk_start[1:0];
-    last_be  = 4'b1111 >> (2'd3 - chunk_last[1:0]);
-    if (dwords == 10'd1) begin
-      first_be = first_be & last_be;
-      last_be  = 4'b0000;
-    end
-    load_info = {pfn, chunk_start, dwords, first_be, last_be, ns};
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ctx_pending <= 1'b0;
-    end else begin
-      ctx_pending <= ctx_load || (ctx_pending && !ctx_send);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ctx_load) begin
-      dma_tag    <= tag_alloc_tag;
-      dma_func   <= func;
-      dma_slot   <= slot;
-      dma_chunk  <= chunk_index[4:0];
-      dma_offset <= chunk_start - start;
-      dma_bytes  <= 10'(chunk_last - chunk_start + 1'b1);
-      dma_addr   <= chunk_start[6:0];
-      dma_blocks <= load_blocks;
-      dma_info   <= load_info;
-    end
-  end
-
-  assign ctx_valid    = int_ctx_valid || ctx_pending;
-  assign ctx_tag      = int_ctx_valid ? int_ctx_tag : dma_tag;
-  assign ctx_internal = int_ctx_valid;
-  assign ctx_dest     = int_ctx_valid ? int_ctx_dest : ITAG_WALK;
-  assign ctx_func     = int_ctx_valid ? int_ctx_func : dma_func;
-  assign ctx_slot     = int_ctx_valid ? '0 : dma_slot;
-  assign ctx_chunk    = int_ctx_valid ? '0 : dma_chunk;
-  assign ctx_offset   = int_ctx_valid ? '0 : dma_offset;
-  assign ctx_bytes    = int_ctx_valid ? 10'(BLK_BYTES) : dma_bytes;
-  assign ctx_addr     = int_ctx_valid ? int_ctx_addr : dma_addr;
-  assign ctx_blocks   = int_ctx_valid ? '0 : dma_blocks;
-
-  assign issue_push   = ctx_send;
-  assign issue_tag    = dma_tag;
-  assign issue_func   = dma_func;
-  assign issue_info   = dma_info;
+  assign fault_valid = err_valid && err_report;
+  assign fault_func  = err_func;
+  assign fault_pasid = err_pasid;
+  assign fault_va    = err_va;
+  assign fault_code  = err_fault;
 
   // ==========================================================================
   // Arm port
@@ -478,7 +502,6 @@ module ebl_dma_rd
   logic [SLOT_W-1:0] reject_head;
   logic [       2:0] reject_count;
   logic              reject_pop;
-  logic              arm_own;
 
   // unused outputs of the library block are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -501,24 +524,31 @@ module ebl_dma_rd
 
   assign reject_room = (reject_count < 3'd3);
 
-  // A burst arms once its last context has left, an error as it retires.
-  assign arm_pending = (state == RS_ARM) && !ctx_pending;
-  assign arm_own     = arm_pending || error_arm;
-  assign reject_pop  = !arm_own && !reject_empty;
+  // A burst arms as its last context leaves, and that cannot wait. Error
+  // and reject arms take the free cycles, and one that loses makes the
+  // splitter hold back the next last chunk, so it waits two cycles at most.
+  assign err_arm_go = err_arm_req && !good_arm;
+  assign reject_pop = !good_arm && !err_arm_req && !reject_empty;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       arm_valid <= 1'b0;
+      arm_hold  <= 1'b0;
     end else begin
-      arm_valid <= arm_own || !reject_empty;
+      arm_valid <= good_arm || err_arm_req || !reject_empty;
+      arm_hold  <= good_arm && (err_arm_req || !reject_empty);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (arm_own) begin
-      arm_slot   <= slot;
-      arm_chunks <= error_arm ? '0 : chunk_index;
-      arm_error  <= error_arm;
+    if (good_arm) begin
+      arm_slot   <= good_arm_slot;
+      arm_chunks <= good_arm_chunks;
+      arm_error  <= 1'b0;
+    end else if (err_arm_req) begin
+      arm_slot   <= err_slot;
+      arm_chunks <= '0;
+      arm_error  <= 1'b1;
     end else begin
       arm_slot   <= reject_head;
       arm_chunks <= '0;

@@ -63,24 +63,31 @@ module ebl_dma_rd_issue
   localparam int CNT_W = DTAG_W + 1;
   localparam int REQ_W = MRD_W + TAG_W + FUNC_W;
 
+  // The second entry of every list is held in a register, and a pop reads
+  // the link of that entry, so a function can be popped in back-to-back
+  // cycles. The link read of the cycle before is forwarded from the RAM.
   logic [    NF-1:0][DTAG_W-1:0] head;
+  logic [    NF-1:0][DTAG_W-1:0] second;
   logic [    NF-1:0][DTAG_W-1:0] tail;
   logic [    NF-1:0][ CNT_W-1:0] count;
-  logic [    NF-1:0]             head_wait;
   logic [    NF-1:0]             flush_cand;
   logic [DTAG_W-1:0]             link_rdata;
   logic                          flush_found;
   logic [FUNC_W-1:0]             flush_func;
+  logic                          flush_hold;
   logic                          pop;
   logic [FUNC_W-1:0]             pop_func;
   logic [DTAG_W-1:0]             pop_tag;
+  logic [DTAG_W-1:0]             pop_second;
+  logic                          link_read;
   logic                          link_wait;
   logic [FUNC_W-1:0]             link_func;
 
+  // A flush that lost the link port to a grant holds back the next grant.
   always_comb begin
     for (int f = 0; f < NF; f++) begin
-      rdy[f]         = (count[f] != '0) && bme[f] && !quiesce[f];
-      flush_cand[f]  = (count[f] != '0) && (!bme[f] || quiesce[f]) && !head_wait[f];
+      rdy[f]         = (count[f] != '0) && bme[f] && !quiesce[f] && !flush_hold;
+      flush_cand[f]  = (count[f] != '0) && (!bme[f] || quiesce[f]);
       lists_empty[f] = (count[f] == '0);
     end
   end
@@ -94,58 +101,67 @@ module ebl_dma_rd_issue
       .idx  (flush_func)
   );
 
-  // A grant is never followed by another grant of this source, so a flush
-  // takes the link read port only in a cycle without one.
-  assign pop      = gnt || flush_found;
-  assign pop_func = gnt ? gnt_func : flush_func;
-  assign pop_tag  = head[fi(pop_func)];
+  assign pop        = gnt || flush_found;
+  assign pop_func   = gnt ? gnt_func : flush_func;
+  assign pop_tag    = head[fi(pop_func)];
+  assign pop_second = (link_wait && link_func == pop_func) ? link_rdata : second[fi(pop_func)];
+  assign link_read  = pop && (count[fi(pop_func)] > CNT_W'(2));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count     <= '0;
-      head_wait <= '0;
-      link_wait <= 1'b0;
+      count      <= '0;
+      link_wait  <= 1'b0;
+      flush_hold <= 1'b0;
     end else begin
-      link_wait <= 1'b0;
+      link_wait  <= link_read;
+      flush_hold <= gnt && flush_found;
       if (link_wait) begin
-        head_wait[fi(link_func)] <= 1'b0;
-        head[fi(link_func)]      <= link_rdata;
+        second[fi(link_func)] <= link_rdata;
       end
       for (int f = 0; f < NF; f++) begin
-        logic             popping;
-        logic             pushing;
-        logic [CNT_W-1:0] remain;
+        logic popping;
+        logic pushing;
         popping = pop && pop_func == FUNC_W'(f);
         pushing = push_valid && push_func == FUNC_W'(f);
-        remain  = count[f] - CNT_W'(popping);
-        count[f] <= remain + CNT_W'(pushing);
+        count[f] <= count[f] - CNT_W'(popping) + CNT_W'(pushing);
         if (pushing) begin
           tail[f] <= push_tag[DTAG_W-1:0];
-          if (remain == '0) begin
+        end
+        if (popping) begin
+          if (count[f] == CNT_W'(1)) begin
+            head[f] <= push_tag[DTAG_W-1:0];
+          end else begin
+            head[f] <= pop_second;
+          end
+          if (count[f] == CNT_W'(2)) begin
+            second[f] <= push_tag[DTAG_W-1:0];
+          end
+        end else if (pushing) begin
+          if (count[f] == '0) begin
             head[f] <= push_tag[DTAG_W-1:0];
           end
-        end
-        if (popping && remain != '0) begin
-          head_wait[f] <= 1'b1;
-          link_wait    <= 1'b1;
+          if (count[f] == CNT_W'(1)) begin
+            second[f] <= push_tag[DTAG_W-1:0];
+          end
         end
       end
-      if (pop) begin
+      if (link_read) begin
         link_func <= pop_func;
       end
     end
   end
 
+  // links are written behind the second entry only
   ebl_ram_1r1w #(
       .WIDTH(DTAG_W),
       .DEPTH(NUM_TAGS)
   ) u_link_ram (
       .clk  (clk),
-      .we   (push_valid && (count[fi(push_func)] - CNT_W'(pop && pop_func == push_func)) != '0),
+      .we   (push_valid && count[fi(push_func)] >= CNT_W'(2)),
       .waddr(tail[fi(push_func)]),
       .wdata(push_tag[DTAG_W-1:0]),
-      .re   (pop),
-      .raddr(pop_tag),
+      .re   (link_read),
+      .raddr(pop_second),
       .rdata(link_rdata)
   );
 

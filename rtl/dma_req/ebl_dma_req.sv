@@ -336,17 +336,15 @@ module ebl_dma_req
   );
 
   // ==========================================================================
-  // Tags and read blocks
+  // Tags
   // ==========================================================================
 
   logic           [       TAG_W:0]               dtag_avail;
   logic                                          rsv_commit;
   logic           [           5:0]               rsv_tags;
   logic           [           6:0]               rsv_blocks;
-  logic                                          blk_fits;
-  logic           [           2:0]               blk_alloc_num;
-  logic           [           3:0][BLK_ID_W-1:0] blk_alloc;
   logic                                          tag_alloc;
+  logic           [    FUNC_W-1:0]               tag_alloc_func;
   logic           [           3:0]               tag_alloc_blocks;
   logic           [TICK_CNT_W-1:0]               tag_alloc_stamp;
   logic                                          tag_alloc_epoch;
@@ -386,7 +384,7 @@ module ebl_dma_req
       .rsv_blocks    (rsv_blocks),
       .dtag_avail    (dtag_avail),
       .alloc_valid   (tag_alloc),
-      .alloc_func    (rd_done_func),
+      .alloc_func    (tag_alloc_func),
       .alloc_stamp   (tag_alloc_stamp),
       .alloc_epoch   (tag_alloc_epoch),
       .alloc_blocks  (tag_alloc_blocks),
@@ -436,27 +434,14 @@ module ebl_dma_req
   assign itag_inval.func_full = int_func_full;
   assign itag_inval.func_pf_full = int_func_pf_full;
 
-  ebl_dma_blk #(
-      .BLK_NUM (BLK_NUM),
-      .BLK_ID_W(BLK_ID_W)
-  ) u_blk (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rsv_count  (rsv_blocks),
-      .rsv_fits   (blk_fits),
-      .rsv_commit (rsv_commit),
-      .alloc_num  (blk_alloc_num),
-      .alloc_block(blk_alloc),
-      .free_valid (rdctx.free_valid),
-      .free_block (rdctx.free_block)
-  );
-
   // ==========================================================================
   // Read engine and issue lists
   // ==========================================================================
 
   logic                     rd_fault_valid;
   logic                     rd_fault_ack;
+  logic       [ FUNC_W-1:0] rd_fault_func;
+  logic       [     NF-1:0] rd_err_busy;
   logic       [PASID_W-1:0] rd_fault_pasid;
   logic       [   VA_W-1:0] rd_fault_va;
   ebl_fault_e               rd_fault_code;
@@ -465,19 +450,17 @@ module ebl_dma_req
   logic                     rd_fence_dec;
   logic       [ FUNC_W-1:0] rd_fence_func;
   logic                     rd_fence_epoch;
-  logic                     issue_push;
-  logic       [  TAG_W-1:0] issue_tag;
-  logic       [ FUNC_W-1:0] issue_func;
-  logic       [  MRD_W-1:0] issue_info;
   logic       [     NF-1:0] lists_empty;
 
-  ebl_dma_rd #(
+  ebl_dma_rd_path #(
       .NF      (NF),
+      .NUM_TAGS(NUM_TAGS),
+      .BLK_NUM (BLK_NUM),
       .BLK_ID_W(BLK_ID_W),
       .DESC_D_W(DESC_D_W),
       .XRES_W  (XRES_W),
       .MRD_W   (MRD_W)
-  ) u_rd (
+  ) u_rd_path (
       .clk             (clk),
       .rst_n           (rst_n),
       .bme             (func.bme),
@@ -501,20 +484,24 @@ module ebl_dma_req
       .rd_yield        (rd_yield),
       .urgent_wait     (rd_urgent_wait),
       .rd_func         (rd_done_func),
+      .err_busy        (rd_err_busy),
       .tags_used       (tags_used),
       .blocks_used     (blocks_used),
       .dtag_avail      (dtag_avail),
       .rsv_commit      (rsv_commit),
       .rsv_tags        (rsv_tags),
       .rsv_blocks      (rsv_blocks),
-      .blk_fits        (blk_fits),
-      .blk_alloc_num   (blk_alloc_num),
-      .blk_alloc       (blk_alloc),
       .tag_alloc       (tag_alloc),
+      .tag_alloc_func  (tag_alloc_func),
       .tag_alloc_blocks(tag_alloc_blocks),
       .tag_alloc_stamp (tag_alloc_stamp),
       .tag_alloc_epoch (tag_alloc_epoch),
       .tag_alloc_tag   (tag_alloc_tag),
+      .sent_valid      (sent_valid),
+      .sent_tag        (sent_tag),
+      .flush_valid     (flush_valid),
+      .flush_tag       (flush_tag),
+      .lists_empty     (lists_empty),
       .int_ctx_valid   (int_ctx_valid),
       .int_ctx_tag     (int_ctx_tag),
       .int_ctx_dest    (int_ctx_dest),
@@ -538,12 +525,12 @@ module ebl_dma_req
       .arm_slot        (rdctx.arm_slot),
       .arm_chunks      (rdctx.arm_chunks),
       .arm_error       (rdctx.arm_error),
-      .issue_push      (issue_push),
-      .issue_tag       (issue_tag),
-      .issue_func      (issue_func),
-      .issue_info      (issue_info),
+      .free_valid      (rdctx.free_valid),
+      .free_block      (rdctx.free_block),
+      .tx_rd           (tx_rd),
       .fault_valid     (rd_fault_valid),
       .fault_ack       (rd_fault_ack),
+      .fault_func      (rd_fault_func),
       .fault_pasid     (rd_fault_pasid),
       .fault_va        (rd_fault_va),
       .fault_code      (rd_fault_code),
@@ -554,59 +541,10 @@ module ebl_dma_req
       .fence_epoch     (rd_fence_epoch)
   );
 
-  ebl_dma_rd_issue #(
-      .NF      (NF),
-      .NUM_TAGS(NUM_TAGS),
-      .MRD_W   (MRD_W)
-  ) u_rd_issue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .bme         (func.bme),
-      .quiesce     (func.quiesce),
-      .push_valid  (issue_push),
-      .push_tag    (issue_tag),
-      .push_func   (issue_func),
-      .push_info   (issue_info),
-      .rdy         (tx_rd.rdy),
-      .gnt         (tx_rd.gnt),
-      .gnt_func    (tx_rd.gnt_func),
-      .req_valid   (tx_rd.req_valid),
-      .req_ready   (tx_rd.req_ready),
-      .req_func    (tx_rd.req_func),
-      .req_addr    (tx_rd.req_addr),
-      .req_len     (tx_rd.req_len),
-      .req_first_be(tx_rd.req_first_be),
-      .req_last_be (tx_rd.req_last_be),
-      .req_tag     (tx_rd.req_tag),
-      .req_ns      (tx_rd.req_ns),
-      .req_cookie  (tx_rd.req_cookie),
-      .sent_valid  (sent_valid),
-      .sent_tag    (sent_tag),
-      .flush_valid (flush_valid),
-      .flush_tag   (flush_tag),
-      .lists_empty (lists_empty)
-  );
-
-  assign tx_rd.req_write  = 1'b0;
-  assign tx_rd.data_valid = 1'b0;
-  assign tx_rd.data       = '0;
-  assign tx_rd.data_last  = 1'b0;
-
   // ==========================================================================
   // Write data and write engine
   // ==========================================================================
 
-  logic                                     line_rd_en;
-  logic       [   WLINE_W-1:0]              line_rd;
-  logic                                     line_rd_grant;
-  logic       [DMA_DATA_W-1:0]              line_rd_data;
-  logic       [    WLINES-1:0][WLINE_W-1:0] line_next;
-  logic                                     lfree_valid;
-  logic       [   WLINE_W-1:0]              lfree_line;
-  logic       [    FUNC_W-1:0]              lfree_func;
-  logic                                     wreject_valid;
-  logic                                     wreject_ready;
-  logic       [  DMA_ID_W-1:0]              wreject_id;
   logic       [        NF-1:0]              wr_busy;
   logic                                     wr_fault_valid;
   logic                                     wr_fault_ack;
@@ -618,17 +556,27 @@ module ebl_dma_req
   logic       [           2:0][ FUNC_W-1:0] wr_fence_func;
   logic       [           2:0]              wr_fence_epoch;
 
-  ebl_dma_wbuf #(
-      .NF     (NF),
-      .WINFO_W(WINFO_W)
-  ) u_wbuf (
+  ebl_dma_wr_path #(
+      .NF      (NF),
+      .DESC_D_W(DESC_D_W),
+      .XRES_W  (XRES_W),
+      .WINFO_W (WINFO_W)
+  ) u_wr_path (
       .clk            (clk),
       .rst_n          (rst_n),
+      .bme            (func.bme),
+      .quiesce        (func.quiesce),
+      .mps            (func.mps),
+      .tick_count     (tick_count),
       .wvalid         (axi.wvalid),
       .wready         (axi.wready),
       .wdata          (axi.wdata),
       .wstrb          (axi.wstrb),
       .wlast          (axi.wlast),
+      .bvalid         (axi.bvalid),
+      .bready         (axi.bready),
+      .bid            (axi.bid),
+      .bresp          (axi.bresp),
       .wq_push        (wq_push),
       .wq_desc        (wq_desc),
       .wq_len         (wq_len),
@@ -640,105 +588,45 @@ module ebl_dma_req
       .lrsv_valid     (lrsv_valid),
       .lrsv_func      (lrsv_func),
       .lrsv_count     (lrsv_count),
-      .lfree_valid    (lfree_valid),
-      .lfree_line     (lfree_line),
-      .lfree_func     (lfree_func),
       .wline_rsv      (wline_rsv),
       .wline_rsv_total(wline_rsv_total),
-      .rd_en          (line_rd_en),
-      .rd_line        (line_rd),
-      .rd_grant       (line_rd_grant),
-      .rd_data        (line_rd_data),
-      .line_next      (line_next),
+      .bdone_valid    (bdone_valid),
+      .bdone_id       (bdone_id),
+      .bdone_reject   (bdone_reject),
       .dd_valid       (dd_valid),
       .dd_desc        (dd_desc),
       .dd_info        (dd_info),
-      .reject_valid   (wreject_valid),
-      .reject_ready   (wreject_ready),
-      .reject_id      (wreject_id)
+      .pick_valid     (wr_pick_valid),
+      .pick_func      (pick_func),
+      .pick_err       (pick_err),
+      .pick_xdone     (pick_xdone),
+      .pick_stamp     (pick_stamp),
+      .pick_epoch     (pick_epoch),
+      .pick_counted   (pick_counted),
+      .pick_data      (pick_data),
+      .pick_xres      (pick_xres),
+      .pick_winfo     (pick_winfo),
+      .wr_idle        (wr_idle),
+      .wr_busy        (wr_busy),
+      .tx_wr          (tx_wr),
+      .wr_retired     (wr_order.retired),
+      .fault_valid    (wr_fault_valid),
+      .fault_ack      (wr_fault_ack),
+      .fault_func     (wr_fault_func),
+      .fault_pasid    (wr_fault_pasid),
+      .fault_va       (wr_fault_va),
+      .fault_code     (wr_fault_code),
+      .fence_dec      (wr_fence_dec),
+      .fence_func     (wr_fence_func),
+      .fence_epoch    (wr_fence_epoch)
   );
-
-  ebl_dma_wr #(
-      .NF      (NF),
-      .DESC_D_W(DESC_D_W),
-      .XRES_W  (XRES_W),
-      .WINFO_W (WINFO_W)
-  ) u_wr (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .bme         (func.bme),
-      .quiesce     (func.quiesce),
-      .mps         (func.mps),
-      .tick_count  (tick_count),
-      .pick_valid  (wr_pick_valid),
-      .pick_func   (pick_func),
-      .pick_err    (pick_err),
-      .pick_xdone  (pick_xdone),
-      .pick_stamp  (pick_stamp),
-      .pick_epoch  (pick_epoch),
-      .pick_counted(pick_counted),
-      .pick_data   (pick_data),
-      .pick_xres   (pick_xres),
-      .pick_winfo  (pick_winfo),
-      .wr_idle     (wr_idle),
-      .wr_busy     (wr_busy),
-      .rdy         (tx_wr.rdy),
-      .gnt         (tx_wr.gnt),
-      .gnt_func    (tx_wr.gnt_func),
-      .req_valid   (tx_wr.req_valid),
-      .req_ready   (tx_wr.req_ready),
-      .req_func    (tx_wr.req_func),
-      .req_addr    (tx_wr.req_addr),
-      .req_len     (tx_wr.req_len),
-      .req_first_be(tx_wr.req_first_be),
-      .req_last_be (tx_wr.req_last_be),
-      .req_ns      (tx_wr.req_ns),
-      .req_cookie  (tx_wr.req_cookie),
-      .data_valid  (tx_wr.data_valid),
-      .data_ready  (tx_wr.data_ready),
-      .data        (tx_wr.data),
-      .data_last   (tx_wr.data_last),
-      .done        (tx_wr.done),
-      .done_cookie (tx_wr.done_cookie),
-      .rd_en       (line_rd_en),
-      .rd_line     (line_rd),
-      .rd_grant    (line_rd_grant),
-      .rd_data     (line_rd_data),
-      .line_next   (line_next),
-      .lfree_valid (lfree_valid),
-      .lfree_line  (lfree_line),
-      .lfree_func  (lfree_func),
-      .reject_valid(wreject_valid),
-      .reject_ready(wreject_ready),
-      .reject_id   (wreject_id),
-      .bvalid      (axi.bvalid),
-      .bready      (axi.bready),
-      .bid         (axi.bid),
-      .bresp       (axi.bresp),
-      .bdone_valid (bdone_valid),
-      .bdone_id    (bdone_id),
-      .bdone_reject(bdone_reject),
-      .fault_valid (wr_fault_valid),
-      .fault_ack   (wr_fault_ack),
-      .fault_func  (wr_fault_func),
-      .fault_pasid (wr_fault_pasid),
-      .fault_va    (wr_fault_va),
-      .fault_code  (wr_fault_code),
-      .wr_retired  (wr_order.retired),
-      .fence_dec   (wr_fence_dec),
-      .fence_func  (wr_fence_func),
-      .fence_epoch (wr_fence_epoch)
-  );
-
-  assign tx_wr.req_write = 1'b1;
-  assign tx_wr.req_tag   = '0;
 
   // ==========================================================================
   // Fault reports, reads first
   // ==========================================================================
 
   assign fault.valid     = rd_fault_valid || wr_fault_valid;
-  assign fault.func      = rd_fault_valid ? rd_done_func : wr_fault_func;
+  assign fault.func      = rd_fault_valid ? rd_fault_func : wr_fault_func;
   assign fault.pasid     = rd_fault_valid ? rd_fault_pasid : wr_fault_pasid;
   assign fault.va        = rd_fault_valid ? rd_fault_va : wr_fault_va;
   assign fault.code      = rd_fault_valid ? rd_fault_code : wr_fault_code;
@@ -781,7 +669,7 @@ module ebl_dma_req
   always_comb begin
     for (int f = 0; f < NF; f++) begin
       idle[f]   = (desc_used[f] == '0) && queues_empty[f] && !tags_busy[f]
-               && (wline_rsv[f] == '0) && !wr_busy[f] && lists_empty[f];
+               && (wline_rsv[f] == '0) && !wr_busy[f] && lists_empty[f] && !rd_err_busy[f];
       flr_ack[f] = func.quiesce[f] && idle[f];
       status[f] = {
         1'b0, idle[f], reset_quar, func.quiesce[f], wline_rsv[f], tags_used[f], desc_used[f]

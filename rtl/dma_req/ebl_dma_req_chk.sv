@@ -45,11 +45,33 @@ module ebl_dma_req_chk
     input logic [ NF-1:0][3:0] int_used,
 
     // blocks
-    input logic [     2:0]               blk_alloc_num,
-    input logic                          blk_alloc_ok,
-    input logic [SEGS-1:0]               free_valid,
-    input logic [SEGS-1:0][BLK_ID_W-1:0] free_block,
-    input logic [SEGS-1:0]               free_was_free,
+    input logic                                      blk_alloc_go,
+    input logic                                      blk_alloc_ready,
+    input logic [                 3:0]               blk_alloc_num,
+    input logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] blk_alloc,
+    input logic [SEGS-1:0]                           free_valid,
+    input logic [SEGS-1:0][BLK_ID_W-1:0]             free_block,
+    input logic [       7:0][BLK_ID_W-3:0]           list_count,
+    input logic [       7:0][BLK_ID_W-3:0]           fresh_row,
+    input logic [       7:0]                         list_head_valid,
+    input logic [       7:0][BLK_ID_W-3:0]           blk_avail,
+    input logic                                      blk_fits,
+
+    // read engine
+    input logic       rd_pick_valid,
+    input logic [1:0] rd_iq_count,
+    input logic       rd_iq_pop,
+    input logic       rd_to_err,
+    input logic       rd_return,
+    input logic       rd_yield,
+    input logic       rd_burst_push,
+    input logic       rd_burst_full,
+    input logic       rd_int_ctx,
+    input logic       rd_own_valid,
+    input logic [TAG_W-1:0] rd_own_tag,
+    input logic       rd_good_arm,
+    input logic [NF-1:0][2:0] rd_ahead,
+    input logic [NF-1:0][8:0] rd_queued,
 
     // transmit sources
     input logic [    NF-1:0] rd_rdy,
@@ -154,21 +176,96 @@ module ebl_dma_req_chk
   // ==========================================================================
 
   // a block is handed out only when free and freed exactly once
-  a_blk_alloc :
-  assert property (blk_alloc_num != '0 |-> blk_alloc_ok);
+  localparam int BLK_NUM = 1 << BLK_ID_W;
+  localparam int BANK_BLKS = BLK_NUM / 8;
+
+  // A shadow map of the free blocks: every block starts free, leaves its
+  // list when allocated and joins it again when freed.
+  logic [BLK_NUM-1:0] shadow_free;
+  logic [SEGS-1:0]    free_was_free;
+  logic [CHUNK_MAX_BLKS-1:0] alloc_was_free;
+
+  always_comb begin
+    for (int s = 0; s < SEGS; s++) begin
+      free_was_free[s] = shadow_free[free_block[s]];
+    end
+    for (int l = 0; l < CHUNK_MAX_BLKS; l++) begin
+      alloc_was_free[l] = (l >= int'(u_rd_path.blk_alloc_num)) || shadow_free[blk_alloc[l]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_free <= '1;
+    end else begin
+      if (u_rd_path.blk_alloc_go) begin
+        for (int l = 0; l < CHUNK_MAX_BLKS; l++) begin
+          if (l < int'(u_rd_path.blk_alloc_num)) begin
+            shadow_free[blk_alloc[l]] <= 1'b0;
+          end
+        end
+      end
+      for (int s = 0; s < SEGS; s++) begin
+        if (free_valid[s]) begin
+          shadow_free[free_block[s]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_blk_alloc_ready :
+  assert property (blk_alloc_go |-> blk_alloc_ready && blk_alloc_num <= 4'd8);
+  a_blk_alloc_free :
+  assert property (blk_alloc_go |-> &alloc_was_free);
   for (genvar s = 0; s < SEGS; s++) begin : g_free
+    // a block is never on two free lists, nor twice on one
     a_blk_free_once :
     assert property (free_valid[s] |-> !free_was_free[s]);
   end
   a_blk_free_banks :
   assert property (&free_valid |-> free_block[0][2:0] != free_block[1][2:0]);
+  a_blk_commit_fits :
+  assert property (rsv_commit |-> blk_fits);
+
+  for (genvar b = 0; b < 8; b++) begin : g_bank
+    logic [BLK_ID_W-2:0] bank_free;
+    assign bank_free = (BLK_ID_W-1)'(BANK_BLKS) - (BLK_ID_W-1)'(fresh_row[b])
+                     + (BLK_ID_W-1)'(list_count[b]) + (BLK_ID_W-1)'(list_head_valid[b]);
+
+    // the list never overflows, and the reservation never exceeds the pool
+    a_list_bound :
+    assert property (32'(list_count[b]) + 32'(list_head_valid[b]) <= BANK_BLKS);
+    a_rsv_in_pool :
+    assert property ((BLK_ID_W-1)'(blk_avail[b]) <= bank_free);
+  end
+
+  // ==========================================================================
+  // Read engine
+  // ==========================================================================
+
+  // a pick always finds room, and a head resolves one way only
+  a_rd_pick_room :
+  assert property (rd_pick_valid |-> rd_iq_count < 2'd3 || rd_iq_pop);
+  a_rd_resolve :
+  assert property ($onehot0({rsv_commit, rd_to_err, rd_return, rd_yield}));
+  a_rd_burst_room :
+  assert property (rd_burst_push |-> !rd_burst_full);
+
+  // an own context waits under an internal one and does not change
+  a_rd_ctx_held :
+  assert property (rd_own_valid && rd_int_ctx |=> rd_own_valid && $stable(rd_own_tag));
+  a_rd_arm_sent :
+  assert property (rd_good_arm |-> rd_own_valid && !rd_int_ctx);
+
+  for (genvar f = 0; f < NF; f++) begin : g_ahead
+    a_rd_ahead :
+    assert property (32'(rd_ahead[f]) <= 4 && 9'(rd_ahead[f]) <= rd_queued[f]);
+  end
 
   // ==========================================================================
   // Transmit sources and queues
   // ==========================================================================
 
-  a_rd_gnt_gap :
-  assert property (rd_gnt |=> !rd_gnt);
   a_wr_gnt_gap :
   assert property (wr_gnt |=> !wr_gnt);
   a_rd_req_stable :
@@ -218,8 +315,8 @@ bind ebl_dma_req ebl_dma_req_chk #(
     .desc_alloc(desc_alloc),
     .desc_in_use(u_desc.in_use[desc_index]),
     .desc_used(desc_used),
-    .line_take(u_wbuf.line_take),
-    .line_found(u_wbuf.line_found),
+    .line_take(u_wr_path.u_wbuf.line_take),
+    .line_found(u_wr_path.u_wbuf.line_found),
     .wline_rsv_total(wline_rsv_total),
     .tag_alloc(tag_alloc),
     .tag_alloc_found(u_tags.alloc_found),
@@ -234,14 +331,31 @@ bind ebl_dma_req ebl_dma_req_chk #(
     .alloc_in_lane(u_tags.retire_lane[$clog2(NUM_TAGS+ebl_pkg::INT_TAGS)'(u_tags.alloc_tag)]),
     .int_in_lane(u_tags.retire_lane[NUM_TAGS+int'(u_tags.int_index)]),
     .int_used(u_tags.int_used),
-    .blk_alloc_num(blk_alloc_num),
-    .blk_alloc_ok(u_blk.alloc_ok),
+    .blk_alloc_go(u_rd_path.blk_alloc_go),
+    .blk_alloc_ready(u_rd_path.blk_ready),
+    .blk_alloc_num(u_rd_path.blk_alloc_num),
+    .blk_alloc(u_rd_path.blk_alloc),
     .free_valid(rdctx.free_valid),
     .free_block(rdctx.free_block),
-    .free_was_free({
-      u_blk.free_map[rdctx.free_block[1][2:0]][rdctx.free_block[1][BLK_ID_W-1:3]],
-      u_blk.free_map[rdctx.free_block[0][2:0]][rdctx.free_block[0][BLK_ID_W-1:3]]
-    }),
+    .list_count(u_rd_path.u_blk.list_count),
+    .fresh_row(u_rd_path.u_blk.fresh_row),
+    .list_head_valid(u_rd_path.u_blk.list_head_valid),
+    .blk_avail(u_rd_path.u_blk.avail),
+    .blk_fits(u_rd_path.blk_fits),
+    .rd_pick_valid(rd_pick_valid),
+    .rd_iq_count(u_rd_path.u_rd.iq_count),
+    .rd_iq_pop(u_rd_path.u_rd.iq_pop),
+    .rd_to_err(u_rd_path.u_rd.to_err),
+    .rd_return(rd_return),
+    .rd_yield(rd_yield),
+    .rd_burst_push(u_rd_path.u_rd.u_split.push),
+    .rd_burst_full(u_rd_path.u_rd.u_split.u_burst_fifo.full),
+    .rd_int_ctx(int_ctx_valid),
+    .rd_own_valid(u_rd_path.u_rd.u_split.own_valid),
+    .rd_own_tag(u_rd_path.u_rd.u_split.own_tag),
+    .rd_good_arm(u_rd_path.u_rd.good_arm),
+    .rd_ahead(u_desc.ahead),
+    .rd_queued(u_desc.count[0]),
     .rd_rdy(tx_rd.rdy),
     .rd_gnt(tx_rd.gnt),
     .rd_gnt_func(tx_rd.gnt_func),
@@ -254,14 +368,14 @@ bind ebl_dma_req ebl_dma_req_chk #(
     .wr_req_valid(tx_wr.req_valid),
     .wr_req_ready(tx_wr.req_ready),
     .wr_req_addr(tx_wr.req_addr),
-    .rd_req_push(u_rd_issue.grant_q),
-    .rd_req_fifo_full(u_rd_issue.u_req_fifo.full),
-    .wr_req_push(u_wr.g1_valid),
-    .wr_req_fifo_full(u_wr.u_req_fifo.full),
-    .job_fifo_full(u_wr.u_job_fifo.full),
-    .job_push(u_wr.job_push),
-    .bq_count(u_wr.bq_count),
-    .wq_full(u_wbuf.u_wq_fifo.full),
+    .rd_req_push(u_rd_path.u_rd_issue.grant_q),
+    .rd_req_fifo_full(u_rd_path.u_rd_issue.u_req_fifo.full),
+    .wr_req_push(u_wr_path.u_wr.g1_valid),
+    .wr_req_fifo_full(u_wr_path.u_wr.u_req_fifo.full),
+    .job_fifo_full(u_wr_path.u_wr.u_job_fifo.full),
+    .job_push(u_wr_path.u_wr.job_push),
+    .bq_count(u_wr_path.u_wr.bq_count),
+    .wq_full(u_wr_path.u_wbuf.u_wq_fifo.full),
     .wq_push(wq_push),
     .cancel_valid(xlate.cancel_valid),
     .rsp_valid(xlate.rsp_valid),
