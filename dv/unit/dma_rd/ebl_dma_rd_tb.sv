@@ -1,0 +1,344 @@
+// ============================================================================
+// ebl_dma_rd_tb.sv : read request rate of the DMA requester
+// ============================================================================
+
+module ebl_dma_rd_tb
+  import ebl_pkg::*;
+#(
+    parameter int NUM_READS = 240,
+    parameter int WARMUP    = 16,
+    parameter int WINDOW    = 200
+);
+
+  localparam int NF = 33;
+  localparam int NUM_TAGS = 512;
+  localparam int RDBUF_BYTES = 131072;
+  localparam int BLK_NUM = RDBUF_BYTES / BLK_BYTES;
+  localparam int BLK_ID_W = $clog2(BLK_NUM);
+  localparam int WATCHDOG = 200000;
+  localparam int TIMEOUT_CYCLES = 32'h2000;
+  localparam int XLATE_DELAY = 2;
+
+  logic clk;
+  logic rst_n;
+  int   cycle = 0;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // ==========================================================================
+  // Interfaces and unit
+  // ==========================================================================
+
+  ebl_func_if #(.NF(NF)) func ();
+  ebl_axi_dma_if #(.NF(NF)) axi ();
+  ebl_reg_if regs ();
+  ebl_xlate_if #(.NF(NF)) xlate ();
+  ebl_rdctx_if #(.BLK_ID_W(BLK_ID_W)) rdctx ();
+  ebl_tx_src_if #(.NF(NF)) tx_rd ();
+  ebl_tx_src_if #(.NF(NF)) tx_wr ();
+  ebl_tag_issue_if tag_issue ();
+  ebl_itag_if #(.NF(NF)) itag_walk ();
+  ebl_itag_if #(.NF(NF)) itag_inval ();
+  ebl_inv_if #(.NF(NF)) inv ();
+  ebl_fence_if #(.NF(NF)) fence ();
+  ebl_fault_if fault ();
+  ebl_wr_order_if #(.NF(NF)) wr_order ();
+  logic [NF-1:0] flr_ack;
+
+  ebl_dma_req #(
+      .NF         (NF),
+      .NUM_VFS    (NF - 1),
+      .NUM_TAGS   (NUM_TAGS),
+      .RDBUF_BYTES(RDBUF_BYTES),
+      .BLK_ID_W   (BLK_ID_W)
+  ) u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .func      (func),
+      .flr_ack   (flr_ack),
+      .axi       (axi),
+      .regs      (regs),
+      .xlate     (xlate),
+      .rdctx     (rdctx),
+      .tx_rd     (tx_rd),
+      .tx_wr     (tx_wr),
+      .tag_issue (tag_issue),
+      .itag_walk (itag_walk),
+      .itag_inval(itag_inval),
+      .inv       (inv),
+      .fence     (fence),
+      .fault     (fault),
+      .wr_order  (wr_order)
+  );
+
+  // ==========================================================================
+  // Quiet ports
+  // ==========================================================================
+
+  initial begin
+    func.link_up   = 1'b1;
+    func.bme       = '1;
+    func.quiesce   = '0;
+    func.msix_en   = '0;
+    func.msix_mask = '0;
+    for (int f = 0; f < NF; f++) begin
+      func.mps[f]  = 3'd1;
+      func.mrrs[f] = 3'd2;
+      func.rid[f]  = RID_W'(f);
+    end
+
+    axi.awvalid = 1'b0;
+    axi.awid    = '0;
+    axi.awaddr  = '0;
+    axi.awlen   = '0;
+    axi.awsize  = 3'd7;
+    axi.awburst = 2'b01;
+    axi.awuser  = '0;
+    axi.wvalid  = 1'b0;
+    axi.wdata   = '0;
+    axi.wstrb   = '0;
+    axi.wlast   = 1'b0;
+    axi.bready  = 1'b1;
+    axi.rready  = 1'b1;
+
+    rdctx.release_valid      = '0;
+    rdctx.release_tag        = '0;
+    rdctx.release_quarantine = '0;
+    rdctx.free_valid         = '0;
+    rdctx.free_block         = '0;
+    rdctx.slot_free_valid    = 1'b0;
+    rdctx.slot_free          = '0;
+
+    tx_wr.gnt         = 1'b0;
+    tx_wr.gnt_func    = '0;
+    tx_wr.req_ready   = 1'b1;
+    tx_wr.data_ready  = 1'b1;
+    tx_wr.done        = '0;
+    tx_wr.done_cookie = '0;
+    tx_rd.data_ready  = 1'b1;
+    tx_rd.done        = '0;
+    tx_rd.done_cookie = '0;
+    tag_issue.valid   = '0;
+    tag_issue.tag     = '0;
+
+    itag_walk.req_valid     = 1'b0;
+    itag_walk.req_prefetch  = 1'b0;
+    itag_walk.req_func      = '0;
+    itag_walk.req_addr      = '0;
+    itag_walk.drop_valid    = 1'b0;
+    itag_walk.drop_tag      = '0;
+    itag_inval.req_valid    = 1'b0;
+    itag_inval.req_prefetch = 1'b0;
+    itag_inval.req_func     = '0;
+    itag_inval.req_addr     = '0;
+    itag_inval.drop_valid   = 1'b0;
+    itag_inval.drop_tag     = '0;
+
+    inv.valid   = 1'b0;
+    inv.kind    = ebl_inv_kind_e'(0);
+    inv.func    = '0;
+    inv.pasid   = '0;
+    inv.vpn     = '0;
+    inv.order   = '0;
+    inv.epoch   = '0;
+    fault.ready = 1'b1;
+    xlate.miss_full = '0;
+  end
+
+  // ==========================================================================
+  // Translation: every lookup hits, page for page
+  // ==========================================================================
+
+  logic [XLATE_DELAY-1:0]             look_valid;
+  logic [XLATE_DELAY-1:0][DESC_W-1:0] look_desc;
+  logic [XLATE_DELAY-1:0][ VPN_W-1:0] look_vpn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      look_valid <= '0;
+    end else begin
+      look_valid <= {look_valid[XLATE_DELAY-2:0], xlate.req_valid};
+    end
+    look_desc <= {look_desc[XLATE_DELAY-2:0], xlate.req_desc};
+    look_vpn  <= {look_vpn[XLATE_DELAY-2:0], xlate.req_vpn};
+  end
+
+  always_comb begin
+    xlate.rsp_valid  = {1'b0, look_valid[XLATE_DELAY-1]};
+    xlate.rsp_desc   = {DESC_W'(0), look_desc[XLATE_DELAY-1]};
+    xlate.rsp_status = {XLATE_HIT, XLATE_HIT};
+    xlate.rsp_pfn    = {PFN_W'(0), PFN_W'(look_vpn[XLATE_DELAY-1])};
+    xlate.rsp_ns     = '0;
+    xlate.rsp_fault  = {FLT_NONE, FLT_NONE};
+    xlate.rsp_epoch  = '0;
+  end
+
+  // ==========================================================================
+  // Transmit arbiter: a grant every cycle that the source is ready
+  // ==========================================================================
+
+  always_comb begin
+    tx_rd.gnt      = 1'b0;
+    tx_rd.gnt_func = '0;
+    for (int f = NF - 1; f >= 0; f--) begin
+      if (tx_rd.rdy[f]) begin
+        tx_rd.gnt      = 1'b1;
+        tx_rd.gnt_func = FUNC_W'(f);
+      end
+    end
+  end
+
+  assign tx_rd.req_ready = 1'b1;
+
+  // ==========================================================================
+  // Register writes
+  // ==========================================================================
+
+  task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] value);
+    regs.req_valid <= 1'b1;
+    regs.req_write <= 1'b1;
+    regs.req_func  <= '0;
+    regs.req_addr  <= addr;
+    regs.req_wdata <= value;
+    regs.req_be    <= 4'hF;
+    @(posedge clk);
+    regs.req_valid <= 1'b0;
+    @(posedge clk);
+    if (regs.rsp_err) begin
+      fail($sformatf("register write 0x%0h refused", addr));
+    end
+  endtask
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  int              errors = 0;
+  int              sent = 0;
+  int              first_cycle = 0;
+  int              last_cycle = 0;
+  int              contexts = 0;
+  logic [PA_W-1:0] expect_addr = PA_W'(48'h1234_0000_0000);
+
+  function automatic void fail(input string reason);
+    $display("EBL_TEST_FAIL %s (cycle %0d)", reason, cycle);
+    errors++;
+  endfunction
+
+  // Every request is one 512-byte read of the next address, in order.
+  always @(posedge clk) begin
+    if (rst_n && tx_rd.req_valid && tx_rd.req_ready) begin
+      if (tx_rd.req_addr != expect_addr || tx_rd.req_len != LEN_W'(128)
+          || tx_rd.req_func != '0) begin
+        fail($sformatf("request %0d: address 0x%0h length %0d function %0d", sent,
+                       tx_rd.req_addr, tx_rd.req_len, tx_rd.req_func));
+      end
+      expect_addr <= expect_addr + PA_W'(512);
+      if (sent == WARMUP) begin
+        first_cycle <= cycle;
+      end
+      if (sent == WARMUP + WINDOW) begin
+        last_cycle <= cycle;
+      end
+      sent <= sent + 1;
+    end
+    if (rst_n && rdctx.ctx_valid && !rdctx.ctx_internal) begin
+      contexts <= contexts + 1;
+    end
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  int ar_count;
+
+  initial begin
+    ar_count       = 0;
+    rst_n          = 1'b0;
+    regs.req_valid = 1'b0;
+    regs.req_write = 1'b0;
+    regs.req_func  = '0;
+    regs.req_addr  = '0;
+    regs.req_wdata = '0;
+    regs.req_be    = '0;
+    axi.arvalid    = 1'b0;
+    axi.arid       = '0;
+    axi.araddr     = '0;
+    axi.arlen      = 8'd3;
+    axi.arsize     = 3'd7;
+    axi.arburst    = 2'b01;
+    axi.aruser     = '0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // short timeout so the reset quarantine ends soon, and quotas for one
+    // function that cover the whole pool
+    reg_write(REG_CPL_TIMEOUT, TIMEOUT_CYCLES);
+    reg_write(REG_TAG_QUOTA, 32'(NUM_TAGS));
+    reg_write(REG_BLK_QUOTA, 32'(BLK_NUM));
+    reg_write(REG_DESC_QUOTA, 32'(DESC_NUM));
+
+    while (u_dut.reset_quar) begin
+      @(posedge clk);
+    end
+
+    // back-to-back 512-byte reads of function 0 on sixteen IDs
+    axi.arvalid <= 1'b1;
+    axi.araddr  <= DMA_ADDR_W'(48'h1234_0000_0000);
+    axi.arid    <= '0;
+    while (ar_count < NUM_READS) begin
+      @(posedge clk);
+      if (axi.arready) begin
+        ar_count++;
+        axi.araddr <= axi.araddr + DMA_ADDR_W'(512);
+        axi.arid   <= DMA_ID_W'(ar_count % 16);
+        if (ar_count == NUM_READS) begin
+          axi.arvalid <= 1'b0;
+        end
+      end
+    end
+
+    while (sent < NUM_READS && cycle < WATCHDOG) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+
+    if (sent != NUM_READS) begin
+      fail($sformatf("%0d of %0d requests sent", sent, NUM_READS));
+    end
+    if (contexts != NUM_READS) begin
+      fail($sformatf("%0d contexts for %0d reads", contexts, NUM_READS));
+    end
+    begin
+      real rate;
+      rate = real'(WINDOW) / real'(last_cycle - first_cycle);
+      $display("EBL_MEASURE read_request_rate %0.3f per_cycle 1.0", rate);
+      $display("[%0d] %0d reads of 512 bytes in %0d cycles, %0.3f a cycle", cycle, WINDOW,
+               last_cycle - first_cycle, rate);
+      if (last_cycle - first_cycle != WINDOW) begin
+        fail($sformatf("%0d requests took %0d cycles, expected one a cycle", WINDOW,
+                       last_cycle - first_cycle));
+      end
+    end
+    if (errors == 0) begin
+      $display("EBL_TEST_PASS %0d reads, one request a cycle", NUM_READS);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG);
+    $display("EBL_TEST_FAIL watchdog (cycle %0d)", cycle);
+    $finish;
+  end
+
+endmodule
