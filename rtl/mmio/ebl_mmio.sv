@@ -118,6 +118,7 @@ module ebl_mmio
   logic            [   MM_DATA_W-1:0]               win_out_data;
   logic                                             win_out_failed;
   logic                                             win_out_quiesced;
+  logic                                             win_first;
   logic                                             head_held;
   logic                                             head_refused;
 
@@ -209,7 +210,7 @@ module ebl_mmio
 
     case (state)
       ST_HEAD: begin
-        if (head_valid && !head_held) begin
+        if (head_valid && !head_held && !win_first) begin
           if (head_quiesced && (head.region != REGION_NONE)) begin
             // queued before the function reset, dropped without a trace
             queue_pop = 1'b1;
@@ -300,7 +301,7 @@ module ebl_mmio
           queue_pop = 1'b1;
           err_load  = access_err;
           err_code  = ERR_UNMAPPED_WR;
-        end else if (cpl_free) begin
+        end else if (cpl_free && !win_first) begin
           queue_pop  = 1'b1;
           cpl_load   = 1'b1;
           cpl_status = access_err ? CPL_UR : CPL_SC;
@@ -345,7 +346,23 @@ module ebl_mmio
   assign win_out_quiesced = ({1'b0, win_out_func} < FUNC_LIMIT)
                             && func.quiesce[win_out_func[FIDX_W-1:0]];
   assign win_take = win_out_valid && (win_out_quiesced || (cpl_free && !cpl_load && !err_load));
-  assign win_load = win_take && !win_out_quiesced;
+
+  // A finished read that lost the completion port to the dispatcher wins the
+  // next time, so a stream of register reads cannot starve window reads.
+  logic win_turn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      win_turn <= 1'b0;
+    end else if (win_take) begin
+      win_turn <= 1'b0;
+    end else if (win_out_valid && (cpl_load || err_load)) begin
+      win_turn <= 1'b1;
+    end
+  end
+
+  assign win_first = win_out_valid && win_turn;
+  assign win_load  = win_take && !win_out_quiesced;
 
   ebl_mmio_win #(
       .NF(NF)
