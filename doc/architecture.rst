@@ -256,8 +256,10 @@ which is finished at once as failed. One pick is made every three cycles.
 The eight tracking slots are flops with the states ``SLOT_FREE``,
 ``SLOT_FILL``, ``SLOT_WAIT`` and ``SLOT_DONE``. The R channel is always ready
 and is registered, and a response is matched against the IDs of the waiting
-slots. A tick counter divides WIN_TIMEOUT by eight, and a slot that sees its
-eighth tick while waiting is finished as failed and its ID is held. A response
+slots. Each slot stores a deadline, a free-running cycle count plus
+WIN_TIMEOUT taken when it takes its ID, and a registered compare with the
+count finishes a waiting slot as failed exactly WIN_TIMEOUT cycles later and
+holds its ID. A response
 whose ID is held frees the ID and is dropped. A function reset flushes the
 function's own queue and frees its slots without completions, and the IDs of
 its unanswered reads are held. Finished slots are moved in turn into an
@@ -337,10 +339,11 @@ first source in priority order captures for its function, and every source
 writes the captured header into its own header RAM, so six captures in one
 cycle need no arbitration. A register read fetches all six banks and keeps the
 one that captured. An event for a function that does not exist is logged on
-the PF. Events are queued in one four-entry FIFO per source and sent to the
-controller through a round robin and an output register. An event that finds
-its queue full sets the function's lost flag instead, so no logging path ever
-waits.
+the PF. The two receive segments share an ``ebl_rx_pair_queue`` of eight
+entries that takes both in one cycle and keeps their order, and every other
+source has a four-entry FIFO. The five queues reach the controller through a
+round robin and an output register. An event that finds its queue full sets
+the function's lost flag instead, so no logging path ever waits.
 
 The checker ``ebl_err_log_chk`` asserts that the event port holds while
 refused and carries a legal code, that one queue is popped at a time and never
@@ -739,7 +742,8 @@ Unit                    Queue                                     Depth
 ``ebl_mmio``            Doorbell index queue (RAM)                ``NF * 16`` rounded up to 2^n
 ``ebl_mmio``            Forwarded doorbells                       4
 ``ebl_msix``            Messages                                  4
-``ebl_err_log``         Events, one per source                    4 each
+``ebl_err_log``         Receive events (pair queue)               8, two pushes a cycle
+``ebl_err_log``         Events of the other sources               4 each
 ``ebl_dma_req``         AR and AW skid buffers                    2 each
 ``ebl_dma_req``         Rejected reads, rejected writes           4 each
 ``ebl_dma_req``         Read and write requests in grant order    4 each

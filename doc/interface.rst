@@ -256,10 +256,10 @@ forwards of the function issued before it have their B responses (section
 The completion of a window read is sent when its data returns, so
 completions of window reads of different IDs may leave in any order.
 
-A window read is timed against WIN_TIMEOUT from the cycle it takes its ID. The
-timer counts ticks of WIN_TIMEOUT/8 cycles, and the read times out at the
-eighth tick, between 7/8 of WIN_TIMEOUT and WIN_TIMEOUT after it took its ID.
-A read that times out is answered with a CA completion, logged as CA_SENT and
+A window read times out when it has no R response WIN_TIMEOUT cycles after it
+took its ID, which is a few cycles after it left the non-posted queue if an ID
+and a slot were free. A write of WIN_TIMEOUT applies to reads that take their
+ID after it. A read that times out is answered with a CA completion, logged as CA_SENT and
 frees its tracking slot. Its ID stays held until the late R response arrives,
 which is then dropped without an event. A read whose R response arrives in
 the cycle of its timeout takes the response.
@@ -799,9 +799,11 @@ The receive parser reports up to two events a cycle, one for each segment in
 which a TLP ends, and every event reaches the error logger. In the cycle it
 arrives an event sets its ERR_STATUS bit and, while ERR_FIRST is not valid,
 is captured in ERR_FIRST and the header registers. It is then queued to
-``err_*`` in one four-entry queue per source, so events of different sources
-may reach the port in any order. An event that finds its queue full is not
-queued and sets ERR_LOST of its function instead. Every error is therefore
+``err_*``. The receive parser's events share one queue of eight entries and
+reach the port in the order of their TLPs, segment 0 first in a beat. Each
+other source has a queue of four entries, so events of different sources may
+reach the port in any order. An event that finds its queue full is not queued
+and sets ERR_LOST of its function instead. Every error is therefore
 either sent on ``err_*`` or counted in ERR_LOST, and logging never holds
 receive, completions or host requests. Events of one cycle are captured in
 the order receive segment 0, receive segment 1, MMIO target, completion lanes

@@ -368,20 +368,47 @@ module ebl_err_log
   end
 
   // ==========================================================================
-  // Event queues, one per source
+  // Event queues
   // ==========================================================================
 
-  logic [  SOURCES-1:0]              queue_empty;
-  logic [  SOURCES-1:0]              queue_pop;
-  logic [SRC_SLOTS-1:0][EVENT_W-1:0] queue_head;
-  logic                              out_load;
-  logic [SRC_SLOTS-1:0]              pick;
-  logic                              pick_valid;
-  logic [    SRC_W-1:0]              pick_idx;
+  // The two receive segments share one queue that takes two events a cycle,
+  // so the parser's events keep their order. Every other source has its own.
+  localparam int QUEUES = SOURCES - 1;
+  localparam int RX_CAP = 2 * QUEUE_DEPTH;
 
-  assign queue_head[SRC_SLOTS-1:SOURCES] = '0;
+  logic [          QUEUES-1:0]              queue_empty;
+  logic [          QUEUES-1:0]              queue_pop;
+  logic [       SRC_SLOTS-1:0][EVENT_W-1:0] queue_head;
+  logic                                     out_load;
+  logic [       SRC_SLOTS-1:0]              pick;
+  logic                                     pick_valid;
+  logic [           SRC_W-1:0]              pick_idx;
+  logic [$clog2(RX_CAP+1)-1:0]              rx_count;
+  logic [                 1:0]              rx_push;
 
-  for (genvar s = 0; s < SOURCES; s++) begin : g_queue
+  assign queue_head[SRC_SLOTS-1:QUEUES] = '0;
+
+  assign queue_full[0] = int'(rx_count) >= RX_CAP;
+  assign queue_full[1] = int'(rx_count) + int'(src_valid[0] && !queue_full[0]) >= RX_CAP;
+  assign rx_push = src_valid[1:0] & ~queue_full[1:0];
+
+  ebl_rx_pair_queue #(
+      .WIDTH(EVENT_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_rx_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(rx_push),
+      .push_data({
+        {src_owner[1], src_code[1], src_hdr[1]}, {src_owner[0], src_code[0], src_hdr[0]}
+      }),
+      .pop(queue_pop[0]),
+      .pop_data(queue_head[0]),
+      .empty(queue_empty[0]),
+      .count(rx_count)
+  );
+
+  for (genvar q = 1; q < QUEUES; q++) begin : g_queue
     logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
 
     ebl_sync_fifo #(
@@ -391,12 +418,12 @@ module ebl_err_log
         .clk      (clk),
         .rst_n    (rst_n),
         .clear    (1'b0),
-        .push     (src_valid[s]),
-        .push_data({src_owner[s], src_code[s], src_hdr[s]}),
-        .full     (queue_full[s]),
-        .pop      (queue_pop[s]),
-        .pop_data (queue_head[s]),
-        .empty    (queue_empty[s]),
+        .push     (src_valid[q+1]),
+        .push_data({src_owner[q+1], src_code[q+1], src_hdr[q+1]}),
+        .full     (queue_full[q+1]),
+        .pop      (queue_pop[q]),
+        .pop_data (queue_head[q]),
+        .empty    (queue_empty[q]),
         .count    (queue_count)
     );
 
@@ -409,7 +436,7 @@ module ebl_err_log
   ) u_queue_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      ({{(SRC_SLOTS - SOURCES) {1'b0}}, ~queue_empty}),
+      .req      ({{(SRC_SLOTS - QUEUES) {1'b0}}, ~queue_empty}),
       .advance  (out_load),
       .gnt      (pick),
       .gnt_valid(pick_valid),
@@ -419,11 +446,11 @@ module ebl_err_log
   logic out_valid_q;
 
   assign out_load  = pick_valid && (!out_valid_q || err_ready);
-  assign queue_pop = out_load ? pick[SOURCES-1:0] : '0;
+  assign queue_pop = out_load ? pick[QUEUES-1:0] : '0;
 
   // the arbiter is padded to a power of two
   logic unused_pick;
-  assign unused_pick = ^pick[SRC_SLOTS-1:SOURCES];
+  assign unused_pick = ^pick[SRC_SLOTS-1:QUEUES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

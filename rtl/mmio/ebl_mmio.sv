@@ -101,71 +101,71 @@ module ebl_mmio
   } state_e;
 
   // window reads, handed to their function's own queue
-  logic                                             win_push;
-  logic            [          NF-1:0]               win_refuse;
-  logic            [          NF-1:0]               win_hold;
-  logic            [          NF-1:0]               win_live;
-  logic                                             win_busy;
-  logic                                             win_out_valid;
-  logic                                             win_take;
-  logic                                             win_load;
-  logic            [      FUNC_W-1:0]               win_out_func;
-  logic            [       HDR_W-1:0]               win_out_raw;
-  logic            [      BAR0_W-1:0]               win_out_offset;
-  logic                                             win_out_two_dw;
-  logic            [             3:0]               win_out_first_be;
-  logic            [             3:0]               win_out_last_be;
-  logic            [   MM_DATA_W-1:0]               win_out_data;
-  logic                                             win_out_failed;
-  logic                                             win_out_quiesced;
-  logic                                             win_first;
-  logic                                             head_held;
-  logic                                             head_refused;
+  logic                                           win_push;
+  logic            [        NF-1:0]               win_refuse;
+  logic            [        NF-1:0]               win_hold;
+  logic            [        NF-1:0]               win_live;
+  logic                                           win_busy;
+  logic                                           win_out_valid;
+  logic                                           win_take;
+  logic                                           win_load;
+  logic            [    FUNC_W-1:0]               win_out_func;
+  logic            [     HDR_W-1:0]               win_out_raw;
+  logic            [    BAR0_W-1:0]               win_out_offset;
+  logic                                           win_out_two_dw;
+  logic            [           3:0]               win_out_first_be;
+  logic            [           3:0]               win_out_last_be;
+  logic            [ MM_DATA_W-1:0]               win_out_data;
+  logic                                           win_out_failed;
+  logic                                           win_out_quiesced;
+  logic                                           win_first;
+  logic                                           head_held;
+  logic                                           head_refused;
 
-  state_e                                           state;
-  logic                                             go_reg;
-  logic                                             go_db;
-  logic                                             capture_local;
-  logic                                             capture_bus;
-  logic                                             part;
-  logic                                             access_err;
-  logic            [             1:0][        31:0] read_data;
+  state_e                                         state;
+  logic                                           go_reg;
+  logic                                           go_db;
+  logic                                           capture_local;
+  logic                                           capture_bus;
+  logic                                           part;
+  logic                                           access_err;
+  logic            [           1:0][        31:0] read_data;
 
   // completion and error stages
-  logic                                             cpl_free;
-  logic                                             cpl_load;
-  ebl_cpl_status_e                                  cpl_status;
-  logic                                             cpl_data;
-  logic                                             err_load;
-  ebl_err_code_e                                    err_code;
+  logic                                           cpl_free;
+  logic                                           cpl_load;
+  ebl_cpl_status_e                                cpl_status;
+  logic                                           cpl_data;
+  logic                                           err_load;
+  ebl_err_code_e                                  err_code;
 
   // AXI write and doorbell hand-off
-  logic                                             win_write;
-  logic                                             win_write_taken;
-  logic                                             db_store;
-  logic            [        DB_W-1:0]               db_index;
-  logic            [            31:0]               db_value;
-  logic            [          NF-1:0]               live_any;
-  logic            [          NF-1:0]               writes_open;
-  logic            [          NF-1:0][WR_OUT_W-1:0] wr_out;
+  logic                                           win_write;
+  logic                                           win_write_taken;
+  logic                                           db_store;
+  logic            [      DB_W-1:0]               db_index;
+  logic            [          31:0]               db_value;
+  logic            [        NF-1:0]               live_any;
+  logic            [        NF-1:0]               writes_open;
+  logic            [        NF-1:0][WR_OUT_W-1:0] wr_out;
 
   // register access of the current DW
-  logic            [  REG_ADDR_W-1:0]               part_addr;
-  logic            [             3:0]               part_be;
-  logic            [            31:0]               part_wdata;
-  ebl_reg_unit_e                                    part_owner;
-  logic            [   BUS_SLOTS-1:0]               bus_ready;
-  logic            [   BUS_SLOTS-1:0]               bus_rsp;
-  logic            [   BUS_SLOTS-1:0][        31:0] bus_rdata;
-  logic            [   BUS_SLOTS-1:0]               bus_err;
-  logic            [   BUS_SLOTS-1:0]               req_valid_q;
-  ebl_reg_unit_e                                    req_owner_q;
-  logic            [            31:0]               local_data;
-  logic                                             local_err;
-  logic            [            31:0]               win_timeout;
-  logic                                             win_timeout_write;
-  logic            [WIN_PERIOD_W-1:0]               win_tick_last;
-  logic            [            31:0]               global_status;
+  logic            [REG_ADDR_W-1:0]               part_addr;
+  logic            [           3:0]               part_be;
+  logic            [          31:0]               part_wdata;
+  ebl_reg_unit_e                                  part_owner;
+  logic            [ BUS_SLOTS-1:0]               bus_ready;
+  logic            [ BUS_SLOTS-1:0]               bus_rsp;
+  logic            [ BUS_SLOTS-1:0][        31:0] bus_rdata;
+  logic            [ BUS_SLOTS-1:0]               bus_err;
+  logic            [ BUS_SLOTS-1:0]               req_valid_q;
+  ebl_reg_unit_e                                  req_owner_q;
+  logic            [          31:0]               local_data;
+  logic                                           local_err;
+  logic            [          31:0]               win_timeout;
+  logic                                           win_timeout_write;
+  logic            [          31:0]               win_timeout_act;
+  logic            [          31:0]               global_status;
 
 
   assign at_head = state == ST_HEAD;
@@ -380,8 +380,7 @@ module ebl_mmio
       .refuse       (win_refuse),
       .hold         (win_hold),
       .writes_open  (writes_open),
-      .tick_last    (win_tick_last),
-      .tick_restart (win_timeout_write),
+      .timeout      (win_timeout_act),
       .ar_valid     (ar_valid),
       .ar_ready     (ar_ready),
       .ar_id        (ar_id),
@@ -486,16 +485,13 @@ module ebl_mmio
   // Window timeout register
   // ==========================================================================
 
-  logic [31:0] win_timeout_act;
-
   assign win_timeout_write = (state == ST_REG) && !head_read && (part_owner == REG_UNIT_MMIO)
                              && (part_addr == REG_WIN_TIMEOUT);
-  assign win_timeout_act = (win_timeout < WIN_TIMEOUT_MIN) ? WIN_TIMEOUT_MIN : win_timeout;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      win_timeout   <= WIN_TIMEOUT_RESET;
-      win_tick_last <= WIN_PERIOD_W'((WIN_TIMEOUT_RESET >> 3) - 1);
+      win_timeout <= WIN_TIMEOUT_RESET;
+      win_timeout_act <= WIN_TIMEOUT_RESET;
     end else begin
       if (win_timeout_write) begin
         for (int b = 0; b < 4; b++) begin
@@ -505,7 +501,7 @@ module ebl_mmio
         end
         win_timeout[2:0] <= 3'd0;
       end
-      win_tick_last <= WIN_PERIOD_W'((win_timeout_act >> 3) - 1);
+      win_timeout_act <= (win_timeout < WIN_TIMEOUT_MIN) ? WIN_TIMEOUT_MIN : win_timeout;
     end
   end
 

@@ -25,9 +25,8 @@ module ebl_mmio_win
     // writes and doorbells of each function still to be answered
     input logic [NF-1:0] writes_open,
 
-    // last cycle of a tick, an eighth of the window timeout
-    input logic [WIN_PERIOD_W-1:0] tick_last,
-    input logic                    tick_restart,
+    // window timeout in cycles, at least WIN_TIMEOUT_MIN
+    input logic [31:0] timeout,
 
     // AR and R channels
     output logic                 ar_valid,
@@ -67,8 +66,6 @@ module ebl_mmio_win
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
   localparam int OWN_ADDR_W = FIDX_W + 1;
   localparam int ENTRY_W = HDR_W + BAR0_W + 1 + 4 + 4;
-  localparam int AGE_W = 4;
-  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(8);
   localparam int AR_W = MM_ID_W + MM_ADDR_W + 3;
   localparam logic [2:0] SIZE_4B = 3'd2;
   localparam logic [2:0] SIZE_8B = 3'd3;
@@ -280,23 +277,25 @@ module ebl_mmio_win
   assign fill_stage = fill_q;
 
   // ==========================================================================
-  // Tick of an eighth of the window timeout
+  // Deadlines
   // ==========================================================================
 
-  logic [WIN_PERIOD_W-1:0] tick_count;
-  logic                    tick_end;
-  logic                    tick_q;
-
-  assign tick_end = tick_count == tick_last;
+  // A slot's deadline is the cycle count one below its take plus the
+  // timeout, and the compare is registered, so it expires exactly timeout
+  // cycles after it took its ID.
+  logic [31:0] now_q;
+  logic [31:0] deadline_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || tick_restart) begin
-      tick_count <= '0;
-      tick_q     <= 1'b0;
+    if (!rst_n) begin
+      now_q <= '0;
     end else begin
-      tick_count <= tick_end ? '0 : tick_count + 1'b1;
-      tick_q     <= tick_end;
+      now_q <= now_q + 1'b1;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    deadline_q <= now_q + timeout;
   end
 
   // ==========================================================================
@@ -333,7 +332,8 @@ module ebl_mmio_win
   logic        [     SLOTS-1:0][  MM_ID_W-1:0] slot_id;
   logic        [     SLOTS-1:0]                slot_has_id;
   logic        [     SLOTS-1:0][       NF-1:0] slot_owner;
-  logic        [     SLOTS-1:0][    AGE_W-1:0] slot_age;
+  logic        [     SLOTS-1:0][         31:0] slot_deadline;
+  logic        [     SLOTS-1:0]                slot_due_q;
   logic        [     SLOTS-1:0][MM_DATA_W-1:0] slot_data;
   logic        [     SLOTS-1:0]                slot_failed;
 
@@ -353,7 +353,7 @@ module ebl_mmio_win
       slot_quiesced[s] = !slot_free[s] && |(slot_owner[s] & quiesce);
       slot_r_hit[s]    = r_q && slot_has_id[s] && (slot_id[s] == r_id_q)
                          && (slot_state[s] == SLOT_WAIT);
-      slot_expire[s] = (slot_state[s] == SLOT_WAIT) && (slot_age[s] == AGE_LIMIT);
+      slot_expire[s] = (slot_state[s] == SLOT_WAIT) && slot_due_q[s];
       // the ID of a read given up stays held until its response
       slot_lose[s]     = slot_has_id[s] && !slot_r_hit[s]
                          && (slot_expire[s] || (slot_quiesced[s] && !slot_done[s]));
@@ -393,9 +393,10 @@ module ebl_mmio_win
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
       if (take_valid && (slot_pick == SLOT_IDX_W'(s))) begin
-        slot_id[s]     <= {FUNC_W'(take_func), take_id};
-        slot_has_id[s] <= take_issue;
-        slot_failed[s] <= take_reject;
+        slot_id[s]       <= {FUNC_W'(take_func), take_id};
+        slot_has_id[s]   <= take_issue;
+        slot_failed[s]   <= take_reject;
+        slot_deadline[s] <= deadline_q;
         for (int f = 0; f < NF; f++) begin
           slot_owner[s][f] <= take_func == FIDX_W'(f);
         end
@@ -403,11 +404,7 @@ module ebl_mmio_win
       if (fill_stage && (fill_slot_q == SLOT_IDX_W'(s))) begin
         slot_entry[s] <= fill_entry;
       end
-      if (slot_state[s] != SLOT_WAIT) begin
-        slot_age[s] <= '0;
-      end else if (tick_q && (slot_age[s] != AGE_LIMIT)) begin
-        slot_age[s] <= slot_age[s] + 1'b1;
-      end
+      slot_due_q[s] <= now_q == slot_deadline[s];
       if (slot_r_hit[s]) begin
         slot_data[s]   <= r_data_q;
         slot_failed[s] <= r_failed_q;

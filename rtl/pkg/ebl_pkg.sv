@@ -186,11 +186,10 @@ package ebl_pkg;
   // MMIO master address map, function in AxUSER
   localparam logic [MM_ADDR_W-1:0] MM_DOORBELL_BASE = 17'h1_0000;
 
-  // window reads: tracking slots, timeout register and its tick of an eighth
+  // window reads: tracking slots and timeout register
   localparam int WIN_SLOTS = 8;
   localparam logic [31:0] WIN_TIMEOUT_RESET = 32'h0001_0000;
   localparam logic [31:0] WIN_TIMEOUT_MIN = 32'h0000_0400;
-  localparam int WIN_PERIOD_W = 29;
 
   // ==========================================================================
   // Function BAR decode
