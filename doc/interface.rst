@@ -247,8 +247,9 @@ sit in the byte lanes that the address selects, as AXI4 places them. Address 0x1
 implied. ``bready`` and ``rready`` are high outside reset. R responses of
 different IDs may return in any order.
 
-Up to eight window reads are outstanding on the master, at most two per
-function. A window read leaves the non-posted queue as soon as it reaches its
+Up to eight window reads are tracked at a time, at most two per function. A
+read that timed out is no longer tracked, but its ID stays held, so a function
+never has more than two reads outstanding on the master. A window read leaves the non-posted queue as soon as it reaches its
 head and waits in its function's own queue of two entries until the function
 has a free read ID, a tracking slot is free and the window writes and doorbell
 forwards of the function issued before it have their B responses (section
@@ -259,14 +260,14 @@ completions of window reads of different IDs may leave in any order.
 A window read times out when it has no R response WIN_TIMEOUT cycles after it
 took its ID, which is a few cycles after it left the non-posted queue if an ID
 and a slot were free. A write of WIN_TIMEOUT applies to reads that take their
-ID after it. A read that times out is answered with a CA completion, logged as CA_SENT and
-frees its tracking slot. Its ID stays held until the late R response arrives,
+ID after it. A read that times out is answered with a CA completion, logged as
+CA_SENT, and frees its tracking slot. Its ID stays held until the late R response arrives,
 which is then dropped without an event. A read whose R response arrives in
 the cycle of its timeout takes the response.
 
 A window read is answered CA at once, and logged as CA_SENT, when both read
-IDs of its function are held by timed-out reads, or when its function's own
-queue is full. Reads still waiting in the own queue when both IDs become held
+IDs of its function are held by reads that timed out or were dropped by a
+function reset, or when its function's own queue is full. Reads still waiting in the own queue when both IDs become held
 are answered CA in the same way. A function reset drops the function's queued
 reads and frees its tracking slots without completions, and its IDs in use
 stay held until their R responses arrive.
