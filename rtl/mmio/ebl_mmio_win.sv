@@ -231,7 +231,8 @@ module ebl_mmio_win
   );
 
   // The picked function's state is read again here, because it may have
-  // changed since eligibility was registered.
+  // changed since eligibility was registered. An ID freed since then must
+  // still wait for the function's writes.
   logic [1:0] take_busy;
   logic [1:0] take_held;
   logic       take_reject;
@@ -244,7 +245,7 @@ module ebl_mmio_win
   assign take_reject = &take_held;
   assign take_id = take_busy[0] || take_held[0];
   assign take_valid  = pick_q && slot_found && (own_count[take_func] != '0) && !quiesce[take_func]
-                       && (take_reject || !(&(take_busy | take_held)));
+                       && (take_reject || (!(&(take_busy | take_held)) && !fence_q[take_func]));
   assign take_issue = take_valid && !take_reject;
 
   logic                    fill_q;

@@ -103,18 +103,8 @@ module ebl_mmio_win_chk
     take_issue |-> !id_busy[take_func][take_id] && !id_held[take_func][take_id]);
 
   // a read leaves only after its function's earlier writes and doorbells
-  logic [NF-1:0] fence_d1;
-  logic [NF-1:0] fence_d2;
-
-  always_ff @(posedge clk) begin
-    fence_d1 <= fence;
-    fence_d2 <= fence_d1;
-  end
-
   a_read_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) take_issue |-> !fence_d2[take_func] || $past(
-      !rst_n, 2
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) take_issue |-> !fence[take_func]);
 
   a_take_queued :
   assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> own_count[take_func] != '0);
