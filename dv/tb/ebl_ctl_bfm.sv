@@ -285,7 +285,7 @@ module ebl_ctl_bfm
               (host_requests[0].is_posted() || host_requests[0].is_cpl() || np_open);
     cpl_ok  = host_completions.size() != 0;
     if (link_rate_milli != 0 && rx_tokens < 0) return null;
-    if (host_ok && (!cpl_ok || $urandom_range(1, 0))) return host_requests.pop_front();
+    if (host_ok && (!cpl_ok || $urandom_range(99, 0) < rx_host_pct)) return host_requests.pop_front();
     if (cpl_ok) return host_completions.pop_front();
     return null;
   endfunction
@@ -382,13 +382,17 @@ module ebl_ctl_bfm
   longint tx_payload_bytes;
   bit     tx_hold;
 
+  function automatic int tx_rate();
+    return link_rate_milli != 0 ? link_rate_milli : tx_rate_milli;
+  endfunction
+
   always @(posedge clk) begin
-    if (link_rate_milli != 0) begin
-      tx_tokens += link_rate_milli;
+    if (tx_rate() != 0) begin
+      tx_tokens += tx_rate();
       if (tx_tokens > 4096 * 1000) tx_tokens = 4096 * 1000;
     end
     tx_ready <= !tx_hold && $urandom_range(99, 0) < tx_ready_pct &&
-                (link_rate_milli == 0 || tx_tokens >= 0);
+                (tx_rate() == 0 || tx_tokens >= 0);
   end
 
   function automatic void finish_tx(ebl_tlp tlp);
@@ -397,7 +401,7 @@ module ebl_ctl_bfm
     tlp.stamp = cycle;
     tx_tlps++;
     if (tlp.has_data()) tx_payload_bytes += 4 * tlp.payload.size();
-    if (link_rate_milli != 0) tx_tokens -= 1000 * link_cost(tlp);
+    if (tx_rate() != 0) tx_tokens -= 1000 * link_cost(tlp);
     charge(tlp);
     if (!tlp.is_cpl()) begin
       int f;

@@ -55,6 +55,7 @@ module ebl_mmio_slave_bfm
     bit [MM_STRB_W-1:0]      strb;
     bit [1:0]                resp;
     longint                  b_cycle;
+    longint                  r_cycle;
     int                      log_index;
   } access_t;
 
@@ -68,6 +69,12 @@ module ebl_mmio_slave_bfm
   access_t   r_pending[$];
   longint    b_due[$];
   longint    r_due[$];
+  int        r_sel = -1;
+
+  // extra read latency per register, or never answered until released
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+  longint    read_delay[bit [31:0]];
+  bit        read_hang[bit [31:0]];
 
   function automatic bit [31:0] key_of(int func, bit [MM_ADDR_W-1:0] addr);
     return {8'(func), 7'h0, addr[MM_ADDR_W-1:3], 3'b000};
@@ -98,6 +105,40 @@ module ebl_mmio_slave_bfm
     r_pending.delete();
     b_due.delete();
     r_due.delete();
+    r_sel = -1;
+  endfunction
+
+  function automatic void set_read_delay(int func, bit [MM_ADDR_W-1:0] addr, longint delay);
+    read_delay[key_of(func, addr)] = delay;
+  endfunction
+
+  function automatic void set_read_hang(int func, bit [MM_ADDR_W-1:0] addr, bit hang);
+    read_hang[key_of(func, addr)] = hang;
+  endfunction
+
+  // answer the hung reads of func (every function for -1) after delay cycles
+  function automatic void release_hung(int func, longint delay = 0);
+    foreach (r_pending[i])
+      if (r_due[i] == NEVER && (func < 0 || r_pending[i].func == func)) r_due[i] = cycle + delay;
+  endfunction
+
+  function automatic int hung_count();
+    int count;
+    count = 0;
+    foreach (r_due[i]) if (r_due[i] == NEVER) count++;
+    return count;
+  endfunction
+
+  // the oldest read that is due and has no older read of its ID before it
+  function automatic int pick_read();
+    foreach (r_pending[i]) begin
+      bit blocked;
+      if (r_due[i] > cycle) continue;
+      blocked = 0;
+      for (int j = 0; j < i; j++) if (r_pending[j].id == r_pending[i].id) blocked = 1;
+      if (!blocked) return i;
+    end
+    return -1;
   endfunction
 
   // ==========================================================================
@@ -176,6 +217,7 @@ module ebl_mmio_slave_bfm
       if (arvalid && arready) begin
         access_t item;
         bit [31:0] key;
+        longint    due;
         item.cycle = cycle;
         item.id    = int'(arid);
         item.addr  = araddr;
@@ -185,19 +227,29 @@ module ebl_mmio_slave_bfm
         key = key_of(item.func, item.addr);
         item.resp = error_at.exists(key) ? error_at[key] : AXI_OKAY;
         item.data = read_reg(item.func, item.addr);
+        item.r_cycle   = -1;
+        item.log_index = read_log.size();
         read_log.push_back(item);
+        due = cycle + $urandom_range(mm_latency_max, mm_latency_min);
+        if (read_delay.exists(key)) due += read_delay[key];
+        if (read_hang.exists(key) && read_hang[key]) due = NEVER;
         r_pending.push_back(item);
-        r_due.push_back(cycle + $urandom_range(mm_latency_max, mm_latency_min));
+        r_due.push_back(due);
       end
+
+      // reads of different IDs are answered as their data is due
       if (rvalid && rready) begin
-        void'(r_pending.pop_front());
-        void'(r_due.pop_front());
+        read_log[r_pending[r_sel].log_index].r_cycle = cycle;
+        r_pending.delete(r_sel);
+        r_due.delete(r_sel);
+        r_sel = -1;
       end
-      rvalid <= r_pending.size() != 0 && r_due[0] <= cycle;
-      if (r_pending.size() != 0) begin
-        rid   <= MM_ID_W'(r_pending[0].id);
-        rdata <= r_pending[0].data;
-        rresp <= r_pending[0].resp;
+      if (r_sel < 0) r_sel = pick_read();
+      rvalid <= r_sel >= 0;
+      if (r_sel >= 0) begin
+        rid   <= MM_ID_W'(r_pending[r_sel].id);
+        rdata <= r_pending[r_sel].data;
+        rresp <= r_pending[r_sel].resp;
         rlast <= 1'b1;
       end
     end
@@ -205,7 +257,7 @@ module ebl_mmio_slave_bfm
   end
 
   function automatic int open_count();
-    return aw_wait.size() + w_wait.size() + b_pending.size() + r_pending.size();
+    return aw_wait.size() + w_wait.size() + b_pending.size() + r_pending.size() - hung_count();
   endfunction
 
 endmodule

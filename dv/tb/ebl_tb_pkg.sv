@@ -63,6 +63,7 @@ package ebl_tb_pkg;
   // ==========================================================================
 
   int rx_gap_pct      = 10;
+  int rx_host_pct     = 50;
   int rx_idle_pct     = 5;
   int tx_ready_pct    = 90;
   int err_ready_pct   = 70;
@@ -72,6 +73,9 @@ package ebl_tb_pkg;
 
   // link rate in thousandths of a byte a cycle, 0 for none
   int link_rate_milli = 0;
+
+  // the same for the transmit direction alone, used when link_rate_milli is 0
+  int tx_rate_milli = 0;
 
   // ==========================================================================
   // Engine settings
