@@ -583,7 +583,7 @@ package ebl_ref_pkg;
     end else if (req.size != DMA_SIZE) begin
       req.exp_error = 1;
       req.why = "size";
-    end else if ((req.addr >> 12) != ((req.beat_addr(req.len) + 127) >> 12)) begin
+    end else if ((req.addr >> 12) != (((req.beat_addr(req.len) & ~addr_t'(127)) + 127) >> 12)) begin
       req.exp_error = 1;
       req.why = "4 KB crossing";
     end else if (req.func >= num_funcs) begin
@@ -878,12 +878,35 @@ package ebl_ref_pkg;
     if (count == 0) fail($sformatf("MWr without enabled bytes: %s", tlp.sprint()));
   endfunction
 
+  // A remapped page whose old and new frames hold the same bytes: until the
+  // fence, a read may use either frame.
+  addr_t page_alias[addr_t];
+
+  function automatic void add_alias(addr_t first_pa, addr_t second_pa);
+    page_alias[first_pa >> 12]  = second_pa >> 12;
+    page_alias[second_pa >> 12] = first_pa >> 12;
+  endfunction
+
+  function automatic addr_t alias_of(addr_t pa);
+    if (!page_alias.exists(pa >> 12)) return pa;
+    return (page_alias[pa >> 12] << 12) | (pa & 64'hFFF);
+  endfunction
+
   // DMA MRd: the range must lie in a live read of the function
   function automatic bit check_dma_mrd(ebl_tlp tlp, int func);
     addr_t first;
     int    bytes;
     first = tlp.first_byte();
     bytes = tlp.req_bytes();
+    if (page_alias.exists(first >> 12)) begin
+      addr_t other;
+      other = alias_of(first);
+      foreach (live[i]) begin
+        if (live[i].write || live[i].func != func || live[i].exp_error) continue;
+        if (other >= live[i].xlate.pa && other + bytes <= live[i].xlate.pa + live[i].bytes())
+          return 1;
+      end
+    end
     foreach (live[i]) begin
       ebl_axi_req req;
       addr_t      start;
@@ -983,6 +1006,23 @@ package ebl_ref_pkg;
     allow_code[code] = 1;
   endfunction
 
+  // the same for one function only
+  bit allow_func_code[int];
+
+  function automatic void allow_event_of(int func, int code);
+    allow_func_code[func * 32 + code] = 1;
+  endfunction
+
+  // a reset ended the reads of func another way: its wanted events may not come
+  function automatic void drop_events_of(int func);
+    for (int i = 0; i < wanted_events.size(); i++) begin
+      if (func >= 0 && wanted_events[i].func != func) continue;
+      allow_event_of(wanted_events[i].func, wanted_events[i].code);
+      wanted_events.delete(i);
+      i--;
+    end
+  endfunction
+
   function automatic void take_event(int func, int code, bit [127:0] hdr);
     ebl_event_t event_item;
     event_item.func  = func;
@@ -997,7 +1037,7 @@ package ebl_ref_pkg;
         return;
       end
     end
-    if (!allow_code.exists(code))
+    if (!allow_code.exists(code) && !allow_func_code.exists(func * 32 + code))
       fail($sformatf("unexpected error event: function %0d code %0d header %h", func, code, hdr));
   endfunction
 
@@ -1027,6 +1067,11 @@ package ebl_ref_pkg;
 
   // the read chunk at pa must answer SLVERR and log code against func
   function automatic bit mark_error(int func, addr_t pa, int bytes, int code);
+    if (pa != alias_of(pa) && mark_error_at(func, alias_of(pa), bytes, code)) return 1;
+    return mark_error_at(func, pa, bytes, code);
+  endfunction
+
+  function automatic bit mark_error_at(int func, addr_t pa, int bytes, int code);
     foreach (live[i]) begin
       ebl_axi_req req;
       addr_t      first;
@@ -1196,6 +1241,10 @@ package ebl_ref_pkg;
   ebl_fault_wait faults_wanted[MAX_FUNCS][$];
   longint        fault_records[MAX_FUNCS];
 
+  // Bus master enable cleared under traffic: a walk in flight may fault with
+  // BME instead of what the tables give, so records of func are not matched.
+  bit            lenient_faults[MAX_FUNCS];
+
   function automatic void expect_fault(ebl_axi_req req);
     ebl_fault_wait item = new();
     int            used;
@@ -1257,7 +1306,7 @@ package ebl_ref_pkg;
         req = faults_wanted[func][i].req;
         if (req.addr != va || req.write != write || req.pasid != pasid) continue;
         fault_queued[func]--;
-        if (code != req.xlate.fault)
+        if (code != req.xlate.fault && !(lenient_faults[func] && code == FLT_BME))
           fail($sformatf("fault record code %0d, expected %0d for %s", code, req.xlate.fault,
                          req.sprint()));
         order_after(tlp.seq, $sformatf("fault record of %s", req.sprint()),
@@ -1265,6 +1314,7 @@ package ebl_ref_pkg;
         faults_wanted[func].delete(i);
         return 1;
       end
+      if (lenient_faults[func] && code == FLT_BME) return 1;
       fail($sformatf("fault record nobody expected: f%0d code %0d write %0b pasid %0h va %h", func,
                      code, write, pasid, va));
       return 1;
@@ -1298,7 +1348,8 @@ package ebl_ref_pkg;
     check_orders(1);
     for (int func = 0; func < MAX_FUNCS; func++)
       for (int i = 0; i < faults_wanted[func].size(); i++)
-        fail($sformatf("no fault record for %s", faults_wanted[func][i].req.sprint()));
+        if (!lenient_faults[func])
+          fail($sformatf("no fault record for %s", faults_wanted[func][i].req.sprint()));
     foreach (irq_wanted[key])
       if (irq_wanted[key].size() != 0)
         fail($sformatf("interrupt f%0d v%0d raised and never sent", key / VECTORS, key % VECTORS));
