@@ -1,0 +1,820 @@
+// ============================================================================
+// ebl_errpaths.sv : error paths, isolation and fairness, one case a run
+// ============================================================================
+
+module ebl_test;
+
+  import ebl_pkg::*;
+  import ebl_ref_pkg::*;
+  import ebl_tb_pkg::*;
+
+  localparam int        PASID     = 5;
+  localparam bit [31:0] TIMEOUT   = 32'h0000_2000;
+  localparam addr_t     PAGE_2M_B = 64'h20_0000;
+  localparam int        BURST     = 512;
+  localparam int        SLOTS     = 2048;
+
+  // feeders keep this many requests of a function open
+  localparam int OPEN_READS  = 12;
+  localparam int OPEN_WRITES = 12;
+
+  // the fairness bound of the specification, in percent
+  localparam real FAIR_PCT = 95.0;
+
+  string case_name;
+  int    fa;
+  int    fb;
+  int    fc;
+  addr_t area[MAX_FUNCS];
+  bit    feeding[MAX_FUNCS];
+  int    write_slot[MAX_FUNCS];
+  longint rx_low_cycles;
+  bit    watch_rx;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  task automatic wait_done(ebl_axi_req req, longint limit = 200000);
+    longint begun;
+    begun = cycle;
+    while (!req.done) begin
+      @(posedge tb_top.clk);
+      if (cycle - begun > limit) begin
+        fail($sformatf("%s not answered within %0d cycles", req.sprint(), limit));
+        return;
+      end
+    end
+  endtask
+
+  function automatic bit all_slverr(ebl_axi_req req);
+    if (req.resp.size() == 0) return 0;
+    foreach (req.resp[i]) if (req.resp[i] != AXI_SLVERR) return 0;
+    return 1;
+  endfunction
+
+  // one identity-mapped 2 MB page per function: reads in the low half, writes in the high
+  task automatic map_area(int f);
+    area[f] = tb_top.drv.alloc_data(PAGE_2M_B, PAGE_2M_B);
+    if (tb_top.drv.pasid_table[f] == 0) tb_top.drv.setup_pasid_table(f, 16);
+    if (!tb_top.drv.roots.exists(tb_top.drv.root_key(f, PASID)))
+      void'(tb_top.drv.add_pasid(f, PASID));
+    tb_top.drv.map_range(f, PASID, area[f], area[f], PAGE_2M_B, PAGE_2M);
+    tb_top.drv.sync(f);
+  endtask
+
+  function automatic ebl_axi_req next_read(int f, int id);
+    addr_t offset;
+    offset = addr_t'($urandom_range(SLOTS - 1, 0)) * BURST;
+    return tb_top.dma.read(id, area[f] + offset, BURST / 128 - 1, f, PASID);
+  endfunction
+
+  function automatic ebl_axi_req next_write(int f, int id);
+    addr_t offset;
+    offset = PAGE_2M_B / 2 + addr_t'(write_slot[f]) * BURST;
+    write_slot[f] = (write_slot[f] + 1) % SLOTS;
+    return tb_top.dma.write(id, area[f] + offset, BURST / 128 - 1, f, PASID, -1,
+                            $urandom_range(1 << 20, 0));
+  endfunction
+
+  // keeps reads and writes of f open until feeding[f] clears
+  task automatic feed(int f, int reads, int writes);
+    ebl_axi_req open_reads[$];
+    ebl_axi_req open_writes[$];
+    int         serial;
+    serial = 0;
+    while (feeding[f]) begin
+      for (int i = 0; i < open_reads.size(); i++)
+        if (open_reads[i].done) begin
+          open_reads.delete(i);
+          i--;
+        end
+      for (int i = 0; i < open_writes.size(); i++)
+        if (open_writes[i].done) begin
+          open_writes.delete(i);
+          i--;
+        end
+      if (open_reads.size() < reads)
+        open_reads.push_back(next_read(f, 4 * f + serial++ % 4));
+      if (open_writes.size() < writes)
+        open_writes.push_back(next_write(f, 128 + 4 * f + serial++ % 4));
+      @(posedge tb_top.clk);
+    end
+  endtask
+
+  task automatic start_feed(int f, int reads, int writes);
+    feeding[f] = 1;
+    fork
+      feed(f, reads, writes);
+    join_none
+  endtask
+
+  function automatic void stop_feeds();
+    for (int f = 0; f < MAX_FUNCS; f++) feeding[f] = 0;
+  endfunction
+
+  // link bytes of the DMA TLPs of every function sent in a window of cycles,
+  // each TLP counted with its header as the controller model counts it
+  function automatic void link_bytes(longint from, longint upto, output longint bytes[MAX_FUNCS]);
+    for (int f = 0; f < MAX_FUNCS; f++) bytes[f] = 0;
+    foreach (tx_log[i]) begin
+      int    f;
+      addr_t first;
+      if (tx_log[i].stamp < from || tx_log[i].stamp >= upto) continue;
+      if (!tx_log[i].is_mrd() && !tx_log[i].is_mwr()) continue;
+      f = rid_func(tx_log[i].requester);
+      if (f < 0 || f >= MAX_FUNCS) continue;
+      first = tx_log[i].first_byte();
+      if (first < area[f] || first >= area[f] + PAGE_2M_B) continue;
+      bytes[f] += tb_top.ctl.link_cost(tx_log[i]);
+    end
+  endfunction
+
+  task automatic measure(int cycles, output longint bytes[MAX_FUNCS]);
+    longint from;
+    from = cycle;
+    tb_top.idle(cycles);
+    link_bytes(from, cycle, bytes);
+  endtask
+
+  task automatic clear_errors(int f);
+    tb_top.drv.reg_write(f, REG_ERR_STATUS, 32'hFFFF_FFFF);
+    tb_top.drv.reg_write(f, REG_ERR_LOST, 32'hFFFF_FFFF);
+    tb_top.drv.sync(f);
+  endtask
+
+  always @(posedge tb_top.clk) if (watch_rx && tb_top.rx_valid && !tb_top.rx_ready) rx_low_cycles++;
+
+  // ==========================================================================
+  // Receive-error flood
+  // ==========================================================================
+
+  // a posted write that the receive checks must refuse, in one segment
+  function automatic ebl_tlp malformed(int f, int kind);
+    ebl_tlp tlp;
+    tlp = tb_top.drv.host_request(1'b1, f, 0, int'(REG_PASID_BASE_LO), 8);
+    tlp.payload.push_back(32'h0BAD_0000 | kind);
+    tlp.payload.push_back(32'h0BAD_1000 | kind);
+    case (kind % 4)
+      0: void'(tlp.payload.pop_back());
+      1: tlp.first_be = 4'h0;
+      2: tlp.fmt = FMT_4DW_DATA;
+      default: begin
+        tlp.length  = 10'd1;
+        tlp.last_be = 4'hF;
+        void'(tlp.payload.pop_back());
+      end
+    endcase
+    return tlp;
+  endfunction
+
+  task automatic test_rx_error_flood();
+    localparam int FLOOD_CYCLES = 10000;
+    ebl_tlp    sent[MAX_FUNCS][$];
+    int        seen;
+    int        funcs[2];
+    bit [31:0] data;
+    longint    begun;
+    longint    cpl_before;
+    int        kind;
+
+    funcs = '{fa, fb};
+    foreach (funcs[i]) map_area(funcs[i]);
+    map_area(fc);
+    clear_errors(fa);
+    clear_errors(fb);
+    clear_errors(fc);
+    allow_event(ERR_MALFORMED);
+
+    // good reads of three functions, their completions split and shuffled
+    split_pct   = 100;
+    shuffle_pct = 50;
+    foreach (funcs[i]) start_feed(funcs[i], OPEN_READS, 0);
+    start_feed(fc, OPEN_READS, 0);
+    tb_top.idle(1000);
+
+    // malformed TLPs in nine segments of ten, completions in the rest
+    rx_gap_pct  = 0;
+    rx_idle_pct = 0;
+    rx_host_pct = 90;
+    rx_low_cycles = 0;
+    watch_rx = 1;
+    kind  = 0;
+    begun = cycle;
+    cpl_before = tb_top.rc.cpl_sent;
+    while (cycle - begun < FLOOD_CYCLES) begin
+      while (host_requests.size() < 4) begin
+        ebl_tlp tlp;
+        int     f;
+        f   = funcs[kind % 2];
+        tlp = malformed(f, kind / 2);
+        sent[f].push_back(tlp);
+        tb_top.drv.send(tlp);
+        kind++;
+      end
+      @(posedge tb_top.clk);
+    end
+    while (host_requests.size() != 0) @(posedge tb_top.clk);
+    watch_rx = 0;
+    rx_gap_pct  = 10;
+    rx_idle_pct = 5;
+    rx_host_pct = 50;
+    stop_feeds();
+    tb_top.dma.wait_idle();
+    tb_top.idle(2000);
+
+    $display("EBL_MEASURE flood_rate %.2f malformed TLPs a beat, %0d read completions beside them",
+             real'(sent[fa].size() + sent[fb].size()) / FLOOD_CYCLES, tb_top.rc.cpl_sent - cpl_before);
+    $display("EBL_MEASURE flood_rx_ready_low %0d cycles 0", rx_low_cycles);
+    if (rx_low_cycles != 0)
+      fail($sformatf("rx_ready low in %0d cycles of the flood", rx_low_cycles));
+
+    foreach (funcs[i]) begin
+      int f;
+      int next;
+      f    = funcs[i];
+      seen = 0;
+      next = 0;
+
+      // the events of one source keep the order of their TLPs
+      foreach (seen_events[e]) begin
+        if (seen_events[e].func != f || seen_events[e].code != ERR_MALFORMED) continue;
+        seen++;
+        while (next < sent[f].size() && sent[f][next].pack() != seen_events[e].hdr) next++;
+        if (next == sent[f].size()) begin
+          fail($sformatf("function %0d: MALFORMED event %0d carries a header out of order: %h", f,
+                         seen, seen_events[e].hdr));
+          break;
+        end
+        next++;
+      end
+      $display("EBL_MEASURE flood_events_f%0d %0d logged of %0d", f, seen, sent[f].size());
+
+      tb_top.drv.reg_read(f, REG_ERR_STATUS, data);
+      if (!data[ERR_MALFORMED]) fail($sformatf("ERR_STATUS of function %0d reads %h", f, data));
+      tb_top.drv.reg_read(f, REG_ERR_LOST, data);
+      if (seen < sent[f].size() && data != 32'h1)
+        fail($sformatf("function %0d: %0d of %0d events logged and ERR_LOST reads %h", f, seen,
+                       sent[f].size(), data));
+      tb_top.drv.reg_read(f, REG_ERR_FIRST, data);
+      if (data != (32'h8000_0000 | ERR_MALFORMED))
+        fail($sformatf("ERR_FIRST of function %0d reads %h", f, data));
+      for (int d = 0; d < 4; d++) begin
+        bit [127:0] hdr;
+        hdr = sent[f][0].pack();
+        tb_top.drv.reg_read(f, int'(REG_ERR_HDR0) + 4 * d, data);
+        if (data != hdr[32 * d +: 32])
+          fail($sformatf("ERR_HDR%0d of function %0d reads %h, the first TLP has %h", d, f, data,
+                         hdr[32 * d +: 32]));
+      end
+    end
+
+    // the third function only read
+    tb_top.drv.reg_read(fc, REG_ERR_STATUS, data);
+    if (data != 0) fail($sformatf("ERR_STATUS of the quiet function %0d reads %h", fc, data));
+    tb_top.drv.reg_read(fc, REG_ERR_LOST, data);
+    if (data != 0) fail($sformatf("ERR_LOST of the quiet function %0d reads %h", fc, data));
+    split_pct   = 50;
+    shuffle_pct = 0;
+  endtask
+
+  // ==========================================================================
+  // Table read held by non-posted credits past the timeout
+  // ==========================================================================
+
+  // A fault record that may or may not be written: the request it belongs to
+  // was also old enough to be answered by the queue-head timeout.
+  function automatic void forget_fault(ebl_axi_req req);
+    for (int i = 0; i < faults_wanted[req.func].size(); i++) begin
+      if (faults_wanted[req.func][i].req == req) begin
+        faults_wanted[req.func].delete(i);
+        fault_queued[req.func]--;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic bit fault_written(ebl_axi_req req);
+    for (int i = 0; i < faults_wanted[req.func].size(); i++)
+      if (faults_wanted[req.func][i].req == req) return 0;
+    return 1;
+  endfunction
+
+  task automatic test_table_read_timeout();
+    localparam addr_t COLD = 64'h300 * 4096;
+    ebl_axi_req warm[$];
+    ebl_axi_req first;
+    ebl_axi_req joined;
+    ebl_axi_req after;
+    longint     held_reads;
+    longint     tick;
+    int         fa_reads;
+
+    tick = timeout_cycles / TIMEOUT_TICKS;
+    map_area(fa);
+    tb_top.drv.map_page(fa, PASID, area[fa] + PAGE_2M_B + COLD, area[fa] + COLD, PAGE_4K);
+    tb_top.drv.map_page(fa, PASID, area[fa] + PAGE_2M_B + COLD + 64'h8000, area[fa] + COLD,
+                        PAGE_4K);
+    tb_top.drv.fault_ring_setup(fa, 16);
+    tb_top.drv.sync(fa);
+    allow_event(ERR_CPL_TIMEOUT);
+    allow_event(ERR_CPL_UNEXPECT);
+
+    // the TLB holds the hot page, and every non-posted credit is then taken
+    for (int i = 0; i < 4; i++) warm.push_back(tb_top.dma.read(i, area[fa] + 512 * i, 3, fa, PASID));
+    foreach (warm[i]) wait_done(warm[i]);
+    tb_top.ctl.hold_returns[FC_NONPOSTED] = 1;
+    warm.delete();
+    for (int i = 0; i < 2; i++) warm.push_back(tb_top.dma.read(i, area[fa] + 4096 + 512 * i, 3, fa, PASID));
+    foreach (warm[i]) wait_done(warm[i]);
+    held_reads = tb_top.rc.table_reads;
+
+    // the walk of the cold page cannot send its table read
+    table_read_fails[fa] = 1;
+    first = tb_top.dma.read(8, area[fa] + PAGE_2M_B + COLD, 0, fa, PASID);
+    while (!first.accepted) @(posedge tb_top.clk);
+    tb_top.idle(int'(4 * tick));
+    joined = tb_top.dma.read(9, area[fa] + PAGE_2M_B + COLD + 128, 0, fa, PASID);
+    while (!joined.accepted) @(posedge tb_top.clk);
+    table_read_fails[fa] = 0;
+
+    // The walk's read times out eight ticks after the walk began, so the
+    // younger request that joined it faults about four ticks after its own
+    // acceptance, well inside its own deadline.
+    wait_done(first, 3 * timeout_cycles);
+    wait_done(joined, 3 * timeout_cycles);
+    if (!all_slverr(first)) fail("the read behind the unsent table read was not answered SLVERR");
+    if (!all_slverr(joined)) fail("the read that joined the unsent walk was not answered SLVERR");
+    note($sformatf("unsent walk: first read answered %0d cycles after acceptance, joined read %0d",
+                   first.first_resp_cycle - first.accept_cycle,
+                   joined.first_resp_cycle - joined.accept_cycle));
+    if (joined.first_resp_cycle - joined.accept_cycle > 6 * tick + drain_bound)
+      fail($sformatf("the joined read was answered %0d cycles after acceptance, not by the walk's fault (tick %0d)",
+                     joined.first_resp_cycle - joined.accept_cycle, tick));
+    tb_top.idle(1000);
+    if (!fault_written(joined)) fail("no READ_ERR fault record for the read that joined the walk");
+    if (!fault_written(first)) begin
+      note("the first read ended by its own deadline, without a fault record");
+      forget_fault(first);
+    end
+    if (tb_top.rc.table_reads != held_reads)
+      fail("a table read was sent while the non-posted credits were held");
+
+    // credits come back: the timed-out table read is never sent
+    tb_top.ctl.hold_returns[FC_NONPOSTED] = 0;
+    fa_reads = int'(tb_top.rc.table_reads_func[fa]);
+    tb_top.idle(int'(timeout_cycles));
+    if (tb_top.rc.table_reads_func[fa] != fa_reads)
+      fail($sformatf("%0d table reads of function %0d sent after their walk had ended",
+                     tb_top.rc.table_reads_func[fa] - fa_reads, fa));
+
+    // and the function translates again
+    after = tb_top.dma.read(10, area[fa] + PAGE_2M_B + COLD + 64'h8000 + 256, 1, fa, PASID);
+    wait_done(after, 20000);
+    if (all_slverr(after)) fail("the function did not translate again after the unsent walk");
+  endtask
+
+  // ==========================================================================
+  // Fairness across DRR weights
+  // ==========================================================================
+
+  // link rate for the fairness cases, in thousandths of a byte a cycle
+  localparam int FAIR_RATE = 24000;
+  localparam int FAIR_WINDOW = 30000;
+  localparam int BAD_WINDOW  = 20000;
+
+  task automatic saturate(int funcs[$], int reads = OPEN_READS, int writes = OPEN_WRITES);
+    tx_rate_milli = FAIR_RATE;
+    latency_min   = 200;
+    latency_max   = 400;
+    foreach (funcs[i]) start_feed(funcs[i], reads, writes);
+    tb_top.idle(4000);
+  endtask
+
+  task automatic unsaturate();
+    stop_feeds();
+    tb_top.dma.wait_idle();
+    tx_rate_milli = 0;
+  endtask
+
+  // DMA bytes of every function sent in a window: payload of writes, requested bytes of reads
+  longint read_part[MAX_FUNCS];
+
+  function automatic void dma_bytes(longint from, longint upto, output longint bytes[MAX_FUNCS]);
+    for (int f = 0; f < MAX_FUNCS; f++) begin
+      bytes[f]     = 0;
+      read_part[f] = 0;
+    end
+    foreach (tx_log[i]) begin
+      int    f;
+      addr_t first;
+      if (tx_log[i].stamp < from || tx_log[i].stamp >= upto) continue;
+      if (!tx_log[i].is_mrd() && !tx_log[i].is_mwr()) continue;
+      f = rid_func(tx_log[i].requester);
+      if (f < 0 || f >= MAX_FUNCS) continue;
+      first = tx_log[i].first_byte();
+      if (first < area[f] || first >= area[f] + PAGE_2M_B) continue;
+      bytes[f] += tx_log[i].req_bytes();
+      if (tx_log[i].is_mrd()) read_part[f] += tx_log[i].req_bytes();
+    end
+  endfunction
+
+  // shares of the functions in one window against their weights
+  function automatic void check_shares(string phase, int funcs[$], int weight[MAX_FUNCS],
+                                       longint from, longint upto);
+    longint link[MAX_FUNCS];
+    longint moved[MAX_FUNCS];
+    longint link_total;
+    longint moved_total;
+    int     weights;
+    link_bytes(from, upto, link);
+    dma_bytes(from, upto, moved);
+    link_total  = 0;
+    moved_total = 0;
+    weights     = 0;
+    foreach (funcs[i]) begin
+      link_total  += link[funcs[i]];
+      moved_total += moved[funcs[i]];
+      weights     += weight[funcs[i]];
+    end
+    if (link_total == 0 || moved_total == 0) begin
+      fail($sformatf("%s: no DMA on the link in the measuring window", phase));
+      return;
+    end
+    note($sformatf("%s: DMA TLPs took %.1f link bytes a cycle of a rate of %.1f", phase,
+                   real'(link_total) / (upto - from), FAIR_RATE / 1000.0));
+    foreach (funcs[i]) begin
+      int  f;
+      real share;
+      real link_share;
+      real due;
+      f          = funcs[i];
+      share      = 100.0 * moved[f] / moved_total;
+      link_share = 100.0 * link[f] / link_total;
+      due        = 100.0 * weight[f] / weights;
+      $display("EBL_MEASURE share_%s_f%0d_weight%0d %.1f percent of %.1f (link bytes %.1f, reads %.0f%% of its bytes)",
+               phase, f, weight[f], share, due, link_share, 100.0 * read_part[f] / moved[f]);
+      if (share < due * FAIR_PCT / 100.0)
+        fail($sformatf("%s: function %0d of weight %0d moved %.1f%% of the DMA bytes, its weight gives %.1f%%",
+                       phase, f, weight[f], share, due));
+    end
+  endfunction
+
+  task automatic test_fairness_weights();
+    int     funcs[$];
+    int     weight[MAX_FUNCS];
+    longint from;
+
+    funcs = '{fa, fb, fc};
+    weight[fa] = 512;
+    weight[fb] = 1024;
+    weight[fc] = 2048;
+    foreach (funcs[i]) begin
+      map_area(funcs[i]);
+      tb_top.drv.reg_write(0, int'(REG_DRR_WEIGHT) + 4 * funcs[i], weight[funcs[i]]);
+    end
+    tb_top.drv.sync(0);
+
+    // writes alone, every TLP of one size
+    saturate(funcs, 0, OPEN_WRITES);
+    from = cycle;
+    tb_top.idle(FAIR_WINDOW);
+    check_shares("writes", funcs, weight, from, cycle);
+    unsaturate();
+
+    // writes and reads together
+    saturate(funcs, OPEN_READS, OPEN_WRITES);
+    from = cycle;
+    tb_top.idle(FAIR_WINDOW);
+    check_shares("mixed", funcs, weight, from, cycle);
+    unsaturate();
+  endtask
+
+  // ==========================================================================
+  // Fairness beside a misbehaving VF
+  // ==========================================================================
+
+  // doorbell writes of f, two in flight at most in the host queue
+  task automatic flood_doorbells(int f, int cycles);
+    longint begun;
+    int     count;
+    begun = cycle;
+    count = 0;
+    while (cycle - begun < cycles) begin
+      if (host_requests.size() < 4) begin
+        tb_top.drv.mmio_write(f, 2, 4 * (count % 16), 32'hD0B0_0000 + count);
+        count++;
+      end else begin
+        @(posedge tb_top.clk);
+      end
+    end
+    note($sformatf("function %0d wrote %0d doorbells", f, count));
+  endtask
+
+  // reads and writes of f to pages that map nothing
+  task automatic fault_every_page(int f, int cycles);
+    longint     begun;
+    int         page;
+    ebl_axi_req open[$];
+    begun = cycle;
+    page  = 0;
+    while (cycle - begun < cycles) begin
+      for (int i = 0; i < open.size(); i++)
+        if (open[i].done) begin
+          open.delete(i);
+          i--;
+        end
+      if (open.size() < 4) begin
+        addr_t va;
+        va = area[f] + PAGE_2M_B * (2 + page % 64) + 4096 * (page / 64 % 512);
+        if (page % 2 == 0) open.push_back(tb_top.dma.read(page % 16, va, 0, f, PASID));
+        else open.push_back(tb_top.dma.write(page % 16, va, 0, f, PASID, -1, page));
+        page++;
+      end
+      @(posedge tb_top.clk);
+    end
+    foreach (open[i]) wait_done(open[i]);
+    note($sformatf("function %0d sent %0d faulting requests", f, page));
+  endtask
+
+  // FLR of f over and over, one read of f going in before each
+  task automatic repeat_flr(int f, int cycles);
+    longint begun;
+    longint took;
+    int     count;
+    bit [63:0] base;
+    begun = cycle;
+    count = 0;
+    base  = tb_top.drv.pasid_table[f];
+    allow_event(ERR_CPL_UNEXPECT);
+    while (cycle - begun < cycles) begin
+      ebl_axi_req last;
+      last = next_read(f, 200);
+      tb_top.idle(50);
+      allow_errors(f);
+      reset_registers(f);
+      tb_top.ctl.flr(f, took);
+      count++;
+      tb_top.drv.reg_write64(f, REG_PASID_BASE_LO, base);
+      tb_top.drv.reg_write(f, REG_PASID_SIZE, 4);
+      tb_top.drv.sync(f);
+      wait_done(last);
+    end
+    note($sformatf("function %0d went through %0d resets", f, count));
+  endtask
+
+  task automatic test_fairness_bad_vf();
+    int     good[$];
+    longint alone[MAX_FUNCS];
+    longint beside[MAX_FUNCS];
+    string  kinds[3];
+
+    good  = '{fa, fb};
+    kinds = '{"doorbells", "faults", "flr"};
+    foreach (good[i]) map_area(good[i]);
+    map_area(fc);
+    tb_top.drv.fault_ring_setup(fc, 4096);
+    tb_top.drv.sync(fc);
+
+    saturate(good);
+    measure(BAD_WINDOW, alone);
+    foreach (good[i])
+      $display("EBL_MEASURE alone_f%0d %.2f link bytes per cycle", good[i],
+               real'(alone[good[i]]) / BAD_WINDOW);
+
+    foreach (kinds[k]) begin
+      longint from;
+      from = cycle;
+      case (k)
+        0: flood_doorbells(fc, BAD_WINDOW);
+        1: fault_every_page(fc, BAD_WINDOW);
+        default: repeat_flr(fc, BAD_WINDOW);
+      endcase
+      link_bytes(from, cycle, beside);
+      foreach (good[i]) begin
+        int  f;
+        real kept;
+        f    = good[i];
+        kept = 100.0 * (real'(beside[f]) / (cycle - from)) / (real'(alone[f]) / BAD_WINDOW);
+        $display("EBL_MEASURE kept_f%0d_beside_%s %.1f percent %.0f", f, kinds[k], kept, FAIR_PCT);
+        if (kept < FAIR_PCT)
+          fail($sformatf("function %0d kept %.1f%% of its throughput beside function %0d's %s",
+                         f, kept, fc, kinds[k]));
+      end
+      tb_top.idle(500);
+    end
+    unsaturate();
+  endtask
+
+  // ==========================================================================
+  // Window reads
+  // ==========================================================================
+
+  localparam int WIN_BASE = 16'h2000;
+
+  task automatic window_read(int f, int offset, output int status, output bit [31:0] data,
+                             output longint took);
+    longint begun;
+    begun = cycle;
+    tb_top.drv.mmio_read(f, 0, offset, data, status);
+    took = cycle - begun;
+  endtask
+
+  // the longest of count window reads of f one after another
+  task automatic window_latency(int f, int count, output longint worst, input int offset = WIN_BASE);
+    int        status;
+    bit [31:0] data;
+    longint    took;
+    worst = 0;
+    for (int i = 0; i < count; i++) begin
+      bit [63:0] value;
+      int        at;
+      at = offset + 8 * (i % 64);
+      window_read(f, at, status, data, took);
+      value = tb_top.gpu.read_reg(f, MM_ADDR_W'(at));
+      if (status != CPL_SC)
+        fail($sformatf("window read %h of function %0d answered status %0d", at, f, status));
+      else if (data != value[31:0])
+        fail($sformatf("window read %h of function %0d returned %h, expected %h", at, f, data,
+                       value[31:0]));
+      if (took > worst) worst = took;
+    end
+  endtask
+
+  function automatic longint usual_bound(longint alone);
+    return alone + alone / 2 + 50;
+  endfunction
+
+  task automatic set_win_timeout(bit [31:0] value);
+    tb_top.drv.reg_write(0, REG_WIN_TIMEOUT, value);
+    tb_top.drv.sync(0);
+  endtask
+
+  task automatic test_win_slow_vf();
+    localparam int SLOW = WIN_BASE + 16'h800;
+    int        status;
+    bit [31:0] data;
+    longint    took;
+    longint    alone;
+    longint    beside;
+    bit        slow_done;
+
+    set_win_timeout(32'h0000_8000);
+    window_latency(fb, 32, alone);
+    tb_top.gpu.set_read_delay(fa, SLOW, 20000);
+    slow_done = 0;
+    fork
+      begin
+        window_read(fa, SLOW, status, data, took);
+        slow_done = 1;
+      end
+    join_none
+    tb_top.idle(200);
+    window_latency(fb, 64, beside);
+    $display("EBL_MEASURE win_latency_f%0d %0d cycles beside a slow read, %0d alone", fb, beside,
+             alone);
+    if (slow_done) fail("the slow window read finished before its register answered");
+    if (beside > usual_bound(alone))
+      fail($sformatf("window reads of function %0d took up to %0d cycles beside a slow read, %0d alone",
+                     fb, beside, alone));
+    while (!slow_done) @(posedge tb_top.clk);
+    note($sformatf("slow window read of function %0d answered after %0d cycles", fa, took));
+    if (status != CPL_SC || data != 32'(tb_top.gpu.read_reg(fa, SLOW)))
+      fail($sformatf("slow window read answered status %0d data %h", status, data));
+    if (took < 20000) fail($sformatf("slow window read answered after %0d cycles", took));
+  endtask
+
+  task automatic test_win_timeout_late();
+    localparam int LOST  = WIN_BASE + 16'h808;
+    localparam int LOST2 = WIN_BASE + 16'h810;
+    localparam bit [31:0] WIN_TIMEOUT_SET = 32'h0000_1000;
+    int        status[3];
+    bit [31:0] data;
+    longint    took[3];
+    longint    alone;
+    longint    after;
+
+    set_win_timeout(WIN_TIMEOUT_SET);
+    window_latency(fa, 16, alone);
+
+    // one read that is never answered gets CA at the timeout
+    tb_top.gpu.set_read_hang(fa, LOST, 1);
+    tb_top.gpu.set_read_hang(fa, LOST2, 1);
+    expect_event(fa, ERR_CA_SENT);
+    window_read(fa, LOST, status[0], data, took[0]);
+    $display("EBL_MEASURE win_timeout_ca %0d cycles for a timeout of %0d", took[0],
+             WIN_TIMEOUT_SET);
+    if (status[0] != CPL_CA) fail($sformatf("lost window read answered status %0d", status[0]));
+    if (took[0] < WIN_TIMEOUT_SET || took[0] > WIN_TIMEOUT_SET + alone + 100)
+      fail($sformatf("lost window read answered after %0d cycles, timeout %0d", took[0],
+                     WIN_TIMEOUT_SET));
+
+    // both IDs of the function held: the next read is answered CA at once
+    expect_event(fa, ERR_CA_SENT);
+    window_read(fa, LOST2, status[1], data, took[1]);
+    if (status[1] != CPL_CA) fail($sformatf("second lost window read answered status %0d", status[1]));
+    expect_event(fa, ERR_CA_SENT);
+    window_read(fa, WIN_BASE, status[2], data, took[2]);
+    $display("EBL_MEASURE win_both_ids_held_ca %0d cycles", took[2]);
+    if (status[2] != CPL_CA || took[2] > alone + 100)
+      fail($sformatf("read with both IDs held answered status %0d after %0d cycles", status[2],
+                     took[2]));
+
+    // the late answers are dropped, and the IDs serve again
+    tb_top.gpu.set_read_hang(fa, LOST, 0);
+    tb_top.gpu.set_read_hang(fa, LOST2, 0);
+    tb_top.gpu.release_hung(fa, 50);
+    tb_top.idle(500);
+    if (tb_top.gpu.hung_count() != 0) fail("late window answers not taken by the block");
+    foreach (host_replies[tag])
+      if (host_replies[tag].size() != 0)
+        fail($sformatf("a late window answer reached the host: %s", host_replies[tag][0].sprint()));
+    window_latency(fa, 16, after);
+    if (after > usual_bound(alone))
+      fail($sformatf("window reads after the late answers took %0d cycles, %0d before", after,
+                     alone));
+  endtask
+
+  task automatic test_win_hung_vf();
+    localparam bit [31:0] WIN_TIMEOUT_SET = 32'h0000_1000;
+    longint alone[2];
+    longint beside[2];
+    int     others[2];
+    int     retries;
+    int     answered_ca;
+    bit     stop_retry;
+
+    others = '{0, fb};
+    set_win_timeout(WIN_TIMEOUT_SET);
+    foreach (others[i]) window_latency(others[i], 32, alone[i]);
+
+    // every window register of the VF hangs, and its driver keeps retrying
+    for (int i = 0; i < 64; i++) tb_top.gpu.set_read_hang(fa, WIN_BASE + 8 * i, 1);
+    allow_event_of(fa, ERR_CA_SENT);
+    stop_retry = 0;
+    retries    = 0;
+    answered_ca = 0;
+    for (int thread = 0; thread < 4; thread++)
+      fork
+        while (!stop_retry) begin
+          int        status;
+          bit [31:0] data;
+          longint    took;
+          window_read(fa, WIN_BASE + 8 * (retries % 64), status, data, took);
+          retries++;
+          if (status == CPL_CA) answered_ca++;
+          else fail($sformatf("hung window read answered status %0d", status));
+        end
+      join_none
+    tb_top.idle(int'(2 * WIN_TIMEOUT_SET));
+    fork
+      window_latency(others[0], 64, beside[0]);
+      window_latency(others[1], 64, beside[1], WIN_BASE + 16'h400);
+    join
+    stop_retry = 1;
+    foreach (others[i]) begin
+      $display("EBL_MEASURE win_latency_f%0d %0d cycles beside a hung VF, %0d alone", others[i],
+               beside[i], alone[i]);
+      if (beside[i] > usual_bound(alone[i]))
+        fail($sformatf("window reads of function %0d took up to %0d cycles beside a hung VF, %0d alone",
+                       others[i], beside[i], alone[i]));
+    end
+    while (tb_top.drv.reads_open != 0) @(posedge tb_top.clk);
+    note($sformatf("hung function %0d retried %0d window reads, %0d answered CA", fa, retries,
+                   answered_ca));
+
+    // the GPU unit recovers; its late answers are dropped
+    for (int i = 0; i < 64; i++) tb_top.gpu.set_read_hang(fa, WIN_BASE + 8 * i, 0);
+    tb_top.gpu.release_hung(fa, 20);
+    tb_top.idle(500);
+    window_latency(fa, 8, beside[0], WIN_BASE + 16'h600);
+  endtask
+
+  // ==========================================================================
+  // Run one case
+  // ==========================================================================
+
+  initial begin
+    if (!$value$plusargs("case=%s", case_name)) case_name = "test_rx_error_flood";
+    tb_top.test_name = case_name;
+    if (case_name == "test_table_read_timeout") tb_top.ctl.set_credits(FC_NONPOSTED, 2, 64, 0);
+    tb_top.start(100, 300, TIMEOUT);
+    fa = tb_top.NF > 1 ? 1 : 0;
+    fb = tb_top.NF > 2 ? 2 : 0;
+    fc = tb_top.NF > 3 ? 3 : 0;
+    if (fc == fb) fail($sformatf("%s needs three VFs", case_name));
+
+    case (case_name)
+      "test_rx_error_flood":     test_rx_error_flood();
+      "test_table_read_timeout": test_table_read_timeout();
+      "test_fairness_weights":   test_fairness_weights();
+      "test_fairness_bad_vf":    test_fairness_bad_vf();
+      "test_win_slow_vf":        test_win_slow_vf();
+      "test_win_timeout_late":   test_win_timeout_late();
+      "test_win_hung_vf":        test_win_hung_vf();
+      default: fail($sformatf("no case %s", case_name));
+    endcase
+    tb_top.finish_test();
+  end
+
+endmodule
