@@ -77,10 +77,10 @@ endef
 need = for file in $(1); do test -f $$file || { echo "missing $$file"; exit 1; }; done
 
 .PHONY: help lint elab test test-verilator model mutants mutant-equiv vectors ci synth pnr \
-        tool-versions clean FORCE
+        random-long tool-versions clean FORCE
 
 help:
-	@echo "targets: lint elab test test-verilator model mutants vectors ci synth pnr"
+	@echo "targets: lint elab test test-verilator model mutants vectors ci synth pnr random-long"
 	@echo "         tool-versions clean"
 
 # ----------------------------------------------------------------------------
@@ -117,6 +117,19 @@ elab:
 # ----------------------------------------------------------------------------
 test:
 	@$(PYTHON) dv/scripts/run_tests.py --list $(TEST_LIST) --jobs $(JOBS) $(TESTS)
+
+# Long constrained-random runs, outside CI
+RANDOM_SEEDS   ?= 101 102 103 104 105 106 107 108
+RANDOM_CYCLES  ?= 600000
+
+random-long:
+	@mkdir -p build/random-long
+	@for seed in $(RANDOM_SEEDS); do \
+	  echo "ebl_random_long_$$seed default dv/tb/ebl_tb.f tb_top $$seed dv/tests/ebl_random.sv" \
+	       "random=ebl_hif timeout=7200 +cycles=$(RANDOM_CYCLES) +watchdog=20000000"; \
+	done > build/random-long/tests.txt
+	@$(PYTHON) dv/scripts/run_tests.py --list build/random-long/tests.txt --out build/random-long \
+	  --jobs $(JOBS)
 
 # Warnings are printed but not fatal here: this build only shows that the
 # testbench compiles for coverage, and the RTL is linted by the lint target.

@@ -1172,6 +1172,8 @@ package ebl_ref_pkg;
     item.cycle  = cycle;
     item.writes = writes_before(func, null);
     irq_wanted[irq_key(func, vector)].push_back(item);
+    if ($test$plusargs("trace_irq"))
+      note($sformatf("interrupt f%0d v%0d taken behind %0d writes", func, vector, item.writes.size()));
   endfunction
 
   // a message the block raises itself (WAIT, fault ring)
@@ -1189,6 +1191,7 @@ package ebl_ref_pkg;
     vector = int'((offset % 256) / 16);
     key    = irq_key(func, vector);
     msi_count[key]++;
+    if ($test$plusargs("trace_irq")) note($sformatf("MSI-X f%0d v%0d sent", func, vector));
     if (tlp.len_dw() != 1 || tlp.first_be != 4'hF || tlp.payload.size() != 1) begin
       fail($sformatf("MSI-X write is not one whole DW: %s", tlp.sprint()));
       return;
@@ -1199,8 +1202,10 @@ package ebl_ref_pkg;
     if (rid_func(tlp.requester) != func)
       fail($sformatf("MSI-X of function %0d sent with requester %h", func, tlp.requester));
     if (irq_wanted.exists(key) && irq_wanted[key].size() != 0) begin
-      order_after(tlp.seq, $sformatf("MSI-X f%0d v%0d", func, vector),
-                  irq_wanted[key][0].writes);
+      // requests of a pending vector share one message, which follows all their writes
+      foreach (irq_wanted[key][i])
+        order_after(tlp.seq, $sformatf("MSI-X f%0d v%0d", func, vector),
+                    irq_wanted[key][i].writes);
       irq_wanted[key].delete();
     end else if (msi_extra.exists(key) && msi_extra[key] != 0) begin
       msi_extra[key]--;
