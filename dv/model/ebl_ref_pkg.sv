@@ -1203,7 +1203,7 @@ package ebl_ref_pkg;
       fail($sformatf("MSI-X of function %0d sent with requester %h", func, tlp.requester));
     if (irq_wanted.exists(key) && irq_wanted[key].size() != 0) begin
       // requests of a pending vector share one message, which follows all their writes
-      foreach (irq_wanted[key][i])
+      for (int i = 0; i < irq_wanted[key].size(); i++)
         order_after(tlp.seq, $sformatf("MSI-X f%0d v%0d", func, vector),
                     irq_wanted[key][i].writes);
       irq_wanted[key].delete();

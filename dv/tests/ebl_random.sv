@@ -35,6 +35,7 @@ module ebl_test;
   localparam addr_t PA_REMAP = 64'h50_0000;
   localparam addr_t PA_ALT   = 64'h60_0000;
   localparam addr_t PA_WONLY  = 64'h70_0000;
+  localparam addr_t PA_RONLY  = 64'h78_0000;
 
   int     nf;
   longint cycles;
@@ -93,7 +94,7 @@ module ebl_test;
       // faulting leaves: invalid, reserved bit, read only, write only
       tb_top.drv.set_entry(f, p + 1, va_page(FAULT_FIRST + 1), 1,
                            tb_top.drv.leaf_pte(area[f], PAGE_4K, 1, 1, 0) | 64'h40);
-      tb_top.drv.map_page(f, p + 1, va_page(FAULT_FIRST + 2), area[f] + PA_READ, PAGE_4K, 1, 0);
+      tb_top.drv.map_page(f, p + 1, va_page(FAULT_FIRST + 2), area[f] + PA_RONLY, PAGE_4K, 1, 0);
       tb_top.drv.map_page(f, p + 1, va_page(FAULT_FIRST + 3), area[f] + PA_WONLY, PAGE_4K, 0, 1);
     end
 
@@ -446,6 +447,25 @@ module ebl_test;
     return 0;
   endfunction
 
+  // Requests not yet offered are withdrawn before a function reset, because
+  // the block may translate them with the registers programmed after it.
+  function automatic void cancel_queued(int f);
+    for (int i = 0; i < tb_top.dma.ar_queue.size(); i++)
+      if (tb_top.dma.ar_queue[i].func == f) begin
+        tb_top.dma.ar_queue[i].done = 1;
+        tb_top.dma.completed++;
+        tb_top.dma.ar_queue.delete(i);
+        i--;
+      end
+    for (int i = 0; i < tb_top.dma.aw_queue.size(); i++)
+      if (tb_top.dma.aw_queue[i].func == f) begin
+        tb_top.dma.aw_queue[i].done = 1;
+        tb_top.dma.completed++;
+        tb_top.dma.aw_queue.delete(i);
+        i--;
+      end
+  endfunction
+
   task automatic wait_host_idle(int f, longint limit = 200000);
     longint begun;
     begun = cycle;
@@ -519,6 +539,7 @@ module ebl_test;
     tb_top.idle(300);
     wait_irq_sent(f);
     hold_dma(f);
+    cancel_queued(f);
     allow_errors(f);
     drop_events_of(f);
     reset_registers(f);
@@ -568,6 +589,7 @@ module ebl_test;
     for (int f = 0; f < nf; f++) tb_top.dma.hold_func[f] = 1;
     tb_top.idle(4);
     while (tb_top.dma.ar_cur != null || tb_top.dma.aw_cur != null) @(posedge tb_top.clk);
+    for (int f = 0; f < nf; f++) cancel_queued(f);
   endtask
 
   task automatic release_all();
