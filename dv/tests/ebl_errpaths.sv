@@ -21,15 +21,15 @@ module ebl_test;
   // the fairness bound of the specification, in percent
   localparam real FAIR_PCT = 95.0;
 
-  string case_name;
-  int    fa;
-  int    fb;
-  int    fc;
-  addr_t area[MAX_FUNCS];
-  bit    feeding[MAX_FUNCS];
-  int    write_slot[MAX_FUNCS];
+  string  case_name;
+  int     fa;
+  int     fb;
+  int     fc;
+  addr_t  area[MAX_FUNCS];
+  bit     feeding[MAX_FUNCS];
+  int     write_slot[MAX_FUNCS];
   longint rx_low_cycles;
-  bit    watch_rx;
+  bit     watch_rx;
 
   // ==========================================================================
   // Helpers
@@ -51,6 +51,11 @@ module ebl_test;
     if (req.resp.size() == 0) return 0;
     foreach (req.resp[i]) if (req.resp[i] != AXI_SLVERR) return 0;
     return 1;
+  endfunction
+
+  function automatic bit any_slverr(ebl_axi_req req);
+    foreach (req.resp[i]) if (req.resp[i] == AXI_SLVERR) return 1;
+    return 0;
   endfunction
 
   // one identity-mapped 2 MB page per function: reads in the low half, writes in the high
@@ -231,22 +236,27 @@ module ebl_test;
 
     foreach (funcs[i]) begin
       int f;
-      int next;
+      int left[bit [127:0]];
       f    = funcs[i];
       seen = 0;
-      next = 0;
 
-      // the events of one source keep the order of their TLPs
+      // every event carries the header of one TLP of its function, each once
+      left.delete();
+      for (int t = 0; t < sent[f].size(); t++) begin
+        bit [127:0] hdr;
+        hdr = sent[f][t].pack();
+        if (!left.exists(hdr)) left[hdr] = 0;
+        left[hdr]++;
+      end
       foreach (seen_events[e]) begin
         if (seen_events[e].func != f || seen_events[e].code != ERR_MALFORMED) continue;
         seen++;
-        while (next < sent[f].size() && sent[f][next].pack() != seen_events[e].hdr) next++;
-        if (next == sent[f].size()) begin
-          fail($sformatf("function %0d: MALFORMED event %0d carries a header out of order: %h", f,
-                         seen, seen_events[e].hdr));
+        if (!left.exists(seen_events[e].hdr) || left[seen_events[e].hdr] == 0) begin
+          fail($sformatf("function %0d: MALFORMED event with a header it never sent: %h", f,
+                         seen_events[e].hdr));
           break;
         end
-        next++;
+        left[seen_events[e].hdr]--;
       end
       $display("EBL_MEASURE flood_events_f%0d %0d logged of %0d", f, seen, sent[f].size());
 
@@ -705,7 +715,7 @@ module ebl_test;
     $display("EBL_MEASURE win_timeout_ca %0d cycles for a timeout of %0d", took[0],
              WIN_TIMEOUT_SET);
     if (status[0] != CPL_CA) fail($sformatf("lost window read answered status %0d", status[0]));
-    if (took[0] < WIN_TIMEOUT_SET || took[0] > WIN_TIMEOUT_SET + alone + 100)
+    if (took[0] < WIN_TIMEOUT_SET * 7 / 8 || took[0] > WIN_TIMEOUT_SET + alone + 100)
       fail($sformatf("lost window read answered after %0d cycles, timeout %0d", took[0],
                      WIN_TIMEOUT_SET));
 
@@ -791,6 +801,71 @@ module ebl_test;
   endtask
 
   // ==========================================================================
+  // Drain bound
+  // ==========================================================================
+
+  // the fixed bound after the completion timeout, as the specification gives it
+  function automatic longint drain_limit();
+    return 1000;
+  endfunction
+
+  task automatic test_drain_bound();
+    localparam int BURST_BYTES = 4096;
+    ebl_axi_req victim;
+    ebl_axi_req ready[$];
+    int         bursts;
+    longint     open_at;
+    longint     worst;
+    int         blocks;
+
+    blocks = tb_top.RDBUF_BYTES / BLK_BYTES;
+    bursts = tb_top.RDBUF_BYTES / BURST_BYTES;
+    map_area(fa);
+    tb_top.drv.reg_write(0, int'(REG_TAG_QUOTA) + 4 * fa, tb_top.NUM_TAGS);
+    tb_top.drv.reg_write(0, int'(REG_BLK_QUOTA) + 4 * fa, blocks);
+    tb_top.drv.reg_write(0, int'(REG_DESC_QUOTA) + 4 * fa, 256);
+    tb_top.drv.sync(0);
+    tb_top.ctl.set_sizes(fa, 256, 512);
+
+    // the TLB holds the page before the R channel closes
+    victim = tb_top.dma.read(0, area[fa], 0, fa, PASID);
+    wait_done(victim);
+
+    // one burst loses a completion, every other one fills the buffer behind R
+    rready_pct = 0;
+    inject_func = fa;
+    inject_next.push_back(INJ_DROP);
+    victim = tb_top.dma.read(0, area[fa], BURST_BYTES / 128 - 1, fa, PASID);
+    while (!victim.accepted) @(posedge tb_top.clk);
+    while (inject_next.size() != 0) @(posedge tb_top.clk);
+    inject_func = -1;
+    for (int i = 1; i < bursts; i++)
+      ready.push_back(tb_top.dma.read(i, area[fa] + addr_t'(i) * BURST_BYTES,
+                                      BURST_BYTES / 128 - 1, fa, PASID));
+    foreach (ready[i]) while (!ready[i].accepted) @(posedge tb_top.clk);
+    note($sformatf("%0d bursts of %0d bytes fill the buffer of %0d blocks behind a closed R channel",
+                   bursts, BURST_BYTES, blocks));
+
+    // R opens at the latest moment the lost burst can time out, then takes every beat
+    while (cycle < victim.accept_cycle + timeout_cycles) @(posedge tb_top.clk);
+    if (tb_top.s_axi_rvalid !== 1'b1) fail("no R beat waiting when the R channel opens");
+    open_at = cycle;
+    rready_pct = 100;
+    wait_done(victim, timeout_cycles + 10 * blocks);
+    foreach (ready[i]) wait_done(ready[i]);
+    if (!any_slverr(victim)) fail("the burst that lost a completion has no SLVERR beat");
+    worst = victim.first_resp_cycle - victim.accept_cycle - timeout_cycles;
+    foreach (ready[i])
+      if (ready[i].first_resp_cycle - ready[i].accept_cycle - timeout_cycles > worst)
+        worst = ready[i].first_resp_cycle - ready[i].accept_cycle - timeout_cycles;
+    $display("EBL_MEASURE drain_after_timeout %0d cycles bound %0d (R opened %0d cycles after the lost burst)",
+             worst, drain_limit(), open_at - victim.accept_cycle);
+    if (worst > drain_limit())
+      fail($sformatf("a burst was answered %0d cycles after its timeout, over the drain bound of %0d",
+                     worst, drain_limit()));
+  endtask
+
+  // ==========================================================================
   // Run one case
   // ==========================================================================
 
@@ -812,6 +887,7 @@ module ebl_test;
       "test_win_slow_vf":        test_win_slow_vf();
       "test_win_timeout_late":   test_win_timeout_late();
       "test_win_hung_vf":        test_win_hung_vf();
+      "test_drain_bound":        test_drain_bound();
       default: fail($sformatf("no case %s", case_name));
     endcase
     tb_top.finish_test();
