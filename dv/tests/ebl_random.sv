@@ -57,6 +57,7 @@ module ebl_test;
   bit     active[MAX_FUNCS];
   int     dma_open;
   bit     no_faults;
+  int     active_count = 8;
   longint post_reset_until[MAX_FUNCS];
   bit     small_pages;
   int     pasids_used = PASIDS;
@@ -250,7 +251,6 @@ module ebl_test;
 
   // The walker serves eight walks at a time, so only some functions send DMA
   // at once; the set moves on so that every function takes its turn.
-  localparam int ACTIVE      = 8;
   localparam int PER_FUNC    = 3;
   localparam int TURN_CYCLES = 3000;
 
@@ -262,7 +262,7 @@ module ebl_test;
     next = 0;
     while (!stop_all) begin
       for (int f = 0; f < nf; f++) active[f] = inv_func[f];
-      for (int i = 0; i < ACTIVE - 4 && order.size() != 0; i++) begin
+      for (int i = 0; i < active_count - 4 && order.size() != 0; i++) begin
         active[order[next]] = 1;
         next = (next + 1) % order.size();
       end
@@ -276,7 +276,7 @@ module ebl_test;
       ebl_axi_req req;
       f = $urandom_range(nf - 1, 0);
       if (active[f] && !busy[f] && !hold_engines && open_dma[f] < PER_FUNC &&
-          dma_open < ACTIVE * PER_FUNC) begin
+          dma_open < active_count * PER_FUNC) begin
         int page;
         page = -1;
         if ($urandom_range(1, 0)) req = mark_recent(random_read(f));
@@ -726,6 +726,7 @@ module ebl_test;
     // parts can be left out to narrow a failure down
     if ($test$plusargs("no_inject")) inject_rate = 0;
     no_faults   = $test$plusargs("no_faults");
+    void'($value$plusargs("active=%d", active_count));
     small_pages = $test$plusargs("small_pages");
     if ($test$plusargs("one_pasid")) pasids_used = 1;
     if (!$test$plusargs("no_inv")) for (int f = 0; f < nf && f < 4; f++) inv_func[f] = 1;
