@@ -37,7 +37,9 @@ Test                           Reason
                                they get 14.3%, 28.5% and 57.2% of the DMA bytes, as their
                                weights give. With reads and writes mixed they get 23.1%, 36.7%
                                and 40.2% (8.7%, 41.3% and 50.0% of the link bytes), so the
-                               weight-4 function keeps only 70% of its share.
+                               weight-4 function keeps only 70% of its share. Reads make 90%,
+                               62% and 57% of their bytes, so the reads of the weight-1
+                               function are not held back by its weight.
 ``ebl_random_s1`` to ``_s4``   The walker's checker reports ``a_open_room`` and then
                                ``a_answer_once`` a few thousand cycles into the traffic, also
                                with faults, completion errors, invalidations and resets left
