@@ -27,9 +27,11 @@
 ../../../rtl/dma_req/ebl_dma_regs.sv
 ../../../rtl/dma_req/ebl_dma_req.sv
 ../../../rtl/dma_req/ebl_dma_tags.sv
+../../../rtl/dma_req/ebl_dma_itags.sv
 ../../../rtl/dma_req/ebl_dma_wbuf.sv
 ../../../rtl/dma_req/ebl_dma_wr.sv
 ../../../rtl/dma_req/ebl_dma_wr_path.sv
 ../../../rtl/dma_req/ebl_dma_xsched.sv
 ../../../rtl/dma_req/ebl_dma_req_chk.sv
+../../../rtl/dma_req/ebl_dma_tags_chk.sv
 ../../../dv/unit/dma_rd/ebl_dma_rd_tb.sv
