@@ -44,7 +44,9 @@ Test                           Reason
                                ``a_answer_once`` a few thousand cycles into the traffic, also
                                with faults, completion errors, invalidations and resets left
                                out (``+no_inv +no_events +no_inject +no_faults``), with one
-                               PASID and 4 KB pages only. A walk must be answered exactly once.
+                               PASID and 4 KB pages only. It needs four functions with three
+                               requests each at once (``+active=8``). Three or fewer pass. A
+                               walk must be answered exactly once.
 ``ebl_random_s1`` to ``_s4``   An interrupt request of a vector whose message still waits for
                                earlier DMA writes gets a second message, sent after the first.
                                The specification requires one message for requests of a
