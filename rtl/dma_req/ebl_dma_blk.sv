@@ -17,9 +17,9 @@ module ebl_dma_blk
     input  logic       rsv_commit,
 
     // one chunk a cycle, one block from each of up to eight banks
-    input  logic [                 3:0]               alloc_num,
-    output logic                                      alloc_ready,
-    input  logic                                      alloc_go,
+    input  logic [               3:0]               alloc_num,
+    output logic                                    alloc_ready,
+    input  logic                                    alloc_go,
     output logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] alloc_block,
 
     // blocks given back by the buffer, never two of one bank in a cycle
@@ -98,11 +98,11 @@ module ebl_dma_blk
     logic pop;
     logic list_pop;
 
-    assign fresh_left  = (fresh_row[b] < CNT_W'(BANK_BLKS));
-    assign head_ok[b]  = fresh_left || list_head_valid[b];
-    assign head_row[b] = fresh_left ? ROW_W'(fresh_row[b]) : list_head[b];
-    assign pop         = alloc_go && take[b];
-    assign list_pop    = pop && !fresh_left;
+    assign fresh_left   = (fresh_row[b] < CNT_W'(BANK_BLKS));
+    assign head_ok[b]   = fresh_left || list_head_valid[b];
+    assign head_row[b]  = fresh_left ? ROW_W'(fresh_row[b]) : list_head[b];
+    assign pop          = alloc_go && take[b];
+    assign list_pop     = pop && !fresh_left;
 
     // the registered read refills the head while the list holds entries
     assign list_read[b] = (list_count[b] != '0) && (list_pop || !list_head_valid[b]);
@@ -170,8 +170,8 @@ module ebl_dma_blk
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      extra[b]     = (BANK_W'(b) - rsv_ptr) < rsv_count[2:0];
-      need[b]      = CNT_W'(rsv_count[6:3]) + CNT_W'(extra[b]);
+      extra[b] = (BANK_W'(b) - rsv_ptr) < rsv_count[2:0];
+      need[b] = CNT_W'(rsv_count[6:3]) + CNT_W'(extra[b]);
       bank_fits[b] = extra[b] ? (avail[b] > CNT_W'(rsv_count[6:3]))
                               : (avail[b] >= CNT_W'(rsv_count[6:3]));
     end

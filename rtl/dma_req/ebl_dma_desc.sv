@@ -143,32 +143,32 @@ module ebl_dma_desc
   localparam int RD = 0;
   localparam int WR = 1;
 
-  logic [1:0][    NF-1:0][    DESC_W-1:0] head;
-  logic [1:0][    NF-1:0][    DESC_W-1:0] tail;
-  logic [1:0][    NF-1:0][           8:0] count;
-  logic [1:0][    NF-1:0]                 head_xr;
-  logic [1:0][    NF-1:0]                 head_dd;
-  logic [1:0][    NF-1:0][TICK_CNT_W-1:0] head_stamp;
-  logic [1:0][    NF-1:0]                 head_late;
+  logic [1:0][NF-1:0][    DESC_W-1:0] head;
+  logic [1:0][NF-1:0][    DESC_W-1:0] tail;
+  logic [1:0][NF-1:0][           8:0] count;
+  logic [1:0][NF-1:0]                 head_xr;
+  logic [1:0][NF-1:0]                 head_dd;
+  logic [1:0][NF-1:0][TICK_CNT_W-1:0] head_stamp;
+  logic [1:0][NF-1:0]                 head_late;
 
   // Read heads are picked ahead of their predecessors' outcome. Each
   // function keeps the count in the engine and the next one to pick.
   localparam int AHEAD_MAX = 4;
   localparam int AHEAD_W = 3;
 
-  logic [    NF-1:0][   AHEAD_W-1:0] ahead;
-  logic [    NF-1:0][    DESC_W-1:0] next_rd;
-  logic [    NF-1:0]                 next_xr;
-  logic [    NF-1:0]                 next_ok;
-  logic                              take_rd;
-  logic [    FUNC_W-1:0]             rd_gnt_idx;
-  logic [    DESC_W-1:0]             after_desc;
-  logic                              after_xr;
+  logic [    NF-1:0][AHEAD_W-1:0] ahead;
+  logic [    NF-1:0][ DESC_W-1:0] next_rd;
+  logic [    NF-1:0]              next_xr;
+  logic [    NF-1:0]              next_ok;
+  logic                           take_rd;
+  logic [FUNC_W-1:0]              rd_gnt_idx;
+  logic [DESC_W-1:0]              after_desc;
+  logic                           after_xr;
 
-  logic [1:0]                             pop;
-  logic [1:0][FUNC_W-1:0]                 pop_func;
-  logic [1:0][DESC_W-1:0]                 pop_head;
-  logic [1:0][DESC_W-1:0]                 pop_next;
+  logic [       1:0]              pop;
+  logic [       1:0][ FUNC_W-1:0] pop_func;
+  logic [       1:0][ DESC_W-1:0] pop_head;
+  logic [       1:0][ DESC_W-1:0] pop_next;
 
   always_comb begin
     for (int q = 0; q < 2; q++) begin

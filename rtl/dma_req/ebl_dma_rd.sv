@@ -40,23 +40,23 @@ module ebl_dma_rd
     output logic [        NF-1:0] err_busy,
 
     // tag and block pools
-    input  logic [        NF-1:0][   TAG_W-1:0]               tags_used,
-    input  logic [        NF-1:0][        12:0]               blocks_used,
-    input  logic [       TAG_W:0]                             dtag_avail,
-    output logic                                              rsv_commit,
-    output logic [           5:0]                             rsv_tags,
-    output logic [           6:0]                             rsv_blocks,
-    input  logic                                              blk_fits,
-    output logic [           3:0]                             blk_alloc_num,
-    input  logic                                              blk_ready,
-    output logic                                              blk_alloc_go,
-    input  logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0]           blk_alloc,
-    output logic                                              tag_alloc,
-    output logic [        FUNC_W-1:0]                         tag_alloc_func,
-    output logic [           3:0]                             tag_alloc_blocks,
-    output logic [    TICK_CNT_W-1:0]                         tag_alloc_stamp,
-    output logic                                              tag_alloc_epoch,
-    input  logic [         TAG_W-1:0]                         tag_alloc_tag,
+    input  logic [            NF-1:0][   TAG_W-1:0] tags_used,
+    input  logic [            NF-1:0][        12:0] blocks_used,
+    input  logic [           TAG_W:0]               dtag_avail,
+    output logic                                    rsv_commit,
+    output logic [               5:0]               rsv_tags,
+    output logic [               6:0]               rsv_blocks,
+    input  logic                                    blk_fits,
+    output logic [               3:0]               blk_alloc_num,
+    input  logic                                    blk_ready,
+    output logic                                    blk_alloc_go,
+    input  logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] blk_alloc,
+    output logic                                    tag_alloc,
+    output logic [        FUNC_W-1:0]               tag_alloc_func,
+    output logic [               3:0]               tag_alloc_blocks,
+    output logic [    TICK_CNT_W-1:0]               tag_alloc_stamp,
+    output logic                                    tag_alloc_epoch,
+    input  logic [         TAG_W-1:0]               tag_alloc_tag,
 
     // internal tag contexts go first on the context port
     input logic                        int_ctx_valid,
@@ -158,24 +158,24 @@ module ebl_dma_rd
   } head_t;
 
   head_t                 in_head;
-  logic [ AXI_LEN_W-1:0] in_len;
-  logic [          11:0] in_start;
-  logic [          12:0] in_bound;
+  logic  [AXI_LEN_W-1:0] in_len;
+  logic  [         11:0] in_start;
+  logic  [         12:0] in_bound;
 
   // The chunk geometry is fixed here, from the MRRS seen at the pick.
   always_comb begin
     {in_head.va, in_head.pasid, in_len, in_head.slot} = pick_data;
-    {in_head.pfn, in_head.ns, in_head.fault}          = pick_xres;
-    in_head.func    = pick_func;
-    in_head.err     = pick_err;
-    in_head.xdone   = pick_xdone;
-    in_head.stamp   = pick_stamp;
-    in_head.epoch   = pick_epoch;
+    {in_head.pfn, in_head.ns, in_head.fault} = pick_xres;
+    in_head.func = pick_func;
+    in_head.err = pick_err;
+    in_head.xdone = pick_xdone;
+    in_head.stamp = pick_stamp;
+    in_head.epoch = pick_epoch;
     in_head.counted = pick_counted;
-    in_head.shift   = chunk_shift(mrrs[fi(pick_func)]);
+    in_head.shift = chunk_shift(mrrs[fi(pick_func)]);
 
-    in_start       = in_head.va[11:0];
-    in_head.last   = end_byte(in_head.va[11:7], in_len);
+    in_start = in_head.va[11:0];
+    in_head.last = end_byte(in_head.va[11:7], in_len);
     in_head.chunks = 6'((in_head.last >> in_head.shift) - (in_start >> in_head.shift)) + 6'd1;
     in_head.blocks = 7'((in_head.last >> BLK_SHIFT) - (in_start >> BLK_SHIFT)) + 7'd1;
 
@@ -193,20 +193,20 @@ module ebl_dma_rd
   // pick needs only registered state to go ahead every cycle.
   localparam int IQ_DEPTH = 3;
 
-  head_t [IQ_DEPTH-1:0]      iq;
-  logic  [IQ_DEPTH-1:0]      iq_live;
-  logic  [           1:0]    iq_count;
-  logic                      kill;
-  logic                      kill_q;
-  logic  [    FUNC_W-1:0]    kill_func_q;
-  logic                      in_push;
-  logic                      iq_pop;
-  head_t                     head;
-  logic                      head_live;
+  head_t [IQ_DEPTH-1:0] iq;
+  logic  [IQ_DEPTH-1:0] iq_live;
+  logic  [         1:0] iq_count;
+  logic                 kill;
+  logic                 kill_q;
+  logic  [  FUNC_W-1:0] kill_func_q;
+  logic                 in_push;
+  logic                 iq_pop;
+  head_t                head;
+  logic                 head_live;
 
   assign engine_free = (32'(iq_count) + 32'(pick_valid)) < IQ_DEPTH;
-  assign head        = iq[0];
-  assign head_live   = (iq_count != '0) && iq_live[0];
+  assign head = iq[0];
+  assign head_live = (iq_count != '0) && iq_live[0];
 
   // A head sent back takes every younger head of its function with it,
   // including the one picked in the same cycle, which arrives a cycle later.
@@ -223,7 +223,7 @@ module ebl_dma_rd
       logic [         1:0] kept;
 
       kill_q <= kill;
-      live   = iq_live;
+      live = iq_live;
       for (int i = 1; i < IQ_DEPTH; i++) begin
         if (kill && iq[i].func == head.func) begin
           live[i] = 1'b0;
@@ -269,12 +269,12 @@ module ebl_dma_rd
   // the counts trail a reservation by one more. The reservation of the
   // previous cycle is therefore added here, and anything older is already
   // in the counts. Releases only widen the headroom, so their lag is safe.
-  logic [NF-1:0][TAG_W-1:0] tag_room;
-  logic [NF-1:0][     12:0] blk_room;
-  logic                     prev_commit;
-  logic [  FUNC_W-1:0]      prev_func;
-  logic [         5:0]      prev_chunks;
-  logic [         6:0]      prev_blocks;
+  logic [    NF-1:0][TAG_W-1:0] tag_room;
+  logic [    NF-1:0][     12:0] blk_room;
+  logic                         prev_commit;
+  logic [FUNC_W-1:0]            prev_func;
+  logic [       5:0]            prev_chunks;
+  logic [       6:0]            prev_blocks;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -317,8 +317,7 @@ module ebl_dma_rd
   logic       to_err;
 
   function automatic logic head_bad(input logic err, input logic xdone, input ebl_fault_e fault,
-                                    input logic [TICK_CNT_W-1:0] stamp,
-                                    input logic [FUNC_W-1:0] f);
+                                    input logic [TICK_CNT_W-1:0] stamp, input logic [FUNC_W-1:0] f);
     return err || !xdone || fault != FLT_NONE
         || ((tick_count - stamp) >= TICK_CNT_W'(TIMEOUT_TICKS))
         || fbit(quiesce, f) || !fbit(bme, f);
@@ -330,44 +329,48 @@ module ebl_dma_rd
   always_comb begin
     behind_bad = 1'b0;
     for (int i = 1; i < IQ_DEPTH; i++) begin
-      if (32'(iq_count) > i && iq_live[i]
-          && head_bad(iq[i].err, iq[i].xdone, iq[i].fault, iq[i].stamp, iq[i].func)) begin
+      if (32'(iq_count) > i && iq_live[i] && head_bad(
+              iq[i].err, iq[i].xdone, iq[i].fault, iq[i].stamp, iq[i].func
+          )) begin
         behind_bad = 1'b1;
       end
     end
   end
 
-  assign bad      = head_bad(head.err, head.xdone, head.fault, head.stamp, head.func);
-  assign same     = prev_commit && (prev_func == head.func);
+  assign bad = head_bad(head.err, head.xdone, head.fault, head.stamp, head.func);
+  assign same = prev_commit && (prev_func == head.func);
   assign tag_need = 7'(head.chunks) + (same ? 7'(prev_chunks) : 7'd0);
   assign blk_need = 8'(head.blocks) + (same ? 8'(prev_blocks) : 8'd0);
-  assign quota_ok = (TAG_W'(tag_need) <= tag_room[fi(head.func)])
-                 && (13'(blk_need) <= blk_room[fi(head.func)]);
-  assign pool_ok  = (dtag_avail >= (TAG_W + 1)'(head.chunks)) && blk_fits;
+  assign quota_ok = (TAG_W'(tag_need) <= tag_room[fi(
+      head.func
+  )]) && (13'(blk_need) <= blk_room[fi(
+      head.func
+  )]);
+  assign pool_ok = (dtag_avail >= (TAG_W + 1)'(head.chunks)) && blk_fits;
 
   // A bad head leaves through the error register. With that register busy,
   // it goes back to its queue rather than wait here in front of good heads.
   // A good head that waits for space goes back for a bad head behind it or
   // an urgent head still in its queue.
-  assign to_err     = head_live && bad && err_free;
+  assign to_err = head_live && bad && err_free;
   assign rsv_commit = head_live && !bad && quota_ok && pool_ok && split_room;
-  assign rd_return  = head_live && !bad && !quota_ok;
+  assign rd_return = head_live && !bad && !quota_ok;
   assign rd_yield   = head_live && ((bad && !err_free)
                    || (!bad && quota_ok && !pool_ok && (urgent_wait || behind_bad)));
-  assign rd_pop     = rsv_commit || to_err;
-  assign rd_func    = head.func;
-  assign kill       = rd_return || rd_yield;
-  assign iq_pop     = (iq_count != '0) && (!iq_live[0] || rd_pop || kill);
+  assign rd_pop = rsv_commit || to_err;
+  assign rd_func = head.func;
+  assign kill = rd_return || rd_yield;
+  assign iq_pop = (iq_count != '0) && (!iq_live[0] || rd_pop || kill);
 
-  assign rsv_tags   = head.chunks;
+  assign rsv_tags = head.chunks;
   assign rsv_blocks = head.blocks;
 
   // The descriptor's fence count moves to its tags, one per chunk.
-  assign fence_add       = rsv_commit && head.counted;
+  assign fence_add = rsv_commit && head.counted;
   assign fence_add_count = head.chunks - 1'b1;
-  assign fence_dec       = to_err && head.counted;
-  assign fence_func      = head.func;
-  assign fence_epoch     = head.epoch;
+  assign fence_dec = to_err && head.counted;
+  assign fence_func = head.func;
+  assign fence_epoch = head.epoch;
 
   // ==========================================================================
   // Splitter
@@ -440,10 +443,10 @@ module ebl_dma_rd
 
   logic                     err_valid;
   logic                     err_report;
-  logic       [FUNC_W-1:0]  err_func;
-  logic       [SLOT_W-1:0]  err_slot;
+  logic       [ FUNC_W-1:0] err_func;
+  logic       [ SLOT_W-1:0] err_slot;
   logic       [PASID_W-1:0] err_pasid;
-  logic       [VA_W-1:0]    err_va;
+  logic       [   VA_W-1:0] err_va;
   ebl_fault_e               err_fault;
   logic                     err_arm_req;
   logic                     err_arm_go;
@@ -527,8 +530,8 @@ module ebl_dma_rd
   // A burst arms as its last context leaves, and that cannot wait. Error
   // and reject arms take the free cycles, and one that loses makes the
   // splitter hold back the next last chunk, so it waits two cycles at most.
-  assign err_arm_go = err_arm_req && !good_arm;
-  assign reject_pop = !good_arm && !err_arm_req && !reject_empty;
+  assign err_arm_go  = err_arm_req && !good_arm;
+  assign reject_pop  = !good_arm && !err_arm_req && !reject_empty;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

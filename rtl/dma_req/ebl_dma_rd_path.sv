@@ -114,10 +114,10 @@ module ebl_dma_rd_path
   // Read blocks
   // ==========================================================================
 
-  logic                                      blk_fits;
-  logic [           3:0]                     blk_alloc_num;
-  logic                                      blk_ready;
-  logic                                      blk_alloc_go;
+  logic                                    blk_fits;
+  logic [               3:0]               blk_alloc_num;
+  logic                                    blk_ready;
+  logic                                    blk_alloc_go;
   logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] blk_alloc;
 
   ebl_dma_blk #(

@@ -29,16 +29,16 @@ module ebl_dma_rd_split
     input  logic                  arm_hold,
 
     // blocks and tags, one chunk a cycle
-    output logic [                 3:0]               blk_alloc_num,
-    input  logic                                      blk_ready,
-    output logic                                      blk_alloc_go,
+    output logic [               3:0]               blk_alloc_num,
+    input  logic                                    blk_ready,
+    output logic                                    blk_alloc_go,
     input  logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] blk_alloc,
-    output logic                                      tag_alloc,
-    output logic [            FUNC_W-1:0]             tag_alloc_func,
-    output logic [                 3:0]               tag_alloc_blocks,
-    output logic [        TICK_CNT_W-1:0]             tag_alloc_stamp,
-    output logic                                      tag_alloc_epoch,
-    input  logic [             TAG_W-1:0]             tag_alloc_tag,
+    output logic                                    tag_alloc,
+    output logic [        FUNC_W-1:0]               tag_alloc_func,
+    output logic [               3:0]               tag_alloc_blocks,
+    output logic [    TICK_CNT_W-1:0]               tag_alloc_stamp,
+    output logic                                    tag_alloc_epoch,
+    input  logic [         TAG_W-1:0]               tag_alloc_tag,
 
     // internal tag contexts go first on the context port
     input logic                        int_ctx_valid,
@@ -91,26 +91,26 @@ module ebl_dma_rd_split
     logic                  first_only;
   } burst_t;
 
-  burst_t     push_burst;
-  burst_t     burst;
-  logic       burst_empty;
-  logic [1:0] burst_count;
-  logic       burst_pop;
+  burst_t       push_burst;
+  burst_t       burst;
+  logic         burst_empty;
+  logic   [1:0] burst_count;
+  logic         burst_pop;
 
   assign push_burst = '{
-      func: push_func,
-      slot: push_slot,
-      stamp: push_stamp,
-      epoch: push_epoch,
-      pfn: push_pfn,
-      ns: push_ns,
-      shift: push_shift,
-      start: push_start,
-      last: push_last,
-      first_last: push_first_last,
-      first_blks: push_first_blks,
-      first_only: push_first_only
-  };
+          func: push_func,
+          slot: push_slot,
+          stamp: push_stamp,
+          epoch: push_epoch,
+          pfn: push_pfn,
+          ns: push_ns,
+          shift: push_shift,
+          start: push_start,
+          last: push_last,
+          first_last: push_first_last,
+          first_blks: push_first_blks,
+          first_only: push_first_only
+      };
 
   // unused outputs of the library block are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -160,16 +160,16 @@ module ebl_dma_rd_split
   // The first chunk comes with the burst. Each later one is worked out a
   // cycle ahead from the chunk before it.
   assign chunk_start = later ? walk_start : burst.start;
-  assign chunk_last  = later ? walk_last : burst.first_last;
-  assign chunk_blks  = later ? walk_blks : burst.first_blks;
+  assign chunk_last = later ? walk_last : burst.first_last;
+  assign chunk_blks = later ? walk_blks : burst.first_blks;
   assign chunk_final = later ? walk_only : burst.first_only;
   assign chunk_index = later ? walk_index : '0;
 
-  assign next_start  = chunk_last + 12'd1;
-  assign next_bound  = next_start | 12'((13'd1 << burst.shift) - 13'd1);
-  assign next_final  = (next_bound >= burst.last);
-  assign next_last   = next_final ? burst.last : next_bound;
-  assign next_blks   = 4'((next_last >> BLK_SHIFT) - (next_start >> BLK_SHIFT)) + 4'd1;
+  assign next_start = chunk_last + 12'd1;
+  assign next_bound = next_start | 12'((13'd1 << burst.shift) - 13'd1);
+  assign next_final = (next_bound >= burst.last);
+  assign next_last = next_final ? burst.last : next_bound;
+  assign next_blks = 4'((next_last >> BLK_SHIFT) - (next_start >> BLK_SHIFT)) + 4'd1;
 
   assign go = !burst_empty && blk_ready && ctx_room && !(chunk_final && arm_hold);
   assign burst_pop = go && chunk_final;

@@ -45,33 +45,33 @@ module ebl_dma_req_chk
     input logic [ NF-1:0][3:0] int_used,
 
     // blocks
-    input logic                                      blk_alloc_go,
-    input logic                                      blk_alloc_ready,
-    input logic [                 3:0]               blk_alloc_num,
+    input logic                                    blk_alloc_go,
+    input logic                                    blk_alloc_ready,
+    input logic [               3:0]               blk_alloc_num,
     input logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] blk_alloc,
-    input logic [SEGS-1:0]                           free_valid,
-    input logic [SEGS-1:0][BLK_ID_W-1:0]             free_block,
-    input logic [       7:0][BLK_ID_W-3:0]           list_count,
-    input logic [       7:0][BLK_ID_W-3:0]           fresh_row,
-    input logic [       7:0]                         list_head_valid,
-    input logic [       7:0][BLK_ID_W-3:0]           blk_avail,
-    input logic                                      blk_fits,
+    input logic [          SEGS-1:0]               free_valid,
+    input logic [          SEGS-1:0][BLK_ID_W-1:0] free_block,
+    input logic [               7:0][BLK_ID_W-3:0] list_count,
+    input logic [               7:0][BLK_ID_W-3:0] fresh_row,
+    input logic [               7:0]               list_head_valid,
+    input logic [               7:0][BLK_ID_W-3:0] blk_avail,
+    input logic                                    blk_fits,
 
     // read engine
-    input logic       rd_pick_valid,
-    input logic [1:0] rd_iq_count,
-    input logic       rd_iq_pop,
-    input logic       rd_to_err,
-    input logic       rd_return,
-    input logic       rd_yield,
-    input logic       rd_burst_push,
-    input logic       rd_burst_full,
-    input logic       rd_int_ctx,
-    input logic       rd_own_valid,
-    input logic [TAG_W-1:0] rd_own_tag,
-    input logic       rd_good_arm,
-    input logic [NF-1:0][2:0] rd_ahead,
-    input logic [NF-1:0][8:0] rd_queued,
+    input logic                  rd_pick_valid,
+    input logic [      1:0]      rd_iq_count,
+    input logic                  rd_iq_pop,
+    input logic                  rd_to_err,
+    input logic                  rd_return,
+    input logic                  rd_yield,
+    input logic                  rd_burst_push,
+    input logic                  rd_burst_full,
+    input logic                  rd_int_ctx,
+    input logic                  rd_own_valid,
+    input logic [TAG_W-1:0]      rd_own_tag,
+    input logic                  rd_good_arm,
+    input logic [   NF-1:0][2:0] rd_ahead,
+    input logic [   NF-1:0][8:0] rd_queued,
 
     // transmit sources
     input logic [    NF-1:0] rd_rdy,
@@ -236,7 +236,7 @@ module ebl_dma_req_chk
     a_list_bound :
     assert property (32'(list_count[b]) + 32'(list_head_valid[b]) <= BANK_BLKS);
     a_rsv_in_pool :
-    assert property ((BLK_ID_W-1)'(blk_avail[b]) <= bank_free);
+    assert property ((BLK_ID_W - 1)'(blk_avail[b]) <= bank_free);
   end
 
   // ==========================================================================

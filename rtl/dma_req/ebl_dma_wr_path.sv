@@ -68,33 +68,33 @@ module ebl_dma_wr_path
     ebl_tx_src_if.src tx_wr,
 
     // retired writes, fault reports and fence counts
-    output logic       [NF-1:0][      15:0] wr_retired,
-    output logic                            fault_valid,
-    input  logic                            fault_ack,
-    output logic       [FUNC_W-1:0]         fault_func,
-    output logic       [PASID_W-1:0]        fault_pasid,
-    output logic       [VA_W-1:0]           fault_va,
-    output ebl_fault_e                      fault_code,
-    output logic       [     2:0]           fence_dec,
-    output logic       [     2:0][FUNC_W-1:0] fence_func,
-    output logic       [     2:0]           fence_epoch
+    output logic       [     NF-1:0][      15:0] wr_retired,
+    output logic                                 fault_valid,
+    input  logic                                 fault_ack,
+    output logic       [ FUNC_W-1:0]             fault_func,
+    output logic       [PASID_W-1:0]             fault_pasid,
+    output logic       [   VA_W-1:0]             fault_va,
+    output ebl_fault_e                           fault_code,
+    output logic       [        2:0]             fence_dec,
+    output logic       [        2:0][FUNC_W-1:0] fence_func,
+    output logic       [        2:0]             fence_epoch
 );
 
   // ==========================================================================
   // Write data
   // ==========================================================================
 
-  logic                                     line_rd_en;
-  logic       [   WLINE_W-1:0]              line_rd;
-  logic                                     line_rd_grant;
-  logic       [DMA_DATA_W-1:0]              line_rd_data;
-  logic       [    WLINES-1:0][WLINE_W-1:0] line_next;
-  logic                                     lfree_valid;
-  logic       [   WLINE_W-1:0]              lfree_line;
-  logic       [    FUNC_W-1:0]              lfree_func;
-  logic                                     wreject_valid;
-  logic                                     wreject_ready;
-  logic       [  DMA_ID_W-1:0]              wreject_id;
+  logic                               line_rd_en;
+  logic [   WLINE_W-1:0]              line_rd;
+  logic                               line_rd_grant;
+  logic [DMA_DATA_W-1:0]              line_rd_data;
+  logic [    WLINES-1:0][WLINE_W-1:0] line_next;
+  logic                               lfree_valid;
+  logic [   WLINE_W-1:0]              lfree_line;
+  logic [    FUNC_W-1:0]              lfree_func;
+  logic                               wreject_valid;
+  logic                               wreject_ready;
+  logic [  DMA_ID_W-1:0]              wreject_id;
 
   ebl_dma_wbuf #(
       .NF     (NF),

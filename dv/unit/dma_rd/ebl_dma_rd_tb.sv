@@ -94,19 +94,19 @@ module ebl_dma_rd_tb
       func.rid[f]  = RID_W'(f);
     end
 
-    axi.awvalid = 1'b0;
-    axi.awid    = '0;
-    axi.awaddr  = '0;
-    axi.awlen   = '0;
-    axi.awsize  = 3'd7;
-    axi.awburst = 2'b01;
-    axi.awuser  = '0;
-    axi.wvalid  = 1'b0;
-    axi.wdata   = '0;
-    axi.wstrb   = '0;
-    axi.wlast   = 1'b0;
-    axi.bready  = 1'b1;
-    axi.rready  = 1'b1;
+    axi.awvalid              = 1'b0;
+    axi.awid                 = '0;
+    axi.awaddr               = '0;
+    axi.awlen                = '0;
+    axi.awsize               = 3'd7;
+    axi.awburst              = 2'b01;
+    axi.awuser               = '0;
+    axi.wvalid               = 1'b0;
+    axi.wdata                = '0;
+    axi.wstrb                = '0;
+    axi.wlast                = 1'b0;
+    axi.bready               = 1'b1;
+    axi.rready               = 1'b1;
 
     rdctx.release_valid      = '0;
     rdctx.release_tag        = '0;
@@ -116,40 +116,40 @@ module ebl_dma_rd_tb
     rdctx.slot_free_valid    = 1'b0;
     rdctx.slot_free          = '0;
 
-    tx_wr.gnt         = 1'b0;
-    tx_wr.gnt_func    = '0;
-    tx_wr.req_ready   = 1'b1;
-    tx_wr.data_ready  = 1'b1;
-    tx_wr.done        = '0;
-    tx_wr.done_cookie = '0;
-    tx_rd.data_ready  = 1'b1;
-    tx_rd.done        = '0;
-    tx_rd.done_cookie = '0;
-    tag_issue.valid   = '0;
-    tag_issue.tag     = '0;
+    tx_wr.gnt                = 1'b0;
+    tx_wr.gnt_func           = '0;
+    tx_wr.req_ready          = 1'b1;
+    tx_wr.data_ready         = 1'b1;
+    tx_wr.done               = '0;
+    tx_wr.done_cookie        = '0;
+    tx_rd.data_ready         = 1'b1;
+    tx_rd.done               = '0;
+    tx_rd.done_cookie        = '0;
+    tag_issue.valid          = '0;
+    tag_issue.tag            = '0;
 
-    itag_walk.req_valid     = 1'b0;
-    itag_walk.req_prefetch  = 1'b0;
-    itag_walk.req_func      = '0;
-    itag_walk.req_addr      = '0;
-    itag_walk.drop_valid    = 1'b0;
-    itag_walk.drop_tag      = '0;
-    itag_inval.req_valid    = 1'b0;
-    itag_inval.req_prefetch = 1'b0;
-    itag_inval.req_func     = '0;
-    itag_inval.req_addr     = '0;
-    itag_inval.drop_valid   = 1'b0;
-    itag_inval.drop_tag     = '0;
+    itag_walk.req_valid      = 1'b0;
+    itag_walk.req_prefetch   = 1'b0;
+    itag_walk.req_func       = '0;
+    itag_walk.req_addr       = '0;
+    itag_walk.drop_valid     = 1'b0;
+    itag_walk.drop_tag       = '0;
+    itag_inval.req_valid     = 1'b0;
+    itag_inval.req_prefetch  = 1'b0;
+    itag_inval.req_func      = '0;
+    itag_inval.req_addr      = '0;
+    itag_inval.drop_valid    = 1'b0;
+    itag_inval.drop_tag      = '0;
 
-    inv.valid   = 1'b0;
-    inv.kind    = ebl_inv_kind_e'(0);
-    inv.func    = '0;
-    inv.pasid   = '0;
-    inv.vpn     = '0;
-    inv.order   = '0;
-    inv.epoch   = '0;
-    fault.ready = 1'b1;
-    xlate.miss_full = '0;
+    inv.valid                = 1'b0;
+    inv.kind                 = ebl_inv_kind_e'(0);
+    inv.func                 = '0;
+    inv.pasid                = '0;
+    inv.vpn                  = '0;
+    inv.order                = '0;
+    inv.epoch                = '0;
+    fault.ready              = 1'b1;
+    xlate.miss_full          = '0;
   end
 
   // ==========================================================================
@@ -237,8 +237,13 @@ module ebl_dma_rd_tb
     if (rst_n && tx_rd.req_valid && tx_rd.req_ready) begin
       if (tx_rd.req_addr != expect_addr || tx_rd.req_len != LEN_W'(128)
           || tx_rd.req_func != '0) begin
-        fail($sformatf("request %0d: address 0x%0h length %0d function %0d", sent,
-                       tx_rd.req_addr, tx_rd.req_len, tx_rd.req_func));
+        fail($sformatf(
+             "request %0d: address 0x%0h length %0d function %0d",
+             sent,
+             tx_rd.req_addr,
+             tx_rd.req_len,
+             tx_rd.req_func
+             ));
       end
       expect_addr <= expect_addr + PA_W'(512);
       if (sent == WARMUP) begin
@@ -325,8 +330,9 @@ module ebl_dma_rd_tb
       $display("[%0d] %0d reads of 512 bytes in %0d cycles, %0.3f a cycle", cycle, WINDOW,
                last_cycle - first_cycle, rate);
       if (last_cycle - first_cycle != WINDOW) begin
-        fail($sformatf("%0d requests took %0d cycles, expected one a cycle", WINDOW,
-                       last_cycle - first_cycle));
+        fail($sformatf(
+             "%0d requests took %0d cycles, expected one a cycle", WINDOW, last_cycle - first_cycle
+             ));
       end
     end
     if (errors == 0) begin
