@@ -31,9 +31,10 @@ MMIO target and doorbells      ``ebl_mmio``       ``ebl_mmio_regbus``, ``ebl_mmi
 MSI-X unit                     ``ebl_msix``       none
 Error logger                   ``ebl_err_log``    none
 DMA requester and tag manager  ``ebl_dma_req``    ``ebl_dma_regs``, ``ebl_dma_front``, ``ebl_dma_xsched``,
-                                                  ``ebl_dma_desc``, ``ebl_dma_tags``, ``ebl_dma_blk``,
-                                                  ``ebl_dma_rd``, ``ebl_dma_rd_issue``, ``ebl_dma_wbuf``,
-                                                  ``ebl_dma_wr``, ``ebl_dma_fence``
+                                                  ``ebl_dma_desc``, ``ebl_dma_tags``, ``ebl_dma_rd_path``,
+                                                  ``ebl_dma_blk``, ``ebl_dma_rd``, ``ebl_dma_rd_split``,
+                                                  ``ebl_dma_rd_issue``, ``ebl_dma_wr_path``,
+                                                  ``ebl_dma_wbuf``, ``ebl_dma_wr``, ``ebl_dma_fence``
 Completion reassembly buffer   ``ebl_cpl_buf``    ``ebl_cpl_buf_check``, ``ebl_cpl_buf_align``,
                                                   ``ebl_cpl_buf_tags``, ``ebl_cpl_buf_bank``,
                                                   ``ebl_cpl_buf_order``, ``ebl_cpl_buf_drain``,
@@ -318,9 +319,12 @@ Submodule              Function
 ``ebl_dma_xsched``     Untranslated list per function, lookup pipeline to the TLB, cancels
 ``ebl_dma_desc``       Descriptor pool, read and write queue per function, head pick
 ``ebl_dma_tags``       Tag state, deadlines, quarantine, retire lane, internal tag grants
-``ebl_dma_blk``        Free maps of the read blocks, one per data bank
-``ebl_dma_rd``         Read burst reservation, chunk split, tag contexts and arm
+``ebl_dma_rd_path``    Read side: block lists, read engine and issue lists
+``ebl_dma_blk``        Free lists of the read blocks, one per data bank
+``ebl_dma_rd``         Read head queue, quota and pool check, reservation, error exit, arm
+``ebl_dma_rd_split``   Burst queue, chunk split, tag and block allocation, context register
 ``ebl_dma_rd_issue``   Read issue list per function, read transmit source
+``ebl_dma_wr_path``    Write side: write data buffer and write engine
 ``ebl_dma_wbuf``       W channel, strobe checks, write order queue, write line store
 ``ebl_dma_wr``         Write split, write transmit source, B responses
 ``ebl_dma_fence``      Translated requests in flight per function and epoch
@@ -346,30 +350,69 @@ cycle.
 function. A round robin over functions with work and room in the miss buffer
 picks one a cycle, the lookup RAM is read, and the lookup goes to the TLB in
 the next cycle. Lane 0 answers two cycles after the lookup. A lookup answered
-``XLATE_RETRY`` goes back to the tail of its list. A descriptor that is
-cancelled gets no result from the next cycle on.
+``XLATE_RETRY`` goes back to the tail of its list one cycle later, through a
+register that keeps the TLB answer off the list links. The TLB gives no
+answer for a function in reset, so a lookup whose answer is missing when it
+is due leaves the lookup state, and its descriptor can be freed. A descriptor
+that is cancelled gets no result from the next cycle on.
 
 **Head pick.** One round robin per direction picks a function whose head is
 translated and, for a write, whose data is stored. A head past its deadline,
 in reset or with BME clear is picked without its translation, so that it is
 answered SLVERR in time. Such read heads go first, and a read that waits for
 buffer space yields the engine to them. Reads and writes alternate when both
-are picked, and the chosen head's RAMs are read in the pick cycle.
+are picked, and the chosen head's RAMs are read in the pick cycle. A read
+queue is picked ahead of the engine's outcome: each function keeps the number
+of its reads in the engine (at most four) and the next descriptor to pick,
+with its translated flag, so a translated stream of one function is picked
+every cycle. Only the oldest read of a function is picked untranslated. When
+the engine sends a read back, the count is cleared and the pick restarts at
+the queue head, and the engine drops the younger reads of that function that
+it still holds.
 
-**Reads.** ``ebl_dma_rd`` runs the states ``RS_IDLE``, ``RS_EVAL``,
-``RS_CHUNK`` and ``RS_ARM``. In ``RS_EVAL`` a bad read (error, fault, reset,
-BME clear or deadline) is answered SLVERR through an error arm. A read over
-its function's tag or block quota stays at the head of its queue, and the
-function is not picked again until it frees a tag or a quota register is
-written. A read that fits its quota but not the free pools yields the engine
-to urgent heads. Otherwise tags and blocks of the whole burst are reserved. The burst is split into chunks of
-``min(MRRS, 512)`` bytes on aligned boundaries. Each chunk takes one tag and
-its blocks, at most four blocks a cycle on consecutive banks, and writes one
-static context. The arm follows the last context of the burst. Memory reads
-join their function's issue list, which is linked through a link RAM with the
-read fields in an info RAM, and leave in grant order through a four-entry
-request FIFO. When BME clears or the function is reset the list is flushed to
-the tag manager.
+**Reads.** The read engine is a pipeline that takes one head a cycle. A
+picked head arrives with its RAM data a cycle after the pick, and its chunk
+count, block count and first chunk are worked out from the MRRS of that cycle
+and written into a three-entry head queue. The pick is allowed while the
+queue and the pick in flight leave a free entry, which needs registered state
+only. The oldest entry is checked in one stage. A bad read (error, fault,
+reset, BME clear or deadline) moves to the error register and pops. Its fault
+record is sent first and its slot is then armed SLVERR. With the error
+register busy, a bad read is sent back to its queue instead, so it never
+holds a good head of another function. A read over its function's tag or
+block quota is sent back and the function is not picked again until it frees
+a tag or a quota register is written. A read that fits its quota but not the
+free pools waits in the stage. It is sent back if an urgent head waits in a
+queue or a bad head waits behind it.
+
+The quota headroom of each function is registered from the tag manager's
+counts, which follow a reservation by one cycle, so the headroom lags a
+reservation by two cycles. The check adds the chunks and blocks of the
+reservation of the previous cycle when it is of the same function. Older
+reservations are in the headroom, and releases only widen it, so the check
+is exact for reservations and needs no spacing between heads. The free tag
+count and the per-bank block counts are updated in the cycle after a
+reservation and are compared directly.
+
+A reserved burst enters a two-entry burst queue. The splitter takes the
+chunks of the head burst one a cycle: each takes one tag, up to eight blocks
+and one context write, and the geometry of the next chunk is worked out a
+cycle ahead. Chunks are ``min(MRRS, 512)`` bytes on aligned boundaries, so a
+512-byte read costs one cycle and a 4 KB burst eight. The context register
+gives way to an internal tag context, and the arm is sent as the last context
+of the burst leaves. An error or reject arm takes a cycle without a burst
+arm. If it loses, the splitter holds back its next last chunk, so such an arm
+waits two cycles at most. Memory reads join their function's issue list,
+which is linked through a link RAM with the read fields in an info RAM, and
+leave in grant order through a four-entry request FIFO. The second entry of
+each list is held in a register and a pop reads the link behind it, with the
+link read of the cycle before forwarded from the RAM output, so one function
+can be granted in consecutive cycles. When BME clears or the function is
+reset the list is flushed to the tag manager, and a flush that loses the link
+port to a grant holds off the grants of the next cycle. With every lookup a
+TLB hit and a grant in every cycle, ``make test TESTS=dma_rd_rate`` measures
+200 reads of 512 bytes of one function leaving the issue lists in 200
+cycles.
 
 **Tags.** There are ``NUM_TAGS`` DMA tags and 64 internal tags (tags
 ``NUM_TAGS`` and up). Each has a state (``TS_FREE``, ``TS_RSV``, ``TS_SENT``,
@@ -384,11 +427,16 @@ before its terminating completion stays in ``TS_QUAR`` until 17 ticks after
 its issue. Internal tags are granted to the walker first, then to the
 invalidation unit, up to four per function, quarantined ones included.
 
-**Read blocks.** The 64-byte blocks of the reassembly buffer are kept as one
-free bitmap per data bank in flops, each searched by find-first. Blocks are
-allocated on consecutive banks from a rotating pointer, and a reservation
-counts the blocks it will take from each bank in the same order, so the
-check of a whole burst is exact. Two blocks can be freed a cycle.
+**Read blocks.** The 64-byte blocks of the reassembly buffer are kept in
+eight free lists, one per data bank (bank is block number modulo 8). A list is
+a FIFO of row numbers in a 1R1W RAM with its head in the RAM's output
+register. Rows never handed out since reset are counted instead of listed, so
+the lists need no fill after reset. A chunk of *n* blocks takes one block from
+each of the banks ``p`` to ``p + n - 1`` modulo 8, where ``p`` is a rotating
+pointer, and is allocated when each of those lists has a head. The drain
+returns two blocks a cycle, always of different banks, each to its own bank's
+list. A reservation counts the blocks it will take from each bank in the
+same order, so the check of a whole burst is exact.
 
 **Writes.** ``ebl_dma_wbuf`` keeps accepted writes in AW order in a 16-entry
 write order queue and takes W beats through a beat register into the
@@ -420,10 +468,18 @@ The checker ``ebl_dma_req_chk`` asserts the following:
   of free DMA tags stays within ``NUM_TAGS``, and a retire names a live tag
 * no tag is allocated while a retire for it is on the retire lane
 * internal tags of a function never exceed four
-* a block is allocated only when free, freed once, and two blocks freed in one
-  cycle lie in different banks
-* grants hit ready functions and are never given in two consecutive cycles,
-  requests hold while refused, and read requests carry DMA tags only
+* a block is allocated only when free and freed only when allocated, so no
+  block is ever on two free lists, two blocks freed in one cycle lie in
+  different banks, no bank list holds more than its bank's blocks, and the
+  unreserved count of a bank never exceeds its free blocks
+* a reservation fits the block pool, a pick always finds room in the head
+  queue, a head resolves one way only, a burst is queued only with room, and
+  a function has at most four reads in the engine and never more than its
+  queue holds
+* a context held under an internal context does not change, and a burst arm
+  leaves with its last context
+* grants hit ready functions, requests hold while refused, and read requests
+  carry DMA tags only
 * the request, job and write order FIFOs are never pushed when full, and the
   B queue never exceeds 256 entries
 * a cancelled descriptor gets no translation result from the next cycle on
@@ -696,6 +752,7 @@ Unit                    Queue                                     Depth
 ``ebl_err_log``         Events, one per source                    4 each
 ``ebl_dma_req``         AR and AW skid buffers                    2 each
 ``ebl_dma_req``         Rejected reads, rejected writes           4 each
+``ebl_dma_req``         Read heads, reserved read bursts          3, 2
 ``ebl_dma_req``         Read and write requests in grant order    4 each
 ``ebl_dma_req``         Write order (AW order for W)              16
 ``ebl_dma_req``         Write payload jobs, payload lines         8, 2
@@ -742,6 +799,7 @@ Descriptor write information    256 x 24                 1R1W   2 of 128 x 64
 Translation results (2)         256 x 45 each            1R1W   4 of 128 x 64
 Lookup requests                 256 x 57                 1R1W   2 of 128 x 64
 Read issue links                512 x 9                  1R1W   4 of 128 x 64
+Read block lists (8)            256 x 8 each             1R1W   flops
 Read issue information          512 x 71                 1R1W   8 of 128 x 64
 Write lines (2 banks)           128 x 1024 each          1RW    16 of 64 x 256
 MSI-X table                     1024 x 96                1RW    4 of 256 x 256
@@ -757,7 +815,7 @@ The MSI-X table, the doorbell RAMs and the error header RAMs are sized by
 ``NF`` rounded up to a power of two, so with ``NUM_VFS`` 0 they fall below the
 limit and are flops. With ``RDBUF_BYTES`` 32768 each read data bank has 64
 rows and maps to two 64 x 256 tiles. The TLB and context cache entries, the
-walker caches, the tag state, the descriptor, block and line bitmaps, the read
+walker caches, the tag state, the descriptor and line bitmaps, the read
 slots and the B response queue are flops.
 
 6 Synthesis
