@@ -44,8 +44,9 @@ walk and prefetch slots reading useful lines the walker could reach about
 functions, so the target needs a deeper prefetch, a larger leaf-line buffer
 or installing all eight entries of a fetched leaf line. A trial with a
 32-line buffer and prefetch eight lines ahead reached 23.8%. The read engine
-takes six cycles per 512-byte read, which would itself cap the bandwidth at
-about 80%.
+is no longer a limit. With every lookup a TLB hit it sends one 512-byte read
+a cycle (``make test TESTS=dma_rd_rate``), against one every 4.3 cycles that
+the link can carry.
 
 The timing misses were attacked twice by pipelining in the RTL. The
 remaining paths are described in ``syn/README.rst``.
