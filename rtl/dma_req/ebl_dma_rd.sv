@@ -219,11 +219,11 @@ module ebl_dma_rd
       iq_live  <= '0;
       kill_q   <= 1'b0;
     end else begin
-      logic [IQ_DEPTH-1:0] live;
-      logic [         1:0] kept;
+      logic [IQ_DEPTH:0] live;
+      logic [       1:0] kept;
 
       kill_q <= kill;
-      live = iq_live;
+      live = {1'b0, iq_live};
       for (int i = 1; i < IQ_DEPTH; i++) begin
         if (kill && iq[i].func == head.func) begin
           live[i] = 1'b0;
@@ -231,13 +231,7 @@ module ebl_dma_rd
       end
       kept = iq_count - 2'(iq_pop);
       for (int i = 0; i < IQ_DEPTH; i++) begin
-        logic [1:0] src;
-        src = 2'(i) + 2'(iq_pop);
-        if (int'(src) < IQ_DEPTH) begin
-          iq_live[i] <= live[src];
-        end else begin
-          iq_live[i] <= 1'b0;
-        end
+        iq_live[i] <= iq_pop ? live[i+1] : live[i];
         if (in_push && 2'(i) == kept) begin
           iq_live[i] <= 1'b1;
         end
@@ -246,16 +240,19 @@ module ebl_dma_rd
     end
   end
 
+  // the top entry reads as empty when the queue shifts
+  head_t [IQ_DEPTH:0] iq_pad;
+
+  assign iq_pad = {head_t'(0), iq};
+
   always_ff @(posedge clk) begin
     logic [1:0] kept;
     kept = iq_count - 2'(iq_pop);
     for (int i = 0; i < IQ_DEPTH; i++) begin
-      logic [1:0] src;
-      src = 2'(i) + 2'(iq_pop);
       if (in_push && 2'(i) == kept) begin
         iq[i] <= in_head;
-      end else if (iq_pop && int'(src) < IQ_DEPTH) begin
-        iq[i] <= iq[src];
+      end else if (iq_pop) begin
+        iq[i] <= iq_pad[i+1];
       end
     end
     kill_func_q <= head.func;
