@@ -824,8 +824,10 @@ slots and the B response queue are flops.
 ``make synth`` synthesizes every unit and the whole block at the slow corner
 of the 1,876 ps clock. Its setup, the figures of the delivered RTL and the
 paths that still miss the clock are given in ``syn/README.rst``. In that run
-ten of the twelve units meet the clock, ``ebl_dma_req`` misses by 210 ps,
-``ebl_cpl_buf`` by 10 ps and the whole block by 139 ps.
+ten of the twelve units meet the clock, ``ebl_cpl_buf`` misses by 10 ps and
+the whole block by 139 ps. With the pipelined read engine ``ebl_dma_req``
+misses by 32 ps in the tag manager's counts (``make
+build/synth/ebl_dma_req.result``), where it missed by 210 ps before.
 
 7 Budgets
 =========
