@@ -73,8 +73,9 @@ walk and prefetch slots reading useful lines the walker could reach about
 functions, so the target needs a deeper prefetch, a larger leaf-line buffer
 or installing all eight entries of a fetched leaf line. A trial with a
 32-line buffer and prefetch eight lines ahead reached 23.8%. The read engine
-takes six cycles per 512-byte read, which would itself cap the bandwidth at
-about 80%.
+is no longer a limit. With every lookup a TLB hit it sends one 512-byte read
+a cycle (``make test TESTS=dma_rd_rate``), against one every 4.3 cycles that
+the link can carry.
 
 The timing misses were attacked twice by pipelining in the RTL. The
 remaining paths are described in ``syn/README.rst``.
@@ -84,7 +85,7 @@ Target                              Required     Best measured                  
 ==================================  ===========  ===============================  =====================
 Read bandwidth, 512-byte reads      90%          14.1% of the link's payload      ``make test``
 Sequential TLB-miss stream          90%          85.2% of the TLB-hit throughput  ``make test``
-Clock of ``ebl_dma_req``            0 ps slack   -198 ps (-210 ps delivered)      ``make synth``
+Clock of ``ebl_dma_req``            0 ps slack   -32 ps                           ``make synth``
 Clock of ``ebl_cpl_buf``            0 ps slack   -10 ps                           ``make synth``
 Clock of the whole block            0 ps slack   -100 ps (-139 ps delivered)      ``make synth``
 ==================================  ===========  ===============================  =====================
