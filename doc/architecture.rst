@@ -515,7 +515,7 @@ points at. The tree is updated by select-stage hits first and then by the
 install. An install drops any older entry that overlaps the new page in any
 size, so a lookup never hits two entries.
 
-``ebl_tlb_miss`` holds 16 entries, at most four per function, in the states
+``ebl_tlb_miss`` holds 16 entries, at most eight per function, in the states
 ``MISS_FREE``, ``MISS_NEED``, ``MISS_WALK`` and ``MISS_READY``. A miss on a
 page that already has a walk issued joins it as ``MISS_WALK``. A round robin
 over ``MISS_NEED`` entries whose function is not walker-busy issues walks, and
@@ -533,7 +533,7 @@ The checker ``ebl_tlb_chk`` asserts that lane 0 answers every lookup of a
 function not in reset, that lane 1 carries only hits or faults of parked
 descriptors, that a fault status comes with a fault code, that a walk is
 requested only for a function that is neither busy nor quiesced, that entries
-are unique and at most one hits, that a function holds at most four misses
+are unique and at most one hits, that a function holds at most eight misses
 and is flagged full then, that a descriptor is parked at most once, and that
 no entry of a function survives its acknowledge.
 
@@ -742,7 +742,7 @@ Unit                    Queue                                     Depth
 ``ebl_dma_req``         B responses (flops array)                 256, three pushes a cycle
 ``ebl_cpl_buf``         Bank write queues, per bank and lane      8 each, 16 queues
 ``ebl_cpl_buf``         Drain slots, chunks, R beats              4 each
-``ebl_tlb``             Miss buffer (flops)                       16, 4 per function
+``ebl_tlb``             Miss buffer (flops)                       16, 8 per function
 ``ebl_walker``          Transmit grants                           4
 ``ebl_walker``          Neighbour installs (flops array)          4 leaf lines
 ``ebl_inval``           Ring read requests, write requests        4 each

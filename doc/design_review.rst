@@ -84,8 +84,8 @@ The findings of the first review are listed below.
      - High
      - One VF's parked misses fill the miss buffer and stall every function's
        lookups.
-     - Per-function untranslated lists scheduled round robin, at most four
-       parked misses and two walks per function, retry instead of stall.
+     - Per-function untranslated lists scheduled round robin, at most eight
+       parked misses and four walks per function, retry instead of stall.
      - ``test_miss_isolation``
    * - R9
      - Medium

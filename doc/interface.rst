@@ -57,7 +57,7 @@ DMA descriptors             256      Shared by reads and writes of all functions
 Read order slots            256
 Write order slots           256
 Write data lines            256      128 bytes each
-Parked TLB misses           16       At most 4 per function
+Parked TLB misses           16       At most 8 per function
 Parallel walks              8        At most 4 per function
 Upper-level cache           32       Entries
 Leaf-line buffer            32       64-byte lines, at most 16 per function

@@ -39,7 +39,7 @@ package ebl_pkg;
 
   // translation
   localparam int MISS_ENTRIES = 16;
-  localparam int MISS_CAP = 4;
+  localparam int MISS_CAP = 8;
   localparam int WALKS = 8;
   localparam int WALK_CAP = 4;
   localparam int UPPER_ENTRIES = 32;

@@ -945,31 +945,47 @@ module ebl_tlb_tb;
 
   task automatic test_miss_cap();
     int desc;
+    int other;
+    int filler;
+    int remaining;
+    int func;
     reset_unit();
     u_walker.hold = 1;
-    desc = 90;
-    for (int func = 1; func <= 5; func++) begin
-      force_layout(func, 2, 50, LAYOUT_4K);
+    desc  = 90;
+    other = desc + MISS_CAP + 1;
+    for (int f = 1; f <= 6; f++) begin
+      force_layout(f, 2, 50, LAYOUT_4K);
     end
     for (int i = 0; i <= MISS_CAP; i++) begin
       issue(desc + i, 1, 2, region(50) + VPN_W'(i), 0);
     end
-    issue(desc + 5, 2, 2, region(50), 0);
+    issue(other, 2, 2, region(50), 0);
     idle(3);
     for (int i = 0; i < MISS_CAP; i++) begin
       expect_first(desc + i, XLATE_PARK, "below the cap");
     end
     expect_first(desc + MISS_CAP, XLATE_RETRY, "past the cap");
-    expect_first(desc + 5, XLATE_PARK, "other function at the cap of one");
-    for (int func = 3; func <= 5; func++) begin
-      for (int i = 0; i < MISS_CAP; i++) begin
-        issue(100 + 4 * func + i, func, 2, region(50) + VPN_W'(i), 0);
+    expect_first(other, XLATE_PARK, "other function at the cap of one");
+
+    // the rest of the buffer, filled by further functions below their caps
+    remaining = MISS_ENTRIES - MISS_CAP - 1;
+    filler = 110;
+    func = 3;
+    while (remaining > 0) begin
+      for (int i = 0; i < MISS_CAP && remaining > 0; i++) begin
+        issue(filler, func, 2, region(50) + VPN_W'(i), 0);
+        idle(3);
+        expect_first(filler, XLATE_PARK, "filling the buffer");
+        filler++;
+        remaining--;
       end
+      func++;
     end
-    issue(130, 2, 2, region(50) + 7, 0);
+    issue(filler, func, 2, region(50), 0);
+    issue(200, 2, 2, region(50) + 7, 0);
     idle(3);
-    expect_first(100 + 4 * 5 + 3, XLATE_RETRY, "full buffer");
-    expect_first(130, XLATE_RETRY, "full buffer, function below its cap");
+    expect_first(filler, XLATE_RETRY, "full buffer");
+    expect_first(200, XLATE_RETRY, "full buffer, function below its cap");
     if (xlate.miss_full != {NF{1'b1}}) begin
       fail("miss_full not set for every function with the buffer full");
     end
