@@ -21,9 +21,9 @@ The tests below fail on the design as it stands. They stay in the test list.
 ==============  ==============================================================
 Test            Reason
 ==============  ==============================================================
-``ebl_perf``    The read bandwidth and the TLB-miss stream miss their 90%
-                targets (section 3). The error-injection part of the test
-                meets its target at the CI size.
+``ebl_perf``    The read bandwidth misses its 90% target (section 3). The
+                TLB-miss stream (90.6%) and the error-injection part of
+                the test meet their targets at the CI size.
 ==============  ==============================================================
 
 3 Missed targets
@@ -34,16 +34,18 @@ figure and the make target that measured them. The bandwidth figures come
 from the CI size of ``ebl_perf``.
 
 The read bandwidth is limited by translation. In the test every read touches
-a new 4 KB page, so every read misses the TLB and needs a walk, and each leaf
-line serves eight reads. In the bandwidth phase 8,173 lookups gave no hit,
-4,000 parks and 4,173 retries, about 7.4 leaf-line reads were in flight, and
-only a third of them were used before the leaf-line buffer dropped them. One
-read left every 40 cycles against the 6.3 that 90% needs. With all twelve
-walk and prefetch slots reading useful lines the walker could reach about
-66%, and the cap of four internal tags per function allows about 91% for four
-functions, so the target needs a deeper prefetch, a larger leaf-line buffer
-or installing all eight entries of a fetched leaf line. A trial with a
-32-line buffer and prefetch eight lines ahead reached 23.8%. The read engine
+a new 4 KB page, four functions in turn. Neighbour fill lets one leaf line
+serve eight reads, but the DMA requester looks up the next pages of a line
+before their neighbour installs reach the TLB, so most pages still miss, park
+and take a walk that is answered from the leaf-line buffer. In the bandwidth
+phase the 4,000 reads made 2,287 walks, 2,176 of them answered from the
+buffer, 2,651 parks, 1,158 retries and 666 table reads. A retried lookup goes
+to the back of its function's list while the function's reads leave in
+order, so a retry near the head of a queue holds back the reads behind it.
+One read left every 15 cycles against the 6.3 that 90% needs. The cap of four
+internal tags per function leaves three prefetches in flight per stream,
+against the five that a line every 200 cycles needs at this round trip. A
+trial with eight internal tags per function reached 45.4%. The read engine
 takes six cycles per 512-byte read, which would itself cap the bandwidth at
 about 80%.
 
@@ -53,8 +55,7 @@ remaining paths are described in ``syn/README.rst``.
 ==================================  ===========  ===============================  =====================
 Target                              Required     Best measured                    Measured by
 ==================================  ===========  ===============================  =====================
-Read bandwidth, 512-byte reads      90%          14.1% of the link's payload      ``make test``
-Sequential TLB-miss stream          90%          85.2% of the TLB-hit throughput  ``make test``
+Read bandwidth, 512-byte reads      90%          37.5% of the link's payload      ``make test``
 Clock of ``ebl_dma_req``            0 ps slack   -198 ps (-210 ps delivered)      ``make synth``
 Clock of ``ebl_cpl_buf``            0 ps slack   -10 ps                           ``make synth``
 Clock of the whole block            0 ps slack   -100 ps (-139 ps delivered)      ``make synth``
@@ -99,12 +100,11 @@ These are known limits of the design that no test fails on yet.
   ERR_LOST.
 * Window reads are served one at a time, so a slow GPU register read delays
   every function's later non-posted host requests.
-* A function's own table prefetches can hold all four of its internal tags
-  and delay its demand walk by up to one round trip.
+* A leaf line is placed in the leaf-line buffer two cycles after its read
+  returns. A walk of another page of the line that looks up the buffer in
+  those two cycles reads the line again.
 * With the buffer full of ready bursts, a timed-out burst could wait more
   than 1,000 cycles for the drain. No test shows this.
-* ``ebl_walker_slots.sv`` holds about 685 lines of logic, over the 600-line
-  guide.
 * The internal tag manager grants a tag two cycles after taking a request
   without checking that the request is still raised, which the contract of
   the internal tags forbids. The walker withdraws a request when its function
@@ -112,9 +112,6 @@ These are known limits of the design that no test fails on yet.
   retires it. No test reaches it.
 * A table read that times out before it is sent now ends its walk with a
   fault, but no test makes a table read wait that long.
-* Scattered cold misses are slow: after a function reset, 48 misses 2 MB
-  apart at 100 to 300 cycles of latency needed about 2,700 cycles per walk
-  slot. The review tests send such misses in waves of eight.
 * The DMA requester's error-event port stays idle, because completion
   timeouts are logged by the buffer, which knows whether a tag's data has
   arrived.

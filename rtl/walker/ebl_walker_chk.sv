@@ -216,15 +216,33 @@ module ebl_walker_chk
   // Leaf-line buffer
   // ==========================================================================
 
-  logic [$clog2(LEAF_LINES+1)-1:0] leaf_count[NF];
+  // lines only ever join a function when one is placed, so the count of the
+  // function of the last placed line is checked
+  logic                    placed_q;
+  logic [LEAF_LINES-1:0]   placed_line_q;
+  logic [FUNC_W-1:0]       placed_func;
+  int                      placed_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      placed_q <= 1'b0;
+    end else begin
+      placed_q <= leaf_place_valid;
+    end
+    placed_line_q <= leaf_place_target;
+  end
 
   always_comb begin
-    for (int f = 0; f < NF; f++) begin
-      leaf_count[f] = '0;
-      for (int i = 0; i < LEAF_LINES; i++) begin
-        if (leaf_valid[i] && leaf_func[i] == FUNC_W'(f)) begin
-          leaf_count[f] = leaf_count[f] + 1'b1;
-        end
+    placed_func  = '0;
+    placed_count = 0;
+    for (int i = 0; i < LEAF_LINES; i++) begin
+      if (placed_line_q[i]) begin
+        placed_func = leaf_func[i];
+      end
+    end
+    for (int i = 0; i < LEAF_LINES; i++) begin
+      if (leaf_valid[i] && leaf_func[i] == placed_func) begin
+        placed_count++;
       end
     end
   end
@@ -234,11 +252,9 @@ module ebl_walker_chk
       leaf_place_valid |-> $onehot(leaf_place_target))
   else failed("a_leaf_victim");
 
-  for (genvar f = 0; f < NF; f++) begin : g_leaf
-    a_leaf_cap :
-    assert property (@(posedge clk) disable iff (!rst_n) int'(leaf_count[f]) <= LEAF_FUNC_CAP)
-    else failed("a_leaf_cap");
-  end
+  a_leaf_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) placed_q |-> placed_count <= LEAF_FUNC_CAP)
+  else failed("a_leaf_cap");
 
   c_nb_lost :
   cover property (@(posedge clk) disable iff (!rst_n) nb_lost);

@@ -92,18 +92,18 @@ module ebl_walker_leaf
   logic     [LINES-1:0]              any_oldest;
   logic     [LINES-1:0]              target;
   logic                              place;
+  logic     [LINES-1:0]              placed;
+  logic     [LINES-1:0]              touched;
 
   // oldest member of a set, one-hot because the age order is total
   function automatic logic [LINES-1:0] oldest(input logic [LINES-1:0] members,
                                               input logic [LINES-1:0][LINES-1:0] older);
     logic [LINES-1:0] pick;
+    logic [LINES-1:0] others;
     for (int i = 0; i < LINES; i++) begin
-      pick[i] = members[i];
-      for (int j = 0; j < LINES; j++) begin
-        if (j != i && members[j] && !older[i][j]) begin
-          pick[i] = 1'b0;
-        end
-      end
+      others  = members;
+      others[i] = 1'b0;
+      pick[i] = members[i] && (others & ~older[i]) == '0;
     end
     return pick;
   endfunction
@@ -280,26 +280,24 @@ module ebl_walker_leaf
   end
 
   // A touched line becomes the youngest, an install after a use in the
-  // same cycle. The order starts by index so that it is total.
+  // same cycle. The order starts by index so that it is total, and the
+  // diagonal is never read.
+  assign placed  = place ? target : '0;
+  assign touched = mark_used ? lookup_hit : '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < LINES; i++) begin
-        for (int j = 0; j < LINES; j++) begin
-          older_q[i][j] <= i < j;
-        end
+        older_q[i] <= ~((LINES)'(1) << i) & ~(((LINES)'(1) << i) - 1'b1);
       end
     end else begin
       for (int i = 0; i < LINES; i++) begin
-        for (int j = 0; j < LINES; j++) begin
-          if (place && target[i]) begin
-            older_q[i][j] <= 1'b0;
-          end else if (place && target[j]) begin
-            older_q[i][j] <= 1'b1;
-          end else if (mark_used && lookup_hit[i]) begin
-            older_q[i][j] <= 1'b0;
-          end else if (mark_used && lookup_hit[j]) begin
-            older_q[i][j] <= 1'b1;
-          end
+        if (placed[i]) begin
+          older_q[i] <= '0;
+        end else if (touched[i]) begin
+          older_q[i] <= placed;
+        end else begin
+          older_q[i] <= older_q[i] | placed | touched;
         end
       end
     end
