@@ -45,7 +45,15 @@ module ebl_tlb_chk
     // miss buffer
     input logic [MISS_ENTRIES-1:0][       1:0] miss_state,
     input logic [MISS_ENTRIES-1:0][FUNC_W-1:0] miss_func,
-    input logic [MISS_ENTRIES-1:0][DESC_W-1:0] miss_desc
+    input logic [MISS_ENTRIES-1:0][DESC_W-1:0] miss_desc,
+
+    // installs and invalidations
+    input logic                      install_valid,
+    input logic                      install_neighbour,
+    input logic          [FUNC_W-1:0] install_func,
+    input ebl_fault_e                install_fault,
+    input logic                      inv_valid,
+    input logic          [FUNC_W-1:0] inv_func
 );
 
   localparam int DESCS = 1 << DESC_W;
@@ -269,6 +277,22 @@ module ebl_tlb_chk
 
   else failed("a_reset_clean");
 
+  // ==========================================================================
+  // Installs
+  // ==========================================================================
+
+  a_install_good :
+  assert property (@(posedge clk) disable iff (!rst_n) install_valid |-> install_fault == FLT_NONE)
+  else failed("a_install_good");
+
+  // a neighbour install meets no invalidation of its function in its
+  // delivery cycle or its install cycle
+  a_nb_not_in_inv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_valid && install_neighbour |-> !(inv_valid && inv_func == install_func)
+      && !$past(inv_valid && inv_func == install_func))
+  else failed("a_nb_not_in_inv");
+
 endmodule
 
 bind ebl_tlb ebl_tlb_chk #(
@@ -303,5 +327,11 @@ bind ebl_tlb ebl_tlb_chk #(
     .entry_hit     (u_array.hit_q),
     .miss_state    (u_miss.state_q),
     .miss_func     (u_miss.func_q),
-    .miss_desc     (u_miss.desc_q)
+    .miss_desc     (u_miss.desc_q),
+    .install_valid (install_valid),
+    .install_neighbour(result_neighbour_q),
+    .install_func  (result_func_q),
+    .install_fault (result_fault_q),
+    .inv_valid     (inv.valid),
+    .inv_func      (inv.func)
 );
