@@ -1,5 +1,5 @@
 // ============================================================================
-// ebl_perf.sv : read bandwidth, TLB-miss stream and error injection
+// ebl_perf.sv : measured read targets, one case a run
 // ============================================================================
 
 module ebl_test;
@@ -8,121 +8,381 @@ module ebl_test;
   import ebl_ref_pkg::*;
   import ebl_tb_pkg::*;
 
-  localparam int    PASID = 1;
-  localparam addr_t VA    = 64'h0000_2000_0000_0000;
+  localparam int    PASID  = 1;
+  localparam addr_t VA     = 64'h0000_2000_0000_0000;
+  localparam addr_t STRIDE = 64'h0000_0001_0000_0000;
 
   // Gen5 x16 after 128b/130b coding, in thousandths of a byte per 533 MHz cycle
   localparam int LINK_MILLI = 118227;
 
   // 1.5 us at 533 MHz
   localparam int ROUND_TRIP = 800;
+  localparam int SPREAD     = 100;
 
   // per-TLP overhead of the link model, bytes
   localparam int TLP_OVERHEAD = 20;
 
-  bit    full;
-  int    scale;
-  int    nfuncs;
-  addr_t window;
+  localparam int    OPEN_LIMIT  = 400;
+  localparam real   TARGET      = 0.90;
+  localparam real   KEEP_TARGET = 0.95;
+  localparam longint RETIRE_SLACK = 1000;
 
-  // reads of 512 bytes kept in flight until count are done, returns bytes per cycle
-  task automatic read_stream(int count, int funcs_used, addr_t stride, int pages,
-                             output real rate, input int skip_func = -1);
-    longint start;
-    longint bytes0;
-    int     issued;
-    start  = cycle;
-    bytes0 = tb_top.dma.read_bytes;
+  string case_name;
+  bit    full;
+  int    nfuncs;
+
+  typedef ebl_axi_req req_q[$];
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic addr_t base_of(int func);
+    return VA + addr_t'(func) * STRIDE;
+  endfunction
+
+  function automatic real link_payload();
+    return LINK_MILLI / 1000.0 * 64.0 / (64.0 + TLP_OVERHEAD);
+  endfunction
+
+  // as a driver divides the DMA resources among its active functions
+  task automatic set_quotas(int func, int active);
+    int blocks;
+    blocks = tb_top.RDBUF_BYTES / BLK_BYTES;
+    tb_top.drv.reg_write(0, int'(REG_TAG_QUOTA) + 4 * func, tb_top.NUM_TAGS / active);
+    tb_top.drv.reg_write(0, int'(REG_BLK_QUOTA) + 4 * func, blocks / active);
+    tb_top.drv.reg_write(0, int'(REG_DESC_QUOTA) + 4 * func, DESC_NUM / active);
+  endtask
+
+  // the link model on, 64-byte completions in random order around the round trip
+  function automatic void link_on();
+    link_rate_milli = LINK_MILLI;
+    latency_min     = ROUND_TRIP - SPREAD;
+    latency_max     = ROUND_TRIP + SPREAD;
+    split_pct       = 100;
+    shuffle_pct     = 100;
+    rready_pct      = 100;
+  endfunction
+
+  // Bytes per cycle from the first response to the last, so that a stall
+  // anywhere after the first data counts and the cold walks before it do not
+  function automatic real stream_rate(req_q reqs);
+    longint first;
+    longint last;
+    longint bytes;
+    int     bytes_first;
+    if (reqs.size() < 2) return 0.0;
+    first = reqs[0].done_cycle;
+    last  = 0;
+    bytes = 0;
+    bytes_first = reqs[0].bytes();
+    foreach (reqs[i]) begin
+      if (reqs[i].done_cycle < first) begin
+        first       = reqs[i].done_cycle;
+        bytes_first = reqs[i].bytes();
+      end
+      if (reqs[i].done_cycle > last) last = reqs[i].done_cycle;
+      bytes += reqs[i].bytes();
+    end
+    if (last <= first) return 0.0;
+    return real'(bytes - bytes_first) / real'(last - first);
+  endfunction
+
+  // the k-th read of a function's stream
+  function automatic addr_t stream_addr(string workload, int func, int k);
+    case (workload)
+      "sequential": return base_of(func) + 512 * addr_t'(k);
+      // a new page every read, eight passes over 512 pages
+      default:      return base_of(func) + addr_t'(k % 512) * 4096 + 512 * ((k / 512) % 8);
+    endcase
+  endfunction
+
+  // 512-byte reads round robin over the functions, up to OPEN_LIMIT in flight
+  task automatic run_reads(string workload, int count, int funcs_used, ref req_q reqs);
+    int issued;
+    reqs.delete();
     issued = 0;
     while (issued < count) begin
-      if (tb_top.dma.outstanding() < 400) begin
+      if (tb_top.dma.outstanding() < OPEN_LIMIT) begin
         int func;
+        int k;
         func = issued % funcs_used;
-        void'(tb_top.dma.read(func * 64 + issued % 64, VA + addr_t'((issued / funcs_used) % pages) * stride +
-                              512 * ((issued / funcs_used / pages) % 8), 3, func, PASID));
+        k    = issued / funcs_used;
+        reqs.push_back(tb_top.dma.read(func * 64 + k % 64, stream_addr(workload, func, k), 3, func,
+                                       PASID));
         issued++;
       end else begin
         @(posedge tb_top.clk);
       end
     end
     tb_top.dma.wait_idle();
-    rate = real'(tb_top.dma.read_bytes - bytes0) / real'(cycle - start);
   endtask
 
-  task automatic bandwidth();
-    real rate;
-    real link_payload;
-    link_rate_milli = LINK_MILLI;
-    latency_min     = ROUND_TRIP - 100;
-    latency_max     = ROUND_TRIP + 100;
-    split_pct       = 100;
-    rready_pct      = 100;
-    read_stream(4000 * scale, nfuncs, 4096, 512, rate);
-    link_payload = LINK_MILLI / 1000.0 * 64.0 / (64.0 + TLP_OVERHEAD);
-    $display("EBL_MEASURE read_bandwidth %.1f percent 90", 100.0 * rate / link_payload);
-    note($sformatf("read bandwidth %.1f B/cycle, link model payload %.1f B/cycle", rate,
-                   link_payload));
-    if (rate < 0.9 * link_payload)
-      fail($sformatf("read bandwidth %.1f%% of the link model, target 90%%",
-                     100.0 * rate / link_payload));
+  function automatic bit all_okay(req_q reqs);
+    foreach (reqs[i])
+      foreach (reqs[i].resp[j])
+        if (reqs[i].resp[j] != AXI_OKAY) return 0;
+    return 1;
+  endfunction
+
+  task automatic map_streams(addr_t bytes);
+    for (int f = 0; f < nfuncs; f++) tb_top.drv.setup_identity(f, PASID, base_of(f), bytes);
   endtask
 
-  // a sequential 4 KB stream that misses the TLB on every page, against one that hits
-  task automatic tlb_stream();
-    real hit_rate;
-    real miss_rate;
-    longint start;
-    longint bytes0;
-    latency_min = ROUND_TRIP;
-    latency_max = ROUND_TRIP;
-    for (int p = 0; p < 16; p++) void'(tb_top.dma.read(p, VA + addr_t'(p) * 4096, 31, 0, PASID));
+  // ==========================================================================
+  // Read bandwidth
+  // ==========================================================================
+
+  task automatic read_figure(string name, string workload, int count);
+    req_q reqs;
+    real  rate;
+    real  percent;
+    link_on();
+    for (int f = 0; f < nfuncs; f++) set_quotas(f, nfuncs);
+    tb_top.drv.sync(0);
+    run_reads(workload, count, nfuncs, reqs);
+    rate    = stream_rate(reqs);
+    percent = 100.0 * rate / link_payload();
+    $display("EBL_FIGURE %s %.1f%% of link payload (target 90%%, %0d functions, %0d reads)", name,
+             percent, nfuncs, count);
+    note($sformatf("%s %.1f B/cycle, link model payload %.1f B/cycle", name, rate,
+                   link_payload()));
+    if (!all_okay(reqs)) fail($sformatf("%s: a read was not answered OKAY", name));
+    if (rate < TARGET * link_payload())
+      fail($sformatf("%s at %.1f%% of the link model's payload, target 90%%", name, percent));
+  endtask
+
+  // four sequential streams, every page cold at its first touch
+  task automatic perf_read_bw();
+    int count;
+    count = full ? 40000 : 4000;
+    map_streams(addr_t'(count / nfuncs) * 512 + 4096);
+    read_figure("read_bw", "sequential", count);
+  endtask
+
+  // every read of the four streams touches a new page
+  task automatic perf_page_per_read();
+    int count;
+    count = full ? 40000 : 4000;
+    map_streams(64'h20_0000);
+    read_figure("page_per_read", "page512", count);
+  endtask
+
+  // ==========================================================================
+  // TLB-miss stream
+  // ==========================================================================
+
+  // 4 KB reads, one per page, from first_page on or over 16 warm pages
+  task automatic page_stream(int count, addr_t first, bit warm, output req_q reqs);
+    reqs.delete();
+    for (int i = 0; i < count; i++) begin
+      addr_t page;
+      page = warm ? addr_t'(i % 16) : addr_t'(i);
+      while (tb_top.dma.outstanding() >= OPEN_LIMIT) @(posedge tb_top.clk);
+      reqs.push_back(tb_top.dma.read(i % 256, first + page * 4096, 31, 0, PASID));
+    end
     tb_top.dma.wait_idle();
-    start  = cycle;
-    bytes0 = tb_top.dma.read_bytes;
-    for (int i = 0; i < 200 * scale; i++)
-      void'(tb_top.dma.read(i % 256, VA + addr_t'(i % 16) * 4096, 31, 0, PASID));
-    tb_top.dma.wait_idle();
-    hit_rate = real'(tb_top.dma.read_bytes - bytes0) / real'(cycle - start);
-    start  = cycle;
-    bytes0 = tb_top.dma.read_bytes;
-    for (int i = 0; i < 200 * scale; i++)
-      void'(tb_top.dma.read(i % 256, VA + 64'h100_0000 + addr_t'(i) * 4096, 31, 0, PASID));
-    tb_top.dma.wait_idle();
-    miss_rate = real'(tb_top.dma.read_bytes - bytes0) / real'(cycle - start);
-    $display("EBL_MEASURE tlb_miss_stream %.1f percent 90", 100.0 * miss_rate / hit_rate);
+  endtask
+
+  task automatic perf_miss_stream();
+    req_q  reqs;
+    real   hit_rate;
+    real   miss_rate;
+    int    count;
+    addr_t cold;
+    count = full ? 3000 : 600;
+    cold  = base_of(0) + 64'h100_0000;
+    tb_top.drv.setup_identity(0, PASID, base_of(0), 64'h1_0000);
+    tb_top.drv.map_identity(0, PASID, cold, addr_t'(count) * 4096);
+    link_on();
+
+    // one active function gets every tag, block and descriptor
+    set_quotas(0, 1);
+    tb_top.drv.sync(0);
+    page_stream(16, base_of(0), 1, reqs);
+
+    page_stream(count, base_of(0), 1, reqs);
+    hit_rate = stream_rate(reqs);
+    if (!all_okay(reqs)) fail("TLB-hit stream: a read was not answered OKAY");
+    page_stream(count, cold, 0, reqs);
+    miss_rate = stream_rate(reqs);
+    if (!all_okay(reqs)) fail("TLB-miss stream: a read was not answered OKAY");
+
+    $display("EBL_FIGURE miss_stream_baseline %.1f%% of link payload (target 90%%)",
+             100.0 * hit_rate / link_payload());
+    $display("EBL_FIGURE miss_stream %.1f%% of the TLB-hit baseline (target 90%%)",
+             hit_rate > 0.0 ? 100.0 * miss_rate / hit_rate : 0.0);
     note($sformatf("TLB-miss stream %.1f B/cycle, hit stream %.1f B/cycle", miss_rate, hit_rate));
-    if (miss_rate < 0.9 * hit_rate)
+    if (hit_rate < TARGET * link_payload())
+      fail($sformatf("TLB-hit baseline at %.1f%% of the link model's payload, target 90%%",
+                     100.0 * hit_rate / link_payload()));
+    if (miss_rate < TARGET * hit_rate)
       fail($sformatf("TLB-miss stream at %.1f%% of the hit stream, target 90%%",
-                     100.0 * miss_rate / hit_rate));
+                     hit_rate > 0.0 ? 100.0 * miss_rate / hit_rate : 0.0));
   endtask
 
-  // one TLP in 500 of the whole stream gets an error, all of them function 1's,
-  // and the others must keep 95%
-  task automatic injection();
+  // ==========================================================================
+  // Error injection
+  // ==========================================================================
+
+  typedef struct {
+    string      kind;
+    longint     at;
+    ebl_axi_req req;
+    int         events_open;
+    longint     logged_at;
+  } injection_t;
+
+  typedef struct {
+    int     func;
+    int     code;
+    longint at;
+    int     owner;
+  } pending_event_t;
+
+  injection_t     injections[$];
+  pending_event_t pending[$];
+  bit             tracking;
+  bit             marked[int];
+  int             kind_turn;
+
+  int             last_injected[INJ_KINDS];
+  ebl_inject_e    kind_order[$] = '{
+    INJ_DROP, INJ_POISON, INJ_UR, INJ_CA, INJ_UR_PARTIAL, INJ_BAD_BC, INJ_BAD_LA, INJ_BAD_LEN,
+    INJ_DUP, INJ_BAD_TAG, INJ_BAD_RID
+  };
+
+  function automatic int wanted_count(int func, int code, longint at);
+    int count;
+    count = 0;
+    foreach (wanted_events[i])
+      if (wanted_events[i].func == func && wanted_events[i].code == code &&
+          wanted_events[i].cycle == at)
+        count++;
+    return count;
+  endfunction
+
+  function automatic int pending_count(int func, int code, longint at);
+    int count;
+    count = 0;
+    foreach (pending[i])
+      if (pending[i].func == func && pending[i].code == code && pending[i].at == at) count++;
+    return count;
+  endfunction
+
+  // An injection is seen by its count in the root-complex model. Its request
+  // is the one newly marked to fail, and its events are the wanted events
+  // stamped with this or the previous cycle that no injection owns yet.
+  function automatic void note_injections();
+    injection_t item;
+    string      kinds;
+    int         fresh;
+    kinds = "";
+    fresh = 0;
+    for (int kind = 1; kind < INJ_KINDS; kind++) begin
+      ebl_inject_e name;
+      if (injected[kind] == last_injected[kind]) continue;
+      name = ebl_inject_e'(kind);
+      kinds = kinds == "" ? name.name() : {kinds, "+", name.name()};
+      fresh += injected[kind] - last_injected[kind];
+      last_injected[kind] = injected[kind];
+    end
+    if (fresh == 0) return;
+
+    // the next injection takes the next kind, so a short run meets them all
+    kind_turn = (kind_turn + 1) % kind_order.size();
+    inject_kinds = '{kind_order[kind_turn]};
+
+    item.kind        = kinds;
+    item.at          = cycle;
+    item.req         = null;
+    item.events_open = 0;
+    item.logged_at   = -1;
+    foreach (live[i]) begin
+      ebl_axi_req req;
+      req = live[i];
+      if (req.write || marked.exists(req.serial)) continue;
+      foreach (req.must_error[j]) begin
+        if (req.must_error[j]) begin
+          marked[req.serial] = 1;
+          item.req = req;
+          break;
+        end
+      end
+    end
+    foreach (wanted_events[i]) begin
+      pending_event_t entry;
+      if (wanted_events[i].cycle < cycle - 1) continue;
+      if (pending_count(wanted_events[i].func, wanted_events[i].code, wanted_events[i].cycle) >=
+          wanted_count(wanted_events[i].func, wanted_events[i].code, wanted_events[i].cycle))
+        continue;
+      entry.func  = wanted_events[i].func;
+      entry.code  = wanted_events[i].code;
+      entry.at    = wanted_events[i].cycle;
+      entry.owner = injections.size();
+      pending.push_back(entry);
+      item.events_open++;
+    end
+    injections.push_back(item);
+  endfunction
+
+  // a pending event whose wanted entry is gone has been logged
+  function automatic void note_logged();
+    for (int i = pending.size() - 1; i >= 0; i--) begin
+      pending_event_t entry;
+      entry = pending[i];
+      if (wanted_count(entry.func, entry.code, entry.at) >= pending_count(entry.func, entry.code,
+                                                                          entry.at))
+        continue;
+      pending.delete(i);
+      injections[entry.owner].events_open--;
+      if (injections[entry.owner].events_open == 0) injections[entry.owner].logged_at = cycle;
+    end
+  endfunction
+
+  always @(negedge tb_top.clk) begin
+    if (tracking) begin
+      note_injections();
+      if (pending.size() != 0) note_logged();
+    end
+  end
+
+  // one TLP in 500 of the whole stream gets an error, all of them function 1's
+  task automatic perf_err_inject();
     real    clean[MAX_FUNCS];
     real    dirty[MAX_FUNCS];
     longint start;
     longint bytes0[MAX_FUNCS];
+    longint bound;
+    longint worst;
     int     reads;
+    req_q   reqs;
     if (nfuncs < 2) begin
       fail("error injection needs two functions");
       return;
     end
     reads = full ? 100000 : 6000;
-    latency_min = 200;
-    latency_max = 1600;
+    // Every read of a pass has its own address, so that the model can tell
+    // which request an injected error belongs to.
+    map_streams(addr_t'(reads / nfuncs) * 512 + 4096);
+    for (int f = 0; f < nfuncs; f++) set_quotas(f, nfuncs);
+    tb_top.drv.sync(0);
+    latency_min     = 200;
+    latency_max     = 1600;
     link_rate_milli = 0;
     for (int pass = 0; pass < 2; pass++) begin
-      real rate;
       for (int f = 0; f < nfuncs; f++) bytes0[f] = tb_top.dma.read_bytes_func[f];
       start = cycle;
       if (pass == 1) begin
+        for (int kind = 0; kind < INJ_KINDS; kind++) last_injected[kind] = injected[kind];
         inject_func  = 1;
         inject_rate  = 500 / nfuncs;
-        inject_kinds = '{INJ_DROP, INJ_POISON, INJ_UR, INJ_CA, INJ_UR_PARTIAL, INJ_BAD_BC,
-                         INJ_BAD_LA, INJ_BAD_LEN, INJ_DUP, INJ_BAD_TAG, INJ_BAD_RID};
+        kind_turn    = 0;
+        inject_kinds = '{kind_order[0]};
+        tracking = 1;
       end
-      read_stream(reads, nfuncs, 4096, 64, rate);
+      run_reads("sequential", reads, nfuncs, reqs);
+      note($sformatf("pass %0d: %0d reads in %0d cycles", pass, reads, cycle - start));
       for (int f = 0; f < nfuncs; f++) begin
         real span;
         span = real'(tb_top.dma.last_done_func[f] - start);
@@ -132,40 +392,70 @@ module ebl_test;
     end
     inject_rate = 0;
     inject_func = -1;
-    begin
-      int total;
-      total = 0;
-      for (int kind = 1; kind < INJ_KINDS; kind++) begin
-        ebl_inject_e name;
-        total += injected[kind];
-        name = ebl_inject_e'(kind);
-        if (injected[kind] != 0) note($sformatf("injected %s: %0d", name.name(), injected[kind]));
-      end
-      $display("EBL_MEASURE injected_errors %0d count 1", total);
-      if (total == 0) fail("no error was injected");
+    tb_top.idle(int'(timeout_cycles + RETIRE_SLACK));
+    tracking = 0;
+
+    // every injected error, from injection to retirement and to its log entry
+    bound = timeout_cycles + RETIRE_SLACK;
+    worst = 0;
+    foreach (injections[i]) begin
+      longint retired;
+      longint logged;
+      retired = -1;
+      logged  = injections[i].logged_at < 0 ? -1 : injections[i].logged_at - injections[i].at;
+      if (injections[i].req != null && injections[i].req.done)
+        retired = injections[i].req.done_cycle - injections[i].at;
+      if (injections[i].req == null)
+        $display("EBL_INJECTION %0d %s at %0d: no request fails, logged after %0d cycles", i,
+                 injections[i].kind, injections[i].at, logged);
+      else
+        $display("EBL_INJECTION %0d %s at %0d: request #%0d retired after %0d cycles, logged after %0d",
+                 i, injections[i].kind, injections[i].at, injections[i].req.serial, retired,
+                 logged);
+      if (injections[i].req != null && !injections[i].req.done)
+        fail($sformatf("injection %0d: request %s never retired", i, injections[i].req.sprint()));
+      if (injections[i].events_open != 0)
+        fail($sformatf("injection %0d (%s): %0d error events never logged", i, injections[i].kind,
+                       injections[i].events_open));
+      if (retired > worst) worst = retired;
+      if (logged > worst) worst = logged;
+      if (retired > bound || logged > bound)
+        fail($sformatf("injection %0d (%s) retired after %0d and logged after %0d cycles, bound %0d",
+                       i, injections[i].kind, retired, logged, bound));
     end
+    $display("EBL_FIGURE err_inject %0d errors, slowest retired or logged %0d cycles after injection (bound %0d)",
+             injections.size(), worst, bound);
+    if (injections.size() == 0) fail("no error was injected");
+
     for (int f = 0; f < nfuncs; f++) begin
       if (f == 1) continue;
-      $display("EBL_MEASURE function%0d_kept %.1f percent 95", f, 100.0 * dirty[f] / clean[f]);
-      if (dirty[f] < 0.95 * clean[f])
+      $display("EBL_FIGURE err_inject_kept function %0d %.1f%% of fault-free throughput (target 95%%)",
+               f, 100.0 * dirty[f] / clean[f]);
+      if (dirty[f] < KEEP_TARGET * clean[f])
         fail($sformatf("function %0d lost %.1f%% of its throughput to another's errors", f,
                        100.0 - 100.0 * dirty[f] / clean[f]));
     end
   endtask
 
+  // ==========================================================================
+  // Run one case
+  // ==========================================================================
+
   initial begin
-    full   = $test$plusargs("full");
-    scale  = full ? 10 : 1;
-    tb_top.test_name = full ? "perf_full" : "perf";
+    if (!$value$plusargs("case=%s", case_name)) case_name = "perf_read_bw";
+    full = $test$plusargs("full");
+    tb_top.test_name = full ? {case_name, "_full"} : case_name;
     tb_top.start(ROUND_TRIP, ROUND_TRIP, 32'h0000_8000);
     nfuncs = tb_top.NF < 4 ? tb_top.NF : 4;
-    window = 64'h200_0000;
     tb_top.ctl.set_all_sizes(256, 512);
-    for (int f = 0; f < nfuncs; f++) tb_top.drv.setup_identity(f, PASID, VA, window, 4);
     tb_top.ctl.set_credits(FC_NONPOSTED, 128, 0, 1);
-    bandwidth();
-    tlb_stream();
-    injection();
+    case (case_name)
+      "perf_read_bw":       perf_read_bw();
+      "perf_page_per_read": perf_page_per_read();
+      "perf_miss_stream":   perf_miss_stream();
+      "perf_err_inject":    perf_err_inject();
+      default: fail($sformatf("no case %s", case_name));
+    endcase
     tb_top.finish_test();
   end
 
