@@ -21,6 +21,7 @@ TB_F           ?= dv/tb/ebl_tb.f
 TB_TOP         ?= tb_top
 TB_TEST        ?= dv/tests/ebl_smoke.sv
 TEST_LIST      ?= dv/tests/tests.txt
+FULL_LIST      ?= dv/tests/tests_full.txt
 MODEL_LIMIT_S  := 300
 CI_STEPS       := lint test elab mutants
 
@@ -77,11 +78,11 @@ endef
 need = for file in $(1); do test -f $$file || { echo "missing $$file"; exit 1; }; done
 
 .PHONY: help lint elab test test-verilator model mutants mutant-equiv vectors ci synth pnr \
-        tool-versions clean FORCE
+        tool-versions clean perf-full FORCE
 
 help:
 	@echo "targets: lint elab test test-verilator model mutants vectors ci synth pnr"
-	@echo "         tool-versions clean"
+	@echo "         perf-full tool-versions clean"
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -117,6 +118,12 @@ elab:
 # ----------------------------------------------------------------------------
 test:
 	@$(PYTHON) dv/scripts/run_tests.py --list $(TEST_LIST) --jobs $(JOBS) $(TESTS)
+
+# Full sizes of the measured targets, outside CI, with their figures at the end
+perf-full:
+	@status=0; $(PYTHON) dv/scripts/run_tests.py --list $(FULL_LIST) --out build/perf-full \
+	  --jobs $(JOBS) $(TESTS) || status=$$?; \
+	grep -h "^EBL_FIGURE" build/perf-full/*.log; exit $$status
 
 # Warnings are printed but not fatal here: this build only shows that the
 # testbench compiles for coverage, and the RTL is linted by the lint target.
