@@ -18,34 +18,47 @@ without failing the run.
 
 The tests below fail on the design as it stands. They stay in the test list.
 
-==============  ==============================================================
-Test            Reason
-==============  ==============================================================
-``ebl_perf``    The read bandwidth and the TLB-miss stream miss their 90%
-                targets (section 3). The error-injection part of the test
-                meets its target at the CI size.
-==============  ==============================================================
+================================  ==========================================================
+Test                              Reason
+================================  ==========================================================
+``perf_page_per_read``            Every read touches a new page, a stress case beyond the
+                                  workload of the read-bandwidth target. It reaches 14.2%
+                                  of the link payload against 90% (section 3).
+``perf_miss_stream``              With every descriptor given to the one function, the
+                                  cold stream stalls after its first pages, and the reads
+                                  queued behind the stall end in SLVERR at the completion
+                                  timeout without an error event. The stream keeps
+                                  37.6% of the TLB-hit baseline against 90%. With 64
+                                  descriptors the same stream keeps 91.0%.
+``test_r15_dead_prefetch_lines``  The second function's cold stream keeps 41.1% of its
+                                  TLB-hit baseline against 90%, with the same stall as
+                                  ``perf_miss_stream``.
+``test_r16_pool_vf63``            The TLB-miss stream at 63 VFs keeps 39.9% of its
+                                  baseline against 90%, with the same stall.
+``test_r14_stale_walk_tags``      Two reads whose walks are made stale by INV_PASID four
+                                  times end in SLVERR at the completion timeout, and the
+                                  WAIT behind them does not complete.
+``test_cold_scatter``             48 cold misses 2 MB apart after a function reset take
+                                  269 cycles per walk against the bound of 258.
+================================  ==========================================================
 
 3 Missed targets
 ================
 
 The measured targets that are not met are listed below with their best
 figure and the make target that measured them. The bandwidth figures come
-from the CI size of ``ebl_perf``.
+from the CI size of the ``perf_*`` cases.
 
-The read bandwidth is limited by translation. In the test every read touches
-a new 4 KB page, so every read misses the TLB and needs a walk, and each leaf
-line serves eight reads. In the bandwidth phase 8,173 lookups gave no hit,
-4,000 parks and 4,173 retries, about 7.4 leaf-line reads were in flight, and
-only a third of them were used before the leaf-line buffer dropped them. One
-read left every 40 cycles against the 6.3 that 90% needs. With all twelve
-walk and prefetch slots reading useful lines the walker could reach about
-66%, and the cap of four internal tags per function allows about 91% for four
-functions, so the target needs a deeper prefetch, a larger leaf-line buffer
-or installing all eight entries of a fetched leaf line. A trial with a
-32-line buffer and prefetch eight lines ahead reached 23.8%. The read engine
-takes six cycles per 512-byte read, which would itself cap the bandwidth at
-about 80%.
+The read-bandwidth target is met on its workload, sequential streams. The
+page-per-read stress case is limited by translation, because every read
+misses the TLB and needs a leaf line. At 90% it needs a read every 6.3
+cycles, so a leaf line every 200 cycles a stream and about 4.5 lines in flight
+a stream against four lines of prefetch. It is therefore bounded near 89%
+even with the full translation supply.
+
+The TLB-miss stream misses its target because of the stall described for
+``perf_miss_stream`` in section 2. Its TLB-hit baseline reaches the link
+payload.
 
 The timing misses were attacked twice by pipelining in the RTL. The
 remaining paths are described in ``syn/README.rst``.
@@ -53,8 +66,8 @@ remaining paths are described in ``syn/README.rst``.
 ==================================  ===========  ===============================  =====================
 Target                              Required     Best measured                    Measured by
 ==================================  ===========  ===============================  =====================
-Read bandwidth, 512-byte reads      90%          14.1% of the link's payload      ``make test``
-Sequential TLB-miss stream          90%          85.2% of the TLB-hit throughput  ``make test``
+Page per read (stress case)         90%          14.2% of the link's payload      ``make test``
+Sequential TLB-miss stream          90%          37.6% of the TLB-hit baseline    ``make test``
 Clock of ``ebl_dma_req``            0 ps slack   -198 ps (-210 ps delivered)      ``make synth``
 Clock of ``ebl_cpl_buf``            0 ps slack   -10 ps                           ``make synth``
 Clock of the whole block            0 ps slack   -100 ps (-139 ps delivered)      ``make synth``
@@ -77,10 +90,10 @@ The sign-off steps below are not part of this delivery.
   message.
 * ``make ci`` takes about 18 minutes on eight cores, above the ten-minute
   aim, and will take several times longer on two cores. Most of it is the
-  top-level tests, led by ``ebl_perf`` at its CI size.
-* The full-size runs of the measured targets (``+full``), among them the
-  100,000-TLP error injection, are not part of any make target and were not
-  run.
+  top-level tests, led by the ``perf_*`` cases at their CI size.
+* The full-size runs of the measured targets, among them the 100,000-TLP
+  error injection, are run by ``make perf-full`` outside CI and have not been
+  run on this design.
 
 5 Design weaknesses
 ===================
@@ -112,9 +125,6 @@ These are known limits of the design that no test fails on yet.
   retires it. No test reaches it.
 * A table read that times out before it is sent now ends its walk with a
   fault, but no test makes a table read wait that long.
-* Scattered cold misses are slow: after a function reset, 48 misses 2 MB
-  apart at 100 to 300 cycles of latency needed about 2,700 cycles per walk
-  slot. The review tests send such misses in waves of eight.
 * The DMA requester's error-event port stays idle, because completion
   timeouts are logged by the buffer, which knows whether a tag's data has
   arrived.

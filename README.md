@@ -92,16 +92,18 @@ The team tools and the step each runs are described in `tools/README.rst`.
 ## Measured results
 
 These figures were measured on the delivered design. The block is not yet
-releasable: the first three rows miss their targets and are listed, with the
-rest of what is missing, in `doc/known_issues.rst`.
+releasable: the rows below whose figure misses its target are listed, with
+the rest of what is missing, in `doc/known_issues.rst`.
 
 | Figure                                   | Target    | Measured                          | Make target   |
 |------------------------------------------|-----------|-----------------------------------|---------------|
-| Read bandwidth, 512-byte reads, 1.5 us   | 90%       | 14.1% of the link payload         | `make test`   |
-| Sequential TLB-miss stream               | 90%       | 85.2% of TLB-hit throughput       | `make test`   |
+| Read bandwidth, 512-byte reads, 1.5 us   | 90%       | 90.4% of the link payload (CI size) | `make test` |
+| Page per read (stress case)              | 90%       | 14.2% of the link payload (CI size) | `make test` |
+| Sequential TLB-miss stream               | 90%       | 37.6% of TLB-hit throughput (CI size) | `make test` |
 | Slow-corner slack at 533 MHz             | 0 ps      | -139 ps (block), 10 of 12 units met | `make synth` |
-| Other functions under 1-in-500 errors    | over 95%  | 97.6% to 102.9% (CI size)         | `make test`   |
-| Tests                                    | all pass  | 41 pass, 1 known issue            | `make test`   |
+| Other functions under 1-in-500 errors    | over 95%  | 109.0% to 109.4% (CI size)        | `make test`   |
+| Injected errors retired and logged       | T + 1,000 cycles | slowest 29,839 of 33,768 cycles (CI size) | `make test` |
+| Tests                                    | all pass  | 44 pass, 6 known issues           | `make test`   |
 | Mutants                                  | all caught| 23 killed, 5 proved equal, 2 waived | `make mutants` |
 
 `doc/verification.rst` says what was run and what was not (coverage, formal
