@@ -22,9 +22,9 @@ module ebl_test;
   // per-TLP overhead of the link model, bytes
   localparam int TLP_OVERHEAD = 20;
 
-  localparam int    OPEN_LIMIT  = 400;
-  localparam real   TARGET      = 0.90;
-  localparam real   KEEP_TARGET = 0.95;
+  localparam int     OPEN_LIMIT   = 400;
+  localparam real    TARGET       = 0.90;
+  localparam real    KEEP_TARGET  = 0.95;
   localparam longint RETIRE_SLACK = 1000;
 
   string case_name;
