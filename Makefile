@@ -21,6 +21,7 @@ TB_F           ?= dv/tb/ebl_tb.f
 TB_TOP         ?= tb_top
 TB_TEST        ?= dv/tests/ebl_smoke.sv
 TEST_LIST      ?= dv/tests/tests.txt
+FULL_LIST      ?= dv/tests/tests_full.txt
 MODEL_LIMIT_S  := 300
 CI_STEPS       := lint test elab mutants
 
@@ -77,11 +78,11 @@ endef
 need = for file in $(1); do test -f $$file || { echo "missing $$file"; exit 1; }; done
 
 .PHONY: help lint elab test test-verilator model mutants mutant-equiv vectors ci synth pnr \
-        random-long tool-versions clean FORCE
+        random-long tool-versions clean perf-full FORCE
 
 help:
 	@echo "targets: lint elab test test-verilator model mutants vectors ci synth pnr random-long"
-	@echo "         tool-versions clean"
+	@echo "         perf-full tool-versions clean"
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -130,6 +131,12 @@ random-long:
 	done > build/random-long/tests.txt
 	@$(PYTHON) dv/scripts/run_tests.py --list build/random-long/tests.txt --out build/random-long \
 	  --jobs $(JOBS)
+
+# Full sizes of the measured targets, outside CI, with their figures at the end
+perf-full:
+	@status=0; $(PYTHON) dv/scripts/run_tests.py --list $(FULL_LIST) --out build/perf-full \
+	  --jobs $(JOBS) $(TESTS) || status=$$?; \
+	grep -h "^EBL_FIGURE" build/perf-full/*.log; exit $$status
 
 # Warnings are printed but not fatal here: this build only shows that the
 # testbench compiles for coverage, and the RTL is linted by the lint target.
