@@ -117,8 +117,10 @@ module ebl_msix
   logic [FUNC_W-1:0] inval_func;
   logic [ VEC_W-1:0] inval_vec;
 
+  // Gated with rst_n as well, because ready_q holds its old value in the
+  // first cycle of reset.
   assign irq_port.ready  = rst_n && ready_q;
-  assign irq_inval.ready = ready_q;
+  assign irq_inval.ready = rst_n && ready_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -143,11 +145,13 @@ module ebl_msix
   // Pending bits and ordering gate
   // ==========================================================================
 
-  // Every pending vector is in one or more of three sets. A vector in
+  // Every pending vector is in exactly one of three sets. A vector in
   // waiting or next waits for the function's writes retired to reach the
   // set's record, and moves to eligible when it does. New requests join
   // waiting when it is empty and next otherwise, so a stream of requests
-  // never holds back an older one.
+  // never holds back an older one. A request of a vector that is already
+  // pending takes it out of its set and joins like a new one, so the single
+  // message follows the writes of the later request too.
   logic [NF-1:0][VECTORS-1:0] eligible;
   logic [NF-1:0][VECTORS-1:0] waiting;
   logic [NF-1:0][VECTORS-1:0] next;
@@ -181,8 +185,8 @@ module ebl_msix
     for (int f = 0; f < NF; f++) begin
       sendable[f] = eligible[f] & ~mask[f];
       first_sendable[f] = sendable[f] & (~sendable[f] + 1'b1);
-      send_ok[f]        = init_done && func.msix_en[f] && !func.msix_mask[f] && func.bme[f]
-                          && !func.quiesce[f];
+      send_ok[f]        = rst_n && init_done && func.msix_en[f] && !func.msix_mask[f]
+                          && func.bme[f] && !func.quiesce[f];
       granted[f] = (tx.gnt && (tx.gnt_func == FUNC_W'(f))) ? first_sendable[f] : '0;
       tx.rdy[f] = send_ok[f] && (|sendable[f]);
     end
@@ -217,6 +221,17 @@ module ebl_msix
         end
 
         if (|request[f]) begin
+          new_eligible = new_eligible & ~request[f];
+          new_waiting  = new_waiting & ~request[f];
+          new_next     = new_next & ~request[f];
+
+          // a waiting set emptied by the merge hands over to next
+          if ((new_waiting == '0) && (new_next != '0)) begin
+            new_waiting     = new_next;
+            new_waiting_rec = new_next_rec;
+            new_next        = '0;
+          end
+
           if (new_waiting == '0) begin
             new_waiting     = request[f];
             new_waiting_rec = wr_order.accepted[f];
@@ -398,7 +413,7 @@ module ebl_msix
   logic       [   VECTORS-1:0] pending_view;
   logic       [   VECTORS-1:0] mask_view;
 
-  assign regs.req_ready = ready_q && (reg_state == REG_IDLE);
+  assign regs.req_ready = rst_n && ready_q && (reg_state == REG_IDLE);
   assign reg_func_ok = {1'b0, reg_func} < FUNC_LIMIT;
   assign reg_view = reg_func;
   assign reg_quiesced = ({1'b0, reg_view} < FUNC_LIMIT) ? func.quiesce[reg_view[FIDX_W-1:0]] : 1'b0;

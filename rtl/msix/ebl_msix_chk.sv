@@ -5,7 +5,8 @@
 module ebl_msix_chk
   import ebl_pkg::*;
 #(
-    parameter int NF = 33
+    parameter int NF    = 33,
+    parameter int CNT_W = 16
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -16,6 +17,10 @@ module ebl_msix_chk
     input logic [    NF-1:0][VECTORS-1:0] waiting,
     input logic [    NF-1:0][VECTORS-1:0] next,
     input logic [    NF-1:0][VECTORS-1:0] mask,
+    input logic [    NF-1:0][VECTORS-1:0] request,
+    input logic [    NF-1:0][  CNT_W-1:0] waiting_rec,
+    input logic [    NF-1:0][  CNT_W-1:0] next_rec,
+    input logic [    NF-1:0][  CNT_W-1:0] accepted,
     input logic [    NF-1:0]              rdy,
     input logic                           gnt,
     input logic [FUNC_W-1:0]              gnt_func,
@@ -66,8 +71,10 @@ module ebl_msix_chk
   a_rdy_init :
   assert property (@(posedge clk) !init_done |-> (rdy == '0));
 
-  a_port_reset :
-  assert property (@(posedge clk) !rst_n |-> !irq_ready);
+  // from the first cycle of reset, whatever the state before it
+  a_ready_reset :
+  assert property (@(posedge clk)
+    !rst_n |-> !irq_ready && !inval_ready && !reg_req_ready && (rdy == '0));
 
   // ==========================================================================
   // Register bus
@@ -93,6 +100,22 @@ module ebl_msix_chk
   // ==========================================================================
 
   for (genvar f = 0; f < NF; f++) begin : g_func
+    // one message at most per pending vector
+    a_sets_disjoint :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((eligible[f] & waiting[f]) == '0) && ((eligible[f] & next[f]) == '0)
+      && ((waiting[f] & next[f]) == '0));
+
+    // a requested vector, pending or not, waits for the writes accepted
+    // before this request
+    for (genvar v = 0; v < VECTORS; v++) begin : g_vec
+      a_request_joins :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        request[f][v] && !quiesce[f]
+        |=> (waiting[f][v] && (waiting_rec[f] == $past(accepted[f])))
+            || (next[f][v] && (next_rec[f] == $past(accepted[f]))));
+    end
+
     // the next set is only filled while a waiting set exists
     a_next_needs_waiting :
     assert property (@(posedge clk) disable iff (!rst_n) (next[f] != '0) |-> (waiting[f] != '0));
@@ -113,7 +136,8 @@ module ebl_msix_chk
 endmodule
 
 bind ebl_msix ebl_msix_chk #(
-    .NF(NF)
+    .NF   (NF),
+    .CNT_W(CNT_W)
 ) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -124,6 +148,10 @@ bind ebl_msix ebl_msix_chk #(
     .waiting      (waiting),
     .next         (next),
     .mask         (mask),
+    .request      (request),
+    .waiting_rec  (waiting_rec),
+    .next_rec     (next_rec),
+    .accepted     (wr_order.accepted),
     .rdy          (tx.rdy),
     .gnt          (tx.gnt),
     .gnt_func     (tx.gnt_func),
