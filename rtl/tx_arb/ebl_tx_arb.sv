@@ -338,7 +338,7 @@ module ebl_tx_arb
       .deficit     (deficit)
   );
 
-  assign src_gnt = pick_valid ? pick_source : '0;
+  assign src_gnt = (rst_n && pick_valid) ? pick_source : '0;
 
   always_comb begin
     pick_index = '0;
@@ -544,7 +544,7 @@ module ebl_tx_arb
   assign weight_index = regs.req_addr[7:2];
   assign weight_hit   = (regs.req_addr[REG_ADDR_W-1:8] == REG_DRR_WEIGHT[REG_ADDR_W-1:8]) &&
       (int'(weight_index) < NF) && (regs.req_func == '0);
-  assign regs.req_ready = run;
+  assign regs.req_ready = rst_n && run;
   assign reg_take = regs.req_valid && run;
 
   // byte lanes merged, then clamped to the smallest quantum

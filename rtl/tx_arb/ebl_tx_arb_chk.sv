@@ -159,6 +159,11 @@ module ebl_tx_arb_chk
   a_cpl_gate :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl_ready |-> cpl_open);
 
+  // from the first cycle of reset, whatever the state before it
+  a_ready_reset :
+  assert property (@(posedge clk)
+    !rst_n |-> (src_gnt == '0) && (src_req_ready == '0) && (src_data_ready == '0) && !cpl_ready);
+
   logic unused_data_last;
   assign unused_data_last = ^{src_data_last, tx_data};
 

@@ -183,7 +183,7 @@ module ebl_tx_beat
     cpl_segment.data    = SEG_W'(cpl.data);
   end
 
-  assign cpl.ready = !cpl_valid_q && cpl_open;
+  assign cpl.ready = rst_n && !cpl_valid_q && cpl_open;
   assign cpl_taken = cpl.valid && cpl.ready;
 
   always_ff @(posedge clk) begin
