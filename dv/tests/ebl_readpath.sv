@@ -175,9 +175,16 @@ module ebl_test;
   // of one of its neighbours are fetched, then released at a different
   // offset from their arrival in every round.
   task automatic test_r13_neighbour_two_flips();
-    int rounds;
-    int offsets[$] = '{-24, -12, -6, -3, -1, 0, 1, 2, 3, 4, 6, 9, 12, 18, 30, 60};
-    rounds = full ? 32 : 8;
+    int     rounds;
+    int     timed;
+    longint begun;
+    int     offsets[$] = '{-24, -12, -6, -3, -1, 0, 1, 2, 3, 4, 6, 9, 12, 18, 30, 60};
+    rounds = full ? 48 : 16;
+    timed  = 0;
+
+    // A stale walk's tag is quarantined by the specification, so its late
+    // completion may be logged as unexpected.
+    allow_event(ERR_CPL_UNEXPECT);
     latency_min = 200;
     latency_max = 200;
     tb_top.drv.cmd_ring_setup(fa, 64);
@@ -219,7 +226,10 @@ module ebl_test;
       tb_top.drv.cmd_push(fa, tb_top.drv.make_cmd(CMD_INV_RANGE, PASID, va_of(fa, victim), 0), 0);
       tb_top.drv.cmd_wait(fa, status, 0);
 
-      // release the line relative to the arrival of the commands
+      // Release the line relative to the arrival of the commands. A fetch
+      // that waits for an internal tag is not waited for past half a timeout,
+      // so that the held line itself cannot time out.
+      begun = cycle;
       forever begin
         bit seen;
         seen = 0;
@@ -227,9 +237,10 @@ module ebl_test;
           if (tx_log[i].is_mrd() && tx_log[i].addr >= tb_top.drv.cmd_base[fa] &&
               tx_log[i].addr < tb_top.drv.cmd_base[fa] + 64 * CMD_BYTES)
             seen = 1;
-        if (seen) break;
+        if (seen || cycle - begun > timeout_cycles / 2) break;
         @(posedge tb_top.clk);
       end
+      if (cycle - begun <= timeout_cycles / 2) timed++;
       tb_top.rc.hold_tables[fa] = 0;
       tb_top.rc.release_held(latency_min + offset > 0 ? latency_min + offset : 0);
 
@@ -243,6 +254,10 @@ module ebl_test;
       note($sformatf("round %0d: line released %0d cycles from the commands, WAIT took %0d", round,
                      offset, took));
     end
+    $display("EBL_COVER r13_release %0d of %0d rounds released the line at their offset", timed,
+             rounds);
+    note($sformatf("%0d completions of stale walks logged as unexpected",
+                   count_events(fa, ERR_CPL_UNEXPECT)));
   endtask
 
   // ==========================================================================
