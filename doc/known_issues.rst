@@ -35,6 +35,13 @@ Test                              Reason
                                   ``perf_miss_stream``.
 ``test_r16_pool_vf63``            The TLB-miss stream at 63 VFs keeps 39.9% of its
                                   baseline against 90%, with the same stall.
+``test_r13_neighbour_two_flips``  No stale translation is used after WAIT, but from a
+                                  release 3 cycles after the commands on, the walk of the
+                                  held line is made stale although the range does not
+                                  cover its page. Its tag is quarantined, later command
+                                  fetches and walks of the function wait for internal
+                                  tags, and in the last round a demand read ends in
+                                  SLVERR at the completion timeout.
 ``test_r14_stale_walk_tags``      Two reads whose walks are made stale by INV_PASID four
                                   times end in SLVERR at the completion timeout, and the
                                   WAIT behind them does not complete.
@@ -47,7 +54,7 @@ Test                              Reason
 
 The measured targets that are not met are listed below with their best
 figure and the make target that measured them. The bandwidth figures come
-from the CI size of the ``perf_*`` cases.
+from the full size of the ``perf_*`` cases.
 
 The read-bandwidth target is met on its workload, sequential streams. The
 page-per-read stress case is limited by translation, because every read
@@ -66,8 +73,8 @@ remaining paths are described in ``syn/README.rst``.
 ==================================  ===========  ===============================  =====================
 Target                              Required     Best measured                    Measured by
 ==================================  ===========  ===============================  =====================
-Page per read (stress case)         90%          14.2% of the link's payload      ``make test``
-Sequential TLB-miss stream          90%          37.6% of the TLB-hit baseline    ``make test``
+Page per read (stress case)         90%          14.7% of the link's payload      ``make perf-full``
+Sequential TLB-miss stream          90%          61.4% of the TLB-hit baseline    ``make perf-full``
 Clock of ``ebl_dma_req``            0 ps slack   -198 ps (-210 ps delivered)      ``make synth``
 Clock of ``ebl_cpl_buf``            0 ps slack   -10 ps                           ``make synth``
 Clock of the whole block            0 ps slack   -100 ps (-139 ps delivered)      ``make synth``
@@ -92,8 +99,8 @@ The sign-off steps below are not part of this delivery.
   aim, and will take several times longer on two cores. Most of it is the
   top-level tests, led by the ``perf_*`` cases at their CI size.
 * The full-size runs of the measured targets, among them the 100,000-TLP
-  error injection, are run by ``make perf-full`` outside CI and have not been
-  run on this design.
+  error injection, are run by ``make perf-full`` outside CI. Two of its four
+  cases fail with the page-per-read and TLB-miss figures of section 3.
 
 5 Design weaknesses
 ===================

@@ -103,7 +103,10 @@ the rest of what is missing, in `doc/known_issues.rst`.
 | Slow-corner slack at 533 MHz             | 0 ps      | -139 ps (block), 10 of 12 units met | `make synth` |
 | Other functions under 1-in-500 errors    | over 95%  | 109.0% to 109.4% (CI size)        | `make test`   |
 | Injected errors retired and logged       | T + 1,000 cycles | slowest 29,839 of 33,768 cycles (CI size) | `make test` |
-| Tests                                    | all pass  | 44 pass, 6 known issues           | `make test`   |
+| Read bandwidth, full size                | 90%       | 90.5% of the link payload         | `make perf-full` |
+| Sequential TLB-miss stream, full size    | 90%       | 61.4% of TLB-hit throughput       | `make perf-full` |
+| 100,000-read error injection             | T + 1,000 cycles, over 95% | 212 errors, slowest 31,990 of 33,768 cycles, others kept 99.8% to 99.9% | `make perf-full` |
+| Tests                                    | all pass  | 43 pass, 7 known issues           | `make test`   |
 | Mutants                                  | all caught| 23 killed, 5 proved equal, 2 waived | `make mutants` |
 
 `doc/verification.rst` says what was run and what was not (coverage, formal
