@@ -404,8 +404,11 @@ cycle.
 function. A round robin over functions with work and room in the miss buffer
 picks one a cycle, the lookup RAM is read, and the lookup goes to the TLB in
 the next cycle. Lane 0 answers two cycles after the lookup. A lookup answered
-``XLATE_RETRY`` goes back to the tail of its list one cycle later, through a
-register that keeps the TLB answer off the list links. The TLB gives no
+``XLATE_RETRY`` goes back to the front of its list one cycle later, through
+a register that keeps the TLB answer off the list links. Retries go to the
+front because a function's reads leave in queue order: a retry sent to the
+tail of a long list waits behind every younger lookup, whose misses then take
+the function's miss and walk capacity for pages far ahead of its queue head. The TLB gives no
 answer for a function in reset, so a lookup whose answer is missing when it
 is due leaves the lookup state, and its descriptor can be freed. A descriptor
 that is cancelled gets no result from the next cycle on.

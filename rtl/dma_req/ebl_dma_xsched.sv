@@ -161,28 +161,30 @@ module ebl_dma_xsched
         remain  = ucount[f] - 9'(popping);
         ucount[f] <= remain + 9'(first) + 9'(second);
 
-        // head
-        if (remain == '0) begin
+        // head, a retry goes back to the front of its list
+        if (second) begin
+          uhead[f] <= retry_desc_q;
+          if (remain != '0) begin
+            unext[retry_desc_q] <= popping ? unext[uhead[f]] : uhead[f];
+          end else if (first) begin
+            unext[retry_desc_q] <= acc_desc;
+          end
+        end else if (remain == '0) begin
           if (first) begin
             uhead[f] <= acc_desc;
-          end else if (second) begin
-            uhead[f] <= retry_desc_q;
           end
         end else if (popping) begin
           uhead[f] <= unext[uhead[f]];
         end
 
         // tail and links
-        if (first && second) begin
-          unext[acc_desc] <= retry_desc_q;
-          utail[f]        <= retry_desc_q;
-        end else if (first) begin
+        if (first) begin
           utail[f] <= acc_desc;
-        end else if (second) begin
+          if (remain != '0) begin
+            unext[utail[f]] <= acc_desc;
+          end
+        end else if (second && remain == '0) begin
           utail[f] <= retry_desc_q;
-        end
-        if (remain != '0 && (first || second)) begin
-          unext[utail[f]] <= first ? acc_desc : retry_desc_q;
         end
       end
     end
