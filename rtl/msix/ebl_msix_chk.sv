@@ -99,6 +99,12 @@ module ebl_msix_chk
   // Pending sets
   // ==========================================================================
 
+  logic [NF-1:0][CNT_W-1:0] accepted_q;
+
+  always_ff @(posedge clk) begin
+    accepted_q <= accepted;
+  end
+
   for (genvar f = 0; f < NF; f++) begin : g_func
     // one message at most per pending vector
     a_sets_disjoint :
@@ -112,8 +118,8 @@ module ebl_msix_chk
       a_request_joins :
       assert property (@(posedge clk) disable iff (!rst_n)
         request[f][v] && !quiesce[f]
-        |=> (waiting[f][v] && (waiting_rec[f] == $past(accepted[f])))
-            || (next[f][v] && (next_rec[f] == $past(accepted[f]))));
+        |=> (waiting[f][v] && (waiting_rec[f] == accepted_q[f]))
+            || (next[f][v] && (next_rec[f] == accepted_q[f])));
     end
 
     // the next set is only filled while a waiting set exists
