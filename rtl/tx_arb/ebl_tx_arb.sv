@@ -38,6 +38,8 @@ module ebl_tx_arb
   localparam int GRANT_W = $clog2(GNT_DEPTH + 1);
   localparam int INFLIGHT_W = 6;
   localparam int OTHER_BYTES = 64;
+  localparam int READ_BYTES = 512;
+  localparam int LINE_BYTES = 128;
   localparam int FUNC_IDX_W = (NF > 1) ? $clog2(NF) : 1;
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
 
@@ -81,12 +83,18 @@ module ebl_tx_arb
   logic [           TX_SOURCES-1:0]                 source_open;
   logic [                   NF-1:0]                 func_open;
   logic [                   NF-1:0][TX_SOURCES-1:0] rdy_masked;
+  logic [                   NF-1:0]                 backlog;
   logic                                             pick_valid;
   logic [               FUNC_W-1:0]                 pick_func;
   logic [           TX_SOURCES-1:0]                 pick_source;
   logic [                SRC_W-1:0]                 pick_index;
   logic [                      2:0]                 pick_size;
   logic [                   NF-1:0][ DEFICIT_W-1:0] deficit;
+  logic                                             pick_q;
+  logic [               FUNC_W-1:0]                 pick_func_q;
+  logic [                SRC_W-1:0]                 pick_index_q;
+  logic [                      2:0]                 pick_size_q;
+  logic [              BYTES_W-1:0]                 pick_reserved;
 
   // grant order
   logic                                             order_full;
@@ -106,6 +114,7 @@ module ebl_tx_arb
   logic [                  LEN_W:0]                 accept_dws;
   logic [            FC_DATA_W-1:0]                 accept_data;
   logic [              BYTES_W-1:0]                 accept_bytes;
+  logic [              BYTES_W-1:0]                 accept_reserved;
 
   // packer to beat
   logic                                             chunk_valid;
@@ -308,8 +317,10 @@ module ebl_tx_arb
     end
     for (int f = 0; f < NF; f++) begin
       func_open[f] = func.link_up && func.bme[f] && !func.quiesce[f];
+      backlog[f]   = 1'b0;
       for (int s = 0; s < TX_SOURCES; s++) begin
         rdy_masked[f][s] = src_rdy[s][f] && func_open[f] && source_open[s];
+        backlog[f]       = backlog[f] || (src_rdy[s][f] && func_open[f]);
       end
     end
   end
@@ -324,18 +335,23 @@ module ebl_tx_arb
       .DEFICIT_W(DEFICIT_W),
       .BYTES_W  (BYTES_W)
   ) u_drr (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .rdy         (rdy_masked),
-      .weight      (weight_q),
-      .flush       (func.quiesce),
-      .charge_valid(accept),
-      .charge_func (order_func),
-      .charge_bytes(accept_bytes),
-      .pick_valid  (pick_valid),
-      .pick_func   (pick_func),
-      .pick_source (pick_source),
-      .deficit     (deficit)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rdy            (rdy_masked),
+      .backlog        (backlog),
+      .weight         (weight_q),
+      .flush          (func.quiesce),
+      .charge_valid   (pick_q),
+      .charge_func    (pick_func_q),
+      .charge_bytes   (pick_reserved),
+      .refund_valid   (accept),
+      .refund_func    (order_func),
+      .refund_reserved(accept_reserved),
+      .refund_used    (accept_bytes),
+      .pick_valid     (pick_valid),
+      .pick_func      (pick_func),
+      .pick_source    (pick_source),
+      .deficit        (deficit)
   );
 
   assign src_gnt = (rst_n && pick_valid) ? pick_source : '0;
@@ -350,6 +366,35 @@ module ebl_tx_arb
   end
 
   assign pick_size = ({1'b0, pick_func} < FUNC_LIMIT) ? func.mps[pick_func[FUNC_IDX_W-1:0]] : '0;
+
+  // reservation of the pick, charged in the next cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_q <= 1'b0;
+    end else begin
+      pick_q <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick_func_q  <= pick_func;
+    pick_index_q <= pick_index;
+    pick_size_q  <= pick_size;
+  end
+
+  // A write reserves its MPS and a read the largest read the requester
+  // sends, so the refund at acceptance is never negative.
+  function automatic logic [BYTES_W-1:0] reserved_bytes(input logic [SRC_W-1:0] source,
+                                                        input logic [2:0] size);
+    if (source == SRC_W'(TXS_DMA_RD)) begin
+      return BYTES_W'(READ_BYTES);
+    end else if (source == SRC_W'(TXS_DMA_WR)) begin
+      return BYTES_W'(LINE_BYTES) << size;
+    end
+    return BYTES_W'(OTHER_BYTES);
+  endfunction
+
+  assign pick_reserved = reserved_bytes(pick_index_q, pick_size_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -505,6 +550,7 @@ module ebl_tx_arb
 
   assign accept_data = accept_write ? FC_DATA_W'((accept_dws + (LEN_W + 1)'(3)) >> 2) : '0;
   assign accept_bytes = accept_counted ? BYTES_W'({accept_dws, 2'b00}) : BYTES_W'(OTHER_BYTES);
+  assign accept_reserved = reserved_bytes(order_source, order_size);
 
   // A completion stays in the packer for a cycle at least, so the gate has
   // always charged the previous one and one TLP of room is enough.

@@ -231,10 +231,10 @@ module ebl_tx_arb_chk
   // ==========================================================================
 
   for (genvar f = 0; f < NF; f++) begin : g_func
-    // never below -2^18 nor above the largest weight
+    // never below -2^18 nor above two of the largest weight and eight refunds
     a_deficit_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-      deficit[f][19] ? deficit[f][19:18] == 2'b11 : deficit[f] <= 20'hFFFF);
+      deficit[f][19] ? deficit[f][19:18] == 2'b11 : deficit[f] <= 20'h27FFF);
 
     a_inflight_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n) inflight_q[f] != '1);

@@ -55,6 +55,7 @@ module ebl_tx_arb_tb;
   request_t           writes           [TX_SOURCES]          [ $];
   int                 line_index       [TX_SOURCES];
   int                 grants_seen      [TX_SOURCES]          [NF];
+  longint             granted_bytes    [        NF];
 
   for (genvar g = 0; g < TX_SOURCES; g++) begin : g_source
     always @(posedge clk) begin
@@ -79,6 +80,7 @@ module ebl_tx_arb_tb;
               writes[g].push_back(r);
             end
             grants_seen[g][srcs[g].gnt_func]++;
+            granted_bytes[srcs[g].gnt_func] += 4 * r.dws;
           end
         end
 
@@ -462,6 +464,9 @@ module ebl_tx_arb_tb;
         grants_seen[s][f] = 0;
       end
     end
+    for (int f = 0; f < NF; f++) begin
+      granted_bytes[f] = 0;
+    end
     expected.delete();
     cpl_pending.delete();
     cpl_expected.delete();
@@ -747,6 +752,134 @@ module ebl_tx_arb_tb;
     finish_phase("function reset");
   endtask
 
+  // Three functions of weights 1, 2 and 4 keep 512-byte writes ready and
+  // add 512-byte reads at a lower rate, behind a link that takes a beat in
+  // four cycles, or behind posted credits for two writes that come back
+  // slowly, and with gaps before each write is ready. Each must get 95% of
+  // its weight's share of the granted bytes.
+  task automatic phase_fairness(input string name, input int link_percent, input int posted_data,
+                                input int credit_delay, input int write_gap);
+    localparam int FAIR_FUNCS = 3;
+    localparam int FAIR_WARMUP = 3000;
+    localparam int FAIR_WINDOW = 30000;
+    localparam real FAIR_PCT = 95.0;
+    int            weights    [FAIR_FUNCS];
+    int            weight_sum;
+    longint        start_bytes[FAIR_FUNCS];
+    longint        moved      [FAIR_FUNCS];
+    longint        moved_sum;
+    logic   [31:0] rdata;
+    logic          err;
+
+    limit_hdr  = '{64, 64, 8};
+    limit_data = '{posted_data, 0, 8};
+    inf_hdr    = '{0, 0, 0};
+    inf_data   = '{0, 1, 0};
+    start_phase(name, 2);
+    ready_percent    = link_percent;
+    req_gap_percent  = 0;
+    data_gap_percent = 0;
+    return_min       = credit_delay;
+    return_max       = credit_delay + 20;
+    weights          = '{512, 1024, 2048};
+    weight_sum       = 0;
+    for (int i = 0; i < FAIR_FUNCS; i++) begin
+      reg_access(1'b1, 0, int'(REG_DRR_WEIGHT) + 4 * (i + 1), 32'(weights[i]), rdata, err);
+      weight_sum += weights[i];
+    end
+
+    for (int c = 0; c < FAIR_WARMUP + FAIR_WINDOW; c++) begin
+      if (c == FAIR_WARMUP) begin
+        for (int i = 0; i < FAIR_FUNCS; i++) begin
+          start_bytes[i] = granted_bytes[i+1];
+        end
+      end
+      for (int i = 0; i < FAIR_FUNCS; i++) begin
+        if (pending[TXS_DMA_WR][i+1].size() == 0 && $urandom_range(write_gap) == 0) begin
+          add_request(TXS_DMA_WR, i + 1, 1'b1, fresh_addr(1'b0, 0), 128);
+        end
+        if (pending[TXS_DMA_RD][i+1].size() < 2 && $urandom_range(39) == 0) begin
+          add_request(TXS_DMA_RD, i + 1, 1'b0, fresh_addr(1'b0, 0), 128);
+        end
+      end
+      @(posedge clk);
+    end
+
+    moved_sum = 0;
+    for (int i = 0; i < FAIR_FUNCS; i++) begin
+      moved[i] = granted_bytes[i+1] - start_bytes[i];
+      moved_sum += moved[i];
+    end
+    for (int i = 0; i < FAIR_FUNCS; i++) begin
+      real share;
+      real due;
+      share = 100.0 * moved[i] / moved_sum;
+      due   = 100.0 * weights[i] / weight_sum;
+      $display("  function %0d of weight %0d: %.1f%% of the bytes, its weight gives %.1f%%", i + 1,
+               weights[i], share, due);
+      if (share < due * FAIR_PCT / 100.0) begin
+        fail($sformatf(
+             "function %0d of weight %0d got %.1f%% of the bytes, its weight gives %.1f%%",
+             i + 1,
+             weights[i],
+             share,
+             due
+             ));
+      end
+    end
+    finish_phase(name);
+  endtask
+
+  // A function of the smallest weight reads alone for long, then shares the
+  // link with another. Its debt must stay bounded, so it is served again
+  // soon after the other arrives.
+  task automatic phase_lone_debt();
+    localparam int LONE_READS = 800;
+    localparam int SHARED_READS = 100;
+    localparam int SHARED_CYCLES = 300;
+    int          first_before;
+    int          second_before;
+    int          first_moved;
+    int          second_moved;
+    logic [31:0] rdata;
+    logic        err;
+
+    limit_hdr  = '{8, 0, 8};
+    limit_data = '{64, 0, 8};
+    inf_hdr    = '{0, 1, 0};
+    inf_data   = '{0, 1, 0};
+    start_phase("debt of a function served alone", 2);
+    ready_percent   = 100;
+    req_gap_percent = 0;
+    reg_access(1'b1, 0, int'(REG_DRR_WEIGHT) + 4, 32'd64, rdata, err);
+    reg_access(1'b1, 0, int'(REG_DRR_WEIGHT) + 8, 32'd64, rdata, err);
+    for (int i = 0; i < LONE_READS; i++) begin
+      add_request(TXS_DMA_RD, 1, 1'b0, fresh_addr(1'b0, 0), 128);
+    end
+    while (pending[TXS_DMA_RD][1].size() != 0) begin
+      @(posedge clk);
+    end
+
+    first_before  = grants_seen[TXS_DMA_RD][1];
+    second_before = grants_seen[TXS_DMA_RD][2];
+    for (int i = 0; i < SHARED_READS; i++) begin
+      add_request(TXS_DMA_RD, 1, 1'b0, fresh_addr(1'b0, 0), 128);
+      add_request(TXS_DMA_RD, 2, 1'b0, fresh_addr(1'b0, 0), 128);
+    end
+    repeat (SHARED_CYCLES) @(posedge clk);
+    first_moved  = grants_seen[TXS_DMA_RD][1] - first_before;
+    second_moved = grants_seen[TXS_DMA_RD][2] - second_before;
+    $display("  after the lone run: %0d and %0d reads of equal weights", first_moved, second_moved);
+    if (2 * first_moved < second_moved) begin
+      fail($sformatf(
+           "function served alone got %0d reads beside %0d of an equal weight",
+           first_moved,
+           second_moved
+           ));
+    end
+    finish_phase("debt of a function served alone");
+  endtask
+
   // ==========================================================================
   // Register bus
   // ==========================================================================
@@ -830,6 +963,10 @@ module ebl_tx_arb_tb;
     phase_function_reset();
     phase_full_rate();
     phase_registers();
+    phase_fairness("fairness behind the link", 25, 1024, 3, 0);
+    phase_fairness("fairness behind posted credits", 100, 64, 30, 0);
+    phase_fairness("fairness with gaps between writes", 100, 64, 30, 7);
+    phase_lone_debt();
 
     if (fails == 0) begin
       $display("EBL_TEST_PASS");
