@@ -307,16 +307,22 @@ table RAM. The vector mask bits are kept in flops because every function's
 lowest unmasked pending vector is searched each cycle, and they are set on
 reset of the function. After ``rst_n`` the whole table is cleared and the
 unit shows no ready and no request until the sweep is done. A function reset
-clears the function's 16 entries.
+clears the function's 16 entries. The ready outputs are also gated with
+``rst_n``, because their registers keep their old value in the first cycle of
+reset.
 
-Each pending vector is in one or more of three sets per function. New
-requests from the interrupt port and from the invalidation unit join
-``waiting`` when it is empty, with the function's count of accepted writes as
-its record, and ``next`` otherwise. When the function's retired writes reach
-the record, ``waiting`` moves to ``eligible`` and ``next`` takes its place. A
-stream of requests therefore never holds back an older one. The transmit
-source is ready for a function with MSI-X enabled, not masked, BME set and an
-unmasked eligible vector.
+Each pending vector is in one of three sets per function. New requests from
+the interrupt port and from the invalidation unit join ``waiting`` when it is
+empty, with the function's count of accepted writes as its record, and
+``next`` otherwise, whose record then moves up to the new count. When the
+function's retired writes reach the record, ``waiting`` moves to
+``eligible`` and ``next`` takes its place. A stream of requests therefore
+never holds back an older one. A request of a vector that is already pending
+first takes the vector out of its set, and ``next`` moves up if that empties
+``waiting``, so the vector still has one message, which waits for the writes
+accepted before the later request. The transmit source is ready for a
+function with MSI-X enabled, not masked, BME set and an unmasked eligible
+vector.
 
 A grant picks the lowest unmasked eligible vector. The table is read in the
 cycle after the grant, with priority over register accesses and the sweep,
@@ -325,10 +331,13 @@ line repeats the data DW at every DW position.
 
 The checker ``ebl_msix_chk`` asserts that a grant hits a ready function, that
 the request and data hold while refused, that the message FIFO has room,
-that no ready or request is shown before the sweep is done, that a register
-response was requested, that ``next`` is filled only while ``waiting`` is
-not empty, that reset clears the sets and sets the masks, and that a ready
-function has an unmasked eligible vector.
+that no ready or request is shown before the sweep is done or in any cycle
+of reset, that a register response was requested, that the three sets never
+share a vector, that a requested vector is in ``waiting`` or ``next`` in the
+next cycle with the accepted count of the request cycle as the set's record,
+that ``next`` is filled only while ``waiting`` is not empty, that reset
+clears the sets and sets the masks, and that a ready function has an
+unmasked eligible vector.
 
 3.5 Error logger
 ----------------
@@ -783,12 +792,36 @@ one only, the cycle after a pick of that class is skipped. A source is
 further masked when it was granted in the last cycle, when four of its grants
 wait for their request, or when the grant order FIFO is full.
 
-``ebl_tx_drr`` picks a function round robin among those with a
-non-negative deficit, or among all busy functions when none has one, and
-replenishes every deficit then. Inside the function a round robin per
-function picks the source. DMA reads and writes are charged their byte count
-and the other sources 64 bytes. Weights are DRR_WEIGHT, and an idle
-function is topped up only to its weight.
+``ebl_tx_drr`` picks a function round robin among those with a non-negative
+deficit. A function has work while one of its sources is ready and it has BME
+set and no reset, whatever the credit gates and the source masks, and for 31
+cycles after, because a source drops its ready for a few cycles between TLPs.
+While a function in credit has work, only functions in credit are picked, so
+a cycle in which all their sources are masked or wait for credits goes
+unused. This keeps the reads of a function that has spent its quantum from
+passing the writes of one that waits for posted credits. When none has work,
+one busy function is picked, every deficit is replenished by its DRR_WEIGHT,
+and the next cycle picks nothing while the new deficits are written. A
+function in credit is topped up only to twice its weight, which keeps the
+rest of a round for a function whose source stalled for longer than the hold,
+and a debt below -16 KB is cut back to -16 KB before the top-up. Inside the
+function a round robin per function picks the source.
+
+A pick is charged in the next cycle with its reservation: MPS for a DMA
+write, 512 bytes for a DMA read and 64 bytes for the other sources. When the
+packer takes the request, the bytes it does not use are refunded, so a DMA
+write is charged its payload and a DMA read its requested bytes in the end.
+The pick path holds no adder, and a function sees its own pick in its deficit
+two cycles later.
+
+With every weight at least the largest reservation *M*, a function with work
+is picked in credit only after at most one other uncharged pick of its own,
+and a function picked out of credit gains at least its pick back at the
+replenish. Its deficit therefore stays between ``-3 * M`` and twice its
+weight plus eight pending refunds, so the debt cut is never reached. Up to 16
+TLPs lie between the pick and the link (grant order FIFO, packer, segment
+queue and output beat). These give the bound of the Eboli-HIF Host Interface
+Specification, section 7.4.
 
 Each grant pushes source, function and MPS into an eight-entry grant order
 FIFO. ``ebl_tx_packer`` takes the request of the head source, builds the
@@ -805,8 +838,9 @@ reset, at most one a cycle and never to one source in consecutive cycles,
 that at most four grants of a source wait, that requests follow grants and
 match the grant order, that one data port moves at a time, that completions
 pass only an open gate, that no credit limit is exceeded, that deficits stay
-between -2^18 and the largest weight, and that the in-flight counts do not
-wrap.
+between -2^18 and 0x27FFF (twice the largest weight and eight refunds), that the
+in-flight counts do not wrap, and that no ready or grant is shown in any
+cycle of reset.
 
 4 Queues
 ========

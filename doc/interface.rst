@@ -649,6 +649,35 @@ first and last beat's strobes. The B response is sent after the last memory
 write of the burst has been accepted by the controller, in acceptance order
 per ID.
 
+7.4 Link sharing
+----------------
+
+The TLPs that functions originate (DMA reads and writes, table and ring
+reads, fault records, WAIT status writes and MSI-X messages) share the link
+through a deficit round robin across functions. MMIO completions are not part
+of it. A function is charged the payload bytes of a DMA write, the requested
+bytes of a DMA read and 64 bytes for any other TLP. While a function with a
+non-negative deficit has a TLP ready, only such functions are served. When
+none has, one other function is served and every deficit is raised by its
+DRR_WEIGHT. A function with a non-negative deficit is raised to twice its
+weight at most, and a function counts as having a TLP ready until 32 cycles
+after its last one.
+
+The bound below holds for functions that have TLPs ready and BME set
+throughout an interval and have weights of at least *M*, the larger of MPS
+and 512 bytes. A function whose TLPs wait for flow-control credits still
+counts as having TLPs ready. If the deficits are raised *n* times in the
+interval, the charged bytes ``B_f`` of the TLPs of function *f* sent in it
+satisfy
+
+    ``|B_f - n * w_f| <= 2 * w_f + 29 * M``
+
+where ``w_f`` is the weight of *f*. The share of *f* in the bytes of these
+functions is therefore at least ``(n * w_f - e_f) / (n * W + E)``, with
+``e_f = 2 * w_f + 29 * M``, where ``W`` is the sum of their weights and ``E``
+the sum of their ``e_f``. The share tends to ``w_f / W`` as the window grows,
+and verification checks the shares of saturating functions against it.
+
 8 TLP forms
 ===========
 
@@ -968,7 +997,7 @@ Invalidation while a walk of the page is in flight     The walk restarts on a ne
 Invalidation of one function, WAIT of another          Independent, neither waits for the other
 PASID_BASE or table write while walks are in flight    In-flight walks of that function may use either value, so software follows the change with INV_FUNC and WAIT
 MSI-X table write while its vector is pending          The message uses the table contents when it is sent
-Two interrupt requests of one pending vector           One message
+Two interrupt requests of one pending vector           One message, after the writes accepted before the later request
 CPL_TIMEOUT write with requests outstanding            Stamps are kept, the new tick period applies from the write
 Late completion of a quarantined tag                   Dropped as unexpected, logged, nothing retired
 Late R response of a timed-out window read             Dropped without an event, its ID is free again
