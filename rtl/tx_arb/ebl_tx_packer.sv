@@ -196,7 +196,7 @@ module ebl_tx_packer
     req_ready  = '0;
     data_ready = '0;
     for (int s = 0; s < TX_SOURCES; s++) begin
-      req_ready[s]  = rst_n && order_valid && (!busy_q || done) && order_source == SRC_W'(s);
+      req_ready[s] = rst_n && order_valid && (!busy_q || done) && order_source == SRC_W'(s);
       data_ready[s] = rst_n && ((consume && source_q == SRC_W'(s))
                                 || (preload && order_source == SRC_W'(s)));
     end
