@@ -26,33 +26,6 @@ Test            Reason
                 meets its target at the CI size.
 ==============  ==============================================================
 
-The error-path and random tests below fail as well. Each failure is given
-with what the test did, what the specification requires and what was seen.
-
-=============================  ==================================================================
-Test                           Reason
-=============================  ==================================================================
-``test_fairness_weights``      Three VFs with DRR weights 512, 1024 and 2048 saturate the
-                               transmit side with 512-byte writes and reads. With writes alone
-                               they get 14.3%, 28.5% and 57.2% of the DMA bytes, as their
-                               weights give. With reads and writes mixed they get 23.1%, 36.7%
-                               and 40.2% (8.7%, 41.3% and 50.0% of the link bytes), so the
-                               weight-4 function keeps only 70% of its share. Reads make 90%,
-                               62% and 57% of their bytes, so the reads of the weight-1
-                               function are not held back by its weight.
-``ebl_random_s1`` to ``_s4``   The walker's checker reports ``a_open_room`` and then
-                               ``a_answer_once`` a few thousand cycles into the traffic, also
-                               with faults, completion errors, invalidations and resets left
-                               out (``+no_inv +no_events +no_inject +no_faults``), with one
-                               PASID and 4 KB pages only. A walk must be answered exactly once.
-``ebl_random_s1`` to ``_s4``   An interrupt request of a vector whose message still waits for
-                               earlier DMA writes gets a second message, sent after the first.
-                               The specification requires one message for requests of a
-                               pending vector, sent after the writes of all of them.
-``ebl_random_s2`` and ``_s3``  From a random initial state the MSI-X checker's
-                               ``a_ready_init`` fails in the first cycle of reset.
-=============================  ==================================================================
-
 3 Missed targets
 ================
 
