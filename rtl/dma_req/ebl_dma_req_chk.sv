@@ -199,6 +199,35 @@ module ebl_dma_req_chk
     assert property (cancel_valid ##1 rsp_valid[k] |-> rsp_desc[k] != $past(cancel_desc));
   end
 
+  // ==========================================================================
+  // Epoch fence, as proved in dv/formal/ebl_fence_formal.sv
+  // ==========================================================================
+
+  // Releases of a cycle never exceed the requests counted under their
+  // epoch, and a function with a request in flight under the non-current
+  // epoch never looks idle.
+  for (genvar f = 0; f < NF; f++) begin : g_fence
+    for (genvar e = 0; e < 2; e++) begin : g_epoch
+      int releases;
+
+      always_comb begin
+        releases = 0;
+        for (int k = 0; k < $bits(u_fence.dec_valid); k++) begin
+          if (u_fence.dec_valid[k] && u_fence.dec_func[k] == FUNC_W'(f)
+              && u_fence.dec_epoch[k] == 1'(e)) begin
+            releases++;
+          end
+        end
+      end
+
+      a_fence_no_underflow :
+      assert property (releases <= int'(u_fence.count[f][e]));
+    end
+
+    a_fence_noncur_held :
+    assert property (u_fence.count[f][!u_fence.epoch[f]] != '0 |-> !u_fence.noncur_idle[f]);
+  end
+
 endmodule
 
 bind ebl_dma_req ebl_dma_req_chk #(

@@ -269,6 +269,46 @@ module ebl_tlb_chk
 
   else failed("a_reset_clean");
 
+  // ==========================================================================
+  // Invalidation, as proved in dv/formal/ebl_tlb_formal.sv
+  // ==========================================================================
+
+  // The walk result installed in the cycle of an invalidation lies outside
+  // its scope, and an entry that the invalidation hits is gone in the next
+  // cycle unless a new page was installed in its place.
+  logic [VPN_W-1:0] install_scope_mask;
+  logic             install_in_scope;
+
+  always_comb begin
+    install_scope_mask = u_array.range_mask;
+    if (u_array.install_size != PAGE_4K) begin
+      install_scope_mask[3:0] = '0;
+    end
+    if (u_array.install_size == PAGE_2M) begin
+      install_scope_mask[8:0] = '0;
+    end
+    install_in_scope = u_array.inv.valid && u_array.install_func == u_array.inv.func;
+    if (u_array.inv.kind == INV_PASID) begin
+      install_in_scope = install_in_scope && u_array.install_pasid == u_array.inv.pasid;
+    end else if (u_array.inv.kind == INV_RANGE) begin
+      install_in_scope = install_in_scope && u_array.install_pasid == u_array.inv.pasid
+          && ((u_array.install_vpn ^ u_array.inv.vpn) & install_scope_mask) == '0;
+    end
+  end
+
+  a_inv_no_install :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(u_array.install_valid && install_in_scope))
+  else failed("a_inv_no_install");
+
+  for (genvar i = 0; i < TLB_ENTRIES; i++) begin : g_inv_entry
+    a_inv_entry_gone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_array.inv_hit[i] && !(u_array.install_valid && u_array.victim[i])
+        |=> !u_array.valid_q[i])
+    else failed("a_inv_entry_gone");
+  end
+
 endmodule
 
 bind ebl_tlb ebl_tlb_chk #(
