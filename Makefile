@@ -10,6 +10,7 @@ PYTHON         ?= python3
 VERILATOR      ?= verilator
 SLANG          ?= slang
 RUMUR          ?= rumur
+SBY            ?= sby
 CC             ?= cc
 VENV           ?= build/venv
 JOBS           ?= $(shell n=$$(nproc); echo $$(( n > 8 ? 8 : n )))
@@ -22,7 +23,7 @@ TB_TOP         ?= tb_top
 TB_TEST        ?= dv/tests/ebl_smoke.sv
 TEST_LIST      ?= dv/tests/tests.txt
 MODEL_LIMIT_S  := 300
-CI_STEPS       := lint test elab mutants
+CI_STEPS       := lint test elab coverage formal mutants
 
 # Modules that synthesis lint must keep as black boxes (clock gate cell)
 ELAB_BLACKBOX  ?=
@@ -76,11 +77,12 @@ endef
 
 need = for file in $(1); do test -f $$file || { echo "missing $$file"; exit 1; }; done
 
-.PHONY: help lint elab test test-verilator model mutants mutant-equiv vectors ci synth pnr \
-        tool-versions clean FORCE
+.PHONY: help lint elab test test-verilator coverage formal model mutants mutant-equiv vectors \
+        ci synth pnr tool-versions clean FORCE
 
 help:
-	@echo "targets: lint elab test test-verilator model mutants vectors ci synth pnr"
+	@echo "targets: lint elab test test-verilator coverage formal model mutants vectors ci"
+	@echo "         synth pnr"
 	@echo "         tool-versions clean"
 
 # ----------------------------------------------------------------------------
@@ -138,6 +140,44 @@ mutant-equiv:
 	    echo "PASS  $$id equivalent"; \
 	  else echo "FAIL  $$id  (build/equiv/$$id.log)"; status=1; fi; \
 	done; exit $$status
+
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+# Every test of the list runs under Verilator with line, branch and cover
+# point coverage. The top-level tests of a build share one binary.
+COVER_JOBS       ?= $(JOBS)
+COVER_BUILD_JOBS ?= 2
+
+coverage:
+	@VERILATOR=$(VERILATOR) $(PYTHON) dv/cover/run_coverage.py --list $(TEST_LIST) \
+	  --jobs $(COVER_JOBS) --build-jobs $(COVER_BUILD_JOBS) --out build/coverage
+
+# ----------------------------------------------------------------------------
+# Formal
+# ----------------------------------------------------------------------------
+# One SymbiYosys job a proof, each with a prove task and a cover task that
+# shows the property's trigger is reachable. A job passes only when both
+# tasks pass, so a failed, undecided or timed-out proof fails its check.
+FORMAL_PROOFS  := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_JOBS    ?= 2
+
+formal_command = cd dv/formal && $(SBY) -f --prefix ../../build/formal/$* $*.sby && \
+  grep -q "DONE (PASS" ../../build/formal/$*_prove/logfile.txt && \
+  grep -q "DONE (PASS" ../../build/formal/$*_cover/logfile.txt
+
+build/formal/%.result: FORCE
+	@$(call check,formal $*,build/formal/$*.log,$(formal_command))
+
+formal:
+	@rm -rf build/formal; mkdir -p build/formal
+	@test -n "$(FORMAL_PROOFS)" || echo fail > build/formal/none.result
+	@$(MAKE) --no-print-directory -O -j$(FORMAL_JOBS) $(FORMAL_PROOFS:%=build/formal/%.result)
+	@for proof in $(FORMAL_PROOFS); do \
+	  grep -h "DONE\|summary: successful\|summary: engine_0 returned\|reached" \
+	    build/formal/$${proof}_*/logfile.txt 2>/dev/null | sed "s/^/      /"; \
+	done
+	@$(call summary,build/formal)
 
 # ----------------------------------------------------------------------------
 # Protocol models
