@@ -35,6 +35,7 @@ BIND_TARGET = re.compile(r"^\s*bind\s+(\w+)", re.MULTILINE)
 # compiled without optimization and the rest at -O1 to cut the build time.
 COMPILE_FLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 COVER_LIST = "dv/cover/files.f"
+CONTROL_FILE = "dv/cover/coverage.vlt"
 
 
 # ----------------------------------------------------------------------------
@@ -138,11 +139,14 @@ def write_suite(binary, folder):
     return files
 
 
-def build(binary, out, build_jobs):
+def build(binary, out, build_jobs, reuse=False):
     folder = os.path.join(out, binary.key)
     log = os.path.join(folder, "build.log")
     os.makedirs(folder, exist_ok=True)
     start = time.monotonic()
+    if reuse and os.path.isfile(os.path.join(folder, "obj", "sim")):
+        binary.ok = True
+        return binary
     try:
         sources = [os.path.join(ROOT, item) for item in binary.sources]
         if binary.suite:
@@ -153,7 +157,7 @@ def build(binary, out, build_jobs):
                  "--build-jobs", str(build_jobs), "--Mdir", os.path.join(folder, "obj"),
                  "-MAKEFLAGS", COMPILE_FLAGS,
                  "-o", "sim", "--top-module", binary.top]
-        words += binary.options
+        words += binary.options + [os.path.join(ROOT, CONTROL_FILE)]
         for item in binary.lists:
             words += ["-F", os.path.join(ROOT, item)]
         words += cover_sources(declared) + sources
@@ -325,6 +329,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--exclusions", default="dv/cover/exclusions.txt")
     parser.add_argument("--points", default="dv/cover/points.txt")
+    parser.add_argument("--reuse", action="store_true",
+                        help="keep the binaries already built, for reruns by hand")
     parser.add_argument("names", nargs="*", help="run only these tests")
     args = parser.parse_args()
 
@@ -345,27 +351,32 @@ def main():
     rules = read_exclusions(args.exclusions)
     started = time.monotonic()
 
-    # builds, largest first, then the runs
-    binaries.sort(key=lambda item: (not item.suite, item.key))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for binary in pool.map(lambda item: build(item, out, args.build_jobs), binaries):
+    # The default build goes first, as it takes longest and most tests use
+    # it. The runs of a binary start as soon as it is built.
+    binaries.sort(key=lambda item: (item.key != "top_default", bool(item.suite), item.key))
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as builder, \
+         concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runner:
+        builds = [builder.submit(build, item, out, args.build_jobs, args.reuse)
+                  for item in binaries]
+        pending = []
+        for future in concurrent.futures.as_completed(builds):
+            binary = future.result()
             state = "built" if binary.ok else "FAILED"
             print(f"      {binary.key:<40} {state} in {binary.seconds:.0f} s", flush=True)
+            pending += [runner.submit(run, test, binary, plusargs, out, args.timeout)
+                        for test, owner, plusargs in runs if owner is binary]
+        for future in concurrent.futures.as_completed(pending):
+            test, verdict, detail, seconds = future.result()
+            results.append((test, verdict, detail))
+            mark = "ran " if verdict == "pass" else ("known" if test.xfail else "FAIL")
+            print(f"      {mark} {test.name:<30} ({seconds:.0f} s) {detail}", flush=True)
+
     failed_builds = [item.key for item in binaries if not item.ok]
     check(out, "build", not failed_builds,
           f"coverage builds: {len(binaries) - len(failed_builds)} of {len(binaries)}"
           + (f" (failed: {' '.join(failed_builds)}, see {args.out}/KEY/build.log)"
              if failed_builds else ""))
-
-    results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, test, binary, plusargs, out, args.timeout)
-                   for test, binary, plusargs in runs]
-        for future in concurrent.futures.as_completed(futures):
-            test, verdict, detail, seconds = future.result()
-            results.append((test, verdict, detail))
-            mark = "ran " if verdict == "pass" else ("known" if test.xfail else "FAIL")
-            print(f"      {mark} {test.name:<30} ({seconds:.0f} s) {detail}", flush=True)
     broken = [test.name for test, verdict, _ in results if verdict != "pass" and not test.xfail]
     check(out, "runs", not broken,
           f"coverage runs: {len(results) - len(broken)} of {len(results)} reached their end"

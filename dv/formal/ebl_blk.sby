@@ -11,6 +11,7 @@ prove: mode prove
 prove: depth 3
 cover: mode cover
 cover: depth 16
+timeout 1200
 
 [engines]
 smtbmc boolector

@@ -38,7 +38,10 @@ module ebl_tlb_formal
     // the tracked page, any value held for the whole run
     input logic [ FUNC_W-1:0] page_func,
     input logic [PASID_W-1:0] page_pasid,
-    input logic [  VPN_W-1:0] page_vpn
+    input logic [  VPN_W-1:0] page_vpn,
+
+    // replacement victim, any one entry
+    input logic [ENTRIES-1:0] victim_choice
 );
 
   ebl_inv_if #(.NF(NF)) inv ();
@@ -156,6 +159,7 @@ module ebl_tlb_formal
   always_comb begin
     if (rst_n) begin
       assume (!(install_valid && install_in_scope));
+      assume (victim_choice != '0 && (victim_choice & (victim_choice - 1'b1)) == '0);
       assume (install_size == PAGE_4K || install_size == PAGE_64K || install_size == PAGE_2M);
       assume (!inv_valid || inv_kind == INV_PASID || inv_kind == INV_RANGE
               || inv_kind == INV_FUNC);
