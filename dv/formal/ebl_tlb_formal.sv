@@ -35,11 +35,6 @@ module ebl_tlb_formal
     input logic                         clear_valid,
     input logic           [ FUNC_W-1:0] clear_func,
 
-    // the tracked page, any value held for the whole run
-    input logic [ FUNC_W-1:0] page_func,
-    input logic [PASID_W-1:0] page_pasid,
-    input logic [  VPN_W-1:0] page_vpn,
-
     // replacement victim, any one entry
     input logic [ENTRIES-1:0] victim_choice
 );
@@ -91,28 +86,31 @@ module ebl_tlb_formal
   );
 
   // ==========================================================================
-  // Reset at the start, a fixed tracked page
+  // Reset at the start, the tracked page
   // ==========================================================================
 
-  logic                started = 1'b0;
-  logic [ FUNC_W-1:0]  first_func;
-  logic [PASID_W-1:0]  first_pasid;
-  logic [  VPN_W-1:0]  first_vpn;
+  logic started = 1'b0;
 
   always_ff @(posedge clk) begin
-    started     <= 1'b1;
-    first_func  <= page_func;
-    first_pasid <= page_pasid;
-    first_vpn   <= page_vpn;
+    started <= 1'b1;
   end
 
   always_comb begin
     if (!started) begin
       assume (!rst_n);
-    end else begin
-      assume (page_func == first_func && page_pasid == first_pasid && page_vpn == first_vpn);
     end
   end
+
+  // The array compares keys only as equal fields or equal prefixes of their
+  // exclusive or, so every outcome for another page is the same as for page
+  // 0 of function 0 and PASID 0 with all keys XORed with that page. The
+  // tracked page is therefore fixed there, and the other keys differ from it
+  // only in the lowest bit of each page size and of the 4 KB group above a
+  // 2 MB page, and in the lowest PASID and function bit, which gives every
+  // outcome of each compare. Free wide keys make the solver run out of time.
+  localparam logic [ FUNC_W-1:0] page_func = '0;
+  localparam logic [PASID_W-1:0] page_pasid = '0;
+  localparam logic [  VPN_W-1:0] page_vpn = '0;
 
   // ==========================================================================
   // Scope of the invalidation and the install
@@ -151,6 +149,23 @@ module ebl_tlb_formal
     end else if (inv_kind == INV_RANGE) begin
       install_in_scope = install_in_scope && install_pasid == inv_pasid
           && ((install_vpn ^ inv_vpn) & range_mask & install_mask) == '0;
+    end
+  end
+
+  localparam logic [VPN_W-1:0] VPN_FREE = VPN_W'('h1211);
+
+  always_comb begin
+    if (started) begin
+      assume (((lookup_vpn ^ page_vpn) & ~VPN_FREE) == '0);
+      assume (((install_vpn ^ page_vpn) & ~VPN_FREE) == '0);
+      assume (((inv_vpn ^ page_vpn) & ~VPN_FREE) == '0);
+      assume ((lookup_pasid ^ page_pasid) <= PASID_W'(1));
+      assume ((install_pasid ^ page_pasid) <= PASID_W'(1));
+      assume ((inv_pasid ^ page_pasid) <= PASID_W'(1));
+      assume ((lookup_func ^ page_func) <= FUNC_W'(1));
+      assume ((install_func ^ page_func) <= FUNC_W'(1));
+      assume ((inv_func ^ page_func) <= FUNC_W'(1));
+      assume ((clear_func ^ page_func) <= FUNC_W'(1));
     end
   end
 
@@ -207,6 +222,23 @@ module ebl_tlb_formal
 
   dead_page_absent :
   assert property (@(posedge clk) !(rst_n && started && dead && entry_covers));
+
+  // valid entries hold keys of the restricted space
+  logic entry_outside;
+
+  always_comb begin
+    entry_outside = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (dut.valid_q[i] && ((((dut.vpn_q[i] ^ page_vpn) & ~(VPN_FREE | VPN_W'('h1ff))) != '0)
+          || (dut.pasid_q[i] ^ page_pasid) > PASID_W'(1)
+          || (dut.func_q[i] ^ page_func) > FUNC_W'(1))) begin
+        entry_outside = 1'b1;
+      end
+    end
+  end
+
+  entry_keys_restricted :
+  assert property (@(posedge clk) !(rst_n && started && entry_outside));
 
   no_stale_hit :
   assert property (@(posedge clk) !(rst_n && started && stale_lookup && select_hit));
