@@ -330,7 +330,8 @@ def main():
     parser.add_argument("--exclusions", default="dv/cover/exclusions.txt")
     parser.add_argument("--points", default="dv/cover/points.txt")
     parser.add_argument("--reuse", action="store_true",
-                        help="keep the binaries already built, for reruns by hand")
+                        help="keep the binaries and the coverage of other tests from an "
+                             "earlier run, for reruns by hand")
     parser.add_argument("names", nargs="*", help="run only these tests")
     args = parser.parse_args()
 
@@ -341,12 +342,11 @@ def main():
     for name in os.listdir(out):
         if name.endswith(".result") or name == "counts":
             os.remove(os.path.join(out, name))
+    listed = run_tests.read_list(args.list)
+    tests = [test for test in listed if not args.names or test.name in args.names]
     for name in os.listdir(os.path.join(out, "data")):
-        os.remove(os.path.join(out, "data", name))
-
-    tests = run_tests.read_list(args.list)
-    if args.names:
-        tests = [test for test in tests if test.name in args.names]
+        if not args.reuse or name in [f"{test.name}.dat" for test in tests]:
+            os.remove(os.path.join(out, "data", name))
     binaries, runs = plan(tests, out)
     rules = read_exclusions(args.exclusions)
     started = time.monotonic()
@@ -383,7 +383,8 @@ def main():
           + (f" (failed: {' '.join(sorted(broken))})" if broken else ""))
 
     # merge
-    data = sorted(os.path.join(out, "data", name) for name in os.listdir(os.path.join(out, "data")))
+    data = [os.path.join(out, "data", f"{test.name}.dat") for test in listed]
+    data = [path for path in data if os.path.isfile(path)]
     merged = os.path.join(out, "merged.dat")
     code = 1
     if data:
@@ -400,7 +401,7 @@ def main():
     lines, branches, bins, used_rules = measure(merged, rules)
 
     # figures
-    report = [f"Merged from {len(data)} runs of {len(runs)} tests in "
+    report = [f"Merged from the runs of {len(data)} of the {len(listed)} tests in the list, "
               f"{len(binaries)} binaries, {time.monotonic() - started:.0f} s.", "",
               f"{'Unit':<12} {'Lines':>16} {'Branches':>16}"]
     for unit in sorted({unit_of(key[0]) for key in list(lines) + list(branches)}):
