@@ -65,13 +65,24 @@ Clock of the whole block            0 ps slack   -100 ps (-139 ps delivered)    
 
 The sign-off steps below are not part of this delivery.
 
-* Line and branch coverage (90%) and the test plan's cover points are not
-  measured. The testbench compiles under Verilator, but no coverage target
-  exists yet.
-* The SymbiYosys proofs (tags never reused while outstanding and every
-  reserved block freed exactly once, at four tags and four TLB entries, and
-  the fence admitting no stale TLP) are not written. The fence and the tag
-  lifecycle are covered only by the Murphi models and by simulation.
+* ``make coverage`` measures line and branch coverage and the test plan's
+  cover points, but its full run has not been completed, so the block's
+  figures against the 90% target are not known (Eboli-HIF Verification
+  Report, section 8). Until it is, the coverage checks of ``make ci`` are
+  not known to pass.
+* Four cover points have no covergroup, so ``make coverage`` fails its cover
+  point check on them: a neighbour install dropped by an invalidation (the
+  walker installs no neighbours), a quarantine ended by the late completion
+  (not built in the tag manager), a window read ended by the window timeout
+  (the covergroup sees the R channel only), and an internal tag request held
+  by the reservation for functions that hold none (not built).
+* The proof that a tag is never reused while outstanding or quarantined is
+  not written. ``ebl_dma_tags`` sizes its internal pool as
+  ``int_pool(NF)``, at least 64 tags, with no parameter that shrinks it, so
+  a four-tag harness still carries 64 internal tags. The half of "every
+  reserved block is freed exactly once" that belongs to the buffer, that the
+  drain and the retire lane free each block once, is not proved either. The
+  block lists themselves are proved (``ebl_blk``).
 * ``make pnr`` (placement and routing, equivalence of the routed netlist, the
   gate-level test from an unknown state) is not set up and fails with a
   message.
