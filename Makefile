@@ -85,7 +85,6 @@ help:
 	@echo "targets: lint elab test test-verilator coverage formal model mutants vectors ci"
 	@echo "         synth pnr random-long perf-full tool-versions clean"
 
-
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
