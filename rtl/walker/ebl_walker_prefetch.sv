@@ -40,6 +40,10 @@ module ebl_walker_prefetch
   logic [STREAMS-1:0][ LINE_W-1:0] next_q;
   logic [STREAMS-1:0][ LINE_W-1:0] limit_q;
 
+  // the use is registered, because it is formed from the buffer lookup
+  logic                            use_valid_q;
+  logic [ FUNC_W-1:0]              use_func_q;
+  logic [PASID_W-1:0]              use_pasid_q;
   logic [ LINE_W-1:0]              use_line;
   logic [STREAMS-1:0]              owner;
   logic [STREAMS-1:0]              stop;
@@ -63,7 +67,21 @@ module ebl_walker_prefetch
     return bit_value;
   endfunction
 
-  assign use_line = use_line_number;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      use_valid_q <= 1'b0;
+    end else begin
+      use_valid_q <= use_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (use_valid) begin
+      use_func_q  <= use_func;
+      use_pasid_q <= use_pasid;
+      use_line    <= use_line_number;
+    end
+  end
 
   // ==========================================================================
   // Streams
@@ -72,7 +90,7 @@ module ebl_walker_prefetch
   // any invalidation of the stream's function, or its reset, stops it
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      owner[s] = valid_q[s] && func_q[s] == use_func && pasid_q[s] == use_pasid;
+      owner[s] = valid_q[s] && func_q[s] == use_func_q && pasid_q[s] == use_pasid_q;
       stop[s] = (inv.valid && func_q[s] == inv.func) || func_bit(quiesce, func_q[s]);
       want[s] = valid_q[s] && active_q[s] && !stop[s]
           && (limit_q[s] - next_q[s]) < LINE_W'(PREFETCH_AHEAD);
@@ -122,13 +140,13 @@ module ebl_walker_prefetch
           active_q[s] <= 1'b0;
         end
       end
-      if (use_valid && !func_bit(quiesce, use_func)) begin
+      if (use_valid_q && !func_bit(quiesce, use_func_q)) begin
         if (!owner_found) begin
           replace_q <= replace_q + 1'b1;
         end
         valid_q[use_index] <= 1'b1;
-        func_q[use_index]  <= use_func;
-        pasid_q[use_index] <= use_pasid;
+        func_q[use_index]  <= use_func_q;
+        pasid_q[use_index] <= use_pasid_q;
         last_q[use_index]  <= use_line;
         if (owner_found && use_line == last_q[use_index] + 1'b1) begin
           active_q[use_index] <= !stop[use_index];
