@@ -610,11 +610,20 @@ withdraws the request when its function enters reset or reaches its tag cap.
 A read given up because its walk went stale keeps its tag. The read is still
 sent if the tag was granted, the slot lets go of it, and its completion
 matches no slot and is discarded. Only a function reset drops a tag.
+
+A miss on any page of a leaf line that another slot is already walking joins
+that walk, whatever level the walk has reached, and a function may hold four
+demand walks and eight parked misses. Cold misses therefore overlap instead
+of waiting two at a time behind each other's dependent reads. In
+``xlate_scatter`` (``make test``), 48 cold misses 2 MB apart of one function,
+at 100 to 300 cycles of latency, are all answered in 6,390 cycles, 133 cycles
+a miss or 532 cycles per walk slot, with 114 table reads.
 Grants of the transmit source go into a four-entry FIFO, and a grant takes the
 lowest ready slot of its function. A completion is matched in the cycle it
 arrives, so an answered tag is never dropped afterwards.
 
-``ebl_walker_prefetch`` follows four streams of function, PASID and leaf line.
+``ebl_walker_prefetch`` registers each demand use of a line and follows four
+streams of function, PASID and leaf line.
 Two demanded lines in a row open a window of four lines past the demanded
 one, and one whole line is prefetched at a time. Any invalidation of the
 stream's function, or its reset, stops the stream. ``ebl_walker_regs`` holds
