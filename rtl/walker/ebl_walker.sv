@@ -108,6 +108,7 @@ module ebl_walker
   logic             [     SLOTS-1:0][         FUNC_W-1:0] slot_func;
   logic             [     SLOTS-1:0][           PA_W-7:0] slot_line;
   logic             [     SLOTS-1:0]                      read_idle;
+  logic             [     SLOTS-1:0]                      read_tagged;
   logic                                                   done_valid;
   logic             [SLOT_IDX_W-1:0]                      done_slot;
   ebl_icpl_status_e                                       done_status;
@@ -192,6 +193,7 @@ module ebl_walker
       .slot_func          (slot_func),
       .slot_line          (slot_line),
       .read_idle          (read_idle),
+      .read_tagged        (read_tagged),
       .done_valid         (done_valid),
       .done_slot          (done_slot),
       .done_status        (done_status),
@@ -350,6 +352,7 @@ module ebl_walker
       .slot_func  (slot_func),
       .slot_line  (slot_line),
       .idle       (read_idle),
+      .holding    (read_tagged),
       .done_valid (done_valid),
       .done_slot  (done_slot),
       .done_status(done_status),

@@ -19,8 +19,10 @@ module ebl_walker_reader
     input logic [SLOTS-1:0][FUNC_W-1:0] slot_func,
     input logic [SLOTS-1:0][  PA_W-7:0] slot_line,
 
-    // slots whose read holds no tag and owes no request
+    // slots whose read holds no tag and owes no request, and slots whose
+    // read holds its tag
     output logic [SLOTS-1:0] idle,
+    output logic [SLOTS-1:0] holding,
 
     // completion of a slot's read, one cycle after the line arrived
     output logic                              done_valid,
@@ -136,6 +138,7 @@ module ebl_walker_reader
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       idle[s]        = state_q[s] == R_IDLE;
+      holding[s]     = state_q[s] inside {R_TX, R_GRANTED, R_SENT};
       demand_mask[s] = s < DEMANDS;
       in_reset[s]    = func_bit(quiesce, slot_func[s]);
       given_up[s]    = abort[s] || aborted_q[s];

@@ -81,6 +81,7 @@ module ebl_walker_slots
     output logic             [     SLOTS-1:0][FUNC_W-1:0] slot_func,
     output logic             [     SLOTS-1:0][  PA_W-7:0] slot_line,
     input  logic             [     SLOTS-1:0]             read_idle,
+    input  logic             [     SLOTS-1:0]             read_tagged,
     input  logic                                          done_valid,
     input  logic             [SLOT_IDX_W-1:0]             done_slot,
     input  ebl_icpl_status_e                              done_status,
@@ -371,10 +372,13 @@ module ebl_walker_slots
   assign look_demand = look.demand;
 
   // A walk of any page of the same leaf line is joined, because the line it
-  // reads serves this page too and neighbour fill installs it.
+  // reads serves this page too and neighbour fill installs it. A prefetch
+  // is joined only once its read holds a tag, because a function at its
+  // prefetch cap would otherwise hold its demand walks back.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       look_same_line[s] = state_q[s] inside {W_CTX, W_PASID, W_ADDR, W_READ}
+          && (is_demand[s] || read_tagged[s])
           && func_q[s] == look.func && pasid_q[s] == look.pasid
           && vpn_q[s][VPN_W-1:3] == look.vpn[VPN_W-1:3];
     end
