@@ -155,3 +155,100 @@ report_memories                    > $outdir/memories.txt
 report_estimate -path_count 4      > $outdir/estimate.txt
 report_checks -path_count 3        > $outdir/timing.txt
 report_checks -path_count 100 -format end > $outdir/endpoints.txt
+
+# ----------------------------------------------------------------------------
+# Widest nets
+# ----------------------------------------------------------------------------
+# Clock nets are left out, since the clock tree buffers them anyway.
+set clock_nets {}
+foreach clock [all_clocks] {
+    foreach source [get_property $clock sources] {
+        lappend clock_nets [get_full_name $source]
+    }
+}
+set wide_nets {}
+foreach net [get_nets *] {
+    set name [get_full_name $net]
+    if {$name in $clock_nets} {
+        continue
+    }
+    lappend wide_nets [list [expr {int([get_property $net fanout])}] $name]
+}
+set wide_nets [lrange [lsort -integer -decreasing -index 0 $wide_nets] 0 19]
+# Generated net names say little, so each net is named by its source: the
+# port or register behind any buffers and inverters, or else the gate and
+# the sources of its inputs.
+proc driver_pin {net} {
+    set pins [$net pin_iterator]
+    set driver ""
+    while {[$pins has_next]} {
+        set pin [$pins next]
+        if {[$pin is_driver]} {
+            set driver $pin
+        }
+    }
+    $pins finish
+    return $driver
+}
+
+proc cell_inputs {cell} {
+    set inputs {}
+    set pins [$cell pin_iterator]
+    while {[$pins has_next]} {
+        set pin [$pins next]
+        if {[$pin is_load]} {
+            lappend inputs $pin
+        }
+    }
+    $pins finish
+    return $inputs
+}
+
+proc net_source {net} {
+    for {set step 0} {$step < 16} {incr step} {
+        set pin [driver_pin $net]
+        if {$pin eq ""} {
+            return [list undriven ""]
+        }
+        if {[$pin is_top_level_port]} {
+            return [list port [get_full_name $pin]]
+        }
+        set cell [$pin instance]
+        set inputs [cell_inputs $cell]
+        set passes [expr {[get_property $cell is_buffer] || [get_property $cell is_inverter]}]
+        if {!$passes || [llength $inputs] != 1} {
+            break
+        }
+        set net [[lindex $inputs 0] net]
+    }
+    set name [get_full_name $cell]
+    if {[string match _* $name]} {
+        return [list gate $cell]
+    }
+    regsub {\$_[A-Z0-9_]+_$} $name {} name
+    return [list register $name]
+}
+
+proc net_origin {name} {
+    lassign [net_source [get_nets $name]] kind source
+    if {$kind ne "gate"} {
+        return $source
+    }
+    set feeds {}
+    foreach pin [cell_inputs $source] {
+        lassign [net_source [$pin net]] feed_kind feed
+        lappend feeds [expr {$feed_kind eq "gate" ? [get_full_name $feed] : $feed}]
+    }
+    set gate [get_property $source ref_name]
+    if {$feeds eq ""} {
+        return "$gate (constant)"
+    }
+    return "$gate of [join [lsort -unique $feeds] {, }]"
+}
+
+set channel [open $outdir/fanout.txt w]
+foreach entry $wide_nets {
+    lassign $entry fanout name
+    puts $channel [format "%8d  %s" $fanout [net_origin $name]]
+}
+close $channel

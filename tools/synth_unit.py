@@ -33,6 +33,8 @@ ESTIMATE_PATH = re.compile(
 ESTIMATE_ROW = re.compile(r"^\s+[-0-9.]+\s+[-0-9.]+\s+[-0-9.]+\s+\d+\s+(\S+) \((.*)\)$")
 CHECK_END = re.compile(r"^Endpoint (\S+), slack ([-0-9.]+)$")
 CHECK_START = re.compile(r"^Startpoint (\S+), ")
+FANOUT_ROW = re.compile(r"^\s*(\d+)  (\S.*)$")
+WIDE_NETS_SHOWN = 10
 CHECK_ROW = re.compile(r"^\s+[-0-9.]+\s+[-0-9.]+\s+[v^]\s.*\s(\S+)/(\S+) -> \S+ \((\S+)\) \S+$")
 
 
@@ -139,6 +141,18 @@ def parse_checks(text):
     return paths
 
 
+def parse_fanout(text):
+    nets = []
+    for line in text.splitlines():
+        match = FANOUT_ROW.match(line)
+        if not match:
+            raise ReportError(f"fan-out report: unparsed line '{line.strip()}'")
+        nets.append({"fanout": int(match.group(1)), "source": match.group(2)})
+    if not nets:
+        raise ReportError("fan-out report holds no net")
+    return nets
+
+
 def trace_path(args, startpoint, endpoint):
     """Cells of one path, timed on the written netlist."""
     command = ["gatesyn", PATH_SCRIPT, args.top, os.path.join(args.out, "netlist.v"),
@@ -196,6 +210,10 @@ def write_report(path, top, summary):
     for index, item in enumerate(summary["ideal_paths"], 1):
         lines.append(f"  {index}. {item['start']} -> {item['end']}")
         lines.append(f"     slack {item['slack']:.0f} ps, depth {item['depth']} cells")
+    lines.append("")
+    lines.append("Nets of the largest fan-out, clocks left out, by source:")
+    for item in summary["wide_nets"][:WIDE_NETS_SHOWN]:
+        lines.append(f"  {item['fanout']:8d}  {item['source']}")
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
@@ -247,6 +265,7 @@ def run_unit(args):
         summary.update(parse_results(read_text(os.path.join(args.out, "results.txt"))))
         estimate = parse_estimate(read_text(os.path.join(args.out, "estimate.txt")))
         checks = parse_checks(read_text(os.path.join(args.out, "timing.txt")))
+        summary["wide_nets"] = parse_fanout(read_text(os.path.join(args.out, "fanout.txt")))
     except ReportError as error:
         print(f"FAIL synth {args.top}: {error}")
         return 1
@@ -276,6 +295,7 @@ def run_unit(args):
 def write_table(args):
     header = ("unit", "cells", "area um2", "slack ps", "ideal ps", "worst path", "result")
     rows = []
+    wide_nets = []
     failed = 0
     for top in args.tops:
         path = os.path.join(args.table, top, "summary.json")
@@ -286,6 +306,8 @@ def write_table(args):
             failed += 1
             continue
         worst = summary["paths"][0]
+        for item in summary.get("wide_nets", []):
+            wide_nets.append((item["fanout"], top, item["source"]))
         rows.append((top, str(summary["cells"]), f"{summary['area']:.1f}",
                      f"{summary['slack']:.0f}", f"{summary['ideal_slack']:.0f}",
                      f"{worst['start']} -> {worst['end']}",
@@ -295,6 +317,14 @@ def write_table(args):
     lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip()
              for row in [header] + rows]
     text = "\n".join(lines) + "\n"
+    if wide_nets:
+        # A net of the whole block also appears in its unit, so the
+        # largest fan-outs are listed for each top on its own.
+        text += "\nNets of the largest fan-out, clocks left out:\n"
+        for top in args.tops:
+            listed = [item for item in wide_nets if item[1] == top]
+            for fanout, _, source in sorted(listed, reverse=True)[:WIDE_NETS_SHOWN]:
+                text += f"{top:16s}  {fanout:8d}  {source}\n"
     with open(os.path.join(args.table, "summary.txt"), "w") as handle:
         handle.write(text)
     print(text, end="")
