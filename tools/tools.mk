@@ -45,3 +45,11 @@ export SYNTH_THREADS
 # Versions
 # ----------------------------------------------------------------------------
 TOOL_VERSIONS      := poppy --version; gatesyn --version; eqcheck --version; laypnr --version
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+# Called as: $(PNR_RUN) synth|layout|equiv|gate [options]; see pnr_run.py.
+# The flow runs on laypnr in place of openroad.
+PNR_RUN            := $(PYTHON) tools/pnr_run.py
+export PLATFORM_DIR

@@ -1,0 +1,301 @@
+#!/usr/bin/env python3
+# ============================================================================
+# pnr_run.py : gatesyn, laypnr, eqcheck and Poppy steps of make pnr
+# ============================================================================
+"""Runs one step of the layout flow and exits 0 only if it passed.
+
+  synth   gatesyn on ebl_hif at the layout build, units kept with their ports
+  layout  the stock flow on laypnr for one unit
+  equiv   eqcheck of the synthesized block against the RTL (--unit ebl_hif),
+          or of one routed unit against its synthesized module
+  gate    Poppy on the flat netlist with one top-level test
+"""
+import argparse
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TOOLS = os.path.dirname(os.path.abspath(__file__))
+SYNTH_SCRIPT = os.path.join(TOOLS, "pnr_synth.tcl")
+
+
+def env_list(name):
+    value = os.environ.get(name, "").split()
+    if not value:
+        raise SystemExit(f"FAIL {name} is not set")
+    return value
+
+
+def run(command, log_path, limit, cwd=None, env=None):
+    print(" ".join(command), flush=True)
+    try:
+        with open(log_path, "w") as log:
+            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                    cwd=cwd, env=env, timeout=limit)
+    except subprocess.TimeoutExpired:
+        print(f"FAIL no result within {limit} s ({log_path})")
+        return None
+    except OSError as error:
+        print(f"FAIL cannot run {command[0]}: {error}")
+        return None
+    return result.returncode
+
+
+# ----------------------------------------------------------------------------
+# Synthesis of the layout build
+# ----------------------------------------------------------------------------
+MODULE = re.compile(r"^module\s+(\\\S+\s|[A-Za-z_][\w$]*)", re.MULTILINE)
+INSTANCE = re.compile(r"^\s+(\\\S+\s|[A-Za-z_][\w$]*)\s+(?:#\(.*?\)\s*)?(\\\S+\s|[A-Za-z_][\w$]*)\s*\(",
+                      re.MULTILINE)
+
+
+def split_modules(text):
+    modules = {}
+    starts = [match for match in MODULE.finditer(text)]
+    for index, match in enumerate(starts):
+        end = text.find("endmodule", match.start())
+        if end < 0:
+            raise SystemExit(f"FAIL module {match.group(1)} has no endmodule")
+        modules[match.group(1).strip()] = text[match.start():end + len("endmodule")] + "\n"
+    return modules
+
+
+def unit_text(modules, unit):
+    """The unit's module with every module below it, lowest first."""
+    order = []
+
+    def visit(name):
+        if name in order:
+            return
+        for child, _ in INSTANCE.findall(modules[name]):
+            child = child.strip()
+            if child in modules and child != name:
+                visit(child)
+        order.append(name)
+
+    visit(unit)
+    return "".join(modules[name] for name in order)
+
+
+def step_synth(args):
+    os.makedirs(args.out, exist_ok=True)
+    record_path = os.path.join(args.out, "run.json")
+    if os.path.exists(record_path):
+        os.remove(record_path)
+    command = ["gatesyn", "--run-record", record_path, SYNTH_SCRIPT, args.filelist, args.out,
+               args.sdc, " ".join(args.parameters), " ".join(args.units)]
+    code = run(command, os.path.join(args.out, "synth.log"), args.limit)
+    if code != 0:
+        print(f"FAIL layout synthesis: exit code {code}")
+        return 1
+    with open(record_path) as handle:
+        record = json.load(handle)
+    if record.get("end") != "pass":
+        print(f"FAIL layout synthesis: run record ends '{record.get('end')}'")
+        return 1
+    print(record.get("native", ""))
+
+    with open(os.path.join(args.out, "netlist.v")) as handle:
+        modules = split_modules(handle.read())
+    os.makedirs(os.path.join(args.out, "units"), exist_ok=True)
+    for unit in args.units:
+        if unit not in modules:
+            print(f"FAIL layout synthesis: no module {unit} in the netlist")
+            return 1
+        with open(os.path.join(args.out, "units", unit + ".v"), "w") as handle:
+            handle.write(unit_text(modules, unit))
+    print(f"PASS layout synthesis: {len(args.units)} unit netlists in {args.out}/units")
+    return 0
+
+
+# ----------------------------------------------------------------------------
+# Layout of one unit
+# ----------------------------------------------------------------------------
+def step_layout(args):
+    work = os.path.abspath(args.out)
+    os.makedirs(work, exist_ok=True)
+    netlist = os.path.abspath(os.path.join(args.synth, "units", args.unit + ".v"))
+    if not os.path.isfile(netlist):
+        print(f"FAIL layout {args.unit}: no netlist {netlist}")
+        return 1
+    laypnr = shutil.which("laypnr")
+    flow_home = os.environ.get("FLOW_HOME", "")
+    if not laypnr or not os.path.isfile(os.path.join(flow_home, "Makefile")):
+        print("FAIL layout: laypnr or the flow in FLOW_HOME is missing")
+        return 1
+    command = ["make", "--no-print-directory", "-f", os.path.join(flow_home, "Makefile"),
+               f"DESIGN_CONFIG={os.path.abspath(args.config)}", f"WORK_HOME={work}",
+               f"EBL_UNIT={args.unit}", f"EBL_NETLIST={netlist}",
+               f"EBL_SDC={os.path.abspath(args.sdc)}", f"NUM_CORES={args.cores}",
+               f"OPENROAD_EXE={laypnr}"] + args.settings + ["finish"]
+    env = dict(os.environ, TMPDIR="/tmp")
+    env.pop("MAKEFLAGS", None)
+    env.pop("MFLAGS", None)
+    code = run(command, os.path.join(work, "flow.log"), args.limit, cwd=work, env=env)
+    final = os.path.join(work, "results", "asap7", args.unit, "base", "6_final.v")
+    if code != 0 or not os.path.isfile(final):
+        print(f"FAIL layout {args.unit}: exit code {code} ({work}/flow.log)")
+        return 1
+    print(f"PASS layout {args.unit}: {final}")
+    return 0
+
+
+# ----------------------------------------------------------------------------
+# Equivalence
+# ----------------------------------------------------------------------------
+def job_text(entries):
+    lines = []
+    for key, value in entries:
+        lines.append(f"{key}: {value}")
+    return "\n".join(lines) + "\n"
+
+
+def quoted(items):
+    return "[" + ", ".join(f"'{item}'" for item in items) + "]"
+
+
+def step_equiv(args):
+    # eqcheck wants a real folder and its inputs one folder below.
+    work = os.path.realpath(args.out)
+    inputs = os.path.join(work, "in")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(inputs)
+    libs = env_list("SYNTH_LIBS") + env_list("SYNTH_MACRO_LIBS")
+    # eqcheck reads plain Liberty, so gzip files are unpacked next to the job
+    plain_libs = []
+    for lib in libs:
+        if lib.endswith(".gz"):
+            target = os.path.join(inputs, os.path.basename(lib)[:-3])
+            subprocess.run(f"gzip -dc '{lib}' > '{target}'", shell=True, check=True)
+            plain_libs.append(os.path.join("in", os.path.basename(target)))
+        else:
+            target = os.path.join(inputs, os.path.basename(lib))
+            shutil.copyfile(lib, target)
+            plain_libs.append(os.path.join("in", os.path.basename(lib)))
+
+    if args.unit == "ebl_hif":
+        shutil.copyfile(os.path.join(args.synth, "reference.v"), os.path.join(inputs, "reference.v"))
+        boxes = os.path.join(args.synth, "reference.v.boxes")
+        if os.path.isfile(boxes):
+            shutil.copyfile(boxes, os.path.join(inputs, "reference.v.boxes"))
+        shutil.copyfile(os.path.join(args.synth, "netlist.v"), os.path.join(inputs, "netlist.v"))
+        shutil.copytree(os.path.join(args.synth, "stages"), os.path.join(inputs, "stages"))
+        golden = ["in/reference.v"]
+        candidate = ["in/netlist.v"]
+        if os.path.isfile(boxes):
+            golden.append("in/reference.v.boxes")
+            candidate.append("in/reference.v.boxes")
+        entries = [("input_paths", f"[{quoted(golden)}, {quoted(candidate)}]"),
+                   ("verilog_design1_top", "'ebl_hif'"), ("verilog_design2_top", "'ebl_hif'"),
+                   ("liberty_files", quoted(plain_libs)), ("mode", "replace"),
+                   ("golden_x", "free"), ("coarse_cells", "true"), ("clock", "['clk']"),
+                   ("hints", "['in/stages']")]
+    else:
+        routed = os.path.join(args.layout, "results", "asap7", args.unit, "base", "6_final.v")
+        shutil.copyfile(os.path.join(args.synth, "units", args.unit + ".v"),
+                        os.path.join(inputs, "synthesized.v"))
+        shutil.copyfile(routed, os.path.join(inputs, "routed.v"))
+        entries = [("input_paths", "['in/synthesized.v', 'in/routed.v']"),
+                   ("verilog_design1_top", f"'{args.unit}'"), ("verilog_design2_top", f"'{args.unit}'"),
+                   ("liberty_files", quoted(plain_libs)), ("registers", "paired"),
+                   ("clock", "['clk']")]
+    entries += [("report_json", "report.json"), ("log_file", "eqcheck.log"),
+                ("budget_wall_s", str(args.limit)), ("threads", str(args.cores))]
+    with open(os.path.join(work, "job.yaml"), "w") as handle:
+        handle.write(job_text(entries))
+
+    code = run(["eqcheck", "--config", "job.yaml"], os.path.join(work, "run.log"),
+               args.limit + 120, cwd=work)
+    verdict = {0: "equivalent", 1: "not equivalent", 2: "no answer"}.get(code, f"refused ({code})")
+    with open(os.path.join(work, "verdict.txt"), "w") as handle:
+        handle.write(verdict + "\n")
+    if code != 0:
+        print(f"FAIL equivalence {args.unit}: {verdict} ({work}/run.log)")
+        return 1
+    print(f"PASS equivalence {args.unit}: {verdict}")
+    return 0
+
+
+# ----------------------------------------------------------------------------
+# Gate-level test
+# ----------------------------------------------------------------------------
+def step_gate(args):
+    work = os.path.abspath(args.out)
+    os.makedirs(work, exist_ok=True)
+
+    # The testbench sets the build parameters on the block, so the copy of
+    # the netlist declares them; the gates do not read them.
+    with open(os.path.join(args.synth, "netlist_flat.v")) as handle:
+        text = handle.read()
+    header = ", ".join(f"parameter int {name} = {value}"
+                       for name, value in (item.split("=") for item in args.parameters))
+    text, count = re.subn(r"^module ebl_hif\s*\(", f"module ebl_hif #({header}) (", text,
+                          count=1, flags=re.MULTILINE)
+    if count != 1:
+        print("FAIL gate level: no module ebl_hif in the flat netlist")
+        return 1
+    netlist = os.path.join(work, "ebl_hif_gates.v")
+    with open(netlist, "w") as handle:
+        handle.write(text)
+
+    cells = os.path.join(os.environ.get("PLATFORM_DIR", ""), "verilog", "stdcell")
+    models = sorted(os.path.join(cells, name) for name in os.listdir(cells)
+                    if "RVT" in name or name == "empty.v") if os.path.isdir(cells) else []
+    if not models:
+        print(f"FAIL gate level: no cell models in {cells}")
+        return 1
+    defines = [f"-DEBL_{name}={value}" for name, value in (item.split("=") for item in args.parameters)]
+    files = os.path.join(work, "files.f")
+    with open(files, "w") as handle:
+        for line in args.sources:
+            handle.write(line + "\n")
+        for model in models:
+            handle.write(model + "\n")
+        handle.write(netlist + "\n")
+    command = ["poppy", "sim", "--threads", "1", "-nospecify"] + defines + \
+              ["-f", files, "--top", args.top, "--seed", str(args.seed)]
+    log_path = os.path.join(work, "sim.log")
+    code = run(command, log_path, args.limit)
+    with open(log_path, errors="replace") as handle:
+        log = handle.read()
+    errors = [line for line in log.splitlines() if re.match(r"^(ERROR|FATAL)|.*\$error", line)]
+    passed = re.search(r"^\s*EBL_TEST_PASS\b", log, re.MULTILINE)
+    known = re.search(r"^EBL_GATE_KNOWN (\d+) cycles", log, re.MULTILINE)
+    if code != 0 or errors or not passed or not known or int(known.group(1)) == 0:
+        for line in errors[:8]:
+            print(line)
+        print(f"FAIL gate level: exit code {code}, pass line {'found' if passed else 'missing'}, "
+              f"known-output check {known.group(0) if known else 'missing'} ({log_path})")
+        return 1
+    print(f"PASS gate level: {known.group(0)}")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("step", choices=("synth", "layout", "equiv", "gate"))
+    parser.add_argument("--filelist")
+    parser.add_argument("--sdc")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--synth", help="folder of the layout build's synthesis")
+    parser.add_argument("--layout", help="work folder of the unit's layout")
+    parser.add_argument("--config")
+    parser.add_argument("--unit")
+    parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--parameters", nargs="*", default=[])
+    parser.add_argument("--settings", nargs="*", default=[], help="extra flow variables")
+    parser.add_argument("--sources", nargs="*", default=[], help="testbench file list lines")
+    parser.add_argument("--top", default="tb_top")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--cores", type=int, default=4)
+    parser.add_argument("--limit", type=int, default=3600)
+    args = parser.parse_args()
+    step = {"synth": step_synth, "layout": step_layout, "equiv": step_equiv, "gate": step_gate}
+    return step[args.step](args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
