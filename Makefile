@@ -50,6 +50,19 @@ SYNTH_TECH_LEFS := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
                   $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 SYNTH_DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# Layout: the block is synthesized once at a reduced build, and each unit
+# is laid out on its own, smallest and timing-clean ones first.
+PNR_PARAMETERS ?= NUM_VFS=3 TLB_ENTRIES=32 NUM_TAGS=128 RDBUF_BYTES=32768
+PNR_UNITS      ?= ebl_func_mgr ebl_err_log ebl_msix ebl_rx_parser ebl_tx_arb \
+                  ebl_mmio ebl_tlb ebl_ctx_cache ebl_inval ebl_walker \
+                  ebl_cpl_buf ebl_dma_req
+PNR_CONFIG     ?= syn/config.mk
+PNR_CORES      ?= 4
+PNR_LIMIT_S    ?= 5400
+PNR_SETTINGS   ?=
+PNR_GATE_TB    ?= rtl/pkg/ebl_pkg.sv -F rtl/ebl_macros.f -F dv/tb/ebl_tb.f \
+                  syn/ebl_gate_check.sv dv/tests/ebl_smoke.sv
+
 include tools/tools.mk
 
 # ----------------------------------------------------------------------------
@@ -77,6 +90,7 @@ endef
 need = for file in $(1); do test -f $$file || { echo "missing $$file"; exit 1; }; done
 
 .PHONY: help lint elab test test-verilator model mutants mutant-equiv vectors ci synth pnr \
+        pnr-synth pnr-layout pnr-equiv pnr-gate pnr-report \
         tool-versions clean FORCE
 
 help:
@@ -199,8 +213,43 @@ synth:
 	@echo; $(SYNTH_UNIT) --table build/synth $(SYNTH_WHOLE) $(SYNTH_UNITS) || true
 	@echo; $(call summary,build/synth)
 
+# Layout steps; make pnr runs them all from a clean folder, one at a time.
+build/pnr/synth.result: FORCE
+	@$(call check,layout synthesis,build/pnr/synth.log,$(PNR_RUN) synth \
+	  --filelist rtl/ebl_hif.f --sdc $(SYNTH_SDC) --out build/pnr/synth \
+	  --parameters $(PNR_PARAMETERS) --units $(PNR_UNITS) --limit $(SYNTH_LIMIT_S))
+
+build/pnr/%.layout.result: FORCE
+	@$(call check,layout $*,build/pnr/$*.layout.log,$(PNR_RUN) layout --unit $* \
+	  --synth build/pnr/synth --config $(PNR_CONFIG) --sdc $(SYNTH_SDC) \
+	  --out build/pnr/$* --cores $(PNR_CORES) --limit $(PNR_LIMIT_S) --settings $(PNR_SETTINGS))
+
+build/pnr/%.equiv.result: FORCE
+	@$(call check,equivalence $*,build/pnr/$*.equiv.log,$(PNR_RUN) equiv --unit $* \
+	  --synth build/pnr/synth --layout build/pnr/$* --out build/pnr/equiv/$* \
+	  --cores $(PNR_CORES) --limit $(PNR_LIMIT_S))
+
+build/pnr/gate.result: FORCE
+	@$(call check,gate level,build/pnr/gate.log,$(PNR_RUN) gate --synth build/pnr/synth \
+	  --out build/pnr/gate --parameters $(PNR_PARAMETERS) --sources $(PNR_GATE_TB))
+
+pnr-synth: build/pnr/synth.result
+pnr-layout: $(PNR_UNITS:%=build/pnr/%.layout.result)
+pnr-equiv: build/pnr/ebl_hif.equiv.result $(PNR_UNITS:%=build/pnr/%.equiv.result)
+pnr-gate: build/pnr/gate.result
+
+pnr-report:
+	@$(PYTHON) syn/pnr_report.py --dir build/pnr $(PNR_UNITS)
+
 pnr:
-	@echo "FAIL  $@: not yet set up"; exit 1
+	@test -d "$(PLATFORM_DIR)/lib" || { echo "FAIL  pnr: no platform at '$(PLATFORM_DIR)'"; exit 1; }
+	@rm -rf build/pnr; mkdir -p build/pnr
+	@$(MAKE) --no-print-directory -j1 pnr-synth
+	@$(MAKE) --no-print-directory -j1 pnr-gate build/pnr/ebl_hif.equiv.result
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory -j1 build/pnr/$$unit.layout.result build/pnr/$$unit.equiv.result; \
+	done
+	@$(MAKE) --no-print-directory pnr-report
 
 tool-versions:
 	@$(TOOL_VERSIONS); $(VERILATOR) --version; $(SLANG) --version; $(RUMUR) --version
