@@ -6,8 +6,7 @@
 
   synth   gatesyn on ebl_hif at the layout build, units kept with their ports
   layout  the stock flow on laypnr for one unit
-  equiv   eqcheck of the synthesized block against the RTL (--unit ebl_hif),
-          or of one routed unit against its synthesized module
+  equiv   eqcheck of one routed unit against the RTL
   gate    Poppy on the flat netlist with one top-level test
 """
 import argparse
@@ -80,8 +79,38 @@ def unit_text(modules, unit):
     return "".join(modules[name] for name in order)
 
 
+def write_references(args):
+    """RTL of the block with all units but one as boxes, one per unit.
+
+    They are written just before synthesis reads the same sources, so that
+    both come from one state of the RTL.
+    """
+    for unit in args.units:
+        folder = os.path.join(args.out, "references", unit)
+        os.makedirs(folder, exist_ok=True)
+        command = ["gatesyn", "ref", "--top", "ebl_hif", "--ignore-assertions",
+                   "--findings", os.path.join(folder, "reference.findings"),
+                   "-o", os.path.join(folder, "reference.v")]
+        for parameter in args.parameters:
+            command += ["-G", parameter]
+        for define in env_list("SYNTH_DEFINES"):
+            command += ["-D", define]
+        for lib in env_list("SYNTH_MACRO_LIBS"):
+            command += ["--lib", lib]
+        for other in args.units:
+            if other != unit:
+                command += ["--blackbox", other]
+        command += ["-F", args.filelist]
+        if run(command, os.path.join(folder, "reference.log"), args.limit) != 0:
+            print(f"FAIL reference of {unit} ({folder}/reference.log)")
+            return False
+    return True
+
+
 def step_synth(args):
     os.makedirs(args.out, exist_ok=True)
+    if not write_references(args):
+        return 1
     record_path = os.path.join(args.out, "run.json")
     if os.path.exists(record_path):
         os.remove(record_path)
@@ -149,7 +178,12 @@ def step_layout(args):
 def job_text(entries):
     lines = []
     for key, value in entries:
-        lines.append(f"{key}: {value}")
+        if isinstance(value, list):
+            # a list of lists goes one item a line
+            lines.append(f"{key}:")
+            lines += [f"  - {item}" for item in value]
+        else:
+            lines.append(f"{key}: {value}")
     return "\n".join(lines) + "\n"
 
 
@@ -157,65 +191,99 @@ def quoted(items):
     return "[" + ", ".join(f"'{item}'" for item in items) + "]"
 
 
+def unpack_libs(libs, inputs):
+    """Plain copies of the Liberty files, since eqcheck reads no gzip."""
+    plain = []
+    for lib in libs:
+        name = os.path.basename(lib)
+        if lib.endswith(".gz"):
+            name = name[:-3]
+            subprocess.run(f"gzip -dc '{lib}' > '{os.path.join(inputs, name)}'", shell=True,
+                           check=True)
+        else:
+            shutil.copyfile(lib, os.path.join(inputs, name))
+        plain.append(os.path.join("in", name))
+    return plain
+
+
+def eqcheck(work, entries, limit, cores):
+    entries = entries + [("report_json", "report.json"), ("log_file", "eqcheck.log"),
+                         ("budget_wall_s", str(limit)), ("threads", str(cores))]
+    with open(os.path.join(work, "job.yaml"), "w") as handle:
+        handle.write(job_text(entries))
+    code = run(["eqcheck", "--config", "job.yaml"], os.path.join(work, "run.log"),
+               limit + 120, cwd=work)
+    verdict = {0: "equivalent", 1: "not equivalent", 2: "no answer"}.get(code, f"refused ({code})")
+    with open(os.path.join(work, "verdict.txt"), "w") as handle:
+        handle.write(verdict + "\n")
+    return code, verdict
+
+
 def step_equiv(args):
+    """Routed unit against the RTL of the block with the other units boxed.
+
+    The candidate is the block's own glue from the synthesized netlist with
+    the routed unit below it. Before that, the routed netlist is checked
+    against the unit's synthesized module, which is quick and pins a fault
+    on the layout rather than on synthesis.
+    """
     # eqcheck wants a real folder and its inputs one folder below.
     work = os.path.realpath(args.out)
     inputs = os.path.join(work, "in")
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(inputs)
-    libs = env_list("SYNTH_LIBS") + env_list("SYNTH_MACRO_LIBS")
-    # eqcheck reads plain Liberty, so gzip files are unpacked next to the job
-    plain_libs = []
-    for lib in libs:
-        if lib.endswith(".gz"):
-            target = os.path.join(inputs, os.path.basename(lib)[:-3])
-            subprocess.run(f"gzip -dc '{lib}' > '{target}'", shell=True, check=True)
-            plain_libs.append(os.path.join("in", os.path.basename(target)))
-        else:
-            target = os.path.join(inputs, os.path.basename(lib))
-            shutil.copyfile(lib, target)
-            plain_libs.append(os.path.join("in", os.path.basename(lib)))
-
-    if args.unit == "ebl_hif":
-        shutil.copyfile(os.path.join(args.synth, "reference.v"), os.path.join(inputs, "reference.v"))
-        boxes = os.path.join(args.synth, "reference.v.boxes")
-        if os.path.isfile(boxes):
-            shutil.copyfile(boxes, os.path.join(inputs, "reference.v.boxes"))
-        shutil.copyfile(os.path.join(args.synth, "netlist.v"), os.path.join(inputs, "netlist.v"))
-        shutil.copytree(os.path.join(args.synth, "stages"), os.path.join(inputs, "stages"))
-        golden = ["in/reference.v"]
-        candidate = ["in/netlist.v"]
-        if os.path.isfile(boxes):
-            golden.append("in/reference.v.boxes")
-            candidate.append("in/reference.v.boxes")
-        entries = [("input_paths", f"[{quoted(golden)}, {quoted(candidate)}]"),
-                   ("verilog_design1_top", "'ebl_hif'"), ("verilog_design2_top", "'ebl_hif'"),
-                   ("liberty_files", quoted(plain_libs)), ("mode", "replace"),
-                   ("golden_x", "free"), ("coarse_cells", "true"), ("clock", "['clk']"),
-                   ("hints", "['in/stages']")]
-    else:
-        routed = os.path.join(args.layout, "results", "asap7", args.unit, "base", "6_final.v")
-        shutil.copyfile(os.path.join(args.synth, "units", args.unit + ".v"),
-                        os.path.join(inputs, "synthesized.v"))
-        shutil.copyfile(routed, os.path.join(inputs, "routed.v"))
-        entries = [("input_paths", "['in/synthesized.v', 'in/routed.v']"),
-                   ("verilog_design1_top", f"'{args.unit}'"), ("verilog_design2_top", f"'{args.unit}'"),
-                   ("liberty_files", quoted(plain_libs)), ("registers", "paired"),
-                   ("clock", "['clk']")]
-    entries += [("report_json", "report.json"), ("log_file", "eqcheck.log"),
-                ("budget_wall_s", str(args.limit)), ("threads", str(args.cores))]
-    with open(os.path.join(work, "job.yaml"), "w") as handle:
-        handle.write(job_text(entries))
-
-    code = run(["eqcheck", "--config", "job.yaml"], os.path.join(work, "run.log"),
-               args.limit + 120, cwd=work)
-    verdict = {0: "equivalent", 1: "not equivalent", 2: "no answer"}.get(code, f"refused ({code})")
-    with open(os.path.join(work, "verdict.txt"), "w") as handle:
-        handle.write(verdict + "\n")
-    if code != 0:
-        print(f"FAIL equivalence {args.unit}: {verdict} ({work}/run.log)")
+    libs = unpack_libs(env_list("SYNTH_LIBS") + env_list("SYNTH_MACRO_LIBS"), inputs)
+    routed = os.path.join(args.layout, "results", "asap7", args.unit, "base", "6_final.v")
+    if not os.path.isfile(routed):
+        print(f"FAIL equivalence {args.unit}: no routed netlist {routed}")
         return 1
-    print(f"PASS equivalence {args.unit}: {verdict}")
+    shutil.copyfile(routed, os.path.join(inputs, "routed.v"))
+    shutil.copyfile(os.path.join(args.synth, "units", args.unit + ".v"),
+                    os.path.join(inputs, "synthesized.v"))
+
+    # routed against synthesized
+    layout_work = os.path.join(work, "layout")
+    os.makedirs(os.path.join(layout_work, "in"))
+    for name in ["routed.v", "synthesized.v"] + [os.path.basename(lib) for lib in libs]:
+        os.link(os.path.join(inputs, name), os.path.join(layout_work, "in", name))
+    code, verdict = eqcheck(layout_work, [
+        ("input_paths", "['in/synthesized.v', 'in/routed.v']"),
+        ("verilog_design1_top", f"'{args.unit}'"), ("verilog_design2_top", f"'{args.unit}'"),
+        ("liberty_files", quoted(libs)), ("registers", "paired"), ("clock", "['clk']")],
+        args.limit, args.cores)
+    print(f"routed against synthesized: {verdict}")
+    if code != 0:
+        print(f"FAIL equivalence {args.unit}: routed against synthesized {verdict} "
+              f"({layout_work}/run.log)")
+        return 1
+
+    for name in ("reference.v", "reference.v.boxes", "reference.findings"):
+        source = os.path.join(args.synth, "references", args.unit, name)
+        if not os.path.isfile(source):
+            print(f"FAIL equivalence {args.unit}: no {source}")
+            return 1
+        shutil.copyfile(source, os.path.join(inputs, name))
+
+    with open(os.path.join(args.synth, "netlist.v")) as handle:
+        modules = split_modules(handle.read())
+    with open(os.path.join(inputs, "top.v"), "w") as handle:
+        handle.write(modules["ebl_hif"])
+    with open(os.path.join(inputs, "reference.findings")) as handle:
+        unknowns = any(line.startswith("x ") for line in handle)
+
+    golden = ["in/reference.v", "in/reference.v.boxes"]
+    candidate = ["in/top.v", "in/routed.v", "in/reference.v.boxes"]
+    code, verdict = eqcheck(work, [
+        ("input_paths", [quoted(golden), quoted(candidate)]),
+        ("verilog_design1_top", "'ebl_hif'"), ("verilog_design2_top", "'ebl_hif'"),
+        ("liberty_files", quoted(libs)), ("mode", "replace"),
+        ("golden_x", "dont_care" if unknowns else "free"), ("coarse_cells", "true"),
+        ("clock", "['clk']")], args.limit, args.cores)
+    if code != 0:
+        print(f"FAIL equivalence {args.unit}: routed against RTL {verdict} ({work}/run.log)")
+        return 1
+    note = ", an x of the RTL taken as any value" if unknowns else ""
+    print(f"PASS equivalence {args.unit}: routed netlist equal to the RTL{note}")
     return 0
 
 
@@ -250,8 +318,10 @@ def step_gate(args):
     defines = [f"-DEBL_{name}={value}" for name, value in (item.split("=") for item in args.parameters)]
     files = os.path.join(work, "files.f")
     with open(files, "w") as handle:
-        for line in args.sources:
-            handle.write(line + "\n")
+        words = " ".join(args.sources).split()
+        for word in words:
+            ending = " " if word in ("-F", "-f") else "\n"
+            handle.write(word + ending)
         for model in models:
             handle.write(model + "\n")
         handle.write(netlist + "\n")
@@ -287,7 +357,7 @@ def main():
     parser.add_argument("--units", nargs="*", default=[])
     parser.add_argument("--parameters", nargs="*", default=[])
     parser.add_argument("--settings", nargs="*", default=[], help="extra flow variables")
-    parser.add_argument("--sources", nargs="*", default=[], help="testbench file list lines")
+    parser.add_argument("--sources", nargs="*", default=[], help="testbench sources, one string")
     parser.add_argument("--top", default="tb_top")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cores", type=int, default=4)

@@ -59,11 +59,10 @@ set_thread_count $threads
 read_sdc $sdc
 
 # ----------------------------------------------------------------------------
-# Reference and synthesis
+# Synthesis
 # ----------------------------------------------------------------------------
 file mkdir $outdir
-write_reference -findings $outdir/reference.findings $outdir/reference.v
-synthesize -stages $outdir/stages
+synthesize
 
 # ----------------------------------------------------------------------------
 # Results
