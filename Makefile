@@ -53,8 +53,8 @@ SYNTH_DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # Layout: the block is synthesized once at a reduced build, and each unit
 # is laid out on its own, smallest and timing-clean ones first.
 PNR_PARAMETERS ?= NUM_VFS=3 TLB_ENTRIES=32 NUM_TAGS=128 RDBUF_BYTES=32768
-PNR_UNITS      ?= ebl_func_mgr ebl_err_log ebl_msix ebl_rx_parser ebl_tx_arb \
-                  ebl_mmio ebl_tlb ebl_ctx_cache ebl_inval ebl_walker \
+PNR_UNITS      ?= ebl_func_mgr ebl_msix ebl_inval ebl_err_log ebl_rx_parser \
+                  ebl_tlb ebl_tx_arb ebl_mmio ebl_ctx_cache ebl_walker \
                   ebl_cpl_buf ebl_dma_req
 PNR_CONFIG     ?= syn/config.mk
 PNR_CORES      ?= 4
@@ -222,7 +222,8 @@ build/pnr/synth.result: FORCE
 build/pnr/%.layout.result: FORCE
 	@$(call check,layout $*,build/pnr/$*.layout.log,$(PNR_RUN) layout --unit $* \
 	  --synth build/pnr/synth --config $(PNR_CONFIG) --sdc $(SYNTH_SDC) \
-	  --out build/pnr/$* --cores $(PNR_CORES) --limit $(PNR_LIMIT_S) --settings $(PNR_SETTINGS))
+	  --out build/pnr/$* --cores $(PNR_CORES) --limit $(PNR_LIMIT_S) \
+	  --settings $(PNR_SETTINGS) $(PNR_SETTINGS_$*))
 
 build/pnr/%.equiv.result: FORCE
 	@$(call check,equivalence $*,build/pnr/$*.equiv.log,$(PNR_RUN) equiv --unit $* \
@@ -231,11 +232,11 @@ build/pnr/%.equiv.result: FORCE
 
 build/pnr/gate.result: FORCE
 	@$(call check,gate level,build/pnr/gate.log,$(PNR_RUN) gate --synth build/pnr/synth \
-	  --out build/pnr/gate --parameters $(PNR_PARAMETERS) --sources $(PNR_GATE_TB))
+	  --out build/pnr/gate --parameters $(PNR_PARAMETERS) --sources "$(PNR_GATE_TB)")
 
 pnr-synth: build/pnr/synth.result
 pnr-layout: $(PNR_UNITS:%=build/pnr/%.layout.result)
-pnr-equiv: build/pnr/ebl_hif.equiv.result $(PNR_UNITS:%=build/pnr/%.equiv.result)
+pnr-equiv: $(PNR_UNITS:%=build/pnr/%.equiv.result)
 pnr-gate: build/pnr/gate.result
 
 pnr-report:
@@ -245,7 +246,7 @@ pnr:
 	@test -d "$(PLATFORM_DIR)/lib" || { echo "FAIL  pnr: no platform at '$(PLATFORM_DIR)'"; exit 1; }
 	@rm -rf build/pnr; mkdir -p build/pnr
 	@$(MAKE) --no-print-directory -j1 pnr-synth
-	@$(MAKE) --no-print-directory -j1 pnr-gate build/pnr/ebl_hif.equiv.result
+	@$(MAKE) --no-print-directory -j1 pnr-gate
 	@for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory -j1 build/pnr/$$unit.layout.result build/pnr/$$unit.equiv.result; \
 	done

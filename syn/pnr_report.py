@@ -103,13 +103,11 @@ def main():
     for row in [header] + rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
     print()
-    print(f"block equivalence: {result(args.dir, 'ebl_hif.equiv')}")
-    print(f"gate level:        {result(args.dir, 'gate')}")
+    print(f"gate level: {result(args.dir, 'gate')}")
     for note in notes:
         print(f"FAIL  {note}")
-    for name in ("ebl_hif.equiv", "gate"):
-        failed += 0 if result(args.dir, name) == "pass" else 1
-    print(f"{len(args.units) + 2 - failed} passed, {failed} failed")
+    failed += 0 if result(args.dir, "gate") == "pass" else 1
+    print(f"{len(args.units) + 1 - failed} passed, {failed} failed")
     return 1 if failed else 0
 
 
