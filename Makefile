@@ -60,6 +60,8 @@ PNR_CONFIG     ?= syn/config.mk
 PNR_CORES      ?= 4
 PNR_LIMIT_S    ?= 5400
 PNR_SETTINGS   ?=
+# 8,874 port bits need about 570 um of edge, more than 40% utilization gives
+PNR_SETTINGS_ebl_tx_arb ?= CORE_UTILIZATION=25
 PNR_GATE_TB    ?= rtl/pkg/ebl_pkg.sv -F rtl/ebl_macros.f -F dv/tb/ebl_tb.f \
                   syn/ebl_gate_check.sv dv/tests/ebl_smoke.sv
 

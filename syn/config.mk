@@ -32,7 +32,10 @@ export ADDITIONAL_LIBS        = $(foreach macro,$(EBL_MACROS),$(PLATFORM_DIR)/li
 export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY        = fake.*
-export MACRO_PLACE_HALO       = 2 2
+
+# The platform's 10 um halo is kept, because with 2 um the router left
+# spacing faults beside the M4 pins of a column of register files.
+export MACRO_PLACE_HALO       = 10 10
 
 # ----------------------------------------------------------------------------
 # Floorplan and placement
@@ -42,11 +45,11 @@ export CORE_ASPECT_RATIO      = 1
 export CORE_MARGIN            = 2
 export PLACE_DENSITY          ?= 0.60
 
-# Units have thousands of port bits for their size, so pins take every
-# track on two layers each way.
+# Units have thousands of port bits for their size, so pins go on two
+# layers each way. The Makefile lowers the utilization of a unit whose
+# pins need a longer edge.
 export IO_PLACER_H            = M4 M6
 export IO_PLACER_V            = M5 M7
-export PLACE_PINS_ARGS        = -min_distance 1 -min_distance_in_tracks
 
 # ----------------------------------------------------------------------------
 # Repair and routing

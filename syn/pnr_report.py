@@ -4,9 +4,10 @@
 # ============================================================================
 """Reads the layout reports of each unit and prints one table.
 
-A unit passes when its sign-off report has every section, both corners
-have no negative setup or hold slack, the router left no violation and no
-open net, and the routed netlist was proved equal to the synthesized one.
+A unit passes when its flow ran to the end, its sign-off report has every
+section, both corners have no negative setup or hold slack, the router left
+no violation and no open net, and the routed netlist was proved equal to
+the RTL.
 A missing report, section or result fails the unit.
 """
 import argparse
@@ -92,7 +93,7 @@ def main():
         slacks = [values[f"{kind}_slack_ps_{corner}"] for corner in CORNERS
                   for kind in ("setup", "hold")]
         good = (min(slacks) >= 0 and drc == 0 and values["unrouted_nets"] == 0
-                and equivalence == "pass")
+                and equivalence == "pass" and result(args.dir, f"{unit}.layout") == "pass")
         failed += 0 if good else 1
         rows.append([unit, f"{values['cells']:.0f}", f"{values['area_um2']:.0f}"] +
                     [f"{slack:.0f}" for slack in slacks] +

@@ -72,10 +72,21 @@ and the mutants and ends with a line `N passed, N failed`. The targets are:
 | `make model` | the Murphi protocol models (outside CI)                             |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv`                         |
 | `make synth` | synthesis and timing of each unit                                   |
+| `make pnr`   | layout of each unit at the layout build, with proofs and a gate-level test |
 | `make mutant-equiv` | the equivalence proofs of surviving mutants                  |
 | `make vectors` | regenerates the TLP header vectors and compares them           |
 
 The team tools and the step each runs are described in `tools/README.rst`.
+
+## Implementation
+
+`make synth` synthesizes the twelve units and the whole block at the default
+build for ASAP7 at the slow corner. `make pnr` is the release step and runs
+outside CI. The block has 1.4 million cells at the default build, so it is
+laid out unit by unit at a reduced build (3 VFs, 32 TLB entries, 128 tags and
+a 32 KB buffer), from one flow configuration and one SDC. The layout build,
+the units and the reasons are given in `syn/README.rst`, and the results in
+`doc/verification.rst`.
 
 ## Documents
 
