@@ -269,7 +269,8 @@ def step_equiv(args):
     with open(os.path.join(inputs, "top.v"), "w") as handle:
         handle.write(modules["ebl_hif"])
     with open(os.path.join(inputs, "reference.findings")) as handle:
-        unknowns = any(line.startswith("x ") for line in handle)
+        unknowns = any(line.split(" ", 1)[0] in ("x", "undriven", "full_case", "parallel_case")
+                       for line in handle)
 
     golden = ["in/reference.v", "in/reference.v.boxes"]
     candidate = ["in/top.v", "in/routed.v", "in/reference.v.boxes"]
