@@ -144,8 +144,10 @@ def step_synth(args):
 # Layout of one unit
 # ----------------------------------------------------------------------------
 def step_layout(args):
+    # The flow goes by time stamps, so a new run starts from an empty folder.
     work = os.path.abspath(args.out)
-    os.makedirs(work, exist_ok=True)
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
     netlist = os.path.abspath(os.path.join(args.synth, "units", args.unit + ".v"))
     if not os.path.isfile(netlist):
         print(f"FAIL layout {args.unit}: no netlist {netlist}")
