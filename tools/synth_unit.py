@@ -189,6 +189,11 @@ def worst_paths(args, estimate, latest, slack):
 # ----------------------------------------------------------------------------
 # Output
 # ----------------------------------------------------------------------------
+def logic_nets(nets):
+    """Tie cell outputs are split by layout, not buffered, so they are left out."""
+    return [item for item in nets if not item["source"].endswith("(constant)")]
+
+
 def write_report(path, top, summary):
     lines = [f"Synthesis of {top}", ""]
     lines.append(f"cells                 {summary['cells']}")
@@ -211,8 +216,8 @@ def write_report(path, top, summary):
         lines.append(f"  {index}. {item['start']} -> {item['end']}")
         lines.append(f"     slack {item['slack']:.0f} ps, depth {item['depth']} cells")
     lines.append("")
-    lines.append("Nets of the largest fan-out, clocks left out, by source:")
-    for item in summary["wide_nets"][:WIDE_NETS_SHOWN]:
+    lines.append("Nets of the largest fan-out, clocks and tie cells left out, by source:")
+    for item in logic_nets(summary["wide_nets"])[:WIDE_NETS_SHOWN]:
         lines.append(f"  {item['fanout']:8d}  {item['source']}")
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
@@ -306,7 +311,7 @@ def write_table(args):
             failed += 1
             continue
         worst = summary["paths"][0]
-        for item in summary.get("wide_nets", []):
+        for item in logic_nets(summary.get("wide_nets", [])):
             wide_nets.append((item["fanout"], top, item["source"]))
         rows.append((top, str(summary["cells"]), f"{summary['area']:.1f}",
                      f"{summary['slack']:.0f}", f"{summary['ideal_slack']:.0f}",
@@ -320,7 +325,7 @@ def write_table(args):
     if wide_nets:
         # A net of the whole block also appears in its unit, so the
         # largest fan-outs are listed for each top on its own.
-        text += "\nNets of the largest fan-out, clocks left out:\n"
+        text += "\nNets of the largest fan-out, clocks and tie cells left out:\n"
         for top in args.tops:
             listed = [item for item in wide_nets if item[1] == top]
             for fanout, _, source in sorted(listed, reverse=True)[:WIDE_NETS_SHOWN]:
