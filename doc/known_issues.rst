@@ -55,7 +55,7 @@ Target                              Required     Best measured                  
 ==================================  ===========  ===============================  =====================
 Read bandwidth, 512-byte reads      90%          14.1% of the link's payload      ``make test``
 Sequential TLB-miss stream          90%          85.2% of the TLB-hit throughput  ``make test``
-Clock of ``ebl_dma_req``            0 ps slack   -198 ps (-210 ps delivered)      ``make synth``
+Clock of ``ebl_dma_req``            0 ps slack   -124 ps                          ``make synth``
 Clock of ``ebl_cpl_buf``            0 ps slack   -10 ps                           ``make synth``
 Clock of the whole block            0 ps slack   -100 ps (-139 ps delivered)      ``make synth``
 ==================================  ===========  ===============================  =====================
