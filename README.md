@@ -103,7 +103,7 @@ the units and the reasons are given in `syn/README.rst`, and the results in
 ## Measured results
 
 These figures were measured on the delivered design. The block is not yet
-releasable: the first three rows miss their targets and are listed, with the
+releasable: the first four rows miss their targets and are listed, with the
 rest of what is missing, in `doc/known_issues.rst`.
 
 | Figure                                   | Target    | Measured                          | Make target   |
