@@ -58,7 +58,7 @@ Sequential TLB-miss stream          90%          85.2% of the TLB-hit throughput
 Clock of ``ebl_dma_req``            0 ps slack   -124 ps                          ``make synth``
 Clock of ``ebl_cpl_buf``            0 ps slack   -10 ps                           ``make synth``
 Clock of the whole block            0 ps slack   -100 ps (-139 ps delivered)      ``make synth``
-Layout of every unit                12 units     9 pass, 3 not laid out           ``make pnr``
+Layout of every unit                12 units     10 pass, 2 not laid out           ``make pnr``
 ==================================  ===========  ===============================  =====================
 
 4 Steps not yet built

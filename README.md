@@ -111,7 +111,7 @@ rest of what is missing, in `doc/known_issues.rst`.
 | Read bandwidth, 512-byte reads, 1.5 us   | 90%       | 14.1% of the link payload         | `make test`   |
 | Sequential TLB-miss stream               | 90%       | 85.2% of TLB-hit throughput       | `make test`   |
 | Slow-corner slack at 533 MHz             | 0 ps      | -173 ps (block), 10 of 12 units met | `make synth` |
-| Layout at 533 MHz, both corners, proved  | 12 units  | 9 units pass, 3 not laid out      | `make pnr`    |
+| Layout at 533 MHz, both corners, proved  | 12 units  | 10 units pass, 2 not laid out      | `make pnr`    |
 | Other functions under 1-in-500 errors    | over 95%  | 97.6% to 102.9% (CI size)         | `make test`   |
 | Tests                                    | all pass  | 41 pass, 1 known issue            | `make test`   |
 | Mutants                                  | all caught| 23 killed, 5 proved equal, 2 waived | `make mutants` |
