@@ -78,6 +78,7 @@ Sequential TLB-miss stream          90%          61.4% of the TLB-hit baseline  
 Clock of ``ebl_dma_req``            0 ps slack   -198 ps (-210 ps delivered)      ``make synth``
 Clock of ``ebl_cpl_buf``            0 ps slack   -10 ps                           ``make synth``
 Clock of the whole block            0 ps slack   -100 ps (-139 ps delivered)      ``make synth``
+Layout of every unit                12 units     10 pass, 2 not laid out           ``make pnr``
 ==================================  ===========  ===============================  =====================
 
 4 Steps not yet built
