@@ -21,9 +21,9 @@ The tests below fail on the design as it stands. They stay in the test list.
 ==============  ==============================================================
 Test            Reason
 ==============  ==============================================================
-``ebl_perf``    The read bandwidth misses its 90% target (section 3). The
-                TLB-miss stream (90.6%) and the error-injection part of
-                the test meet their targets at the CI size.
+``ebl_perf``    The read bandwidth and the TLB-miss stream miss their 90%
+                targets (section 3). The error-injection part of the test
+                meets its target at the CI size.
 ==============  ==============================================================
 
 3 Missed targets
@@ -37,17 +37,18 @@ The read bandwidth is limited by translation. In the test every read touches
 a new 4 KB page, four functions in turn. Neighbour fill lets one leaf line
 serve eight reads, but the DMA requester looks up the next pages of a line
 before their neighbour installs reach the TLB, so most pages still miss, park
-and take a walk that is answered from the leaf-line buffer. In the bandwidth
-phase the 4,000 reads made 2,287 walks, 2,176 of them answered from the
-buffer, 2,651 parks, 1,158 retries and 666 table reads. A retried lookup goes
-to the back of its function's list while the function's reads leave in
-order, so a retry near the head of a queue holds back the reads behind it.
-One read left every 15 cycles against the 6.3 that 90% needs. The cap of four
-internal tags per function leaves three prefetches in flight per stream,
-against the five that a line every 200 cycles needs at this round trip. A
-trial with eight internal tags per function reached 45.4%. The read engine
+and take a walk that is answered from the leaf-line buffer. A lookup that
+finds its function at the parked-miss cap is retried from the back of the
+function's list while the function's reads leave in order, so a retry near
+the head of a queue holds back the reads behind it. The cap of four internal
+tags per function leaves three prefetches in flight per stream, against the
+five that a line every 200 cycles needs at this round trip. The read engine
 takes six cycles per 512-byte read, which would itself cap the bandwidth at
 about 80%.
+
+The TLB-miss stream loses most of its margin at the start: the first page
+needs two dependent table reads, and a stream starts its prefetch only after
+two demanded lines in a row.
 
 The timing misses were attacked twice by pipelining in the RTL. The
 remaining paths are described in ``syn/README.rst``.
@@ -55,7 +56,8 @@ remaining paths are described in ``syn/README.rst``.
 ==================================  ===========  ===============================  =====================
 Target                              Required     Best measured                    Measured by
 ==================================  ===========  ===============================  =====================
-Read bandwidth, 512-byte reads      90%          37.5% of the link's payload      ``make test``
+Read bandwidth, 512-byte reads      90%          31.2% of the link's payload      ``make test``
+Sequential TLB-miss stream          90%          88.1% of the TLB-hit throughput  ``make test``
 Clock of ``ebl_dma_req``            0 ps slack   -198 ps (-210 ps delivered)      ``make synth``
 Clock of ``ebl_cpl_buf``            0 ps slack   -10 ps                           ``make synth``
 Clock of the whole block            0 ps slack   -100 ps (-139 ps delivered)      ``make synth``
