@@ -67,6 +67,10 @@ The TLB-miss stream misses its target because of the stall described for
 ``perf_miss_stream`` in section 2. Its TLB-hit baseline reaches the link
 payload.
 
+The TLB-miss stream loses most of its margin at the start: the first page
+needs two dependent table reads, and a stream starts its prefetch only after
+two demanded lines in a row.
+
 The timing misses were attacked twice by pipelining in the RTL. The
 remaining paths are described in ``syn/README.rst``.
 
