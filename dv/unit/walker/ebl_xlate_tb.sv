@@ -753,9 +753,9 @@ module ebl_xlate_tb;
     end
     for (int step = 0; step < RANDOM_STEPS; step++) begin
       automatic int choice = $urandom_range(99, 0);
-      if (step % 250 == 0) $display("[%0d] step %0d live %0d", cycle, step, live.size());
       automatic int f = $urandom_range(2, 0);
       automatic int p = $urandom_range(2, 1);
+      if (step % 250 == 0) $display("[%0d] step %0d live %0d", cycle, step, live.size());
       if (choice < 80) begin
         automatic int d = $urandom_range(199, 100);
         automatic
