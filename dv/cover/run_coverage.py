@@ -314,10 +314,33 @@ def percent(hit, total):
 # ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
-def check(out, name, passed, text):
+def read_known(path):
+    """Figure checks whose shortfall is a listed known issue, name to reason."""
+    known = {}
+    if os.path.isfile(path):
+        with open(path) as handle:
+            for raw in handle:
+                if raw.startswith("#") or not raw.strip():
+                    continue
+                name, _, reason = raw.strip().partition(" ")
+                if not reason.strip():
+                    raise SystemExit(f"{path}: {name} needs a reason")
+                known[name] = reason.strip()
+    return known
+
+
+def check(out, name, passed, text, known=None):
+    """Writes a check's result. A listed figure that misses is KNOWN, not failed."""
+    reason = (known or {}).get(name)
+    if reason and not passed:
+        print(f"KNOWN {text}; known issue: {reason}", flush=True)
+        return
     with open(os.path.join(out, f"{name}.result"), "w") as handle:
         handle.write("pass\n" if passed else "fail\n")
-    print(f"{'PASS' if passed else 'FAIL'}  {text}", flush=True)
+    if reason:
+        print(f"XPASS {text}; the known issue passes now: remove it from the list", flush=True)
+    else:
+        print(f"{'PASS' if passed else 'FAIL'}  {text}", flush=True)
 
 
 def main():
@@ -329,6 +352,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--exclusions", default="dv/cover/exclusions.txt")
     parser.add_argument("--points", default="dv/cover/points.txt")
+    parser.add_argument("--known", default="dv/cover/known.txt")
     parser.add_argument("--reuse", action="store_true",
                         help="keep the binaries and the coverage of other tests from an "
                              "earlier run, for reruns by hand")
@@ -436,18 +460,20 @@ def main():
         handle.write("\n".join(report) + "\n")
     print("\n".join(report[:report.index("Missed RTL lines:")]))
 
+    known = read_known(args.known)
     line_pct = percent(line_hit, line_all)
     branch_pct = percent(branch_hit, branch_all)
     check(out, "line", line_all > 0 and line_pct >= TARGET,
-          f"line coverage {line_pct:.1f}% of {line_all} RTL lines, target {TARGET:.0f}%")
+          f"line coverage {line_pct:.1f}% of {line_all} RTL lines, target {TARGET:.0f}%", known)
     check(out, "branch", branch_all > 0 and branch_pct >= TARGET,
-          f"branch coverage {branch_pct:.1f}% of {branch_all} RTL branches, target {TARGET:.0f}%")
+          f"branch coverage {branch_pct:.1f}% of {branch_all} RTL branches, target {TARGET:.0f}%",
+          known)
     absent = [name for name, _ in points if name not in bins]
     unhit = [name for name, _ in points if name in bins and bins[name] == 0]
     check(out, "cover_points", points and not absent and not unhit,
           f"cover points: {len(points) - len(absent) - len(unhit)} of {len(points)} hit"
           + (f"; unhit: {' '.join(unhit)}" if unhit else "")
-          + (f"; not in the testbench: {' '.join(absent)}" if absent else ""))
+          + (f"; not in the testbench: {' '.join(absent)}" if absent else ""), known)
     return finish(out)
 
 
