@@ -207,8 +207,9 @@ below.
        cycle it clears the caches, and holds back an install of f in that
        cycle. The TLB drops a neighbour install that meets an invalidation
        of its function in its delivery or install cycle.
-     - ``xlate_unit`` (two invalidations of f while the install of the
-       invalidated page is queued, the walker checker's drop assertions)
+     - ``test_r13_neighbour_two_flips``, ``xlate_unit`` (two invalidations
+       of f while the install of the invalidated page is queued, the walker
+       checker's drop assertions)
    * - R14
      - High
      - Four routine INV_PASID commands land on the two walks in flight of a
@@ -220,9 +221,9 @@ below.
        timeout, a bad completion, FLR, link down and ``rst_n`` quarantine.
        Tags quarantined by FLR count against the function's own cap and leave
        quarantine within 17 ticks of ``flr_done``.
-     - ``cpl_buf_unit`` (drops followed by a completion, a timeout or a bad
-       completion), ``test_itag_flr_in_grant_window``,
-       ``test_itag_pool_vf63``
+     - ``test_r14_stale_walk_tags``, ``cpl_buf_unit`` (drops followed by a
+       completion, a timeout or a bad completion),
+       ``test_itag_flr_in_grant_window``, ``test_itag_pool_vf63``
    * - R15
      - High
      - Short buffers read sequentially each start a stream that prefetches
@@ -232,9 +233,9 @@ below.
      - Prefetched lines are replaceable, the oldest used line first and then
        the oldest unused one. A function holds at most 16 of the 32 lines,
        and a demand line always finds a victim.
-     - ``xlate_unit`` (twelve short buffers of one function, then another
-       function's stream prefetched on 14 of its 16 lines, the victim and cap
-       assertions)
+     - ``test_r15_dead_prefetch_lines``, ``xlate_unit`` (twelve short
+       buffers of one function, then another function's stream prefetched on
+       14 of its 16 lines, the victim and cap assertions)
    * - R16
      - High
      - With 64 functions and 64 internal tags, and one tag kept for each
@@ -244,7 +245,8 @@ below.
      - The pool holds the larger of 64 and twice the number of functions,
        rounded up to a power of two (128 at 63 VFs), with eight tags per
        function and seven for prefetches.
-     - ``test_itag_pool_vf63``, ``itags_unit``, ``test_itag_reserve``
+     - ``test_r16_pool_vf63`` (TLB-miss stream at 63 VFs),
+       ``test_itag_pool_vf63``, ``itags_unit``, ``test_itag_reserve``
    * - R17
      - High
      - A VF's hung GPU unit never answers two window reads. Both are answered
@@ -259,3 +261,50 @@ below.
        full, has its later window reads answered CA at once.
      - ``test_win_slow_vf``, ``test_win_timeout_late``, ``test_win_hung_vf``
        and the window-read checker
+
+5 Faults found while building the revision
+==========================================
+
+Three faults of the revised plan were found by the measured targets and the
+top-level fairness test while the revision was built. They are listed
+below with the fix now in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - No.
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - B1
+     - High
+     - One function streams cold 4 KB reads with all 256 descriptors. A
+       lookup that finds the miss buffer full goes back to the tail of its
+       function's untranslated list, behind up to 255 younger lookups whose
+       misses take the function's miss and walk capacity for pages far ahead.
+       The queue head waits thousands of cycles and the reads behind it end
+       in SLVERR at the timeout.
+     - A retried lookup goes back to the front of its function's list, so
+       the oldest reads are translated first.
+     - ``perf_miss_stream``, ``test_r15_dead_prefetch_lines``,
+       ``test_r16_pool_vf63``
+   * - B2
+     - Medium
+     - Two walks per function serialize scattered cold misses. After a
+       function reset, 48 misses 2 MB apart needed about 2,700 cycles per
+       walk slot at 100 to 300 cycles of latency.
+     - A function may hold four walks and eight parked misses, and a miss
+       joins a walk of any page of the same leaf line.
+     - ``test_cold_scatter``, ``xlate_scatter``
+   * - B3
+     - Medium
+     - Weights 1, 2 and 4 with DMA reads and writes mixed. While the weight-4
+       function waits for posted credits, the reads of the others go ahead,
+       the deficits refill and the weight-4 function keeps 70% of its share.
+     - A function has work while any of its sources is ready, whatever the
+       credit gates. Functions out of credit are served only when no
+       function in credit has work. Each pick is charged its reservation in
+       the next cycle and refunded what the TLP did not use.
+     - ``test_fairness_weights``, ``tx_arb_credit``
