@@ -146,6 +146,40 @@ module ebl_dma_xsched
 
   assign push_new = acc_valid && !acc_err;
 
+  // The retry link and the tail link are the two writes of the link array a
+  // cycle. They are worked out once, for the function of each push, so that
+  // no per-function loop writes the array.
+  logic [FIDX_W-1:0] retry_index;
+  logic [FIDX_W-1:0] acc_index;
+  logic              retry_pop;
+  logic              retry_first;
+  logic              retry_rest;
+  logic [DESC_W-1:0] retry_head;
+  logic [DESC_W-1:0] retry_link;
+  logic              acc_pop;
+  logic              acc_rest;
+
+  always_comb begin
+    retry_index = fi(retry_func_q);
+    acc_index   = fi(acc_func);
+    retry_pop   = pick_valid && pick_func == retry_func_q;
+    retry_first = push_new && acc_func == retry_func_q;
+    retry_rest  = ucount[retry_index] != 9'(retry_pop);
+    retry_head  = uhead[retry_index];
+    retry_link  = !retry_rest ? acc_desc : (retry_pop ? unext[retry_head] : retry_head);
+    acc_pop     = pick_valid && pick_func == acc_func;
+    acc_rest    = ucount[acc_index] != 9'(acc_pop);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && retry_valid && (retry_rest || retry_first)) begin
+      unext[retry_desc_q] <= retry_link;
+    end
+    if (rst_n && push_new && acc_rest) begin
+      unext[utail[acc_index]] <= acc_desc;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ucount <= '0;
@@ -164,11 +198,6 @@ module ebl_dma_xsched
         // head, a retry goes back to the front of its list
         if (second) begin
           uhead[f] <= retry_desc_q;
-          if (remain != '0) begin
-            unext[retry_desc_q] <= popping ? unext[uhead[f]] : uhead[f];
-          end else if (first) begin
-            unext[retry_desc_q] <= acc_desc;
-          end
         end else if (remain == '0) begin
           if (first) begin
             uhead[f] <= acc_desc;
@@ -177,12 +206,9 @@ module ebl_dma_xsched
           uhead[f] <= unext[uhead[f]];
         end
 
-        // tail and links
+        // tail
         if (first) begin
           utail[f] <= acc_desc;
-          if (remain != '0) begin
-            unext[utail[f]] <= acc_desc;
-          end
         end else if (second && remain == '0) begin
           utail[f] <= retry_desc_q;
         end
