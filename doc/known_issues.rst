@@ -17,16 +17,25 @@ in ``dv/cover/known.txt`` is reported the same way by ``make coverage``.
 2 Failing tests
 ===============
 
-The test below fails on the design as it stands. It stays in the test list.
+The tests below fail on the design as it stands. They stay in their test
+lists, ``dv/tests/tests.txt`` for ``make test`` and ``dv/tests/tests_full.txt``
+for ``make perf-full``.
 
-========================  ==================================================================
-Test                      Reason
-========================  ==================================================================
-``perf_page_per_read``    Every read touches a new 4 KB page, a stress case beyond the
-                          workload of the read-bandwidth target. It reaches 68.8% of the
-                          link payload in ``make test`` and 67.4% at full size in
-                          ``make perf-full``, against 90% (section 3).
-========================  ==================================================================
+==========================  ================================================================
+Test                        Reason
+==========================  ================================================================
+``perf_page_per_read``      Every read touches a new 4 KB page, a stress case beyond the
+                            workload of the read-bandwidth target. It reaches 68.8% of the
+                            link payload in ``make test`` and 67.4% at full size
+                            (``perf_page_per_read_full``), against 90% (section 3).
+``perf_err_inject_full``    At full size, 226 errors injected into 100,000 reads are all
+                            logged and retired within T + 1,000 cycles (31,172 of 33,768),
+                            and no unaffected read returns wrong data, but the other
+                            functions keep only 87.6% to 87.7% of their fault-free
+                            throughput, against 95%. At the CI size (``perf_err_inject``,
+                            15 errors) they keep 106.3% to 110.3%. The loss is the same for
+                            every function, and its cause has not been found.
+==========================  ================================================================
 
 3 Missed targets
 ================
@@ -51,6 +60,7 @@ The timing of the block and of the DMA requester is given in
 Target                              Required     Best measured                           Measured by
 ==================================  ===========  ======================================  =====================
 Page per read (stress case)         90%          68.8% of the link's payload             ``make test``
+Others under 1-in-500 errors        over 95%     87.6% at full size                      ``make perf-full``
 Clock of the whole block            0 ps slack   see ``syn/README.rst``, section 4       ``make synth``
 Layout of every unit                12 units     10 pass, 2 not laid out                 ``make pnr``
 ==================================  ===========  ======================================  =====================
