@@ -70,14 +70,15 @@ Layout of every unit                12 units     10 pass, 2 not laid out        
 
 The sign-off steps below are built but not complete.
 
-* ``make formal`` proves the epoch counts of the fence, the invalidation of
-  the TLB array and the block free lists. The proof that a tag is never
-  reused while outstanding or quarantined is not written, because the
-  internal tag pool is sized by ``int_pool(NF)``, at least 64 tags, with no
-  parameter that shrinks it to the four tags of the proof. The half of
-  "every reserved block is freed exactly once" that belongs to the buffer,
-  that the drain and the retire lane free each block once, is not proved
-  either.
+* ``make formal`` proves the epoch counts of the fence and the invalidation
+  of the TLB array. The proof that a tag is never reused while outstanding
+  or quarantined is not written, because the internal tag pool is sized by
+  ``int_pool(NF)``, at least 64 tags, with no parameter that shrinks it to
+  the four tags of the proof. "Every reserved block is freed exactly once"
+  is not proved: the proof written for the earlier block allocator no longer
+  applies to the per-bank free lists in RAM, and the buffer's half, that the
+  drain and the retire lane free each block once, was never proved. Both are
+  checked in simulation by the bound checkers.
 * ``make pnr`` laid out ten units on an earlier state of the RTL (before the
   read engine, the internal tag pool and the neighbour fill were merged). The
   completion buffer and the DMA requester, which missed the clock in
