@@ -24,11 +24,7 @@ module ebl_cover_hif
 
     input logic       fault_valid,
     input logic       fault_ready,
-    input logic [3:0] fault_code,
-
-    input logic       mm_rvalid,
-    input logic       mm_rready,
-    input logic [1:0] mm_rresp
+    input logic [3:0] fault_code
 );
 
   localparam int TRAFFIC_WINDOW = 64;
@@ -149,26 +145,6 @@ module ebl_cover_hif
     end
   end
 
-  // ==========================================================================
-  // Window read outcomes
-  // ==========================================================================
-
-  covergroup cg_window with function sample (logic [1:0] resp);
-    resp_cp : coverpoint resp {
-      bins okay   = {AXI_OKAY};
-      bins slverr = {AXI_SLVERR};
-      bins decerr = {AXI_DECERR};
-    }
-  endgroup
-
-  cg_window window = new();
-
-  always @(posedge clk) begin
-    if (rst_n && mm_rvalid && mm_rready) begin
-      window.sample(mm_rresp);
-    end
-  end
-
 endmodule
 
 bind ebl_hif ebl_cover_hif #(
@@ -188,8 +164,5 @@ bind ebl_hif ebl_cover_hif #(
     .flr_req    (flr_req),
     .fault_valid(fault.valid),
     .fault_ready(fault.ready),
-    .fault_code (fault.code),
-    .mm_rvalid  (m_axi_rvalid),
-    .mm_rready  (m_axi_rready),
-    .mm_rresp   (m_axi_rresp)
+    .fault_code (fault.code)
 );

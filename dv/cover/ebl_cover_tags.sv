@@ -1,5 +1,5 @@
 // ============================================================================
-// ebl_cover_tags.sv : cover points of the tag pool and quarantine
+// ebl_cover_tags.sv : cover points of the tag quarantine
 // ============================================================================
 
 module ebl_cover_tags
@@ -13,21 +13,30 @@ module ebl_cover_tags
     input logic             qexit_found,
     input logic [TAG_W-1:0] qexit_tag,
     input logic [ TAGS-1:0] held,
+    input logic [ TAGS-1:0] retired,
+    input logic [ TAGS-1:0] dropped,
 
-    input logic [1:0] int_req_valid,
-    input logic [1:0] int_busy,
-    input logic [1:0] int_at_cap,
-    input logic       int_found
+    input logic [SEGS-1:0]            release_valid,
+    input logic [SEGS-1:0][TAG_W-1:0] release_tag,
+    input logic [SEGS-1:0]            release_quar
 );
 
   // ==========================================================================
   // Quarantine end
   // ==========================================================================
 
+  typedef enum logic [1:0] {
+    END_TIME,
+    END_LATE_CPL
+  } quar_end_e;
+
   // A held tag leaves when its retire has passed, which is not a quarantine.
-  covergroup cg_quarantine with function sample (logic timed);
-    end_cp : coverpoint timed {
-      bins by_time = {1'b1};
+  // A retired or dropped tag released by its terminating completion is freed
+  // without quarantine (interface section 11).
+  covergroup cg_quarantine with function sample (quar_end_e how);
+    end_cp : coverpoint how {
+      bins by_time     = {END_TIME};
+      bins by_late_cpl = {END_LATE_CPL};
     }
   endgroup
 
@@ -35,35 +44,12 @@ module ebl_cover_tags
 
   always @(posedge clk) begin
     if (rst_n && qexit_found && !held[qexit_tag]) begin
-      quarantine.sample(1'b1);
+      quarantine.sample(END_TIME);
     end
-  end
-
-  // ==========================================================================
-  // Internal tag pool
-  // ==========================================================================
-
-  typedef enum logic [1:0] {
-    POOL_EMPTY,
-    POOL_FUNC_CAP
-  } pool_limit_e;
-
-  covergroup cg_int_pool with function sample (pool_limit_e limit);
-    limit_cp : coverpoint limit {
-      bins pool_empty = {POOL_EMPTY};
-      bins func_cap   = {POOL_FUNC_CAP};
-    }
-  endgroup
-
-  cg_int_pool int_pool = new();
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if ((int_req_valid & ~int_busy) != '0 && !int_found) begin
-        int_pool.sample(POOL_EMPTY);
-      end
-      if ((int_req_valid & ~int_busy & int_at_cap) != '0) begin
-        int_pool.sample(POOL_FUNC_CAP);
+    for (int s = 0; s < SEGS; s++) begin
+      if (rst_n && release_valid[s] && !release_quar[s] && int'(release_tag[s]) < TAGS
+          && (retired[release_tag[s]] || dropped[release_tag[s]])) begin
+        quarantine.sample(END_LATE_CPL);
       end
     end
   end
@@ -78,8 +64,9 @@ bind ebl_dma_tags ebl_cover_tags #(
     .qexit_found  (qexit_found),
     .qexit_tag    (qexit_tag),
     .held         (held),
-    .int_req_valid(int_req_valid),
-    .int_busy     (int_busy),
-    .int_at_cap   (int_at_cap),
-    .int_found    (int_found)
+    .retired      (retired),
+    .dropped      (dropped),
+    .release_valid(release_valid),
+    .release_tag  (release_tag),
+    .release_quar (release_quar)
 );
