@@ -5,9 +5,10 @@
 """Applies each mutant of the table to a copy of the tree and runs its test.
 
 A mutant is killed when its test fails by the testbench's own checks
-(EBL_TEST_FAIL, an assertion, $error or the cycle watchdog). A copy that
-does not build, a wall-clock time-out or a test that already fails on the
-unchanged tree kills nothing. The named test is run, or else the unit's
+(EBL_TEST_FAIL, an assertion, $error or the cycle watchdog), also when the
+run reaches its wall-clock limit after the testbench reported the failure.
+A copy that does not build, a wall-clock time-out with no failure reported
+or a test that already fails on the unchanged tree kills nothing. The named test is run, or else the unit's
 tests in turn until one kills the mutant.
 """
 import argparse

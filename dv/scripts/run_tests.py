@@ -230,13 +230,19 @@ def run_test(test, root, log_dir):
 
     code, timed_out = run_command(command_of(test), root, log, test.timeout)
     seconds = time.monotonic() - start
-    if timed_out:
-        with open(log, "a") as handle:
-            handle.write(f"\nEBL_RUNNER: wall-clock limit of {test.timeout} s reached\n")
-        return Result(test, "timeout", f"time-out after {test.timeout} s", seconds, log)
     with open(log, errors="replace") as handle:
         text = handle.read()
     pattern = re.compile(os.environ.get("EBL_SIM_ERROR_PATTERN", r"(?!x)x"), re.MULTILINE)
+    if timed_out:
+        with open(log, "a") as handle:
+            handle.write(f"\nEBL_RUNNER: wall-clock limit of {test.timeout} s reached\n")
+        # A failure that the testbench reported before the limit stands as
+        # the test's failure, because a failing test runs on to its end.
+        failure = first_line(text, FAIL_TEXT, pattern)
+        if failure:
+            return Result(test, "fail", f"{failure}; stopped at the {test.timeout} s limit",
+                          seconds, log)
+        return Result(test, "timeout", f"time-out after {test.timeout} s", seconds, log)
     verdict, detail = judge(text, code, pattern)
     return Result(test, verdict, detail, seconds, log)
 
