@@ -5,8 +5,9 @@
 """Points each row of the mutant table at the line that now holds its text.
 
 A row whose line still reads as its old text is left alone. A row whose
-text moved is given the new line number, the nearest one where the text
-stands more than once. A row whose text is no longer in its file, or whose
+text moved is given the new line number. Where the text stands more than
+once, the nearest line is taken and printed as a guess, to be checked
+against the statement that was drawn. A row whose text is no longer in its file, or whose
 file is gone, leaves the table, and is printed. Nothing else is changed.
 """
 import argparse
@@ -46,7 +47,8 @@ def main():
         line = int(row["line"])
         if line not in found:
             nearest = min(found, key=lambda number: abs(number - line))
-            print(f"moved  {row['id']}  {row['file']}:{line} -> {nearest}")
+            guess = "  (guess, the text stands on several lines)" if len(found) > 1 else ""
+            print(f"moved  {row['id']}  {row['file']}:{line} -> {nearest}{guess}")
             row["line"] = str(nearest)
         kept.append(row)
 
