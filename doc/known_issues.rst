@@ -91,16 +91,12 @@ Layout of every unit                12 units     10 pass, 2 not laid out        
 The sign-off steps below are not part of this delivery.
 
 * ``make coverage`` measures line and branch coverage and the test plan's
-  cover points, but its full run has not been completed, so the block's
-  figures against the 90% target are not known (Eboli-HIF Verification
-  Report, section 8). Until it is, the coverage checks of ``make ci`` are
-  not known to pass.
-* Four cover points have no covergroup, so ``make coverage`` fails its cover
-  point check on them: a neighbour install dropped by an invalidation (the
-  walker installs no neighbours), a quarantine ended by the late completion
-  (not built in the tag manager), a window read ended by the window timeout
-  (the covergroup sees the R channel only), and an internal tag request held
-  by the reservation for functions that hold none (not built).
+  cover points, but its full run has not been completed. On the shared
+  machine the six top-level builds were still compiling after 28 minutes, so
+  the block's figures against the 90% target and the hit counts of the 51
+  cover points are not known (Eboli-HIF Verification Report, section 8).
+  Until the run completes, the coverage checks of ``make ci`` are not known
+  to pass.
 * The proof that a tag is never reused while outstanding or quarantined is
   not written. ``ebl_dma_tags`` sizes its internal pool as
   ``int_pool(NF)``, at least 64 tags, with no parameter that shrinks it, so
