@@ -70,6 +70,13 @@ Layout of every unit                12 units     10 pass, 2 not laid out        
 
 The sign-off steps below are built but not complete.
 
+* ``make coverage`` measures line and branch coverage and the test plan's
+  cover points, with every point of the plan now provided by a covergroup.
+  Its full run on the delivered RTL had not completed when this list was
+  written, so the block's figures against the 90% target and the hit counts
+  of the 51 cover points are not known (Eboli-HIF Verification Report,
+  section 8). No figure is listed as a known issue in ``dv/cover/known.txt``,
+  so a figure below its target fails ``make coverage``.
 * ``make formal`` proves the epoch counts of the fence and the invalidation
   of the TLB array. The proof that a tag is never reused while outstanding
   or quarantined is not written, because the internal tag pool is sized by
