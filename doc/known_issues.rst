@@ -53,15 +53,19 @@ answered from the leaf-line buffer instead of hitting. The read-bandwidth
 target itself, on sequential streams, and the TLB-miss stream are met
 (``perf_read_bw`` and ``perf_miss_stream``).
 
-The timing of the block and of the DMA requester is given in
-``syn/README.rst``, section 4, with the paths that miss.
+Every unit meets the clock when synthesized alone. The whole block misses
+it by 233 ps on a path from the DMA requester's tick count into its read
+issue lists, which the unit meets with its port budgets. The path is given in
+``syn/README.rst``, section 5. The block's clock was attacked by two rounds
+of pipelining before the read path was rebuilt, and the rebuild closed both
+units that missed then.
 
 ==================================  ===========  ======================================  =====================
 Target                              Required     Best measured                           Measured by
 ==================================  ===========  ======================================  =====================
 Page per read (stress case)         90%          68.8% of the link's payload             ``make test``
 Others under 1-in-500 errors        over 95%     87.6% at full size                      ``make perf-full``
-Clock of the whole block            0 ps slack   see ``syn/README.rst``, section 4       ``make synth``
+Clock of the whole block            0 ps slack   -233 ps, every unit alone meets it      ``make synth``
 Layout of every unit                12 units     10 pass, 2 not laid out                 ``make pnr``
 ==================================  ===========  ======================================  =====================
 

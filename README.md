@@ -133,7 +133,7 @@ size the length that `make perf-full` runs.
 | Sequential TLB-miss stream, full size    | 90%       | 99.0% of the TLB-hit baseline     | `make perf-full` |
 | Page per read, full size                 | 90%       | 67.4% of the link payload         | `make perf-full` |
 | 100,000-read error injection             | T + 1,000 cycles, over 95% | 226 errors, slowest 31,172 of 33,768 cycles; others kept only 87.6% to 87.7% | `make perf-full` |
-| Slow-corner slack at 533 MHz             | 0 ps      | SYNTH_FIGURE                      | `make synth` |
+| Slow-corner slack at 533 MHz             | 0 ps      | every unit meets it; the whole block -233 ps | `make synth` |
 | Layout at 533 MHz, both corners, proved  | 12 units  | 10 units pass on earlier RTL, 2 not laid out | `make pnr` |
 | Line and branch coverage                 | 90% each  | COVER_FIGURE                      | `make coverage` |
 | Formal proofs                            | tags, blocks, fence | 2 of 2 proofs of the fence pass; the tag and block proofs are not written | `make formal` |
