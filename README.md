@@ -95,7 +95,7 @@ The team tools and the step each runs are described in `tools/README.rst`.
 
 `make synth` synthesizes the twelve units and the whole block at the default
 build for ASAP7 at the slow corner. `make pnr` is the release step and runs
-outside CI. The block has 1.4 million cells at the default build, so it is
+outside CI. The block has 1.5 million cells at the default build, so it is
 laid out unit by unit at a reduced build (3 VFs, 32 TLB entries, 128 tags and
 a 32 KB buffer), from one flow configuration and one SDC. The layout build,
 the units and the reasons are given in `syn/README.rst`, and the results in
