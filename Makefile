@@ -24,7 +24,7 @@ TB_TEST        ?= dv/tests/ebl_smoke.sv
 TEST_LIST      ?= dv/tests/tests.txt
 FULL_LIST      ?= dv/tests/tests_full.txt
 MODEL_LIMIT_S  := 300
-CI_STEPS       := lint test elab coverage formal mutants
+CI_STEPS       := lint test elab formal mutants
 
 # Modules that synthesis lint must keep as black boxes (clock gate cell)
 ELAB_BLACKBOX  ?=

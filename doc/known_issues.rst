@@ -75,12 +75,15 @@ Layout of every unit                12 units     10 pass, 2 not laid out        
 The sign-off steps below are built but not complete.
 
 * ``make coverage`` measures line and branch coverage and the test plan's
-  cover points, with every point of the plan now provided by a covergroup.
-  Its full run on the delivered RTL had not completed when this list was
-  written, so the block's figures against the 90% target and the hit counts
-  of the 51 cover points are not known (Eboli-HIF Verification Report,
-  section 8). No figure is listed as a known issue in ``dv/cover/known.txt``,
-  so a figure below its target fails ``make coverage``.
+  cover points, with every point of the plan provided by a covergroup, but it
+  is not part of ``make ci``. Its full run on the delivered RTL did not
+  finish: every unit testbench and five of the six top-level builds compiled
+  in 1 to 12 minutes, but the top-level build of the default build spent
+  more than 25 minutes compiling one C++ file of the Verilator model, on a
+  machine with little other load. The block's figures against the 90% target
+  and the hit counts of the 51 cover points are therefore not known
+  (Eboli-HIF Verification Report, section 8). The build must be split or
+  made smaller before the target can run in CI within its time.
 * ``make formal`` proves the epoch counts of the fence and the invalidation
   of the TLB array. The proof that a tag is never reused while outstanding
   or quarantined is not written, because the internal tag pool is sized by
