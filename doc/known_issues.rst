@@ -76,14 +76,20 @@ The sign-off steps below are built but not complete.
 
 * ``make coverage`` measures line and branch coverage and the test plan's
   cover points, with every point of the plan provided by a covergroup, but it
-  is not part of ``make ci``. Its full run on the delivered RTL did not
-  finish: every unit testbench and five of the six top-level builds compiled
-  in 1 to 12 minutes, but the top-level build of the default build spent
-  more than 25 minutes compiling one C++ file of the Verilator model, on a
-  machine with little other load. The block's figures against the 90% target
-  and the hit counts of the 51 cover points are therefore not known
-  (Eboli-HIF Verification Report, section 8). The build must be split or
-  made smaller before the target can run in CI within its time.
+  is not part of ``make ci``. Its run on the delivered RTL took over 35
+  minutes, most of it one C++ file of the top-level Verilator model of the
+  default build, which compiled for about 30 minutes. Under Verilator eleven
+  top-level tests that pass in the simulator stop with the reference model's
+  check "B before its data": the model sees the B response of a DMA write
+  before all of that write's bytes have reached host memory in the
+  root-complex model (``ebl_dma_basic``, ``ebl_resets``, ``ebl_regs``,
+  ``test_wline_quota_isolation``, ``test_head_timeout_walk``,
+  ``test_fairness_weights``, ``test_fairness_bad_vf`` and ``ebl_random_s1``
+  to ``_s4``). Whether this is an ordering fault of the design that only the
+  other simulator's scheduling exposes, or a race between the testbench
+  models, has not been decided. Until it is, the coverage runs fail and the
+  block's figures are not reported against the 90% target (Eboli-HIF
+  Verification Report, section 8).
 * ``make formal`` proves the epoch counts of the fence and the invalidation
   of the TLB array. The proof that a tag is never reused while outstanding
   or quarantined is not written, because the internal tag pool is sized by

@@ -136,7 +136,7 @@ size the length that `make perf-full` runs.
 | 100,000-read error injection             | T + 1,000 cycles, over 95% | 226 errors, slowest 31,172 of 33,768 cycles; others kept only 87.6% to 87.7% | `make perf-full` |
 | Slow-corner slack at 533 MHz             | 0 ps      | every unit meets it; the whole block -233 ps | `make synth` |
 | Layout at 533 MHz, both corners, proved  | 12 units  | 10 units pass on earlier RTL, 2 not laid out | `make pnr` |
-| Line and branch coverage                 | 90% each  | not measured, the full run did not finish | `make coverage` |
+| Line and branch coverage                 | 90% each  | not reported, eleven top-level runs fail under Verilator | `make coverage` |
 | Formal proofs                            | tags, blocks, fence | 2 of 2 proofs of the fence pass; the tag and block proofs are not written | `make formal` |
 | Tests                                    | all pass  | 68 pass, 1 known issue            | `make test`   |
 | Mutants                                  | all caught| 23 killed, 5 proved equal, 2 waived | `make mutants` |
