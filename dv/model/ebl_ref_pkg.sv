@@ -499,6 +499,17 @@ package ebl_ref_pkg;
       return $sformatf("%s#%0d id=%0d f=%0d pasid=%0h va=%h len=%0d size=%0d burst=%0d",
                        write ? "W" : "R", serial, id, func, pasid, addr, len, size, burst);
     endfunction
+
+    function bit all_slverr();
+      if (resp.size() == 0) return 0;
+      foreach (resp[i]) if (resp[i] != AXI_SLVERR) return 0;
+      return 1;
+    endfunction
+
+    function bit any_slverr();
+      foreach (resp[i]) if (resp[i] == AXI_SLVERR) return 1;
+      return 0;
+    endfunction
   endclass
 
   // CPL_TIMEOUT as the block applies it

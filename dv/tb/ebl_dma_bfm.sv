@@ -146,6 +146,18 @@ module ebl_dma_bfm
     end
   endtask
 
+  task automatic wait_done(ebl_axi_req req, longint limit = 200000);
+    longint begun;
+    begun = cycle;
+    while (!req.done) begin
+      @(posedge clk);
+      if (cycle - begun > limit) begin
+        fail($sformatf("%s not answered within %0d cycles", req.sprint(), limit));
+        return;
+      end
+    end
+  endtask
+
   task automatic read_wait(ebl_axi_req req);
     submit(req);
     while (!req.done) @(posedge clk);

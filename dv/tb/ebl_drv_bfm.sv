@@ -215,6 +215,15 @@ module ebl_drv_bfm
     reg_write(func, REG_PASID_SIZE, $clog2(entries));
   endtask
 
+  // drops the model's tables of a function that was reset
+  function automatic void forget_function(int func);
+    longint keys[$];
+    reset_registers(func);
+    pasid_table[func] = 0;
+    foreach (roots[key]) if (key / (1 << PASID_W) == func) keys.push_back(key);
+    foreach (keys[i]) roots.delete(keys[i]);
+  endfunction
+
   function automatic addr_t add_pasid(int func, int pasid);
     addr_t root;
     root = alloc_table(4096);

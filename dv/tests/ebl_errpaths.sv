@@ -35,29 +35,6 @@ module ebl_test;
   // Helpers
   // ==========================================================================
 
-  task automatic wait_done(ebl_axi_req req, longint limit = 200000);
-    longint begun;
-    begun = cycle;
-    while (!req.done) begin
-      @(posedge tb_top.clk);
-      if (cycle - begun > limit) begin
-        fail($sformatf("%s not answered within %0d cycles", req.sprint(), limit));
-        return;
-      end
-    end
-  endtask
-
-  function automatic bit all_slverr(ebl_axi_req req);
-    if (req.resp.size() == 0) return 0;
-    foreach (req.resp[i]) if (req.resp[i] != AXI_SLVERR) return 0;
-    return 1;
-  endfunction
-
-  function automatic bit any_slverr(ebl_axi_req req);
-    foreach (req.resp[i]) if (req.resp[i] == AXI_SLVERR) return 1;
-    return 0;
-  endfunction
-
   // one identity-mapped 2 MB page per function: reads in the low half, writes in the high
   task automatic map_area(int f);
     area[f] = tb_top.drv.alloc_data(PAGE_2M_B, PAGE_2M_B);
@@ -332,11 +309,11 @@ module ebl_test;
 
     // the TLB holds the hot page, and every non-posted credit is then taken
     for (int i = 0; i < 4; i++) warm.push_back(tb_top.dma.read(i, area[fa] + 512 * i, 3, fa, PASID));
-    foreach (warm[i]) wait_done(warm[i]);
+    foreach (warm[i]) tb_top.dma.wait_done(warm[i]);
     tb_top.ctl.hold_returns[FC_NONPOSTED] = 1;
     warm.delete();
     for (int i = 0; i < 2; i++) warm.push_back(tb_top.dma.read(i, area[fa] + 4096 + 512 * i, 3, fa, PASID));
-    foreach (warm[i]) wait_done(warm[i]);
+    foreach (warm[i]) tb_top.dma.wait_done(warm[i]);
     held_reads = tb_top.rc.table_reads;
 
     // the walk of the cold page cannot send its table read
@@ -351,10 +328,10 @@ module ebl_test;
     // The walk's read times out eight ticks after the walk began, so the
     // younger request that joined it faults about four ticks after its own
     // acceptance, well inside its own deadline.
-    wait_done(first, 3 * timeout_cycles);
-    wait_done(joined, 3 * timeout_cycles);
-    if (!all_slverr(first)) fail("the read behind the unsent table read was not answered SLVERR");
-    if (!all_slverr(joined)) fail("the read that joined the unsent walk was not answered SLVERR");
+    tb_top.dma.wait_done(first, 3 * timeout_cycles);
+    tb_top.dma.wait_done(joined, 3 * timeout_cycles);
+    if (!first.all_slverr()) fail("the read behind the unsent table read was not answered SLVERR");
+    if (!joined.all_slverr()) fail("the read that joined the unsent walk was not answered SLVERR");
     note($sformatf("unsent walk: first read answered %0d cycles after acceptance, joined read %0d",
                    first.first_resp_cycle - first.accept_cycle,
                    joined.first_resp_cycle - joined.accept_cycle));
@@ -380,8 +357,8 @@ module ebl_test;
 
     // and the function translates again
     after = tb_top.dma.read(10, area[fa] + PAGE_2M_B + COLD + 64'h8000 + 256, 1, fa, PASID);
-    wait_done(after, 20000);
-    if (all_slverr(after)) fail("the function did not translate again after the unsent walk");
+    tb_top.dma.wait_done(after, 20000);
+    if (after.all_slverr()) fail("the function did not translate again after the unsent walk");
   endtask
 
   // ==========================================================================
@@ -543,7 +520,7 @@ module ebl_test;
       end
       @(posedge tb_top.clk);
     end
-    foreach (open[i]) wait_done(open[i]);
+    foreach (open[i]) tb_top.dma.wait_done(open[i]);
     note($sformatf("function %0d sent %0d faulting requests", f, page));
   endtask
 
@@ -568,7 +545,7 @@ module ebl_test;
       tb_top.drv.reg_write64(f, REG_PASID_BASE_LO, base);
       tb_top.drv.reg_write(f, REG_PASID_SIZE, 4);
       tb_top.drv.sync(f);
-      wait_done(last);
+      tb_top.dma.wait_done(last);
     end
     note($sformatf("function %0d went through %0d resets", f, count));
   endtask
@@ -829,7 +806,7 @@ module ebl_test;
 
     // the TLB holds the page before the R channel closes
     victim = tb_top.dma.read(0, area[fa], 0, fa, PASID);
-    wait_done(victim);
+    tb_top.dma.wait_done(victim);
 
     // one burst loses a completion, every other one fills the buffer behind R
     rready_pct = 0;
@@ -851,9 +828,9 @@ module ebl_test;
     if (tb_top.s_axi_rvalid !== 1'b1) fail("no R beat waiting when the R channel opens");
     open_at = cycle;
     rready_pct = 100;
-    wait_done(victim, timeout_cycles + 10 * blocks);
-    foreach (ready[i]) wait_done(ready[i]);
-    if (!any_slverr(victim)) fail("the burst that lost a completion has no SLVERR beat");
+    tb_top.dma.wait_done(victim, timeout_cycles + 10 * blocks);
+    foreach (ready[i]) tb_top.dma.wait_done(ready[i]);
+    if (!victim.any_slverr()) fail("the burst that lost a completion has no SLVERR beat");
     worst = victim.first_resp_cycle - victim.accept_cycle - timeout_cycles;
     foreach (ready[i])
       if (ready[i].first_resp_cycle - ready[i].accept_cycle - timeout_cycles > worst)

@@ -33,30 +33,10 @@ module ebl_test;
     void'(tb_top.drv.add_pasid(f, PASID));
   endtask
 
-  task automatic wait_done(ebl_axi_req req, longint limit = 200000);
-    longint begun;
-    begun = cycle;
-    while (!req.done) begin
-      @(posedge tb_top.clk);
-      if (cycle - begun > limit) begin
-        fail($sformatf("%s not answered within %0d cycles", req.sprint(), limit));
-        return;
-      end
-    end
-  endtask
-
   function automatic bit all_okay(ebl_axi_req req);
     if (req.resp.size() == 0) return 0;
     foreach (req.resp[i]) if (req.resp[i] != AXI_OKAY) return 0;
     return 1;
-  endfunction
-
-  function automatic void forget_function(int f);
-    longint keys[$];
-    reset_registers(f);
-    tb_top.drv.pasid_table[f] = 0;
-    foreach (tb_top.drv.roots[key]) if (key / (1 << PASID_W) == f) keys.push_back(key);
-    foreach (keys[i]) tb_top.drv.roots.delete(keys[i]);
   endfunction
 
   // internal pool of this build, from the specification
@@ -124,7 +104,7 @@ module ebl_test;
 
       fork
         begin
-          forget_function(f);
+          tb_top.drv.forget_function(f);
           tb_top.ctl.flr(f, took);
         end
         begin
@@ -141,7 +121,7 @@ module ebl_test;
         end
       join
       tb_top.rc.table_delay[f] = 0;
-      wait_done(req);
+      tb_top.dma.wait_done(req);
       tb_top.idle(200);
     end
     if (hits == 0) fail("no function reset landed between a take and its grant");
@@ -160,7 +140,7 @@ module ebl_test;
     begin
       ebl_axi_req again;
       again = tb_top.dma.read(5, va_of(f, 40), 0, f, PASID);
-      wait_done(again);
+      tb_top.dma.wait_done(again);
       if (!all_okay(again)) fail("read after the resets not answered OKAY");
     end
   endtask
@@ -200,7 +180,7 @@ module ebl_test;
 
   // Resets the functions together, which quarantines every tag they hold.
   task automatic reset_functions(int first, int last);
-    for (int f = first; f <= last; f++) forget_function(f);
+    for (int f = first; f <= last; f++) tb_top.drv.forget_function(f);
     for (int f = first; f <= last; f++) begin
       automatic int func = f;
       fork
@@ -261,7 +241,7 @@ module ebl_test;
     for (int p = 0; p < 4; p++)
       checks.push_back(tb_top.dma.read(250, va_of(good, 512 * p), 0, good, PASID));
     foreach (checks[i]) begin
-      wait_done(checks[i], timeout_cycles);
+      tb_top.dma.wait_done(checks[i], timeout_cycles);
       if (!all_okay(checks[i]))
         fail($sformatf("read %0d of the healthy function %0d not answered OKAY", i, good));
     end

@@ -52,18 +52,6 @@ module ebl_test;
       tb_top.drv.map_page(f, PASID, va_of(f, p), pa_of(f, p), PAGE_4K);
   endfunction
 
-  task automatic wait_done(ebl_axi_req req, longint limit = 200000);
-    longint begun;
-    begun = cycle;
-    while (!req.done) begin
-      @(posedge tb_top.clk);
-      if (cycle - begun > limit) begin
-        fail($sformatf("%s not answered within %0d cycles", req.sprint(), limit));
-        return;
-      end
-    end
-  endtask
-
   function automatic bit all_okay(req_q reqs);
     foreach (reqs[i]) begin
       if (reqs[i].resp.size() == 0) return 0;
@@ -71,14 +59,6 @@ module ebl_test;
         if (reqs[i].resp[j] != AXI_OKAY) return 0;
     end
     return 1;
-  endfunction
-
-  function automatic void forget_function(int f);
-    longint keys[$];
-    reset_registers(f);
-    tb_top.drv.pasid_table[f] = 0;
-    foreach (tb_top.drv.roots[key]) if (key / (1 << PASID_W) == f) keys.push_back(key);
-    foreach (keys[i]) tb_top.drv.roots.delete(keys[i]);
   endfunction
 
   task automatic tables(int f);
@@ -245,10 +225,10 @@ module ebl_test;
       tb_top.rc.release_held(latency_min + offset > 0 ? latency_min + offset : 0);
 
       tb_top.drv.wait_status_is(fa, status, took, 100000);
-      wait_done(demand);
+      tb_top.dma.wait_done(demand);
       for (int p = first; p < first + 8; p++)
         after.push_back(tb_top.dma.read(2 + p % 8, va_of(fa, p), 0, fa, PASID));
-      foreach (after[i]) wait_done(after[i]);
+      foreach (after[i]) tb_top.dma.wait_done(after[i]);
       if (!all_okay(after))
         fail($sformatf("round %0d: a read after WAIT was not answered OKAY", round));
       note($sformatf("round %0d: line released %0d cycles from the commands, WAIT took %0d", round,
@@ -296,7 +276,7 @@ module ebl_test;
       end
       tb_top.drv.cmd_wait(fa, 32'h0014_0000 + round, 0);
       tb_top.drv.wait_status_is(fa, 32'h0014_0000 + round, took, 2 * timeout_cycles);
-      foreach (walks[i]) wait_done(walks[i]);
+      foreach (walks[i]) tb_top.dma.wait_done(walks[i]);
       if (!all_okay(walks)) begin
         fail($sformatf("round %0d: a read under stale walks was not OKAY", round));
         return;
@@ -308,7 +288,7 @@ module ebl_test;
     begun = cycle;
     for (int i = 0; i < count; i++)
       next.push_back(tb_top.dma.read(i % 32, va_of(fa, 512 * (2 * rounds + i)), 0, fa, PASID));
-    foreach (next[i]) wait_done(next[i]);
+    foreach (next[i]) tb_top.dma.wait_done(next[i]);
     $display("EBL_FIGURE r14_next_misses %0d misses in %0d cycles after %0d stale rounds", count,
              cycle - begun, rounds);
     note($sformatf("%0d completions of stale walks logged as unexpected",
@@ -434,7 +414,7 @@ module ebl_test;
     map_pages(fa, 0, 1);
     void'(tb_top.dma.read(0, va_of(fa, 0), 0, fa, PASID));
     tb_top.dma.wait_idle();
-    forget_function(fa);
+    tb_top.drv.forget_function(fa);
     tb_top.ctl.flr(fa, took);
     tables(fa);
     for (int p = 0; p < misses; p++) map_pages(fa, 512 * p, 1);
@@ -447,7 +427,7 @@ module ebl_test;
       reqs.push_back(tb_top.dma.read(p, va_of(fa, 512 * p), 0, fa, PASID));
     last = begun;
     foreach (reqs[i]) begin
-      wait_done(reqs[i]);
+      tb_top.dma.wait_done(reqs[i]);
       if (reqs[i].done_cycle > last) last = reqs[i].done_cycle;
     end
 

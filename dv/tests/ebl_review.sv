@@ -35,24 +35,6 @@ module ebl_test;
       tb_top.drv.map_page(f, PASID, va_of(f, p), pa_of(f, p), PAGE_4K);
   endfunction
 
-  task automatic wait_done(ebl_axi_req req, longint limit = 200000);
-    longint begun;
-    begun = cycle;
-    while (!req.done) begin
-      @(posedge tb_top.clk);
-      if (cycle - begun > limit) begin
-        fail($sformatf("%s not answered within %0d cycles", req.sprint(), limit));
-        return;
-      end
-    end
-  endtask
-
-  function automatic bit all_slverr(ebl_axi_req req);
-    if (req.resp.size() == 0) return 0;
-    foreach (req.resp[i]) if (req.resp[i] != AXI_SLVERR) return 0;
-    return 1;
-  endfunction
-
   function automatic longint seq_of_write(addr_t target);
     for (int i = tx_log.size() - 1; i >= 0; i--)
       if (tx_log[i].is_mwr() && {tx_log[i].addr[63:2], 2'b00} == target) return tx_log[i].seq;
@@ -72,14 +54,6 @@ module ebl_test;
   endfunction
 
   // the model and the driver forget what a function reset cleared
-  function automatic void forget_function(int f);
-    longint keys[$];
-    reset_registers(f);
-    tb_top.drv.pasid_table[f] = 0;
-    foreach (tb_top.drv.roots[key]) if (key / (1 << PASID_W) == f) keys.push_back(key);
-    foreach (keys[i]) tb_top.drv.roots.delete(keys[i]);
-  endfunction
-
   task automatic tables(int f);
     tb_top.drv.setup_pasid_table(f, 16);
     void'(tb_top.drv.add_pasid(f, PASID));
@@ -112,7 +86,7 @@ module ebl_test;
     for (int p = 1; p <= 32; p++) hot.push_back(tb_top.dma.read(3, va_of(fa, p), 31, fa, PASID));
     tb_top.dma.wait_idle();
     tb_top.rc.table_delay[fa] = 0;
-    if (all_slverr(head)) fail("cold head read answered SLVERR behind hot reads of its ID");
+    if (head.all_slverr()) fail("cold head read answered SLVERR behind hot reads of its ID");
     foreach (hot[i])
       if (hot[i].done_cycle < head.done_cycle)
         fail($sformatf("hot read %0d finished before the head of ID 3", i));
@@ -165,7 +139,7 @@ module ebl_test;
 
     tb_top.ctl.hold_returns[FC_POSTED] = 0;
     tb_top.drv.wait_status_is(fa, 32'hFE4C_0002, took);
-    wait_done(held);
+    tb_top.dma.wait_done(held);
     tb_top.idle(500);
     status_seq = seq_of_write(tb_top.drv.wait_status[fa]);
     held_seq   = seq_of_write(old_pa + 256);
@@ -203,7 +177,7 @@ module ebl_test;
     note($sformatf("WAIT beside a lost completion took %0d cycles", took));
     if (lost.done) fail("the lost read was answered before the other function's WAIT");
     tb_top.drv.wait_status_is(fb, 32'h0000_0B03, took, 2 * timeout_cycles);
-    wait_done(lost);
+    tb_top.dma.wait_done(lost);
   endtask
 
   // ==========================================================================
@@ -226,10 +200,10 @@ module ebl_test;
     allow_errors(fb);
     unexpect_event(fb, ERR_CPL_TIMEOUT);
     tb_top.idle(200);
-    forget_function(fb);
+    tb_top.drv.forget_function(fb);
     tb_top.ctl.flr(fb, took);
     note($sformatf("FLR of function %0d took %0d cycles", fb, took));
-    wait_done(held);
+    tb_top.dma.wait_done(held);
     if (held.resp.size() != 0 && held.resp[0] != AXI_SLVERR)
       fail("read retired by the VF reset answered OKAY");
 
@@ -263,10 +237,10 @@ module ebl_test;
     tb_top.idle(100);
     old_reads = tb_top.rc.table_reads_func[fb];
     if (old_reads == 0) fail("no table read in flight before the FLR");
-    forget_function(fb);
+    tb_top.drv.forget_function(fb);
     tb_top.ctl.flr(fb, took);
     tb_top.rc.table_delay[fb] = 0;
-    wait_done(first);
+    tb_top.dma.wait_done(first);
 
     // the same page now maps elsewhere, and many walks reuse internal tags
     tables(fb);
@@ -309,7 +283,7 @@ module ebl_test;
     tb_top.dma.wait_idle();
     tb_top.rc.table_delay[fa] = 0;
     tb_top.idle(2000);
-    if (!all_slverr(rejected)) fail("FIXED burst write not answered SLVERR");
+    if (!rejected.all_slverr()) fail("FIXED burst write not answered SLVERR");
     if (tb_top.rc.msix_log.size() == 0) fail("no MSI-X message");
   endtask
 
@@ -326,7 +300,7 @@ module ebl_test;
                                       PASID));
     took = 0;
     foreach (reads[i]) begin
-      wait_done(reads[i]);
+      tb_top.dma.wait_done(reads[i]);
       if (reads[i].done_cycle - begun > took) took = reads[i].done_cycle - begun;
     end
   endtask
@@ -448,8 +422,8 @@ module ebl_test;
       head = tb_top.dma.new_req(1'b0, 40 + round, va_of(fa, round), 0, fa, PASID);
       head.may_error = 1;
       tb_top.dma.submit(head);
-      wait_done(head);
-      if (!all_slverr(head)) fail($sformatf("round %0d: head read not answered SLVERR", round));
+      tb_top.dma.wait_done(head);
+      if (!head.all_slverr()) fail($sformatf("round %0d: head read not answered SLVERR", round));
       for (int i = 0; i < 16; i++)
         writes.push_back(tb_top.dma.write(64 + i, va_of(fb, i) + 1024 * (round % 4), 1, fb, PASID,
                                           -1, 100 * round + i));
@@ -485,7 +459,7 @@ module ebl_test;
 
         // the healthy function's cold walks go in waves of eight
         if (wave.size() == 8) begin
-          foreach (wave[k]) wait_done(wave[k]);
+          foreach (wave[k]) tb_top.dma.wait_done(wave[k]);
           wave.delete();
         end
       end
@@ -526,7 +500,7 @@ module ebl_test;
     begun = cycle;
     for (int i = 0; i < 16; i++)
       others.push_back(tb_top.dma.write(32 + i, va_of(fb, i), 7, fb, PASID, -1, i));
-    foreach (others[i]) wait_done(others[i], 4000);
+    foreach (others[i]) tb_top.dma.wait_done(others[i], 4000);
     note($sformatf("writes of function %0d done %0d cycles after issue", fb, cycle - begun));
     if (cycle - begun > 4000)
       fail($sformatf("writes of function %0d waited behind another's quota", fb));
@@ -573,7 +547,7 @@ module ebl_test;
     tb_top.drv.sync(fa);
     next = tb_top.dma.read(1, va_of(fa, 0), 3, fa, PASID);
     tb_top.wait_quarantine();
-    wait_done(next);
+    tb_top.dma.wait_done(next);
     honour_avail = 1;
     if (tb_top.addr_ready_cycle < 0)
       fail("AXI address ready never rose after the reset");
