@@ -15,6 +15,11 @@ package ebl_ref_pkg;
   int     error_count;
   longint cycle;
 
+  // Rising clock edges so far. The testbench advances it on the falling
+  // edge, so every model reads the same value at a rising edge, whatever
+  // order the simulator runs them in there.
+  longint clock_edges;
+
   function automatic void fail(string reason);
     error_count++;
     $display("EBL_TEST_FAIL %s (cycle %0d)", reason, cycle);
@@ -485,6 +490,10 @@ package ebl_ref_pkg;
     int            total_bytes;
     int            covered_bytes;
     longint        last_tlp_seq;
+    int            sent_bytes;
+    longint        last_header_edge;
+    int            sent_at_offer;
+    longint        offer_edge;
 
     function addr_t beat_addr(int beat);
       if (beat == 0) return addr;
@@ -561,9 +570,6 @@ package ebl_ref_pkg;
   } ebl_region_t;
   ebl_region_t write_regions[$];
 
-  // the TLP whose header beat the controller took and whose last beat is still to come
-  ebl_tlp tx_open;
-
   // TLP log at the controller transmit side
   ebl_tlp tx_log[$];
   bit     keep_tx_log = 1;
@@ -624,6 +630,10 @@ package ebl_ref_pkg;
     req.total_bytes   = 0;
     req.covered_bytes = 0;
     req.last_tlp_seq  = -1;
+    req.sent_bytes    = 0;
+    req.last_header_edge = -1;
+    req.sent_at_offer = 0;
+    req.offer_edge    = -1;
     if (!req.write) begin
       req.exp_data.delete();
       if (!req.exp_error) begin
@@ -770,10 +780,10 @@ package ebl_ref_pkg;
         fail($sformatf("%s: %0d bytes written by an erroring write", req.sprint(),
                        req.covered_bytes));
     end else if (resp == AXI_OKAY) begin
-      // an MWr counts as sent once its header beat is taken
-      if (req.covered_bytes + open_bytes(req) != req.total_bytes)
-        fail($sformatf("%s: B before its data, %0d of %0d bytes written", req.sprint(),
-                       req.covered_bytes, req.total_bytes));
+      if (req.sent_at_offer != req.total_bytes || req.last_header_edge >= req.offer_edge)
+        fail($sformatf("%s: B before its data, offered at edge %0d with %0d of %0d bytes sent, %s",
+                       req.sprint(), req.offer_edge, req.sent_at_offer, req.total_bytes,
+                       $sformatf("last header beat at edge %0d", req.last_header_edge)));
       check_deadline(req);
       retire(req);
       return;
@@ -788,18 +798,34 @@ package ebl_ref_pkg;
     retire(req);
   endfunction
 
-  function automatic int open_bytes(ebl_axi_req req);
-    ebl_byte_map map;
-    int          count;
+  // An MWr counts as sent at the edge where the controller takes its header
+  // beat. Its bytes are credited to the writes that own them.
+  function automatic void take_header(ebl_tlp tlp);
+    int          func;
     addr_t       base;
-    count = 0;
-    if (tx_open == null || !tx_open.is_mwr() || rid_func(tx_open.requester) != req.func) return 0;
-    map  = map_of(req.func);
-    base = {tx_open.addr[63:2], 2'b00};
-    for (int i = 0; i < 4 * tx_open.len_dw(); i++)
-      if (tx_open.byte_enabled(i) && map.owner.exists(base + i) && map.owner[base + i] == req.serial)
-        count++;
-    return count;
+    ebl_byte_map map;
+    if (!tlp.is_mwr()) return;
+    func = rid_func(tlp.requester);
+    if (func < 0 || func >= MAX_FUNCS || wr_map[func] == null) return;
+    map  = wr_map[func];
+    base = {tlp.addr[63:2], 2'b00};
+    for (int i = 0; i < 4 * tlp.len_dw(); i++) begin
+      ebl_axi_req req;
+      if (!tlp.byte_enabled(i) || !map.owner.exists(base + i)) continue;
+      req = by_serial[map.owner[base + i]];
+      req.sent_bytes++;
+      req.last_header_edge = clock_edges;
+    end
+  endfunction
+
+  // A B response is offered at the first edge where BVALID is high for it,
+  // and the header beat of the burst's last MWr must be taken at an earlier
+  // edge. A header beat at the offer edge itself fails in either order of the
+  // two models there: credited first, it leaves last_header_edge equal to
+  // offer_edge, and credited later, it leaves sent_at_offer short.
+  function automatic void offer_b(ebl_axi_req req);
+    req.sent_at_offer = req.sent_bytes;
+    req.offer_edge    = clock_edges;
   endfunction
 
   function automatic void check_deadline(ebl_axi_req req);

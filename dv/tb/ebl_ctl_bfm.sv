@@ -396,7 +396,6 @@ module ebl_ctl_bfm
   end
 
   function automatic void finish_tx(ebl_tlp tlp);
-    tx_open   = null;
     tlp.seq   = tx_seq++;
     tlp.stamp = cycle;
     tx_tlps++;
@@ -427,7 +426,7 @@ module ebl_ctl_bfm
           if (tx_cur != null) fail($sformatf("tx segment %0d starts a TLP inside another", s));
           tx_cur = new();
           tx_cur.unpack(tx_hdr[HDR_W * s +: HDR_W]);
-          tx_open = tx_cur;
+          take_header(tx_cur);
           if (!tx_cur.has_data()) begin
             if (!tx_eop[s]) fail("header-only TLP without eop in its segment");
             finish_tx(tx_cur);

@@ -332,7 +332,17 @@ module ebl_dma_bfm
   // B channel
   // ==========================================================================
 
+  bit b_waiting;
+
   always @(posedge clk) begin
+    // first edge of each offer
+    if (rst_n && bvalid && !b_waiting) begin
+      int key;
+      key = int'(bid);
+      if (wr_open.exists(key) && wr_open[key].size() != 0) offer_b(wr_open[key][0]);
+    end
+    b_waiting = rst_n && bvalid && !bready;
+
     if (!rst_n) begin
       if (bvalid) fail("bvalid high in reset");
     end else if (bvalid && !bready) begin

@@ -443,6 +443,8 @@ module tb_top;
     void'($value$plusargs("test=%s", test_name));
   end
 
+  always @(negedge clk) clock_edges++;
+
   always @(posedge clk) begin
     cycle++;
     if (cycle >= watchdog_cycles) begin
