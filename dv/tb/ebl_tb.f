@@ -6,4 +6,5 @@ ebl_dma_bfm.sv
 ebl_mmio_slave_bfm.sv
 ebl_irq_bfm.sv
 ebl_drv_bfm.sv
+ebl_port_trace.sv
 tb_top.sv

@@ -8,4 +8,5 @@ dv/tb/ebl_dma_bfm.sv
 dv/tb/ebl_mmio_slave_bfm.sv
 dv/tb/ebl_irq_bfm.sv
 dv/tb/ebl_drv_bfm.sv
+dv/tb/ebl_port_trace.sv
 dv/tb/tb_top.sv

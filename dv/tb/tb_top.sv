@@ -427,6 +427,29 @@ module tb_top;
     .rst_n (rst_n)
   );
 
+  ebl_port_trace trace (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .tx_valid (tx_valid),
+    .tx_ready (tx_ready),
+    .tx_sop   (tx_sop),
+    .tx_eop   (tx_eop),
+    .tx_hdr   (tx_hdr),
+    .awvalid  (s_axi_awvalid),
+    .awready  (s_axi_awready),
+    .awid     (s_axi_awid),
+    .awaddr   (s_axi_awaddr),
+    .awlen    (s_axi_awlen),
+    .awuser   (s_axi_awuser),
+    .wvalid   (s_axi_wvalid),
+    .wready   (s_axi_wready),
+    .wlast    (s_axi_wlast),
+    .bvalid   (s_axi_bvalid),
+    .bready   (s_axi_bready),
+    .bid      (s_axi_bid),
+    .bresp    (s_axi_bresp)
+  );
+
   ebl_test test ();
 
   // ==========================================================================
