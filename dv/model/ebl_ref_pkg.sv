@@ -494,6 +494,7 @@ package ebl_ref_pkg;
     longint        last_header_edge;
     int            sent_at_offer;
     longint        offer_edge;
+    longint        w_done_edge;
 
     function addr_t beat_addr(int beat);
       if (beat == 0) return addr;
@@ -634,6 +635,7 @@ package ebl_ref_pkg;
     req.last_header_edge = -1;
     req.sent_at_offer = 0;
     req.offer_edge    = -1;
+    req.w_done_edge   = -1;
     if (!req.write) begin
       req.exp_data.delete();
       if (!req.exp_error) begin

@@ -310,6 +310,7 @@ module ebl_dma_bfm
     end else if (wvalid && wready) begin
       w_beat++;
       if (w_beat > w_queue[0].len) begin
+        w_queue[0].w_done_edge = clock_edges;
         void'(w_queue.pop_front());
         w_beat = 0;
       end
@@ -335,11 +336,18 @@ module ebl_dma_bfm
   bit b_waiting;
 
   always @(posedge clk) begin
-    // first edge of each offer
+    // First edge of each offer. The last W beat must have been taken at an
+    // earlier edge, which holds in either order of this block and the W one.
     if (rst_n && bvalid && !b_waiting) begin
       int key;
       key = int'(bid);
-      if (wr_open.exists(key) && wr_open[key].size() != 0) offer_b(wr_open[key][0]);
+      if (wr_open.exists(key) && wr_open[key].size() != 0) begin
+        ebl_axi_req req;
+        req = wr_open[key][0];
+        offer_b(req);
+        if (req.w_done_edge < 0 || req.w_done_edge >= clock_edges)
+          fail($sformatf("%s: B before its last W beat", req.sprint()));
+      end
     end
     b_waiting = rst_n && bvalid && !bready;
 
@@ -355,8 +363,6 @@ module ebl_dma_bfm
       end else begin
         ebl_axi_req req;
         req = wr_open[key][0];
-        if (w_queue.size() != 0 && w_queue[0] == req)
-          fail($sformatf("%s: B before its last W beat", req.sprint()));
         void'(wr_open[key].pop_front());
         req.first_resp_cycle = cycle;
         req.resp.push_back(bresp);
