@@ -274,6 +274,9 @@ module ebl_ctl_bfm
   bit     rx_pause;
   bit     hold_host;
 
+  // segment every TLP starts in, -1 for either
+  int     rx_start_seg = -1;
+
   function automatic int link_cost(ebl_tlp tlp);
     return (tlp.is_4dw() ? 24 : 20) + 4 * (tlp.has_data() ? tlp.payload.size() : 0);
   endfunction
@@ -336,6 +339,7 @@ module ebl_ctl_bfm
         for (int s = 0; s < SEGS; s++) begin
           int count;
           if (rx_cur == null) begin
+            if (rx_start_seg >= 0 && s != rx_start_seg) continue;
             if (rx_pause || $urandom_range(99, 0) < rx_gap_pct) continue;
             rx_cur = pick_rx(rx_np_ready);
             if (rx_cur == null) continue;

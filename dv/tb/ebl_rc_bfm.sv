@@ -70,6 +70,9 @@ module ebl_rc_bfm
   int          table_delay[MAX_FUNCS];
   ebl_inject_e table_inject[MAX_FUNCS];
   bit          hold_tables[MAX_FUNCS];
+
+  // DMA reads still to be answered with one CRS completion
+  int          crs_next;
   ebl_tlp      held[$];
   longint      table_reads_func[MAX_FUNCS];
 
@@ -304,6 +307,15 @@ module ebl_rc_bfm
       end
       default: ;
     endcase
+
+    if (kind == INJ_NONE && is_dma && crs_next != 0 && (inject_func < 0 || func == inject_func)) begin
+      crs_next--;
+      void'(mark_error(func, first, bytes, ERR_CPL_CRS));
+      note($sformatf("answer CRS on %s", request.sprint()));
+      pieces.delete();
+      pieces.push_back(new_cpl(request, first, 0, bytes, 1'b0));
+      pieces[0].status = CPL_CRS;
+    end
 
     base = cycle + $urandom_range(latency_max, latency_min);
     if (kind == INJ_LATE) base = cycle + late_cycles;
