@@ -400,6 +400,105 @@ module ebl_test;
   endtask
 
   // ==========================================================================
+  // Internal tag pool exhausted
+  // ==========================================================================
+
+  function automatic int pool_free();
+    return int'(tb_top.dut.u_dma_req.u_tags.u_itags.free_count);
+  endfunction
+
+  // Two walks on each function of a group, each on a PASID of its own line,
+  // with the host holding their table reads, then the group is reset so the
+  // tags stay quarantined.
+  task automatic pile_group(int first, int last, int round);
+    for (int f = first; f <= last; f++) begin
+      tb_top.drv.pasid_table[f] = 0;
+      tb_top.drv.setup_pasid_table(f, 128);
+      for (int i = 0; i < 2; i++) void'(tb_top.drv.add_pasid(f, 8 * (2 * round + i) + 1));
+      tb_top.drv.sync(f);
+      tb_top.rc.table_delay[f] = int'(3 * timeout_cycles / 2);
+      for (int i = 0; i < 2; i++) begin
+        ebl_axi_req req;
+        req = tb_top.dma.read((4 * f + i) % 256, FAULT_VA + addr_t'(round) * 64'h40_0000 +
+                              addr_t'(i) * 64'h20_0000, 0, f, 8 * (2 * round + i) + 1);
+        req.may_error = 1;
+      end
+    end
+    tb_top.idle(300);
+    for (int f = first; f <= last; f++) begin
+      allow_errors(f);
+      tb_top.drv.forget_function(f);
+    end
+    for (int f = first; f <= last; f++)
+      fork
+        automatic int func = f;
+        begin
+          longint took;
+          tb_top.ctl.flr(func, took);
+        end
+      join_none
+    wait fork;
+  endtask
+
+  // Every function but one piles quarantined tags until the pool is empty.
+  // The last function holds one tag on a held walk, and its second walk
+  // asks for a tag with none free. Both of its reads must pass once the
+  // held read is let go.
+  task automatic closure_pool_empty();
+    int         observer;
+    int         rounds;
+    bit         empty;
+    ebl_axi_req first_read;
+    ebl_axi_req second_read;
+
+    case_begin("closure_pool_empty");
+    observer = tb_top.NF - 1;
+    allow_event(ERR_CPL_UNEXPECT);
+    allow_event(ERR_CPL_TIMEOUT);
+    tb_top.drv.reg_write(0, REG_CPL_TIMEOUT, 32'h0000_8000);
+    tb_top.drv.sync(0);
+
+    // the observer holds one tag
+    tb_top.drv.pasid_table[observer] = 0;
+    tb_top.drv.setup_identity(observer, PASID, base[observer], WINDOW);
+    tb_top.drv.map_page(observer, PASID, FAULT_VA, base[observer], PAGE_4K);
+    tb_top.drv.map_page(observer, PASID, FAULT_VA + 64'h20_0000, base[observer] + 64'h1000,
+                        PAGE_4K);
+    tb_top.drv.sync(observer);
+    tb_top.rc.hold_tables[observer] = 1;
+    first_read = tb_top.dma.read(251, FAULT_VA, 0, observer, PASID);
+    tb_top.idle(200);
+
+    // the others fill the pool, four functions at a time
+    empty  = 0;
+    rounds = 0;
+    for (int round = 0; round < 5 && !empty; round++) begin
+      for (int first = 0; first < observer && !empty; first += 4) begin
+        int last;
+        last = first + 3 < observer - 1 ? first + 3 : observer - 1;
+        pile_group(first, last, round);
+        empty = pool_free() == 0;
+      end
+      rounds++;
+    end
+    note($sformatf("%0d internal tags free after %0d rounds", pool_free(), rounds));
+    if (!empty) fail("the internal tag pool never ran empty");
+
+    // a second walk of the observer asks while no tag is free
+    second_read = tb_top.dma.read(252, FAULT_VA + 64'h20_0000, 0, observer, PASID);
+    tb_top.idle(500);
+    tb_top.rc.hold_tables[observer] = 0;
+    tb_top.rc.release_held(10);
+    tb_top.dma.wait_done(first_read, 4 * timeout_cycles);
+    tb_top.dma.wait_done(second_read, 4 * timeout_cycles);
+    if (!all_resp(first_read, AXI_OKAY)) fail("held read of the observer not OKAY");
+    if (!all_resp(second_read, AXI_OKAY)) fail("read of the observer with the pool empty not OKAY");
+    for (int f = 0; f < observer; f++) tb_top.rc.table_delay[f] = 0;
+    tb_top.dma.wait_idle();
+    case_end();
+  endtask
+
+  // ==========================================================================
   // Run one case
   // ==========================================================================
 
@@ -420,6 +519,7 @@ module ebl_test;
       "closure_reset_flr_pf":     closure_reset_flr_pf();
       "closure_reset_link":       closure_reset_link();
       "closure_reset_block":      closure_reset_block();
+      "closure_pool_empty":       closure_pool_empty();
       default: fail($sformatf("no case %s", case_name));
     endcase
     tb_top.finish_test();
