@@ -434,9 +434,9 @@ module ebl_test;
   endtask
 
   // Every function but one piles quarantined tags until the pool is empty.
-  // The last function holds one tag on a held walk, and its second walk
-  // asks for a tag with none free. Both of its reads must pass once the
-  // held read is let go.
+  // The last function holds one tag on a held walk, and its second walk and
+  // a command-ring read ask for a tag with none free. Both reads and the
+  // commands must complete once the held read is let go.
   task automatic closure_pool_empty();
     int         observer;
     int         rounds;
@@ -457,6 +457,7 @@ module ebl_test;
     tb_top.drv.map_page(observer, PASID, FAULT_VA, base[observer], PAGE_4K);
     tb_top.drv.map_page(observer, PASID, FAULT_VA + 64'h20_0000, base[observer] + 64'h1000,
                         PAGE_4K);
+    tb_top.drv.cmd_ring_setup(observer, 64);
     tb_top.drv.sync(observer);
     tb_top.rc.hold_tables[observer] = 1;
     first_read = tb_top.dma.read(251, FAULT_VA, 0, observer, PASID);
@@ -479,6 +480,8 @@ module ebl_test;
 
     // a second walk of the observer asks while no tag is free
     second_read = tb_top.dma.read(252, FAULT_VA + 64'h20_0000, 0, observer, PASID);
+    tb_top.drv.inv_pasid(observer, PASID + 1);
+    tb_top.drv.cmd_wait(observer, 32'h0EE0_0001);
     tb_top.idle(500);
     tb_top.rc.hold_tables[observer] = 0;
     tb_top.rc.release_held(10);
@@ -486,6 +489,10 @@ module ebl_test;
     tb_top.dma.wait_done(second_read, 4 * timeout_cycles);
     if (!all_resp(first_read, AXI_OKAY)) fail("held read of the observer not OKAY");
     if (!all_resp(second_read, AXI_OKAY)) fail("read of the observer with the pool empty not OKAY");
+    begin
+      longint took;
+      tb_top.drv.wait_status_is(observer, 32'h0EE0_0001, took, 4 * timeout_cycles);
+    end
     for (int f = 0; f < observer; f++) tb_top.rc.table_delay[f] = 0;
     tb_top.dma.wait_idle();
     case_end();
