@@ -90,9 +90,15 @@ module ebl_test;
   // Two TLPs in one transmit beat
   // ==========================================================================
 
-  // Writes of one, three and five segments, one-segment reads and register
-  // reads, queued while the transmit side is held so that beats are formed
-  // from a full queue.
+  function automatic bit tx_pairs_seen();
+    return tx_shapes[SHAPE_END_START] != 0 && tx_shapes[SHAPE_END_WHOLE] != 0 &&
+           tx_shapes[SHAPE_WHOLE_START] != 0;
+  endfunction
+
+  // Writes of one, three and five segments beside one-segment reads and
+  // register reads, and rounds of three-segment writes alone, queued while
+  // the transmit side is held so that beats are formed from a full queue.
+  // Rounds go on until every two-TLP arrangement has been sent.
   task automatic closure_tx_pairs();
     int sizes[3] = '{64, 192, 320};
     int slot;
@@ -100,21 +106,21 @@ module ebl_test;
     case_begin("closure_tx_pairs");
     foreach (funcs[i]) tables(funcs[i]);
     slot = 0;
-    for (int round = 0; round < 6; round++) begin
+    for (int round = 0; round < 6 || (round < 24 && !tx_pairs_seen()); round++) begin
       tb_top.ctl.tx_hold = 1'b1;
       for (int i = 0; i < 24; i++) begin
         int    f;
         int    bytes;
         addr_t at;
         f     = funcs[i % funcs.size()];
-        bytes = sizes[(i + round) % 3];
+        bytes = round % 2 ? 192 : sizes[(i + round / 2) % 3];
         at    = base[f] + 64'h8_0000 + addr_t'(slot % 512) * 512;
         slot++;
         void'(tb_top.dma.write(64 * f + i % 32, at, (bytes - 1) / 128, f, PASID, bytes, slot));
-        if (i % 3 == 0)
+        if (i % 3 == 0 && round % 2 == 0)
           void'(tb_top.dma.read(64 * f + 32 + i % 32, base[f] + addr_t'(slot % 128) * 4096, 0, f,
                                 PASID));
-        if (i % 4 == 0)
+        if (i % 4 == 0 && round % 2 == 0)
           fork
             automatic int func = f;
             begin
