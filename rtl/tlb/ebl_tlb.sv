@@ -6,7 +6,8 @@ module ebl_tlb
   import ebl_pkg::*;
 #(
     parameter int NF          = 33,
-    parameter int TLB_ENTRIES = 64
+    parameter int TLB_ENTRIES = 64,
+    parameter int MISS_NUM    = MISS_ENTRIES
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -293,7 +294,8 @@ module ebl_tlb
   // ==========================================================================
 
   ebl_tlb_miss #(
-      .NF(NF)
+      .NF     (NF),
+      .ENTRIES(MISS_NUM)
   ) u_miss (
       .clk         (clk),
       .rst_n       (rst_n),

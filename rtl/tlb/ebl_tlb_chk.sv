@@ -6,7 +6,8 @@ module ebl_tlb_chk
   import ebl_pkg::*;
 #(
     parameter int NF          = 33,
-    parameter int TLB_ENTRIES = 64
+    parameter int TLB_ENTRIES = 64,
+    parameter int MISS_NUM    = MISS_ENTRIES
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,6 +26,8 @@ module ebl_tlb_chk
     input logic                                       cancel_valid,
     input logic              [DESC_W-1:0]             cancel_desc,
     input logic              [    NF-1:0]             miss_full,
+    input logic              [       1:0]             rsp_epoch,
+    input logic              [    NF-1:0]             epoch,
 
     // walk requests
     input logic              walk_valid,
@@ -43,9 +46,9 @@ module ebl_tlb_chk
     input logic [TLB_ENTRIES-1:0]              entry_hit,
 
     // miss buffer
-    input logic [MISS_ENTRIES-1:0][       1:0] miss_state,
-    input logic [MISS_ENTRIES-1:0][FUNC_W-1:0] miss_func,
-    input logic [MISS_ENTRIES-1:0][DESC_W-1:0] miss_desc,
+    input logic [MISS_NUM-1:0][       1:0] miss_state,
+    input logic [MISS_NUM-1:0][FUNC_W-1:0] miss_func,
+    input logic [MISS_NUM-1:0][DESC_W-1:0] miss_desc,
 
     // installs and invalidations
     input logic                      install_valid,
@@ -57,7 +60,7 @@ module ebl_tlb_chk
 );
 
   localparam int DESCS = 1 << DESC_W;
-  localparam int CNT_W = $clog2(MISS_ENTRIES + 1);
+  localparam int CNT_W = $clog2(MISS_NUM + 1);
 
   logic                               lookup_valid_q;
   logic [      DESC_W-1:0]            lookup_desc_q;
@@ -69,8 +72,9 @@ module ebl_tlb_chk
   logic [ TLB_ENTRIES-1:0]            overlap_new;
   int                                 written_index;
   logic [          NF-1:0][CNT_W-1:0] func_count;
-  logic [MISS_ENTRIES-1:0]            desc_twice;
+  logic [MISS_NUM-1:0]                desc_twice;
   logic                               acked_entry_left;
+  logic [          NF-1:0]            epoch_q;
 
   // failures are counted for the testbench's verdict
   int                                 failures = 0;
@@ -219,15 +223,15 @@ module ebl_tlb_chk
   always_comb begin
     for (int f = 0; f < NF; f++) begin
       func_count[f] = '0;
-      for (int i = 0; i < MISS_ENTRIES; i++) begin
+      for (int i = 0; i < MISS_NUM; i++) begin
         if (miss_state[i] != 2'd0 && miss_func[i] == FUNC_W'(f)) begin
           func_count[f] = func_count[f] + 1'b1;
         end
       end
     end
-    for (int i = 0; i < MISS_ENTRIES; i++) begin
+    for (int i = 0; i < MISS_NUM; i++) begin
       desc_twice[i] = 1'b0;
-      for (int j = i + 1; j < MISS_ENTRIES; j++) begin
+      for (int j = i + 1; j < MISS_NUM; j++) begin
         if (miss_state[i] != 2'd0 && miss_state[j] != 2'd0 && miss_desc[i] == miss_desc[j]) begin
           desc_twice[i] = 1'b1;
         end
@@ -265,7 +269,7 @@ module ebl_tlb_chk
         acked_entry_left = 1'b1;
       end
     end
-    for (int i = 0; i < MISS_ENTRIES; i++) begin
+    for (int i = 0; i < MISS_NUM; i++) begin
       if (miss_state[i] != 2'd0 && func_bit(flr_ack, miss_func[i])) begin
         acked_entry_left = 1'b1;
       end
@@ -333,11 +337,46 @@ module ebl_tlb_chk
     else failed("a_inv_entry_gone");
   end
 
+  // ==========================================================================
+  // Epochs, as proved in dv/formal/ebl_xfence_tlb_formal.sv
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    epoch_q <= epoch;
+  end
+
+  // lane 0 carries the epoch of its compare cycle, lane 1 that of delivery
+  a_lane0_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid[0] |-> rsp_epoch[0] == func_bit(epoch_q, answer_func_q))
+  else failed("a_lane0_epoch");
+
+  a_lane1_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid[1] |-> rsp_epoch[1] == func_bit(epoch, u_miss.wake_func))
+  else failed("a_lane1_epoch");
+
+  // A ready miss leaves READY in an invalidation of its page, and a wakeup
+  // picked in that cycle is not delivered, so no translation made before an
+  // invalidation is delivered on lane 1 after it.
+  for (genvar i = 0; i < MISS_NUM; i++) begin : g_inv_miss
+    a_inv_ready_gone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_miss.state_q[i] == 2'd3 && u_miss.in_inv[i] |=> u_miss.state_q[i] != 2'd3)
+    else failed("a_inv_ready_gone");
+  end
+
+  a_inv_no_wake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_miss.pick_valid && u_miss.in_inv[u_miss.pick_index] |=> !u_miss.wake_valid)
+  else failed("a_inv_no_wake");
+
 endmodule
 
 bind ebl_tlb ebl_tlb_chk #(
     .NF         (NF),
-    .TLB_ENTRIES(TLB_ENTRIES)
+    .TLB_ENTRIES(TLB_ENTRIES),
+    .MISS_NUM   (MISS_NUM)
 ) u_tlb_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -353,6 +392,8 @@ bind ebl_tlb ebl_tlb_chk #(
     .cancel_valid  (xlate.cancel_valid),
     .cancel_desc   (xlate.cancel_desc),
     .miss_full     (xlate.miss_full),
+    .rsp_epoch     (xlate.rsp_epoch),
+    .epoch         (inv.epoch),
     .walk_valid    (walk.req_valid),
     .walk_ready    (walk.req_ready),
     .walk_func     (walk.req_func),

@@ -5,8 +5,9 @@
 module ebl_tlb_miss
   import ebl_pkg::*;
 #(
-    parameter int NF    = 33,
-    parameter int IDX_W = $clog2(MISS_ENTRIES)
+    parameter int NF      = 33,
+    parameter int ENTRIES = MISS_ENTRIES,
+    parameter int IDX_W   = $clog2(ENTRIES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -59,7 +60,7 @@ module ebl_tlb_miss
     output logic [NF-1:0] miss_full
 );
 
-  localparam int CNT_W = $clog2(MISS_ENTRIES + 1);
+  localparam int CNT_W = $clog2(ENTRIES + 1);
 
   // NEED waits for a walk request, WALK for an issued walk, READY for lane 1
   typedef enum logic [1:0] {
@@ -78,56 +79,56 @@ module ebl_tlb_miss
     logic             ns;
   } result_t;
 
-  miss_state_e [MISS_ENTRIES-1:0]              state_q;
-  miss_state_e [MISS_ENTRIES-1:0]              state_next;
-  logic        [MISS_ENTRIES-1:0][ DESC_W-1:0] desc_q;
-  logic        [MISS_ENTRIES-1:0][ FUNC_W-1:0] func_q;
-  logic        [MISS_ENTRIES-1:0][PASID_W-1:0] pasid_q;
-  logic        [MISS_ENTRIES-1:0][  VPN_W-1:0] vpn_q;
-  logic        [MISS_ENTRIES-1:0]              write_q;
-  result_t     [MISS_ENTRIES-1:0]              result_q;
+  miss_state_e [ENTRIES-1:0]              state_q;
+  miss_state_e [ENTRIES-1:0]              state_next;
+  logic        [ENTRIES-1:0][ DESC_W-1:0] desc_q;
+  logic        [ENTRIES-1:0][ FUNC_W-1:0] func_q;
+  logic        [ENTRIES-1:0][PASID_W-1:0] pasid_q;
+  logic        [ENTRIES-1:0][  VPN_W-1:0] vpn_q;
+  logic        [ENTRIES-1:0]              write_q;
+  result_t     [ENTRIES-1:0]              result_q;
 
   // result applied in the previous cycle, for a miss compared in that cycle
-  logic                                        last_valid_q;
-  logic        [      FUNC_W-1:0]              last_func_q;
-  logic        [     PASID_W-1:0]              last_pasid_q;
-  logic        [       VPN_W-1:0]              last_vpn_q;
-  result_t                                     last_result_q;
-  result_t                                     result_in;
+  logic                                   last_valid_q;
+  logic        [ FUNC_W-1:0]              last_func_q;
+  logic        [PASID_W-1:0]              last_pasid_q;
+  logic        [  VPN_W-1:0]              last_vpn_q;
+  result_t                                last_result_q;
+  result_t                                result_in;
 
-  logic        [MISS_ENTRIES-1:0]              busy;
-  logic        [MISS_ENTRIES-1:0]              in_result;
-  logic        [MISS_ENTRIES-1:0]              same_issue;
-  logic        [MISS_ENTRIES-1:0]              same_restart;
-  logic        [MISS_ENTRIES-1:0]              same_alloc_walk;
-  logic        [MISS_ENTRIES-1:0]              in_inv;
-  logic        [MISS_ENTRIES-1:0]              freed;
-  logic        [MISS_ENTRIES-1:0]              eligible;
-  logic        [MISS_ENTRIES-1:0]              ready_vec;
+  logic        [ENTRIES-1:0]              busy;
+  logic        [ENTRIES-1:0]              in_result;
+  logic        [ENTRIES-1:0]              same_issue;
+  logic        [ENTRIES-1:0]              same_restart;
+  logic        [ENTRIES-1:0]              same_alloc_walk;
+  logic        [ENTRIES-1:0]              in_inv;
+  logic        [ENTRIES-1:0]              freed;
+  logic        [ENTRIES-1:0]              eligible;
+  logic        [ENTRIES-1:0]              ready_vec;
 
-  logic                                        free_found;
-  logic        [       IDX_W-1:0]              free_index;
-  logic                                        alloc_take;
-  miss_state_e                                 alloc_state;
-  result_t                                     alloc_result;
+  logic                                   free_found;
+  logic        [  IDX_W-1:0]              free_index;
+  logic                                   alloc_take;
+  miss_state_e                            alloc_state;
+  result_t                                alloc_result;
 
-  logic        [       IDX_W-1:0]              walk_index;
-  logic                                        walk_issue;
+  logic        [  IDX_W-1:0]              walk_index;
+  logic                                   walk_issue;
 
-  logic        [MISS_ENTRIES-1:0]              pick_gnt;
-  logic                                        pick_valid;
-  logic        [       IDX_W-1:0]              pick_index;
-  logic                                        pick_kill;
-  logic        [      DESC_W-1:0]              pick_desc;
-  logic        [      FUNC_W-1:0]              pick_func;
-  logic        [       VPN_W-1:0]              pick_vpn;
-  logic                                        pick_write;
-  logic        [       VPN_W-1:0]              pick_offset;
-  result_t                                     pick_result;
+  logic        [ENTRIES-1:0]              pick_gnt;
+  logic                                   pick_valid;
+  logic        [  IDX_W-1:0]              pick_index;
+  logic                                   pick_kill;
+  logic        [ DESC_W-1:0]              pick_desc;
+  logic        [ FUNC_W-1:0]              pick_func;
+  logic        [  VPN_W-1:0]              pick_vpn;
+  logic                                   pick_write;
+  logic        [  VPN_W-1:0]              pick_offset;
+  result_t                                pick_result;
 
-  logic        [          NF-1:0][  CNT_W-1:0] func_count;
-  logic                                        buffer_full;
-  logic        [       VPN_W-1:0]              range_mask;
+  logic        [     NF-1:0][  CNT_W-1:0] func_count;
+  logic                                   buffer_full;
+  logic        [  VPN_W-1:0]              range_mask;
 
   // ==========================================================================
   // Helpers
@@ -180,7 +181,7 @@ module ebl_tlb_miss
   endfunction
 
   always_comb begin
-    for (int i = 0; i < MISS_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       busy[i] = state_q[i] != MISS_FREE;
     end
   end
@@ -207,7 +208,7 @@ module ebl_tlb_miss
   always_comb begin
     for (int f = 0; f < NF; f++) begin
       func_count[f] = '0;
-      for (int i = 0; i < MISS_ENTRIES; i++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
         if (busy[i] && func_q[i] == FUNC_W'(f)) begin
           func_count[f] = func_count[f] + 1'b1;
         end
@@ -230,7 +231,7 @@ module ebl_tlb_miss
   // ==========================================================================
 
   always_comb begin
-    for (int i = 0; i < MISS_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       eligible[i] = state_q[i] == MISS_NEED && !func_bit(func_busy, func_q[i]) &&
           !func_bit(quiesce, func_q[i]);
     end
@@ -239,7 +240,7 @@ module ebl_tlb_miss
   // only the index of the walk grant is used
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_rr_arb #(
-      .N(MISS_ENTRIES)
+      .N(ENTRIES)
   ) u_walk_arb (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -261,7 +262,7 @@ module ebl_tlb_miss
   // ==========================================================================
 
   always_comb begin
-    for (int i = 0; i < MISS_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       in_result[i] = result_valid && same_page(
         func_q[i],
         pasid_q[i],
@@ -297,7 +298,7 @@ module ebl_tlb_miss
   // ==========================================================================
 
   ebl_ffs2 #(
-      .N(MISS_ENTRIES)
+      .N(ENTRIES)
   ) u_free_ffs (
       .vec  (~busy),
       .found(free_found),
@@ -366,13 +367,13 @@ module ebl_tlb_miss
   // ==========================================================================
 
   always_comb begin
-    for (int i = 0; i < MISS_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       ready_vec[i] = state_q[i] == MISS_READY;
     end
   end
 
   ebl_rr_arb #(
-      .N(MISS_ENTRIES)
+      .N(ENTRIES)
   ) u_wake_arb (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -428,14 +429,14 @@ module ebl_tlb_miss
   // ==========================================================================
 
   always_comb begin
-    for (int i = 0; i < MISS_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       freed[i] = func_bit(quiesce, func_q[i]) || (cancel_valid && desc_q[i] == cancel_desc) ||
           (pick_gnt[i] && !in_inv[i]);
     end
   end
 
   always_comb begin
-    for (int i = 0; i < MISS_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       state_next[i] = state_q[i];
       if (state_q[i] == MISS_FREE) begin
         if (alloc_take && free_index == IDX_W'(i)) begin
@@ -459,14 +460,14 @@ module ebl_tlb_miss
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q <= {MISS_ENTRIES{MISS_FREE}};
+      state_q <= {ENTRIES{MISS_FREE}};
     end else begin
       state_q <= state_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < MISS_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       if (state_q[i] == MISS_FREE && alloc_take && free_index == IDX_W'(i)) begin
         desc_q[i]   <= alloc_desc;
         func_q[i]   <= alloc_func;
