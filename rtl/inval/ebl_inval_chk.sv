@@ -82,6 +82,7 @@ module ebl_inval_chk
     input logic [                 NF-1:0] wait_sent,
     input logic                           wait_valid,
     input logic [             FUNC_W-1:0] wait_func,
+    input logic [                 NF-1:0] wait_end,
 
     // fault ring state
     input logic                                 take_valid,
@@ -164,6 +165,60 @@ module ebl_inval_chk
   assert property (@(posedge clk) disable iff (!rst_n) wait_valid |-> bit_of(
       trusted_idle, wait_func
   ));
+
+  // As proved in dv/formal/ebl_xfence_inval_formal.sv, the flag that lets
+  // an invalidation or a WAIT go was sampled two cycles earlier, at least
+  // EPOCH_SETTLE cycles after the last flip, and no flip came between.
+  logic [NF-1:0] idle_sample;
+  logic [NF-1:0] idle_sample_q1;
+  logic [NF-1:0] idle_sample_q2;
+  logic [NF-1:0] flip_q;
+  logic [NF-1:0] wait_out;
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      idle_sample[f] = noncur_idle[f] && !flip[f] && (int'(since_flip[f]) + 1 >= EPOCH_SETTLE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_sample_q1 <= '0;
+      idle_sample_q2 <= '0;
+      flip_q         <= '0;
+    end else begin
+      idle_sample_q1 <= idle_sample;
+      idle_sample_q2 <= idle_sample_q1;
+      flip_q         <= flip;
+    end
+  end
+
+  a_flip_sampled :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_valid |-> bit_of(
+      idle_sample_q2 & ~flip_q, inv_func
+  ));
+
+  a_wait_sampled :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_valid |-> bit_of(
+      idle_sample_q2 & ~flip_q, wait_func
+  ));
+
+  // a WAIT ends only after it was issued, which keeps one command in
+  // execution per function
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < NF; f++) begin
+      if (!rst_n) begin
+        wait_out[f] <= 1'b0;
+      end else if (wait_valid && wait_func == FUNC_W'(f)) begin
+        wait_out[f] <= 1'b1;
+      end else if (wait_end[f]) begin
+        wait_out[f] <= 1'b0;
+      end
+    end
+  end
+
+  a_wait_end_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) (wait_end & ~wait_out) == '0);
 
   a_epoch_follows :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 inv_epoch == ($past(
@@ -504,6 +559,7 @@ bind ebl_inval ebl_inval_chk #(
     .wait_sent      (u_txwr.wait_sent),
     .wait_valid     (wait_valid),
     .wait_func      (wait_func),
+    .wait_end       (wait_end),
     .take_valid     (take_valid),
     .take_func      (take_func),
     .flt_enable     (flt_enable),
