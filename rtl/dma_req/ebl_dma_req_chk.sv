@@ -300,6 +300,8 @@ module ebl_dma_req_chk
   // Epoch fence, as proved in dv/formal/ebl_fence_formal.sv
   // ==========================================================================
 
+  localparam int DTAG_W = $clog2(NUM_TAGS);
+
   // Releases of a cycle never exceed the requests counted under their
   // epoch, and a function with a request in flight under the non-current
   // epoch never looks idle.
@@ -323,6 +325,20 @@ module ebl_dma_req_chk
 
     a_fence_noncur_held :
     assert property (u_fence.count[f][!u_fence.epoch[f]] != '0 |-> !u_fence.noncur_idle[f]);
+
+    // No TLP leaves while the count of the epoch of its translation is zero.
+    // A memory write leaves when the controller takes its header, a memory
+    // read when its tag is issued.
+    for (genvar s = 0; s < SEGS; s++) begin : g_seg
+      a_fence_write_held :
+      assert property (u_wr_path.u_wr.done[s] && u_wr_path.u_wr.done_ck[s].func == FUNC_W'(f)
+          |-> u_fence.count[f][u_wr_path.u_wr.done_ck[s].epoch] != '0);
+
+      a_fence_read_held :
+      assert property (u_tags.issue_valid[s] && int'(u_tags.issue_tag[s]) < NUM_TAGS
+          && u_tags.owner[u_tags.issue_tag[s][DTAG_W-1:0]] == FUNC_W'(f)
+          |-> u_fence.count[f][u_tags.epoch[u_tags.issue_tag[s][DTAG_W-1:0]]] != '0);
+    end
   end
 
 endmodule
