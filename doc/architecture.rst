@@ -568,6 +568,10 @@ The checker ``ebl_dma_req_chk`` asserts the following:
 * the request, job and write order FIFOs are never pushed when full, and the
   B queue never exceeds 256 entries
 * a cancelled descriptor gets no translation result from the next cycle on
+* the fence releases never exceed the counts, a count under the non-current
+  epoch keeps its function from looking idle, and no memory write is taken
+  by the controller, nor a memory read tag issued, while the count of its
+  function and epoch is zero
 
 The checker ``ebl_dma_tags_chk`` asserts the following:
 
@@ -696,7 +700,10 @@ descriptors, that a fault status comes with a fault code, that a walk is
 requested only for a function that is neither busy nor quiesced, that entries
 are unique and at most one hits, that a function holds at most eight misses
 and is flagged full then, that a descriptor is parked at most once, and that
-no entry of a function survives its acknowledge.
+no entry of a function survives its acknowledge. It also asserts that lane 0
+carries the epoch of the compare cycle and lane 1 that of the delivery
+cycle, that a ready miss leaves READY in an invalidation of its page, and
+that a wakeup picked in that cycle is not delivered.
 
 3.9 Context cache
 -----------------
@@ -836,7 +843,9 @@ every interrupt in flight.
 The checker ``ebl_inval_chk`` asserts the following:
 
 * an invalidation and a WAIT completion happen only on a trusted idle
-  fence, and the epoch follows the flips
+  fence, sampled two cycles earlier with no flip since, and the epoch
+  follows the flips
+* a WAIT is ended only after it was issued
 * a function has at most one command in execution
 * the transmit sources are ready only with BME set and no reset, and their
   requests, data and the interrupt hold while refused
