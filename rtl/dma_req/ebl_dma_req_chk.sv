@@ -339,6 +339,47 @@ module ebl_dma_req_chk
           && u_tags.owner[u_tags.issue_tag[s][DTAG_W-1:0]] == FUNC_W'(f)
           |-> u_fence.count[f][u_tags.epoch[u_tags.issue_tag[s][DTAG_W-1:0]]] != '0);
     end
+
+    // as assumed by dv/formal/ebl_xfence_wr_formal.sv
+    a_wr_pick_idle :
+    assert property (u_wr_path.u_wr.pick_valid && u_wr_path.u_wr.pick_func == FUNC_W'(f)
+        |-> u_wr_path.u_wr.wr_idle[f]);
+  end
+
+  // A write whose translation hit is counted, and the controller takes the
+  // memory writes of a function in the order they were requested, lane 0
+  // first. Both are assumed by the proof of the write release.
+  a_wr_pick_counted :
+  assert property (u_wr_path.u_wr.pick_valid && u_wr_path.u_wr.pick_xdone
+      && u_wr_path.u_wr.x_fault == FLT_NONE |-> u_wr_path.u_wr.pick_counted);
+
+  typedef logic [COOKIE_W-1:0] cookie_queue_t[$];
+
+  cookie_queue_t wr_sent[NF];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int f = 0; f < NF; f++) begin
+        wr_sent[f].delete();
+      end
+    end else begin
+      for (int s = 0; s < SEGS; s++) begin
+        if (u_wr_path.u_wr.done[s]) begin
+          int f;
+          f = int'(u_wr_path.u_wr.done_ck[s].func);
+          a_wr_done_order :
+          assert (f < NF && wr_sent[f].size() != 0
+                  && wr_sent[f][0] == u_wr_path.u_wr.done_cookie[s]);
+          if (f < NF && wr_sent[f].size() != 0) begin
+            void'(wr_sent[f].pop_front());
+          end
+        end
+      end
+      if (u_wr_path.u_wr.req_valid && u_wr_path.u_wr.req_ready
+          && int'(u_wr_path.u_wr.req_func) < NF) begin
+        wr_sent[u_wr_path.u_wr.req_func].push_back(u_wr_path.u_wr.req_cookie);
+      end
+    end
   end
 
 endmodule
