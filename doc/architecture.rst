@@ -572,6 +572,8 @@ The checker ``ebl_dma_req_chk`` asserts the following:
   epoch keeps its function from looking idle, and no memory write is taken
   by the controller, nor a memory read tag issued, while the count of its
   function and epoch is zero
+* a write is picked only for an idle function and counted when its
+  translation hit, and the dones of memory writes come in request order
 
 The checker ``ebl_dma_tags_chk`` asserts the following:
 

@@ -90,12 +90,12 @@ The sign-off steps below are built but not complete.
   models, has not been decided. Until it is, the coverage runs fail and the
   block's figures are not reported against the 90% target (Eboli-HIF
   Verification Report, section 8).
-* The invalidation fence is proved in the TLB, in the epoch counts and in
-  the invalidation unit, but not in the DMA requester between them. That the
-  requester counts every translated request under the epoch of its answer,
-  keeps the function busy while its lookup is in the TLB pipeline, and
-  releases the count only after the last TLP of the request has been
-  accepted by the controller is checked in simulation by its bound checker
+* The invalidation fence is proved in the TLB, in the epoch counts, in the
+  invalidation unit and in the write engine, but not in the rest of the DMA
+  requester. That the requester counts every translated request under the
+  epoch of its answer, keeps the function busy while its lookup is in the
+  TLB pipeline, and releases the count of a read only after every tag of it
+  has been released is checked in simulation by its bound checker
   (Eboli-HIF Verification Report, section 9).
 * ``make formal`` proves the epoch counts of the fence and the invalidation
   of the TLB array. The proof that a tag is never reused while outstanding

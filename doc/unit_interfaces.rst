@@ -128,7 +128,8 @@ lines aligned to the address, the first line being the one that holds
 final line. The payload may be offered before, with or after its request. The
 packer rotates the payload into TLP order. ``done[i]`` pulses
 with the request's ``req_cookie`` when the TLP's header beat is accepted by the
-controller. For every memory read accepted by the controller,
+controller. The dones of a source come in the order of its requests, lane 0
+first within a cycle. For every memory read accepted by the controller,
 ``ebl_tag_issue_if`` pulses its tag.
 
 MMIO completions bypass the round robin. The MMIO target offers one completion
