@@ -14,13 +14,13 @@ module ebl_xfence_inv_formal
 
     input logic [NF-1:0] noncur_idle,
 
-    input logic [NF-1:0]            bme,
-    input logic [NF-1:0]            cmd_live,
-    input logic [NF-1:0]            cmd_pending,
-    input logic [NF-1:0][IDX_W-1:0] cmd_head,
-    input logic [NF-1:0]            line_ready,
-    input logic [ SEG_W-1:0]        line_rdata,
-    input logic [NF-1:0]            wait_end
+    input logic [   NF-1:0]            bme,
+    input logic [   NF-1:0]            cmd_live,
+    input logic [   NF-1:0]            cmd_pending,
+    input logic [   NF-1:0][IDX_W-1:0] cmd_head,
+    input logic [   NF-1:0]            line_ready,
+    input logic [SEG_W-1:0]            line_rdata,
+    input logic [   NF-1:0]            wait_end
 );
 
   // trusted from the fourth cycle after a flip on

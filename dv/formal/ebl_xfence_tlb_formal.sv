@@ -37,12 +37,12 @@ module ebl_xfence_tlb_formal
     input logic                         rsp_write,
     input logic                         rsp_ns,
 
-    input logic                inv_valid,
-    input ebl_inv_kind_e       inv_kind,
-    input logic [ FUNC_W-1:0]  inv_func,
-    input logic [PASID_W-1:0]  inv_pasid,
-    input logic [  VPN_W-1:0]  inv_vpn,
-    input logic [        5:0]  inv_order,
+    input logic                        inv_valid,
+    input ebl_inv_kind_e               inv_kind,
+    input logic          [ FUNC_W-1:0] inv_func,
+    input logic          [PASID_W-1:0] inv_pasid,
+    input logic          [  VPN_W-1:0] inv_vpn,
+    input logic          [        5:0] inv_order,
 
     // the tracked invalidation is any one that covers the page
     input logic pick
@@ -62,14 +62,14 @@ module ebl_xfence_tlb_formal
   logic [NF-1:0] epoch_q;
   logic [NF-1:0] flr_ack;
 
-  assign func.link_up    = 1'b1;
-  assign func.bme        = '1;
-  assign func.mps        = '0;
-  assign func.mrrs       = '0;
-  assign func.msix_en    = '0;
-  assign func.msix_mask  = '0;
-  assign func.rid        = '0;
-  assign func.quiesce    = quiesce;
+  assign func.link_up       = 1'b1;
+  assign func.bme           = '1;
+  assign func.mps           = '0;
+  assign func.mrrs          = '0;
+  assign func.msix_en       = '0;
+  assign func.msix_mask     = '0;
+  assign func.rid           = '0;
+  assign func.quiesce       = quiesce;
 
   assign xlate.req_valid    = req_valid;
   assign xlate.req_desc     = req_desc;
@@ -94,13 +94,13 @@ module ebl_xfence_tlb_formal
   assign walk.rsp_write     = rsp_write;
   assign walk.rsp_ns        = rsp_ns;
 
-  assign inv.valid = inv_valid;
-  assign inv.kind  = inv_kind;
-  assign inv.func  = inv_func;
-  assign inv.pasid = inv_pasid;
-  assign inv.vpn   = inv_vpn;
-  assign inv.order = inv_order;
-  assign inv.epoch = epoch_q;
+  assign inv.valid          = inv_valid;
+  assign inv.kind           = inv_kind;
+  assign inv.func           = inv_func;
+  assign inv.pasid          = inv_pasid;
+  assign inv.vpn            = inv_vpn;
+  assign inv.order          = inv_order;
+  assign inv.epoch          = epoch_q;
 
   ebl_tlb #(
       .NF         (NF),
@@ -154,10 +154,10 @@ module ebl_xfence_tlb_formal
   // and the other keys differ from it only in the lowest bit of each page
   // size and of the 4 KB group above a 2 MB page, and in the lowest PASID
   // and function bit. The same argument as the proof of the array.
-  localparam logic [ FUNC_W-1:0] PAGE_FUNC = '0;
+  localparam logic [FUNC_W-1:0] PAGE_FUNC = '0;
   localparam logic [PASID_W-1:0] PAGE_PASID = '0;
-  localparam logic [  VPN_W-1:0] PAGE_VPN = '0;
-  localparam logic [  VPN_W-1:0] VPN_FREE = VPN_W'('h1211);
+  localparam logic [VPN_W-1:0] PAGE_VPN = '0;
+  localparam logic [VPN_W-1:0] VPN_FREE = VPN_W'('h1211);
 
   always_comb begin
     if (started) begin
@@ -185,10 +185,9 @@ module ebl_xfence_tlb_formal
     return mask;
   endfunction
 
-  function automatic logic holds_page(input logic [FUNC_W-1:0] key_func,
-                                      input logic [PASID_W-1:0] key_pasid,
-                                      input logic [VPN_W-1:0] key_vpn,
-                                      input logic [VPN_W-1:0] key_mask);
+  function automatic logic holds_page(
+      input logic [FUNC_W-1:0] key_func, input logic [PASID_W-1:0] key_pasid,
+      input logic [VPN_W-1:0] key_vpn, input logic [VPN_W-1:0] key_mask);
     return key_func == PAGE_FUNC && key_pasid == PAGE_PASID
         && ((key_vpn ^ PAGE_VPN) & key_mask) == '0;
   endfunction
@@ -252,18 +251,14 @@ module ebl_xfence_tlb_formal
   // Pages of the answers
   // ==========================================================================
 
-  logic               wake_page_q;
-  logic [        1:0] answer_page;
-  logic [        1:0] stale_hit;
+  logic       wake_page_q;
+  logic [1:0] answer_page;
+  logic [1:0] stale_hit;
 
   always_ff @(posedge clk) begin
     if (dut.u_miss.pick_valid) begin
-      wake_page_q <= holds_page(
-          dut.u_miss.pick_func,
-          dut.u_miss.pasid_q[dut.u_miss.pick_index],
-          dut.u_miss.pick_vpn,
-          '1
-      );
+      wake_page_q <= holds_page(dut.u_miss.pick_func, dut.u_miss.pasid_q[dut.u_miss.pick_index],
+                                dut.u_miss.pick_vpn, '1);
     end
   end
 
@@ -316,21 +311,22 @@ module ebl_xfence_tlb_formal
 
     miss_ready_old = 1'b0;
     for (int i = 0; i < MISS_NUM; i++) begin
-      if (dut.u_miss.state_q[i] == 2'd3 && !dut.u_miss.result_q[i].pfn[MARK]
-          && holds_page(dut.u_miss.func_q[i], dut.u_miss.pasid_q[i], dut.u_miss.vpn_q[i], '1)) begin
+      if (dut.u_miss.state_q[i] == 2'd3 && !dut.u_miss.result_q[i].pfn[MARK] && holds_page(
+              dut.u_miss.func_q[i], dut.u_miss.pasid_q[i], dut.u_miss.vpn_q[i], '1
+          )) begin
         miss_ready_old = 1'b1;
       end
     end
 
     result_old = dut.result_valid_q && !dut.result_pfn_q[MARK] && holds_page(
-        dut.result_func_q, dut.result_pasid_q, dut.result_vpn_q, size_mask(dut.result_size_q)
-    );
+        dut.result_func_q, dut.result_pasid_q, dut.result_vpn_q, size_mask(dut.result_size_q));
 
     last_old = dut.u_miss.last_valid_q && !dut.u_miss.last_result_q.pfn[MARK] && holds_page(
-        dut.u_miss.last_func_q,
-        dut.u_miss.last_pasid_q,
-        dut.u_miss.last_vpn_q,
-        size_mask(dut.u_miss.last_result_q.size)
+      dut.u_miss.last_func_q,
+      dut.u_miss.last_pasid_q,
+      dut.u_miss.last_vpn_q,
+      size_mask(
+        dut.u_miss.last_result_q.size)
     );
 
     wake_old = dut.wake_valid && wake_page_q && !dut.wake_pfn[MARK];

@@ -29,12 +29,12 @@ module ebl_xfence_wr_formal
     input logic [    XRES_W-1:0] pick_xres,
     input logic [   WINFO_W-1:0] pick_winfo,
 
-    input logic                              gnt,
-    input logic [  FUNC_W-1:0]               gnt_func,
-    input logic                              req_ready,
-    input logic                              data_ready,
-    input logic [    SEGS-1:0]               done,
-    input logic [    SEGS-1:0][COOKIE_W-1:0] done_free,
+    input logic                            gnt,
+    input logic [FUNC_W-1:0]               gnt_func,
+    input logic                            req_ready,
+    input logic                            data_ready,
+    input logic [  SEGS-1:0]               done,
+    input logic [  SEGS-1:0][COOKIE_W-1:0] done_free,
 
     input logic                               rd_grant,
     input logic [DMA_DATA_W-1:0]              rd_data,
@@ -56,42 +56,42 @@ module ebl_xfence_wr_formal
     logic [DMA_ID_W-1:0] id;
   } cookie_t;
 
-  logic    [        NF-1:0]               wr_idle;
-  logic    [        NF-1:0]               wr_busy;
-  logic    [        NF-1:0]               rdy;
-  logic                                   req_valid;
-  logic    [    FUNC_W-1:0]               req_func;
-  logic    [      PA_W-1:0]               req_addr;
-  logic    [     LEN_W-1:0]               req_len;
-  logic    [           3:0]               req_first_be;
-  logic    [           3:0]               req_last_be;
-  logic                                   req_ns;
-  logic    [  COOKIE_W-1:0]               req_cookie;
-  logic                                   data_valid;
-  logic    [    BEAT_W-1:0]               data;
-  logic                                   data_last;
-  cookie_t [          SEGS-1:0]           done_ck;
-  logic                                   rd_en;
-  logic    [   WLINE_W-1:0]               rd_line;
-  logic                                   lfree_valid;
-  logic    [   WLINE_W-1:0]               lfree_line;
-  logic    [    FUNC_W-1:0]               lfree_func;
-  logic                                   reject_ready;
-  logic                                   bvalid;
-  logic    [  DMA_ID_W-1:0]               bid;
-  logic    [           1:0]               bresp;
-  logic                                   bdone_valid;
-  logic    [  DMA_ID_W-1:0]               bdone_id;
-  logic                                   bdone_reject;
-  logic                                   fault_valid;
-  logic    [    FUNC_W-1:0]               fault_func;
-  logic    [   PASID_W-1:0]               fault_pasid;
-  logic    [      VA_W-1:0]               fault_va;
-  ebl_fault_e                             fault_code;
-  logic    [        NF-1:0][        15:0] wr_retired;
-  logic    [           2:0]               fence_dec;
-  logic    [           2:0][FUNC_W-1:0]   fence_func;
-  logic    [           2:0]               fence_epoch;
+  logic       [      NF-1:0]             wr_idle;
+  logic       [      NF-1:0]             wr_busy;
+  logic       [      NF-1:0]             rdy;
+  logic                                  req_valid;
+  logic       [  FUNC_W-1:0]             req_func;
+  logic       [    PA_W-1:0]             req_addr;
+  logic       [   LEN_W-1:0]             req_len;
+  logic       [         3:0]             req_first_be;
+  logic       [         3:0]             req_last_be;
+  logic                                  req_ns;
+  logic       [COOKIE_W-1:0]             req_cookie;
+  logic                                  data_valid;
+  logic       [  BEAT_W-1:0]             data;
+  logic                                  data_last;
+  cookie_t    [    SEGS-1:0]             done_ck;
+  logic                                  rd_en;
+  logic       [ WLINE_W-1:0]             rd_line;
+  logic                                  lfree_valid;
+  logic       [ WLINE_W-1:0]             lfree_line;
+  logic       [  FUNC_W-1:0]             lfree_func;
+  logic                                  reject_ready;
+  logic                                  bvalid;
+  logic       [DMA_ID_W-1:0]             bid;
+  logic       [         1:0]             bresp;
+  logic                                  bdone_valid;
+  logic       [DMA_ID_W-1:0]             bdone_id;
+  logic                                  bdone_reject;
+  logic                                  fault_valid;
+  logic       [  FUNC_W-1:0]             fault_func;
+  logic       [ PASID_W-1:0]             fault_pasid;
+  logic       [    VA_W-1:0]             fault_va;
+  ebl_fault_e                            fault_code;
+  logic       [      NF-1:0][      15:0] wr_retired;
+  logic       [         2:0]             fence_dec;
+  logic       [         2:0][FUNC_W-1:0] fence_func;
+  logic       [         2:0]             fence_epoch;
 
   ebl_dma_wr #(
       .NF      (NF),
@@ -191,36 +191,37 @@ module ebl_xfence_wr_formal
   localparam int CNT_W = 8;
   localparam int OUT_MAX = 128;
   localparam int WR_MODE_IDLE = 0;
+  localparam int WR_MODE_SEND = 1;
   localparam int WR_MODE_SLVERR = 2;
 
-  logic                 w_seen;
-  logic                 w_phase;
-  logic    [FUNC_W-1:0] w_func;
-  logic                 w_epoch;
-  logic    [ CNT_W-1:0] w_granted;
-  logic    [ CNT_W-1:0] w_accepted;
-  logic    [ CNT_W-1:0] w_done;
-  logic    [ CNT_W-1:0] w_last_index;
-  logic                 w_last_seen;
-  logic    [ CNT_W-1:0] w_ahead;
-  logic                 w_released;
+  logic                            w_seen;
+  logic                            w_phase;
+  logic    [FUNC_W-1:0]            w_func;
+  logic                            w_epoch;
+  logic    [ CNT_W-1:0]            w_granted;
+  logic    [ CNT_W-1:0]            w_accepted;
+  logic    [ CNT_W-1:0]            w_done;
+  logic    [ CNT_W-1:0]            w_last_index;
+  logic                            w_last_seen;
+  logic    [ CNT_W-1:0]            w_ahead;
+  logic                            w_released;
 
-  logic    [  NF-1:0][CNT_W-1:0] granted;
-  logic    [  NF-1:0][CNT_W-1:0] outstanding;
-  logic    [ CNT_W:0]            waiting;
+  logic    [    NF-1:0][CNT_W-1:0] granted;
+  logic    [    NF-1:0][CNT_W-1:0] outstanding;
+  logic    [   CNT_W:0]            waiting;
 
-  logic                 w_pick;
-  logic                 w_grant;
-  logic                 w_accept;
-  cookie_t              accept_ck;
-  logic    [SEGS-1:0]   w_done_now;
-  logic    [SEGS-1:0]   ahead_done_now;
-  logic    [ CNT_W-1:0] ahead_left;
-  logic    [ CNT_W-1:0] w_done_next;
-  logic                 w_release_done;
-  logic                 w_release_slv;
+  logic                            w_pick;
+  logic                            w_grant;
+  logic                            w_accept;
+  cookie_t                         accept_ck;
+  logic    [  SEGS-1:0]            w_done_now;
+  logic    [  SEGS-1:0]            ahead_done_now;
+  logic    [ CNT_W-1:0]            ahead_left;
+  logic    [ CNT_W-1:0]            w_done_next;
+  logic                            w_release_done;
+  logic                            w_release_slv;
 
-  logic [CNT_W-1:0] pick_dones;
+  logic    [ CNT_W-1:0]            pick_dones;
 
   always_comb begin
     pick_dones = '0;
@@ -261,9 +262,9 @@ module ebl_xfence_wr_formal
     for (int s = 0; s < SEGS; s++) begin
       done_ck[s] = cookie_t'(done_free[s]);
       if (w_done_now[s]) begin
-        done_ck[s].id    = WITNESS_ID;
+        done_ck[s].id = WITNESS_ID;
         done_ck[s].epoch = w_epoch;
-        done_ck[s].last  = w_last_seen && (w_done + CNT_W'(s != 0 && w_done_now[0])) == w_last_index;
+        done_ck[s].last = w_last_seen && (w_done + CNT_W'(s != 0 && w_done_now[0])) == w_last_index;
       end
     end
   end
@@ -310,7 +311,7 @@ module ebl_xfence_wr_formal
       for (int s = 0; s < SEGS; s++) begin
         logic [FUNC_W-1:0] func;
         int                earlier;
-        func   = done_free[s][DMA_ID_W+FUNC_W-1:DMA_ID_W];
+        func = done_free[s][DMA_ID_W+FUNC_W-1:DMA_ID_W];
         earlier = 0;
         for (int t = 0; t < s; t++) begin
           if (done[t] && done_free[t][DMA_ID_W+FUNC_W-1:DMA_ID_W] == func) begin
@@ -368,16 +369,16 @@ module ebl_xfence_wr_formal
       w_done      <= '0;
       w_ahead     <= '0;
     end else if (w_pick) begin
-      w_seen       <= 1'b1;
-      w_phase      <= 1'b1;
-      w_func       <= pick_func;
-      w_epoch      <= pick_epoch;
-      w_granted    <= '0;
-      w_accepted   <= '0;
-      w_done       <= '0;
-      w_last_seen  <= 1'b0;
+      w_seen      <= 1'b1;
+      w_phase     <= 1'b1;
+      w_func      <= pick_func;
+      w_epoch     <= pick_epoch;
+      w_granted   <= '0;
+      w_accepted  <= '0;
+      w_done      <= '0;
+      w_last_seen <= 1'b0;
       // older TLPs of the function, accepted or still waiting, are ahead
-      w_ahead      <= outstanding[pick_func] + granted[pick_func] - pick_dones;
+      w_ahead     <= outstanding[pick_func] + granted[pick_func] - pick_dones;
     end else if (w_seen) begin
       if (w_phase && int'(dut.mode[w_func]) == WR_MODE_IDLE) begin
         w_phase <= 1'b0;
@@ -453,7 +454,7 @@ module ebl_xfence_wr_formal
   always_comb begin
     for (int k = 0; k < GNT_DEPTH; k++) begin
       logic [MREQ_W-1:0] entry;
-      entry        = dut.u_req_fifo.entries[2'(dut.u_req_fifo.rd_ptr + 2'(k))];
+      entry        = dut.u_req_fifo.entries[2'(dut.u_req_fifo.rd_ptr+2'(k))];
       seq_valid[k] = k < int'(dut.u_req_fifo.count);
       seq_func[k]  = entry[MREQ_W-1-:FUNC_W];
       seq_ck[k]    = cookie_t'(entry[COOKIE_W-1:0]);
@@ -466,10 +467,10 @@ module ebl_xfence_wr_formal
     end
   end
 
-  logic [NF-1:0][CNT_W-1:0] seq_count;
-  logic [ CNT_W-1:0]        seq_w_count;
-  logic [ CNT_W-1:0]        seq_older;
-  logic                     seq_bad;
+  logic [   NF-1:0][CNT_W-1:0] seq_count;
+  logic [CNT_W-1:0]            seq_w_count;
+  logic [CNT_W-1:0]            seq_older;
+  logic                        seq_bad;
 
   always_comb begin
     logic w_after;
@@ -564,7 +565,7 @@ module ebl_xfence_wr_formal
   // a write has at most 64 TLPs, which keeps the counts from wrapping
   witness_bounded :
   assert property (@(posedge clk) !(rst_n && started)
-      || (int'(w_granted) <= 64 && (!(w_phase && int'(dut.mode[w_func]) == 1)
+      || (int'(w_granted) <= 64 && (!(w_phase && int'(dut.mode[w_func]) == WR_MODE_SEND)
           || int'(w_granted) + int'(dut.mwr_left[w_func]) <= 64)));
 
   witness_counted :
