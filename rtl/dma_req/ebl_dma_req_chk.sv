@@ -375,9 +375,11 @@ module ebl_dma_req_chk
           end
         end
       end
-      if (u_wr_path.u_wr.req_valid && u_wr_path.u_wr.req_ready
-          && int'(u_wr_path.u_wr.req_func) < NF) begin
-        wr_sent[u_wr_path.u_wr.req_func].push_back(u_wr_path.u_wr.req_cookie);
+      for (int f = 0; f < NF; f++) begin
+        if (u_wr_path.u_wr.req_valid && u_wr_path.u_wr.req_ready
+            && u_wr_path.u_wr.req_func == FUNC_W'(f)) begin
+          wr_sent[f].push_back(u_wr_path.u_wr.req_cookie);
+        end
       end
     end
   end
