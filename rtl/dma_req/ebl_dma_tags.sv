@@ -6,7 +6,8 @@ module ebl_dma_tags
   import ebl_pkg::*;
 #(
     parameter int NF       = 33,
-    parameter int NUM_TAGS = 512
+    parameter int NUM_TAGS = 512,
+    parameter int ITAGS    = int_pool(NF)
 ) (
     input logic clk,
     input logic rst_n,
@@ -85,7 +86,6 @@ module ebl_dma_tags
   // Tag state
   // ==========================================================================
 
-  localparam int ITAGS = int_pool(NF);
   localparam int TAGS = NUM_TAGS + ITAGS;
   localparam int DTAG_W = $clog2(NUM_TAGS);
   localparam int ITAG_W = $clog2(ITAGS);
