@@ -482,7 +482,8 @@ cycles.
 
 **Tags.** There are ``NUM_TAGS`` DMA tags and P internal tags (tags
 ``NUM_TAGS`` and up), where P is ``int_pool(NF)`` of ``ebl_pkg``, 64 with 0
-VFs and 128 otherwise. Each tag has a state (``TS_FREE``, ``TS_RSV``,
+VFs and 128 otherwise. P is the ``ITAGS`` parameter of ``ebl_dma_tags``, so a
+proof can build the pool smaller. Each tag has a state (``TS_FREE``, ``TS_RSV``,
 ``TS_SENT``, ``TS_QUAR``), an owner and stamps in flops. The tick of
 ``ebl_dma_regs`` is CPL_TIMEOUT divided by eight, and the divider restarts on
 every write of the timeout. A DMA tag times out eight ticks after its
@@ -496,6 +497,8 @@ its way is held out of the free pool when it is released, until the retire
 has passed, so that the retire cannot reach a new owner. This keeps the
 release out of the retire search. A released tag that was retired before its
 terminating completion stays in ``TS_QUAR`` until 17 ticks after its issue.
+Every tag leaves ``TS_QUAR`` only in a cycle where no retire for it is on the
+lane, so the quarantine never relies on the tick being slower than the lane.
 A tag leaving quarantine is counted free one cycle after its state changes.
 
 **Internal tags.** ``ebl_dma_itags`` takes one request a cycle, the walker

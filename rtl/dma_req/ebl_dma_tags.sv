@@ -313,8 +313,9 @@ module ebl_dma_tags
     assign live[t] = (state[t] == TS_RSV || state[t] == TS_SENT) && !retired[t] && !pending[t];
     assign expired[t] = live[t] && aged[t];
     assign swept[t] = live[t] && sweep_on && (owner[t] == sweep_func);
-    assign quar_done[t] = (state[t] == TS_QUAR) && !listed[t] &&
-        (held[t] ? !retire_lane[t] : quar_aged[t]);
+    // a quarantine that has run out still waits for a retire on the lane
+    assign quar_done[t] = (state[t] == TS_QUAR) && !listed[t] && !retire_lane[t] &&
+        (held[t] || quar_aged[t]);
   end
 
   logic              retire_found;
