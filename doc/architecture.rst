@@ -554,6 +554,8 @@ The checker ``ebl_dma_req_chk`` asserts the following:
 * a tag is allocated only when free and covered by a reservation, the count
   of free DMA tags stays within ``NUM_TAGS``, and a retire names a live tag
 * no tag is allocated while a retire for it is on the retire lane
+* a chunk never takes more blocks than the reservations hold, and a chunk
+  covered by them finds a head, or a refill under way, in every bank it takes
 * internal tags of a function never exceed eight (checked again by
   ``ebl_dma_tags_chk``)
 * a block is allocated only when free and freed only when allocated, so no
@@ -576,6 +578,10 @@ The checker ``ebl_dma_tags_chk`` asserts the following:
 
 * an internal tag is taken only from the free pool, never while live,
   quarantined or on the retire lane
+* no tag is handed out while outstanding, within 17 ticks of its last issue
+  after a release with quarantine, in the reset quarantine, or while a retire
+  for it is on its way to the buffer, by a shadow of every tag kept from the
+  unit's ports
 * a take leaves the function at eight tags at most, and a prefetch take at
   seven
 * a grant goes only to a raised request, never twice in a row, and with a tag
@@ -657,6 +663,9 @@ The checker ``ebl_cpl_buf_chk`` asserts the following:
   different banks
 * the drain reads a block only after its write and frees it with no write
   queued
+* every block that holds a byte of a DMA chunk is freed exactly once after
+  the chunk's context is written, whether the chunk completed or was
+  retired, and the tag is released only once all of its blocks are freed
 * a tag is released only while allocated and not on both lanes in one cycle,
   a context is written only for a free tag, and a slot is opened and freed
   once

@@ -36,6 +36,12 @@ module ebl_cpl_buf_chk
     input logic                            ctx_internal,
     input logic [   SLOT_W-1:0]            ctx_slot,
     input logic [          4:0]            ctx_chunk,
+    input logic [          9:0]            ctx_bytes,
+    // the half-beat bit of the address does not move a block
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [          6:0]            ctx_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blocks,
     input logic [     SEGS-1:0]            release_valid,
     input logic [     SEGS-1:0][TAG_W-1:0] release_tag,
     input logic                            slot_free_valid,
@@ -157,6 +163,88 @@ module ebl_cpl_buf_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         blk_free[k] |-> !blk_queued[blk_free_block[k]])
     else $error("block %0d freed with a write still queued", blk_free_block[k]);
+  end
+
+  // ==========================================================================
+  // Blocks, freed once per chunk
+  // ==========================================================================
+
+  // Every block that holds a byte of a DMA chunk is owed from the chunk's
+  // context write until the drain frees it, whether the chunk completed or
+  // was retired, and the tag is released only once its blocks are all back.
+  localparam int OWED_W = $clog2(CHUNK_MAX_BLKS + 2);
+  localparam int DMA_IDX_W = $clog2(NUM_TAGS);
+
+  logic [ BLK_NUM-1:0]                blk_owed;
+  logic [ BLK_NUM-1:0][DMA_IDX_W-1:0] blk_owner;
+  logic [NUM_TAGS-1:0][   OWED_W-1:0] tag_owed;
+  logic [NUM_TAGS-1:0][   OWED_W-1:0] tag_owed_next;
+  logic [      10:0]                  ctx_end;
+  logic [  OWED_W-1:0]                ctx_span;
+  logic                               ctx_dma;
+
+  assign ctx_end  = 11'(ctx_addr[5:0]) + 11'(ctx_bytes) + 11'd63;
+  assign ctx_span = (ctx_end >> 6) > 11'(CHUNK_MAX_BLKS) ? '1 : OWED_W'(ctx_end >> 6);
+  assign ctx_dma  = ctx_valid && !ctx_internal && 32'(ctx_tag) < NUM_TAGS;
+
+  always_comb begin
+    tag_owed_next = tag_owed;
+    for (int k = 0; k < 2; k++) begin
+      if (blk_free[k] && blk_owed[blk_free_block[k]]) begin
+        tag_owed_next[blk_owner[blk_free_block[k]]] =
+            tag_owed_next[blk_owner[blk_free_block[k]]] - 1'b1;
+      end
+    end
+    if (ctx_dma) begin
+      tag_owed_next[DMA_IDX_W'(ctx_tag)] = ctx_span;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blk_owed <= '0;
+      tag_owed <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        if (blk_free[k]) begin
+          blk_owed[blk_free_block[k]] <= 1'b0;
+        end
+      end
+      if (ctx_dma) begin
+        for (int p = 0; p < CHUNK_MAX_BLKS; p++) begin
+          if (OWED_W'(p) < ctx_span) begin
+            blk_owed[ctx_blocks[p]]  <= 1'b1;
+            blk_owner[ctx_blocks[p]] <= DMA_IDX_W'(ctx_tag);
+          end
+        end
+      end
+      tag_owed <= tag_owed_next;
+    end
+  end
+
+  chunk_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_dma |-> ctx_span != '0 && ctx_span <= OWED_W'(CHUNK_MAX_BLKS))
+  else $error("chunk of tag %0d spans more than eight blocks", ctx_tag);
+
+  for (genvar k = 0; k < 2; k++) begin : g_owed
+    block_freed_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        blk_free[k] |-> blk_owed[blk_free_block[k]])
+    else $error("block %0d freed while no chunk holds it", blk_free_block[k]);
+  end
+
+  free_blocks_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (&blk_free) |-> (blk_free_block[0] != blk_free_block[1]))
+  else $error("one block freed on both drain lanes");
+
+  for (genvar k = 0; k < SEGS; k++) begin : g_back
+    blocks_back_at_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (release_valid[k] && 32'(release_tag[k]) < NUM_TAGS) |->
+        tag_owed_next[DMA_IDX_W'(release_tag[k])] == '0)
+    else $error("tag %0d released with blocks not freed", release_tag[k]);
   end
 
   // ==========================================================================
@@ -325,6 +413,9 @@ bind ebl_cpl_buf ebl_cpl_buf_chk #(
     .ctx_internal    (rdctx.ctx_internal),
     .ctx_slot        (rdctx.ctx_slot),
     .ctx_chunk       (rdctx.ctx_chunk),
+    .ctx_bytes       (rdctx.ctx_bytes),
+    .ctx_addr        (rdctx.ctx_addr),
+    .ctx_blocks      (rdctx.ctx_blocks),
     .release_valid   (rdctx.release_valid),
     .release_tag     (rdctx.release_tag),
     .slot_free_valid (rdctx.slot_free_valid),

@@ -239,6 +239,32 @@ module ebl_dma_req_chk
     assert property ((BLK_ID_W - 1)'(blk_avail[b]) <= bank_free);
   end
 
+  // Reserved blocks, as proved in dv/formal/ebl_blocks_formal.sv. Chunks take
+  // their blocks from the reservations in order, and a chunk covered by them
+  // finds a head, or a refill under way, in every bank it takes.
+  int blk_rsv_left;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blk_rsv_left <= 0;
+    end else begin
+      blk_rsv_left <= blk_rsv_left + (rsv_commit ? int'(u_rd_path.u_blk.rsv_count) : 0) -
+          (blk_alloc_go ? int'(blk_alloc_num) : 0);
+    end
+  end
+
+  a_blk_rsv_cover :
+  assert property (blk_alloc_go |-> int'(blk_alloc_num) <= blk_rsv_left)
+  else $error("chunk of %0d blocks beyond the %0d reserved", blk_alloc_num, blk_rsv_left);
+
+  for (genvar b = 0; b < 8; b++) begin : g_rsv_bank
+    a_blk_rsv_there :
+    assert property (blk_alloc_num != '0 && int'(blk_alloc_num) <= blk_rsv_left &&
+                     u_rd_path.u_blk.take[b] |->
+                     u_rd_path.u_blk.head_ok[b] || list_count[b] != '0)
+    else $error("reserved block of bank %0d missing", b);
+  end
+
   // ==========================================================================
   // Read engine
   // ==========================================================================

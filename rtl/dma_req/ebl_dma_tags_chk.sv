@@ -1,18 +1,35 @@
 // ============================================================================
-// ebl_dma_tags_chk.sv : assertions of the internal tag pool
+// ebl_dma_tags_chk.sv : assertions of the tag pool
 // ============================================================================
 
 module ebl_dma_tags_chk
   import ebl_pkg::*;
 #(
-    parameter int NF     = 33,
-    parameter int ITAGS  = int_pool(NF),
-    parameter int ICNT_W = $clog2(INT_TAG_CAP + 1),
-    parameter int POOL_W = $clog2(ITAGS + 1),
-    parameter int FCNT_W = $clog2(NF + 1)
+    parameter int NF       = 33,
+    parameter int NUM_TAGS = 512,
+    parameter int ITAGS    = int_pool(NF),
+    parameter int ICNT_W   = $clog2(INT_TAG_CAP + 1),
+    parameter int POOL_W   = $clog2(ITAGS + 1),
+    parameter int FCNT_W   = $clog2(NF + 1)
 ) (
     input logic clk,
     input logic rst_n,
+
+    // tag lifecycle
+    input logic [TICK_CNT_W-1:0]            tick_count,
+    input logic                             reset_quar,
+    input logic                             alloc_valid,
+    input logic [     TAG_W-1:0]            alloc_tag,
+    input logic [     TAG_W-1:0]            take_tag,
+    input logic                             sent_valid,
+    input logic [     TAG_W-1:0]            sent_tag,
+    input logic [      SEGS-1:0]            issue_valid,
+    input logic [      SEGS-1:0][TAG_W-1:0] issue_tag,
+    input logic [      SEGS-1:0]            release_valid,
+    input logic [      SEGS-1:0][TAG_W-1:0] release_tag,
+    input logic [      SEGS-1:0]            release_quar,
+    input logic                             retire_valid,
+    input logic [     TAG_W-1:0]            retire_tag,
 
     // take and grant
     input logic              take,
@@ -66,6 +83,102 @@ module ebl_dma_tags_chk
   else $error("internal tag granted after it left its owner");
 
   // ==========================================================================
+  // Tag reuse, as proved in dv/formal/ebl_tags_formal.sv
+  // ==========================================================================
+
+  // A tag is outstanding from its allocation to its release, and one
+  // released with quarantine stays closed until QUAR_TICKS ticks after its
+  // last issue. The ticks are counted here without wrapping.
+  localparam int TAGS = NUM_TAGS + ITAGS;
+  localparam int RETIRE_LATENCY = 3;
+  localparam int TIDX_W = $clog2(TAGS);
+
+  logic        [          TAGS-1:0]            shadow_out;
+  logic        [          TAGS-1:0]            shadow_quar;
+  int unsigned                                 issue_tick   [TAGS];
+  int unsigned                                 tick_total;
+  logic        [    TICK_CNT_W-1:0]            tick_last;
+  logic        [RETIRE_LATENCY-1:0]            lane_valid;
+  logic        [RETIRE_LATENCY-1:0][TAG_W-1:0] lane_tag;
+  logic                                        alloc_clear;
+  logic                                        take_clear;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [TIDX_W-1:0] ti(input logic [TAG_W-1:0] tag);
+    return TIDX_W'(tag);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic tag_clear(input logic [TAG_W-1:0] tag);
+    logic in_lane;
+    in_lane = retire_valid && retire_tag == tag;
+    for (int k = 0; k < RETIRE_LATENCY; k++) begin
+      if (lane_valid[k] && lane_tag[k] == tag) begin
+        in_lane = 1'b1;
+      end
+    end
+    if (int'(tag) >= TAGS) begin
+      return 1'b0;
+    end
+    return !shadow_out[ti(tag)] && !in_lane && !reset_quar &&
+        !(shadow_quar[ti(tag)] && tick_total - issue_tick[ti(tag)] < QUAR_TICKS);
+  endfunction
+
+  assign alloc_clear = tag_clear(alloc_tag) && int'(alloc_tag) < NUM_TAGS;
+  assign take_clear  = tag_clear(take_tag);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_out  <= '0;
+      shadow_quar <= '0;
+      tick_total  <= 0;
+      tick_last   <= tick_count;
+      lane_valid  <= '0;
+    end else begin
+      tick_last <= tick_count;
+      if (tick_count != tick_last) begin
+        tick_total <= tick_total + 1;
+      end
+      lane_valid <= {lane_valid[RETIRE_LATENCY-2:0], retire_valid};
+      lane_tag   <= {lane_tag[RETIRE_LATENCY-2:0], retire_tag};
+
+      // releases, then issues and allocations of the same cycle
+      for (int s = 0; s < SEGS; s++) begin
+        if (release_valid[s] && int'(release_tag[s]) < TAGS) begin
+          shadow_out[ti(release_tag[s])]  <= 1'b0;
+          shadow_quar[ti(release_tag[s])] <= release_quar[s];
+        end
+      end
+      if (sent_valid && int'(sent_tag) < TAGS) begin
+        issue_tick[ti(sent_tag)] <= tick_total;
+      end
+      for (int s = 0; s < SEGS; s++) begin
+        if (issue_valid[s] && int'(issue_tag[s]) < TAGS) begin
+          issue_tick[ti(issue_tag[s])] <= tick_total;
+        end
+      end
+      if (alloc_valid && int'(alloc_tag) < TAGS) begin
+        shadow_out[ti(alloc_tag)]  <= 1'b1;
+        shadow_quar[ti(alloc_tag)] <= 1'b0;
+        issue_tick[ti(alloc_tag)]  <= tick_total;
+      end
+      if (take && int'(take_tag) < TAGS) begin
+        shadow_out[ti(take_tag)]  <= 1'b1;
+        shadow_quar[ti(take_tag)] <= 1'b0;
+        issue_tick[ti(take_tag)]  <= tick_total;
+      end
+    end
+  end
+
+  // a tag is never handed out while outstanding, quarantined or retiring
+  a_tag_reuse_dma :
+  assert property (alloc_valid |-> alloc_clear)
+  else $error("DMA tag %0d reused while outstanding or quarantined", alloc_tag);
+  a_tag_reuse_int :
+  assert property (take |-> take_clear)
+  else $error("internal tag %0d reused while outstanding or quarantined", take_tag);
+
+  // ==========================================================================
   // Counts and reservation
   // ==========================================================================
 
@@ -86,11 +199,26 @@ module ebl_dma_tags_chk
 endmodule
 
 bind ebl_dma_tags ebl_dma_tags_chk #(
-    .NF   (NF),
-    .ITAGS(ITAGS)
+    .NF      (NF),
+    .NUM_TAGS(NUM_TAGS),
+    .ITAGS   (ITAGS)
 ) u_tags_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .tick_count   (tick_count),
+    .reset_quar   (reset_quar),
+    .alloc_valid  (alloc_valid),
+    .alloc_tag    (alloc_tag),
+    .take_tag     (int_tag),
+    .sent_valid   (sent_valid),
+    .sent_tag     (sent_tag),
+    .issue_valid  (issue_valid),
+    .issue_tag    (issue_tag),
+    .release_valid(release_valid),
+    .release_tag  (release_tag),
+    .release_quar (release_quar),
+    .retire_valid (retire_valid),
+    .retire_tag   (retire_tag),
     .take         (int_take),
     .take_free    (int_free[int_index]),
     .take_in_lane (retire_lane[ti(int_tag)]),
