@@ -1,0 +1,31 @@
+# ============================================================================
+# ebl_tags.sby : no tag reuse while outstanding or quarantined
+# ============================================================================
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 42
+cover: skip 40
+timeout 1200
+
+[engines]
+prove: smtbmc yices
+cover: btor btormc
+
+[script]
+prove: read_slang ebl_pkg.sv ebl_ffs2.sv ebl_dma_itags.sv ebl_dma_tags.sv ebl_tags_formal.sv --top ebl_tags_formal
+cover: read_slang -D COVER ebl_pkg.sv ebl_ffs2.sv ebl_dma_itags.sv ebl_dma_tags.sv ebl_tags_formal.sv --top ebl_tags_formal
+prep -top ebl_tags_formal
+
+[files]
+../../rtl/pkg/ebl_pkg.sv
+../../rtl/lib/ebl_ffs2.sv
+../../rtl/dma_req/ebl_dma_itags.sv
+../../rtl/dma_req/ebl_dma_tags.sv
+ebl_tags_formal.sv
