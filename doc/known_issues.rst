@@ -90,15 +90,14 @@ The sign-off steps below are built but not complete.
   models, has not been decided. Until it is, the coverage runs fail and the
   block's figures are not reported against the 90% target (Eboli-HIF
   Verification Report, section 8).
-* ``make formal`` proves the epoch counts of the fence and the invalidation
-  of the TLB array. The proof that a tag is never reused while outstanding
-  or quarantined is not written, because the internal tag pool is sized by
-  ``int_pool(NF)``, at least 64 tags, with no parameter that shrinks it to
-  the four tags of the proof. "Every reserved block is freed exactly once"
-  is not proved: the proof written for the earlier block allocator no longer
-  applies to the per-bank free lists in RAM, and the buffer's half, that the
-  drain and the retire lane free each block once, was never proved. Both are
-  checked in simulation by the bound checkers.
+* ``make formal`` proves the epoch counts of the fence, the invalidation of
+  the TLB array and that no tag is reused while outstanding or quarantined.
+  "Every reserved block is freed exactly once" is proved only for the
+  requester's half, the per-bank free lists, which never hand out a block
+  that is out. The buffer's half, that the drain frees every block of a
+  chunk exactly once, whether the chunk completed or was retired, is not
+  proved. It is checked in simulation by the shadow maps of the buffer's and
+  the requester's bound checkers.
 * ``make pnr`` laid out ten units on an earlier state of the RTL (before the
   read engine, the internal tag pool and the neighbour fill were merged). The
   completion buffer and the DMA requester, which missed the clock in
