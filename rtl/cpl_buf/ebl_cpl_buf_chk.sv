@@ -28,24 +28,24 @@ module ebl_cpl_buf_chk
     input logic         [SEGS-1:0][SEG_W-1:0] lane_data,
 
     // read contexts
-    input logic                            open_valid,
-    input logic [   SLOT_W-1:0]            open_slot,
-    input logic [AXI_LEN_W-1:0]            open_len,
-    input logic                            ctx_valid,
-    input logic [    TAG_W-1:0]            ctx_tag,
-    input logic                            ctx_internal,
-    input logic [   SLOT_W-1:0]            ctx_slot,
-    input logic [          4:0]            ctx_chunk,
-    input logic [          9:0]            ctx_bytes,
+    input logic                                    open_valid,
+    input logic [        SLOT_W-1:0]               open_slot,
+    input logic [     AXI_LEN_W-1:0]               open_len,
+    input logic                                    ctx_valid,
+    input logic [         TAG_W-1:0]               ctx_tag,
+    input logic                                    ctx_internal,
+    input logic [        SLOT_W-1:0]               ctx_slot,
+    input logic [               4:0]               ctx_chunk,
+    input logic [               9:0]               ctx_bytes,
     // the half-beat bit of the address does not move a block
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [          6:0]            ctx_addr,
+    input logic [               6:0]               ctx_addr,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blocks,
-    input logic [     SEGS-1:0]            release_valid,
-    input logic [     SEGS-1:0][TAG_W-1:0] release_tag,
-    input logic                            slot_free_valid,
-    input logic [   SLOT_W-1:0]            slot_free,
+    input logic [          SEGS-1:0]               release_valid,
+    input logic [          SEGS-1:0][   TAG_W-1:0] release_tag,
+    input logic                                    slot_free_valid,
+    input logic [        SLOT_W-1:0]               slot_free,
 
     // R channel
     input logic                  rvalid,
@@ -179,7 +179,7 @@ module ebl_cpl_buf_chk
   logic [ BLK_NUM-1:0][DMA_IDX_W-1:0] blk_owner;
   logic [NUM_TAGS-1:0][   OWED_W-1:0] tag_owed;
   logic [NUM_TAGS-1:0][   OWED_W-1:0] tag_owed_next;
-  logic [      10:0]                  ctx_end;
+  logic [        10:0]                ctx_end;
   logic [  OWED_W-1:0]                ctx_span;
   logic                               ctx_dma;
 

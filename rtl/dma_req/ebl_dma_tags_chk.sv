@@ -95,7 +95,7 @@ module ebl_dma_tags_chk
 
   logic        [          TAGS-1:0]            shadow_out;
   logic        [          TAGS-1:0]            shadow_quar;
-  int unsigned                                 issue_tick   [TAGS];
+  int unsigned                                 issue_tick  [TAGS];
   int unsigned                                 tick_total;
   logic        [    TICK_CNT_W-1:0]            tick_last;
   logic        [RETIRE_LATENCY-1:0]            lane_valid;
@@ -110,7 +110,9 @@ module ebl_dma_tags_chk
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic tag_clear(input logic [TAG_W-1:0] tag);
-    logic in_lane;
+    logic              in_lane;
+    logic [TIDX_W-1:0] index;
+    index   = ti(tag);
     in_lane = retire_valid && retire_tag == tag;
     for (int k = 0; k < RETIRE_LATENCY; k++) begin
       if (lane_valid[k] && lane_tag[k] == tag) begin
@@ -120,8 +122,8 @@ module ebl_dma_tags_chk
     if (int'(tag) >= TAGS) begin
       return 1'b0;
     end
-    return !shadow_out[ti(tag)] && !in_lane && !reset_quar &&
-        !(shadow_quar[ti(tag)] && tick_total - issue_tick[ti(tag)] < QUAR_TICKS);
+    return !shadow_out[index] && !in_lane && !reset_quar &&
+        !(shadow_quar[index] && tick_total - issue_tick[index] < QUAR_TICKS);
   endfunction
 
   assign alloc_clear = tag_clear(alloc_tag) && int'(alloc_tag) < NUM_TAGS;
