@@ -482,7 +482,8 @@ cycles.
 
 **Tags.** There are ``NUM_TAGS`` DMA tags and P internal tags (tags
 ``NUM_TAGS`` and up), where P is ``int_pool(NF)`` of ``ebl_pkg``, 64 with 0
-VFs and 128 otherwise. Each tag has a state (``TS_FREE``, ``TS_RSV``,
+VFs and 128 otherwise. P is the ``ITAGS`` parameter of ``ebl_dma_tags``, so a
+proof can build the pool smaller. Each tag has a state (``TS_FREE``, ``TS_RSV``,
 ``TS_SENT``, ``TS_QUAR``), an owner and stamps in flops. The tick of
 ``ebl_dma_regs`` is CPL_TIMEOUT divided by eight, and the divider restarts on
 every write of the timeout. A DMA tag times out eight ticks after its
@@ -496,6 +497,8 @@ its way is held out of the free pool when it is released, until the retire
 has passed, so that the retire cannot reach a new owner. This keeps the
 release out of the retire search. A released tag that was retired before its
 terminating completion stays in ``TS_QUAR`` until 17 ticks after its issue.
+Every tag leaves ``TS_QUAR`` only in a cycle where no retire for it is on the
+lane, so the quarantine never relies on the tick being slower than the lane.
 A tag leaving quarantine is counted free one cycle after its state changes.
 
 **Internal tags.** ``ebl_dma_itags`` takes one request a cycle, the walker
@@ -551,6 +554,8 @@ The checker ``ebl_dma_req_chk`` asserts the following:
 * a tag is allocated only when free and covered by a reservation, the count
   of free DMA tags stays within ``NUM_TAGS``, and a retire names a live tag
 * no tag is allocated while a retire for it is on the retire lane
+* a chunk never takes more blocks than the reservations hold, and a chunk
+  covered by them finds a head, or a refill under way, in every bank it takes
 * internal tags of a function never exceed eight (checked again by
   ``ebl_dma_tags_chk``)
 * a block is allocated only when free and freed only when allocated, so no
@@ -579,6 +584,10 @@ The checker ``ebl_dma_tags_chk`` asserts the following:
 
 * an internal tag is taken only from the free pool, never while live,
   quarantined or on the retire lane
+* no tag is handed out while outstanding, within 17 ticks of its last issue
+  after a release with quarantine, in the reset quarantine, or while a retire
+  for it is on its way to the buffer, by a shadow of every tag kept from the
+  unit's ports
 * a take leaves the function at eight tags at most, and a prefetch take at
   seven
 * a grant goes only to a raised request, never twice in a row, and with a tag
@@ -660,6 +669,9 @@ The checker ``ebl_cpl_buf_chk`` asserts the following:
   different banks
 * the drain reads a block only after its write and frees it with no write
   queued
+* every block that holds a byte of a DMA chunk is freed exactly once after
+  the chunk's context is written, whether the chunk completed or was
+  retired, and the tag is released only once all of its blocks are freed
 * a tag is released only while allocated and not on both lanes in one cycle,
   a context is written only for a free tag, and a slot is opened and freed
   once

@@ -6,7 +6,8 @@ module ebl_dma_tags
   import ebl_pkg::*;
 #(
     parameter int NF       = 33,
-    parameter int NUM_TAGS = 512
+    parameter int NUM_TAGS = 512,
+    parameter int ITAGS    = int_pool(NF)
 ) (
     input logic clk,
     input logic rst_n,
@@ -85,7 +86,6 @@ module ebl_dma_tags
   // Tag state
   // ==========================================================================
 
-  localparam int ITAGS = int_pool(NF);
   localparam int TAGS = NUM_TAGS + ITAGS;
   localparam int DTAG_W = $clog2(NUM_TAGS);
   localparam int ITAG_W = $clog2(ITAGS);
@@ -313,8 +313,9 @@ module ebl_dma_tags
     assign live[t] = (state[t] == TS_RSV || state[t] == TS_SENT) && !retired[t] && !pending[t];
     assign expired[t] = live[t] && aged[t];
     assign swept[t] = live[t] && sweep_on && (owner[t] == sweep_func);
-    assign quar_done[t] = (state[t] == TS_QUAR) && !listed[t] &&
-        (held[t] ? !retire_lane[t] : quar_aged[t]);
+    // a quarantine that has run out still waits for a retire on the lane
+    assign quar_done[t] = (state[t] == TS_QUAR) && !listed[t] && !retire_lane[t] &&
+        (held[t] || quar_aged[t]);
   end
 
   logic              retire_found;
