@@ -57,7 +57,7 @@ SYNTH_DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 PNR_PARAMETERS ?= NUM_VFS=3 TLB_ENTRIES=32 NUM_TAGS=128 RDBUF_BYTES=32768
 PNR_UNITS      ?= ebl_func_mgr ebl_msix ebl_inval ebl_err_log ebl_rx_parser \
                   ebl_tlb ebl_tx_arb ebl_mmio ebl_ctx_cache ebl_walker \
-                  ebl_cpl_buf ebl_dma_req
+                  ebl_dma_req ebl_cpl_buf
 PNR_CONFIG     ?= syn/config.mk
 PNR_CORES      ?= 4
 PNR_LIMIT_S    ?= 5400
