@@ -60,13 +60,20 @@ issue lists, which the unit meets with its port budgets. The path is given in
 of pipelining before the read path was rebuilt, and the rebuild closed both
 units that missed then.
 
+After layout at the layout build, the DMA requester misses the clock at the
+slow corner by 79 ps and leaves 433 router violations, mostly spacing faults
+on M4. Its worst path starts at an input port and runs through hold buffers
+that pad the port's minimum input delay against a clock tree of 325 to
+581 ps latency. It has had one complete layout run (Eboli-HIF Verification
+Report, section 10).
+
 ==================================  ===========  ======================================  =====================
 Target                              Required     Best measured                           Measured by
 ==================================  ===========  ======================================  =====================
 Page per read (stress case)         90%          68.8% of the link's payload             ``make test``
 Others under 1-in-500 errors        over 95%     87.6% at full size                      ``make perf-full``
 Clock of the whole block            0 ps slack   -233 ps, every unit alone meets it      ``make synth``
-Layout of every unit                12 units     10 pass, 2 not laid out                 ``make pnr``
+Layout of every unit                12 units     10 pass, 1 at -79 ps, 1 not laid out    ``make pnr``
 ==================================  ===========  ======================================  =====================
 
 4 Sign-off steps not complete
@@ -99,12 +106,13 @@ The sign-off steps below are built but not complete.
   applies to the per-bank free lists in RAM, and the buffer's half, that the
   drain and the retire lane free each block once, was never proved. Both are
   checked in simulation by the bound checkers.
-* ``make pnr`` laid out ten units on an earlier state of the RTL (before the
-  read engine, the internal tag pool and the neighbour fill were merged). The
-  completion buffer and the DMA requester, which missed the clock in
-  synthesis then, were not laid out, and the ten were not laid out again on
-  the final RTL.
-* The gate-level run of ``make pnr-gate`` was made on the same earlier RTL.
+* ``make pnr`` was run step by step on the delivered RTL, not in one call.
+  Ten units pass layout, timing at both corners, routing and the proof
+  against the RTL. The DMA requester was laid out but misses setup and
+  routing (section 3), and its proof against the RTL did not end. The completion buffer, with
+  403,813 cells at the layout build, was not laid out (Eboli-HIF
+  Verification Report, section 10). The gate-level run of ``make pnr-gate``
+  passes on the delivered RTL.
 
 5 Design weaknesses
 ===================

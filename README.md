@@ -100,7 +100,11 @@ outside CI. The block has 1.5 million cells at the default build, so it is
 laid out unit by unit at a reduced build (3 VFs, 32 TLB entries, 128 tags and
 a 32 KB buffer), from one flow configuration and one SDC. The layout build,
 the units and the reasons are given in `syn/README.rst`, and the results in
-`doc/verification.rst`.
+`doc/verification.rst`. On the delivered RTL its steps were run one by one.
+Ten units pass layout and their proofs, the DMA requester misses the clock
+by 79 ps with 433 router violations, the completion buffer (400,000 cells
+at the layout build) was not laid out, and the synthesized netlist of the
+whole block passes its gate-level test.
 
 ## Documents
 
@@ -135,7 +139,7 @@ size the length that `make perf-full` runs.
 | Page per read, full size                 | 90%       | 67.4% of the link payload         | `make perf-full` |
 | 100,000-read error injection             | T + 1,000 cycles, over 95% | 226 errors, slowest 31,172 of 33,768 cycles; others kept only 87.6% to 87.7% | `make perf-full` |
 | Slow-corner slack at 533 MHz             | 0 ps      | every unit meets it; the whole block -233 ps | `make synth` |
-| Layout at 533 MHz, both corners, proved  | 12 units  | 10 units pass on earlier RTL, 2 not laid out | `make pnr` |
+| Layout at 533 MHz, both corners, proved  | 12 units  | 10 units pass; `ebl_dma_req` -79 ps and 433 router violations, `ebl_cpl_buf` not laid out | `make pnr` |
 | Line and branch coverage                 | 90% each  | not reported, eleven top-level runs fail under Verilator | `make coverage` |
 | Formal proofs                            | tags, blocks, fence | 2 of 2 proofs of the fence pass; the tag and block proofs are not written | `make formal` |
 | Tests                                    | all pass  | 68 pass, 1 known issue            | `make test`   |
