@@ -24,7 +24,7 @@ TB_TEST        ?= dv/tests/ebl_smoke.sv
 TEST_LIST      ?= dv/tests/tests.txt
 FULL_LIST      ?= dv/tests/tests_full.txt
 MODEL_LIMIT_S  := 300
-CI_STEPS       := lint test elab formal mutants
+CI_STEPS       := lint test elab coverage formal mutants
 
 # Modules that synthesis lint must keep as black boxes (clock gate cell)
 ELAB_BLACKBOX  ?=
@@ -180,13 +180,13 @@ mutant-equiv:
 # Coverage
 # ----------------------------------------------------------------------------
 # Every test of the list runs under Verilator with line, branch and cover
-# point coverage. The top-level tests of a build share one binary.
-COVER_JOBS       ?= $(JOBS)
-COVER_BUILD_JOBS ?= 2
+# point coverage. The top-level tests of a build share one binary. Builds
+# and runs share COVER_JOBS job slots.
+COVER_JOBS     ?= $(JOBS)
 
 coverage:
 	@VERILATOR=$(VERILATOR) $(PYTHON) dv/cover/run_coverage.py --list $(TEST_LIST) \
-	  --jobs $(COVER_JOBS) --build-jobs $(COVER_BUILD_JOBS) --out build/coverage
+	  --jobs $(COVER_JOBS) --out build/coverage $(TESTS)
 
 # ----------------------------------------------------------------------------
 # Formal
