@@ -471,17 +471,16 @@ def main():
     started = time.monotonic()
 
     # The default build goes first, as it takes longest and most tests use
-    # it. The runs of a binary start as soon as it is built. Every thread
-    # waits for a job slot before it works.
-    binaries.sort(key=lambda item: (item.key != "top_default", bool(item.suite), item.key))
+    # it, then the other top-level builds. Few builds are under way at once,
+    # each compiling on every free slot, so that the first binaries and
+    # their runs are not held back by the later builds. The runs of a binary
+    # start as soon as it is built.
+    binaries.sort(key=lambda item: (item.key != "top_default", not item.suite, item.key))
     slots = Slots(args.jobs)
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(binaries)) as builder, \
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as builder, \
          concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(runs))) as runner:
-        builds = []
-        for item in binaries:
-            builds.append(builder.submit(build, item, out, slots, args.reuse))
-            time.sleep(0.2)
+        builds = [builder.submit(build, item, out, slots, args.reuse) for item in binaries]
         pending = []
         for future in concurrent.futures.as_completed(builds):
             binary = future.result()
