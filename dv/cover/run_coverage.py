@@ -275,7 +275,7 @@ def run(test, binary, plusargs, out, timeout, slots):
         return test, "fail", f"binary {binary.key} did not build", 0.0
     command = [os.path.join(folder, "obj", "sim"), f"+verilator+seed+{test.seed}",
                f"+verilator+coverage+file+{data}"] + plusargs
-    timeout = max(timeout, test.timeout)
+    timeout = timeout or test.timeout
     with slots.slot():
         start = time.monotonic()
         code, timed_out = run_tests.run_command(" ".join(shlex.quote(word) for word in command),
@@ -335,6 +335,18 @@ def read_exclusions(path):
             rules.append((words[0], first, int(match.group(2) or first), words[2].strip(),
                           f"{path}:{number}"))
     return rules
+
+
+def rule_holds(rule):
+    """An unreachable default must still start on a default arm after edits."""
+    if not rule[3].startswith("unreachable default"):
+        return True
+    paths = glob.glob(os.path.join(ROOT, rule[0]))
+    if len(paths) != 1:
+        return False
+    with open(paths[0]) as handle:
+        lines = handle.read().splitlines()
+    return rule[1] <= len(lines) and re.match(r"\s*default\b", lines[rule[1] - 1]) is not None
 
 
 def read_points_list(path):
@@ -444,7 +456,8 @@ def main():
     parser.add_argument("--list", default="dv/tests/tests.txt")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--timeout", type=int, default=0,
+                        help="wall-clock limit of a run in seconds; by default the test's own")
     parser.add_argument("--exclusions", default="dv/cover/exclusions.txt")
     parser.add_argument("--points", default="dv/cover/points.txt")
     parser.add_argument("--known", default="dv/cover/known.txt")
@@ -468,6 +481,10 @@ def main():
             os.remove(os.path.join(out, "data", name))
     binaries, runs = plan(tests, out)
     rules = read_exclusions(args.exclusions)
+    moved = [rule[4] for rule in rules if not rule_holds(rule)]
+    if moved:
+        check(out, "exclusions", False, f"exclusions whose lines no longer hold what their "
+                                        f"reason names: {' '.join(moved)}")
     started = time.monotonic()
 
     # The default build goes first, as it takes longest and most tests use
