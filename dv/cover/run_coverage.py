@@ -497,21 +497,26 @@ def main():
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as builder, \
          concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(runs))) as runner:
-        builds = [builder.submit(build, item, out, slots, args.reuse) for item in binaries]
-        pending = []
-        for future in concurrent.futures.as_completed(builds):
-            binary = future.result()
-            state = "built" if binary.ok else "FAILED"
-            print(f"      {binary.key:<28} {state} in {binary.seconds:5.0f} s: verilated "
-                  f"{binary.verilate[0]:4.0f} s ({binary.verilate[1]:4.0f} s CPU), compiled "
-                  f"{binary.compile[0]:5.0f} s ({binary.compile[1]:5.0f} s CPU)", flush=True)
-            pending += [runner.submit(run, test, binary, plusargs, out, args.timeout, slots)
-                        for test, owner, plusargs in runs if owner is binary]
-        for future in concurrent.futures.as_completed(pending):
-            test, verdict, detail, seconds = future.result()
-            results.append((test, verdict, detail))
-            mark = "ran " if verdict == "pass" else "stop"
-            print(f"      {mark} {test.name:<30} ({seconds:.0f} s) {detail}", flush=True)
+        waiting = {builder.submit(build, item, out, slots, args.reuse) for item in binaries}
+        while waiting:
+            done, waiting = concurrent.futures.wait(
+                waiting, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                if isinstance(future.result(), Binary):
+                    binary = future.result()
+                    state = "built" if binary.ok else "FAILED"
+                    print(f"      {binary.key:<28} {state} in {binary.seconds:5.0f} s: verilated "
+                          f"{binary.verilate[0]:4.0f} s ({binary.verilate[1]:4.0f} s CPU), "
+                          f"compiled {binary.compile[0]:5.0f} s ({binary.compile[1]:5.0f} s CPU)",
+                          flush=True)
+                    waiting |= {runner.submit(run, test, binary, plusargs, out, args.timeout,
+                                              slots)
+                                for test, owner, plusargs in runs if owner is binary}
+                    continue
+                test, verdict, detail, seconds = future.result()
+                results.append((test, verdict, detail))
+                mark = "ran " if verdict == "pass" else "stop"
+                print(f"      {mark} {test.name:<30} ({seconds:.0f} s) {detail}", flush=True)
 
     failed_builds = [item.key for item in binaries if not item.ok]
     check(out, "build", not failed_builds,
@@ -556,8 +561,10 @@ def main():
     lines, branches, bins, used_rules = measure(merged, rules)
 
     # figures
+    build_cpu = sum(item.verilate[1] + item.compile[1] for item in binaries)
     report = [f"Merged from the runs of {len(data)} of the {len(listed)} tests in the list, "
-              f"{len(binaries)} binaries, {time.monotonic() - started:.0f} s.", "",
+              f"{len(binaries)} binaries built in {build_cpu:.0f} CPU seconds, "
+              f"{time.monotonic() - started:.0f} s in all on {args.jobs} job slots.", "",
               f"{'Unit':<12} {'Lines':>16} {'Branches':>16}"]
     for unit in sorted({unit_of(key[0]) for key in list(lines) + list(branches)}):
         line_hit, line_all = figure(lines, lambda key: unit_of(key[0]) == unit)
