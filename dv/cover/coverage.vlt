@@ -9,7 +9,8 @@ coverage_off -file "*/dv/tb/*"
 coverage_off -file "*/dv/model/*"
 coverage_off -file "*/dv/tests/*"
 coverage_off -file "*/dv/cover/*"
-coverage_off -file "*/build/*"
+coverage_off -file "*/suite/ebl_test*.sv"
+coverage_off -file "*/suite/ebl_suite_pkg.sv"
 coverage_off -file "*_tb.sv"
 coverage_off -file "*_tb_pkg.sv"
 coverage_off -file "*_ref_pkg.sv"
