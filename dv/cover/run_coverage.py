@@ -493,12 +493,13 @@ def main():
     # The default build goes first, as it takes longest and most tests use
     # it, then the other top-level builds. Few builds are under way at once,
     # each compiling on every free slot, so that the first binaries and
-    # their runs are not held back by the later builds. The runs of a binary
+    # their runs are not held back by the later builds. Two builds keep the
+    # slots busy while one of them verilates or links. The runs of a binary
     # start as soon as it is built.
     binaries.sort(key=lambda item: (item.key != "top_default", not item.suite, item.key))
     slots = Slots(args.jobs)
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as builder, \
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(2, args.jobs // 2)) as builder, \
          concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(runs))) as runner:
         waiting = {builder.submit(build, item, out, slots, args.reuse) for item in binaries}
         while waiting:
