@@ -11,8 +11,9 @@ corruption or hang, meets every measured target and closes timing. The items
 below stand between this state and a release. Each names its reason and,
 where a test shows it, the test. A test marked as a known issue in
 ``dv/tests/tests.txt`` still runs in ``make test`` and is reported as
-``KNOWN`` with its reason, without failing the run. A coverage figure listed
-in ``dv/cover/known.txt`` is reported the same way by ``make coverage``.
+``KNOWN`` with its reason, without failing the run. A coverage run, cover bin
+or figure listed in ``dv/cover/known.txt`` is reported the same way by
+``make coverage``.
 
 2 Failing tests
 ===============
@@ -74,22 +75,29 @@ Layout of every unit                12 units     10 pass, 2 not laid out        
 
 The sign-off steps below are built but not complete.
 
-* ``make coverage`` measures line and branch coverage and the test plan's
-  cover points, with every point of the plan provided by a covergroup, but it
-  is not part of ``make ci``. Its run on the delivered RTL took over 35
-  minutes, most of it one C++ file of the top-level Verilator model of the
-  default build, which compiled for about 30 minutes. Under Verilator eleven
-  top-level tests that pass in the simulator stop with the reference model's
-  check "B before its data": the model sees the B response of a DMA write
-  before all of that write's bytes have reached host memory in the
-  root-complex model (``ebl_dma_basic``, ``ebl_resets``, ``ebl_regs``,
-  ``test_wline_quota_isolation``, ``test_head_timeout_walk``,
-  ``test_fairness_weights``, ``test_fairness_bad_vf`` and ``ebl_random_s1``
-  to ``_s4``). Whether this is an ordering fault of the design that only the
-  other simulator's scheduling exposes, or a race between the testbench
-  models, has not been decided. Until it is, the coverage runs fail and the
-  block's figures are not reported against the 90% target (Eboli-HIF
-  Verification Report, section 8).
+* ``make coverage`` is a step of ``make ci``, but it does not pass yet.
+  Under Verilator eleven top-level tests that pass in the simulator stop
+  with the reference model's check "B before its data" (``ebl_dma_basic``,
+  ``ebl_resets``, ``ebl_regs``, ``test_wline_quota_isolation``,
+  ``test_head_timeout_walk``, ``test_fairness_weights``,
+  ``test_fairness_bad_vf`` and ``ebl_random_s1`` to ``_s4``). The check
+  depended on the order in which the simulator ran the testbench models
+  within one clock edge. With the check counting bytes by clock edge
+  instead, all but two of them pass under Verilator. ``ebl_random_s1`` and
+  ``ebl_random_s3`` then stop later, with the arbiter checker's
+  ``a_credit_limit`` assertion after a link-down or with a block interrupt
+  that was expected and never sent, and which of the two depends on the
+  build, so an ordering race remains. ``test_win_hung_vf`` reaches no pass
+  line within its 300 s limit under Verilator, and it is listed in
+  ``dv/cover/known.txt``. Because stopped runs write no coverage, the
+  block's figures are not complete (Eboli-HIF Verification Report,
+  section 8).
+* ``make coverage`` needs more time than the half hour that CI aims at on a
+  two-core machine. From the parts measured, its six top-level builds,
+  sixteen unit builds and their runs need about 100 CPU minutes, about 50
+  minutes on two cores, and the five top-level builds other than the default
+  were not run under the present build rules (Eboli-HIF Verification
+  Report, section 8).
 * ``make formal`` proves the epoch counts of the fence and the invalidation
   of the TLB array. The proof that a tag is never reused while outstanding
   or quarantined is not written, because the internal tag pool is sized by

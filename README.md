@@ -70,16 +70,15 @@ tag128). The register header for software is `include/ebl_hif_regs.h`.
 ## Running
 
 The test command is `make ci`, which runs lint, the tests, the synthesis lint,
-the formal proofs and the mutants and ends with a line `N passed, N failed`.
-`make coverage` is not yet part of it (see `doc/known_issues.rst`). The
-targets are:
+coverage, the formal proofs and the mutants and ends with a line
+`N passed, N failed`. The targets are:
 
 | Target       | What it does                                                        |
 |--------------|---------------------------------------------------------------------|
 | `make lint`  | Verilator `-Wall` and slang on every shipped build                  |
 | `make elab`  | synthesis lint: no latch, loop, undriven or multiply driven net     |
 | `make test`  | every test in `dv/tests/tests.txt` in the simulator                 |
-| `make coverage` | line, branch and cover-point coverage of every test (outside CI) |
+| `make coverage` | line, branch and cover-point coverage of every test under Verilator |
 | `make formal` | the SymbiYosys proofs of `dv/formal`                               |
 | `make perf-full` | the measured targets at full size (outside CI)                 |
 | `make random-long` | the random test on more seeds for longer (outside CI)        |
@@ -136,7 +135,7 @@ size the length that `make perf-full` runs.
 | 100,000-read error injection             | T + 1,000 cycles, over 95% | 226 errors, slowest 31,172 of 33,768 cycles; others kept only 87.6% to 87.7% | `make perf-full` |
 | Slow-corner slack at 533 MHz             | 0 ps      | every unit meets it; the whole block -233 ps | `make synth` |
 | Layout at 533 MHz, both corners, proved  | 12 units  | 10 units pass on earlier RTL, 2 not laid out | `make pnr` |
-| Line and branch coverage                 | 90% each  | not reported, eleven top-level runs fail under Verilator | `make coverage` |
+| Line and branch coverage                 | 90% each  | 97.0% and 91.5% from the default build, 12 of its 44 runs stop under Verilator; 3 job slots, shared 8-core machine | `make coverage` |
 | Formal proofs                            | tags, blocks, fence | 2 of 2 proofs of the fence pass; the tag and block proofs are not written | `make formal` |
 | Tests                                    | all pass  | 68 pass, 1 known issue            | `make test`   |
 | Mutants                                  | all caught| 23 killed, 5 proved equal, 2 waived | `make mutants` |
