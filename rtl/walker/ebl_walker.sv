@@ -109,6 +109,8 @@ module ebl_walker
   logic             [     SLOTS-1:0][           PA_W-7:0] slot_line;
   logic             [     SLOTS-1:0]                      read_idle;
   logic             [     SLOTS-1:0]                      read_tagged;
+  logic             [     SLOTS-1:0]                      read_waiting;
+  logic             [     SLOTS-1:0]                      slot_halted;
   logic                                                   done_valid;
   logic             [SLOT_IDX_W-1:0]                      done_slot;
   ebl_icpl_status_e                                       done_status;
@@ -194,6 +196,8 @@ module ebl_walker
       .slot_line          (slot_line),
       .read_idle          (read_idle),
       .read_tagged        (read_tagged),
+      .read_waiting       (read_waiting),
+      .slot_halted        (slot_halted),
       .done_valid         (done_valid),
       .done_slot          (done_slot),
       .done_status        (done_status),
@@ -351,8 +355,10 @@ module ebl_walker
       .abort      (read_abort),
       .slot_func  (slot_func),
       .slot_line  (slot_line),
+      .halted     (slot_halted),
       .idle       (read_idle),
       .holding    (read_tagged),
+      .waiting    (read_waiting),
       .done_valid (done_valid),
       .done_slot  (done_slot),
       .done_status(done_status),

@@ -11,6 +11,7 @@ module ebl_walker_chk
     input logic rst_n,
 
     input logic [NF-1:0] quiesce,
+    input logic [NF-1:0] bme,
     input logic [NF-1:0] flr_ack,
     input logic [NF-1:0] func_active,
 
@@ -271,7 +272,22 @@ module ebl_walker_chk
   ))
   else failed("a_tag_allowed");
 
-  // held until the grant, or withdrawn because the function filled up or is reset
+  // The walker registers bus master enable, so a tag is asked for only if
+  // the enable of its function was set in the cycle before.
+  logic [NF-1:0] bme_q;
+
+  always_ff @(posedge clk) begin
+    bme_q <= bme;
+  end
+
+  a_tag_bme :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_req_valid |-> func_bit(
+      bme_q, tag_req_func
+  ))
+  else failed("a_tag_bme");
+
+  // held until the grant, or withdrawn because the function filled up, is
+  // reset or lost its bus master enable
   a_tag_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       tag_req_valid && !tag_gnt |=> (tag_req_valid && $stable(
@@ -280,6 +296,8 @@ module ebl_walker_chk
       tag_func_full, $past(tag_req_func)
   ) || func_bit(
       quiesce, $past(tag_req_func)
+  ) || !func_bit(
+      bme_q, $past(tag_req_func)
   ))
   else failed("a_tag_held");
 
@@ -304,6 +322,10 @@ module ebl_walker_chk
   assert property (@(posedge clk) disable iff (!rst_n) tx_gnt |-> func_bit(tx_rdy, tx_gnt_func))
   else failed("a_grant_ready");
 
+  a_grant_bme :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_gnt |-> func_bit(bme, tx_gnt_func))
+  else failed("a_grant_bme");
+
   a_read_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
       tx_req_valid |-> tx_req_len == LEN_W'(SEG_DW) && tx_req_offset == '0)
@@ -317,6 +339,7 @@ bind ebl_walker ebl_walker_chk #(
     .clk           (clk),
     .rst_n         (rst_n),
     .quiesce       (func.quiesce),
+    .bme           (func.bme),
     .flr_ack       (flr_ack),
     .func_active   (func_active),
     .walk_req_valid(walk.req_valid),

@@ -19,10 +19,14 @@ module ebl_walker_reader
     input logic [SLOTS-1:0][FUNC_W-1:0] slot_func,
     input logic [SLOTS-1:0][  PA_W-7:0] slot_line,
 
-    // slots whose read holds no tag and owes no request, and slots whose
-    // read holds its tag
+    // slots whose function has bus master enable clear, registered
+    input logic [SLOTS-1:0] halted,
+
+    // slots whose read holds no tag and owes no request, slots whose read
+    // holds its tag, and slots whose read waits to ask for one
     output logic [SLOTS-1:0] idle,
     output logic [SLOTS-1:0] holding,
+    output logic [SLOTS-1:0] waiting,
 
     // completion of a slot's read, one cycle after the line arrived
     output logic                              done_valid,
@@ -56,6 +60,7 @@ module ebl_walker_reader
   ebl_icpl_status_e [     SLOTS-1:0]            early_status_q;
 
   logic             [    FUNC_W-1:0]            ask_func;
+  logic                                         ask_halted;
   logic             [      PA_W-7:0]            ask_line;
   logic             [    FUNC_W-1:0]            head_func;
   logic             [      PA_W-7:0]            head_line;
@@ -110,16 +115,18 @@ module ebl_walker_reader
 
   // fields of the slots named by the tag request, the grant FIFO and the drop
   always_comb begin
-    ask_func  = '0;
-    ask_line  = '0;
-    head_func = '0;
-    head_line = '0;
-    head_tag  = '0;
-    drop_tag  = '0;
+    ask_func   = '0;
+    ask_halted = 1'b0;
+    ask_line   = '0;
+    head_func  = '0;
+    head_line  = '0;
+    head_tag   = '0;
+    drop_tag   = '0;
     for (int s = 0; s < SLOTS; s++) begin
       if (ask_slot_q == SLOT_IDX_W'(s)) begin
-        ask_func = slot_func[s];
-        ask_line = slot_line[s];
+        ask_func   = slot_func[s];
+        ask_halted = halted[s];
+        ask_line   = slot_line[s];
       end
       if (fifo_head == SLOT_IDX_W'(s)) begin
         head_func = slot_func[s];
@@ -139,6 +146,7 @@ module ebl_walker_reader
     for (int s = 0; s < SLOTS; s++) begin
       idle[s]        = state_q[s] == R_IDLE;
       holding[s]     = state_q[s] inside {R_TX, R_GRANTED, R_SENT};
+      waiting[s]     = state_q[s] == R_TAG;
       demand_mask[s] = s < DEMANDS;
       in_reset[s]    = func_bit(quiesce, slot_func[s]);
       given_up[s]    = abort[s] || aborted_q[s];
@@ -149,10 +157,11 @@ module ebl_walker_reader
   // Internal tags
   // ==========================================================================
 
-  // demand walks ask first, and a function at its tag cap asks for nothing
+  // Demand walks ask first. A function at its tag cap, or with bus master
+  // enable clear, asks for nothing.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      tag_wanted[s] = state_q[s] == R_TAG && !abort[s] &&
+      tag_wanted[s] = state_q[s] == R_TAG && !abort[s] && !halted[s] &&
           !func_bit(demand_mask[s] ? itag.func_full : itag.func_pf_full, slot_func[s]) &&
           !func_bit(quiesce, slot_func[s]);
     end
@@ -170,8 +179,9 @@ module ebl_walker_reader
   // A request is held until its grant. It is withdrawn when its function
   // enters reset, because the tag manager serves no new work of it, or
   // reaches its tag cap through the other user of the pool, and the slot
-  // asks again later.
-  assign withdraw = ask_valid_q && (func_bit(
+  // asks again later. It is withdrawn too when bus master enable clears, so
+  // that no tag is taken for a read that cannot be sent.
+  assign withdraw = ask_valid_q && (ask_halted || func_bit(
       quiesce, ask_func
   ) || func_bit(
       demand_mask[ask_slot_q] ? itag.func_full : itag.func_pf_full, ask_func

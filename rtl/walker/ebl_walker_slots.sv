@@ -82,6 +82,8 @@ module ebl_walker_slots
     output logic             [     SLOTS-1:0][  PA_W-7:0] slot_line,
     input  logic             [     SLOTS-1:0]             read_idle,
     input  logic             [     SLOTS-1:0]             read_tagged,
+    input  logic             [     SLOTS-1:0]             read_waiting,
+    output logic             [     SLOTS-1:0]             slot_halted,
     input  logic                                          done_valid,
     input  logic             [SLOT_IDX_W-1:0]             done_slot,
     input  ebl_icpl_status_e                              done_status,
@@ -130,6 +132,9 @@ module ebl_walker_slots
   slot_state_e [     SLOTS-1:0]                 state_q;
   slot_state_e [     SLOTS-1:0]                 state_next;
   logic        [     SLOTS-1:0]                 restart_q;
+  logic        [     SLOTS-1:0]                 answer_q;
+  logic        [     SLOTS-1:0]                 halted_q;
+  logic        [     SLOTS-1:0]                 bme_fault_q;
   logic        [     SLOTS-1:0][    FUNC_W-1:0] func_q;
   logic        [     SLOTS-1:0][   PASID_W-1:0] pasid_q;
   logic        [     SLOTS-1:0][     VPN_W-1:0] vpn_q;
@@ -149,6 +154,7 @@ module ebl_walker_slots
   logic        [     SLOTS-1:0]                 stale;
   logic        [     SLOTS-1:0]                 killed;
   logic        [     SLOTS-1:0]                 is_demand;
+  logic        [     SLOTS-1:0]                 bme_stop;
   logic        [     VPN_W-1:0]                 range_mask;
 
   view_t       [     SLOTS-1:0]                 view;
@@ -203,6 +209,7 @@ module ebl_walker_slots
   logic        [          63:0]                 done_entry;
   check_t                                       done_check;
   logic                                         wake_joins;
+  logic                                         wake_q;
   logic                                         look_used;
 
   // ==========================================================================
@@ -288,6 +295,35 @@ module ebl_walker_slots
       endcase
       killed[s] = state_q[s] != W_FREE && func_bit(quiesce, func_q[s]);
       read_abort[s] = state_q[s] == W_ABORT;
+    end
+  end
+
+  // ==========================================================================
+  // Bus master enable
+  // ==========================================================================
+
+  // The enable of each slot's function is registered to keep it off the
+  // paths through the walk state. A slot sees the enable of a new function
+  // two cycles after it is taken, before it can start a read.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      halted_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        halted_q[s] <= !func_bit(bme, func_q[s]);
+      end
+    end
+  end
+
+  assign slot_halted = halted_q;
+
+  // A read whose tag the reader does not ask for while the enable is clear
+  // ends the walk with the BME fault. A read that holds its tag is sent
+  // once the enable is set again, and its walk goes on.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      bme_stop[s] = state_q[s] == W_READ && read_waiting[s] && halted_q[s]
+          && !stale[s] && !killed[s];
     end
   end
 
@@ -378,7 +414,7 @@ module ebl_walker_slots
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       look_same_line[s] = state_q[s] inside {W_CTX, W_PASID, W_ADDR, W_READ}
-          && (is_demand[s] || read_tagged[s])
+          && (is_demand[s] || read_tagged[s]) && !bme_stop[s]
           && func_q[s] == look.func && pasid_q[s] == look.pasid
           && vpn_q[s][VPN_W-1:3] == look.vpn[VPN_W-1:3];
     end
@@ -501,8 +537,18 @@ module ebl_walker_slots
   assign leaf_install_valid = done_live && done_status == ICPL_OK && done.level == 3'd1;
   assign leaf_install_used = done.demand;
 
-  // a finished leaf line read sends every joined walk back to its start
-  assign wake_joins = done_valid || (|stale) || (|killed);
+  // A finished leaf line read sends every joined walk back to its start.
+  // The wake is repeated in the next cycle for a walk that joined a read in
+  // the cycle the read ended.
+  assign wake_joins = done_valid || (|stale) || (|killed) || (|bme_stop) || wake_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wake_q <= 1'b0;
+    end else begin
+      wake_q <= done_valid || (|stale) || (|killed) || (|bme_stop);
+    end
+  end
 
   // a demand walk that took its PTE from a leaf line tells the prefetcher,
   // and the line's other PTEs are installed
@@ -533,16 +579,18 @@ module ebl_walker_slots
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
+      result_t answer;
+      answer         = bme_fault_q[s] ? fault_result(FLT_BME) : result_q[s];
       answer_want[s] = state_q[s] == W_DONE && is_demand[s];
       answer_kill[s] = stale[s] || killed[s];
       slot_pasid[s]  = pasid_q[s];
       slot_vpn[s]    = vpn_q[s];
-      slot_fault[s]  = result_q[s].fault;
-      slot_size[s]   = result_q[s].size;
-      slot_pfn[s]    = result_q[s].pfn;
-      slot_read[s]   = result_q[s].read;
-      slot_write[s]  = result_q[s].write;
-      slot_ns[s]     = result_q[s].ns;
+      slot_fault[s]  = answer.fault;
+      slot_size[s]   = answer.size;
+      slot_pfn[s]    = answer.pfn;
+      slot_read[s]   = answer.read;
+      slot_write[s]  = answer.write;
+      slot_ns[s]     = answer.ns;
     end
   end
 
@@ -682,12 +730,23 @@ module ebl_walker_slots
 
           W_ABORT: begin
             if (read_idle[s]) begin
-              state_next[s] = (restart_q[s] && !killed[s]) ? W_START : W_FREE;
+              if (restart_q[s] && !killed[s]) begin
+                state_next[s] = W_START;
+              end else if (answer_q[s] && !killed[s]) begin
+                state_next[s] = W_DONE;
+              end else begin
+                state_next[s] = W_FREE;
+              end
             end
           end
 
           default: state_next[s] = W_FREE;
         endcase
+
+        if (bme_stop[s]) begin
+          state_next[s] = W_ABORT;
+          new_top[s]    = '0;
+        end
       end
     end
 
@@ -713,15 +772,23 @@ module ebl_walker_slots
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q   <= '{default: W_FREE};
-      restart_q <= '0;
-      top_q     <= '0;
+      state_q     <= '{default: W_FREE};
+      restart_q   <= '0;
+      answer_q    <= '0;
+      bme_fault_q <= '0;
+      top_q       <= '0;
     end else begin
       state_q <= state_next;
       for (int s = 0; s < SLOTS; s++) begin
         top_q[s] <= state_next[s] == W_START ? 3'd0 : new_top[s];
         if (state_next[s] == W_ABORT && state_q[s] != W_ABORT) begin
-          restart_q[s] <= is_demand[s] && !killed[s];
+          restart_q[s] <= is_demand[s] && !killed[s] && !bme_stop[s];
+          answer_q[s]  <= is_demand[s] && !killed[s] && bme_stop[s];
+        end
+        if (state_next[s] == W_START) begin
+          bme_fault_q[s] <= 1'b0;
+        end else if (bme_stop[s]) begin
+          bme_fault_q[s] <= 1'b1;
         end
       end
     end

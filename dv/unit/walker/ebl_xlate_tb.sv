@@ -251,12 +251,14 @@ module ebl_xlate_tb;
   int tag_func[int];
   int open_grants = 0;
   bit granted_last = 0;
+  longint reads_func[int];
+  bit hold_cpl[int];
   always @(negedge clk) begin
     tx.gnt = 0;
     tx.req_ready = 1;
     if (rst_n && !granted_last && open_grants < GNT_DEPTH && tx.rdy != 0) begin
       for (int f = 0; f < NF; f++)
-      if (tx.rdy[f] && !tx.gnt) begin
+      if (tx.rdy[f] && func_state.bme[f] && !tx.gnt) begin
         tx.gnt = 1;
         tx.gnt_func = FUNC_W'(f);
       end
@@ -277,6 +279,7 @@ module ebl_xlate_tb;
       if (!tag_busy.exists(c.tag)) fail("read on a tag not granted");
       pending.push_back(c);
       reads++;
+      reads_func[c.func] = reads_func.exists(c.func) ? reads_func[c.func] + 1 : 1;
     end
     if (itag.drop_valid) begin
       automatic int t = int'(itag.drop_tag);
@@ -299,7 +302,7 @@ module ebl_xlate_tb;
   always @(negedge clk) begin
     icpl.valid = 0;
     foreach (pending[i]) begin
-      if (pending[i].due <= cycle) begin
+      if (pending[i].due <= cycle && !hold_cpl.exists(pending[i].func)) begin
         icpl.valid = 1;
         icpl.tag = TAG_W'(pending[i].tag);
         icpl.data = pending[i].line;
@@ -351,10 +354,16 @@ module ebl_xlate_tb;
   endtask
 
   bit nocheck[int];
+  ebl_fault_e expect_fault[int];
   task automatic check(int d, ebl_xlate_status_e st, logic [39:0] pfn, ebl_fault_e fault);
     automatic ref_t r = ref_walk(live[d].f, live[d].pasid, live[d].vpn, live[d].write);
     if (nocheck.exists(d)) begin
       nocheck.delete(d);
+    end else if (expect_fault.exists(d)) begin
+      if (st != XLATE_FAULT || fault != expect_fault[d])
+        fail($sformatf("desc %0d vpn %h: expected fault %s got %s %s", d, live[d].vpn,
+                       expect_fault[d].name(), st.name(), fault.name()));
+      expect_fault.delete(d);
     end else if (r.fault != FLT_NONE) begin
       if (st != XLATE_FAULT || fault != r.fault)
         fail($sformatf(
@@ -709,6 +718,43 @@ module ebl_xlate_tb;
     bad_line[pasid_table[2]+0] = 1;
     map(2, 3, 64'h500, 64'h600, 0, 1, 1);
     translate(12, 2, 3, 64'h500, 0);
+
+    // Bus master enable clears while the PASID-table read of a walk is out.
+    // The walk faults when it needs its level-4 read, and no read of the
+    // function follows when the enable is set again.
+    begin
+      longint reads_then;
+      longint waited;
+      map(2, 9, 64'h700, 64'h800, 0, 1, 1);
+      hold_cpl[2] = 1;
+      reads_then = reads_func.exists(2) ? reads_func[2] : 0;
+      expect_fault[17] = FLT_BME;
+      lookup(17, 2, 9, 64'h700, 0);
+      waited = 0;
+      while ((reads_func.exists(2) ? reads_func[2] : 0) == reads_then && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited >= 2000) fail("the walk sent no PASID-table read");
+      func_state.bme[2] = 0;
+      repeat (20) @(negedge clk);
+      reads_then = reads_func[2];
+      hold_cpl.delete(2);
+      waited = 0;
+      while (live.exists(17) && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (live.exists(17)) fail("no answer for the walk that met bus master enable clear");
+      repeat (100) @(negedge clk);
+      func_state.bme[2] = 1;
+      repeat (200) @(negedge clk);
+      if (reads_func[2] != reads_then)
+        fail($sformatf("%0d table reads after bus master enable cleared",
+                       reads_func[2] - reads_then));
+      translate(18, 2, 9, 64'h700, 0);
+    end
+    $display("[%0d] bus master enable done", cycle);
 
     // function reset in flight
     lookup(13, 1, 2, 64'h300, 0);
