@@ -414,7 +414,7 @@ module ebl_walker_slots
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       look_same_line[s] = state_q[s] inside {W_CTX, W_PASID, W_ADDR, W_READ}
-          && (is_demand[s] || read_tagged[s]) && !bme_stop[s]
+          && (is_demand[s] || read_tagged[s])
           && func_q[s] == look.func && pasid_q[s] == look.pasid
           && vpn_q[s][VPN_W-1:3] == look.vpn[VPN_W-1:3];
     end
