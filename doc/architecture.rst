@@ -767,7 +767,11 @@ cycle and holds back an install of it in that cycle. A used line that finds
 no free entry installs no neighbours.
 
 The reader requests one internal tag at a time, demand walks first, and
-withdraws the request when its function enters reset or reaches its tag cap.
+withdraws the request when its function enters reset, reaches its tag cap or
+has BME clear. The slots register BME per slot, and a read that waits for
+its tag while BME is clear ends its walk with the BME fault (a prefetch slot
+is freed without an answer). A read that already holds its tag is sent once
+BME is set again, and its walk goes on.
 A read given up because its walk went stale keeps its tag. The read is still
 sent if the tag was granted, the slot lets go of it, and its completion
 matches no slot and is discarded. Only a function reset drops a tag.
@@ -797,11 +801,11 @@ with no work of the function left, that every neighbour install passes the
 leaf checks, that none of a function is sent in a cycle with an invalidation
 or reset of it and none queued before an invalidation survives it, that every
 placed leaf line has exactly one victim and that no function holds more than
-16 leaf lines, that a tag request respects the cap and
-reset, holds until its grant unless withdrawn for those reasons, is granted
+16 leaf lines, that a tag request respects the cap, reset and BME,
+holds until its grant unless withdrawn for those reasons, is granted
 only while requested and names an aligned line, that no answered tag is
-dropped, that a grant hits a ready function, and that every table read is
-16 DWs at offset 0.
+dropped, that a grant hits a ready function with BME set, and that every
+table read is 16 DWs at offset 0.
 
 3.11 Invalidation and fault unit
 --------------------------------

@@ -35,12 +35,6 @@ Test                        Reason
                             throughput, against 95%. At the CI size (``perf_err_inject``,
                             15 errors) they keep 106.3% to 110.3%. The loss is the same for
                             every function, and its cause has not been found.
-``closure_fault_bme``       A walk whose first table read is outstanding when bus master
-                            enable clears does not fault with BME when it needs its next
-                            read. It waits, and sends its level-4 to level-1 reads once the
-                            enable is set again (Eboli-HIF Host Interface Specification,
-                            sections 5.3 and 9). Its DMA read is answered SLVERR at its
-                            queue head, as section 7.1 gives.
 ==========================  ================================================================
 
 3 Missed targets

@@ -201,7 +201,7 @@ withdrawn in between gets no grant, and its tag is cancelled on the retire
 lane (``RET_CANCEL``) and returns to the pool without quarantine, because no
 read was sent with it. A taken tag that a function reset retires before its
 grant is not granted either. A request may be withdrawn when ``func_full``
-or ``quiesce`` rises for its function.
+or ``quiesce`` rises or ``bme`` falls for its function.
 
 ``func_full[f]`` is set while *f* holds eight internal tags
 (``INT_TAG_CAP``), quarantined ones included, and ``func_pf_full[f]`` while
