@@ -1,5 +1,5 @@
 # ============================================================================
-# ebl_xfence_rd.sby : a read keeps its count until its tags are released
+# ebl_xfence_rd.sby : a read's count moves to its tags and epoch
 # ============================================================================
 
 [tasks]
@@ -10,22 +10,19 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 24
-cover: skip 18
+cover: depth 16
 timeout 1200
 
 [engines]
-prove: smtbmc yices
-cover: btor btormc
+smtbmc yices
 
 [script]
-prove: read_slang ebl_pkg.sv ebl_ffs2.sv ebl_dma_itags.sv ebl_dma_tags.sv ebl_xfence_rd_formal.sv --top ebl_xfence_rd_formal
-cover: read_slang -D COVER ebl_pkg.sv ebl_ffs2.sv ebl_dma_itags.sv ebl_dma_tags.sv ebl_xfence_rd_formal.sv --top ebl_xfence_rd_formal
+read_slang ebl_pkg.sv ebl_sync_fifo.sv ebl_dma_rd_split.sv ebl_dma_rd.sv ebl_xfence_rd_formal.sv --top ebl_xfence_rd_formal
 prep -top ebl_xfence_rd_formal
 
 [files]
 ../../rtl/pkg/ebl_pkg.sv
-../../rtl/lib/ebl_ffs2.sv
-../../rtl/dma_req/ebl_dma_itags.sv
-../../rtl/dma_req/ebl_dma_tags.sv
+../../rtl/lib/ebl_sync_fifo.sv
+../../rtl/dma_req/ebl_dma_rd_split.sv
+../../rtl/dma_req/ebl_dma_rd.sv
 ebl_xfence_rd_formal.sv

@@ -1,0 +1,492 @@
+// ============================================================================
+// ebl_xfence_rdt_formal.sv : proof harness of the read count release
+// ============================================================================
+
+module ebl_xfence_rdt_formal
+  import ebl_pkg::*;
+#(
+    parameter int NF       = 2,
+    parameter int NUM_TAGS = 2,
+    parameter int ITAGS    = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic          tick_step,
+    input logic [NF-1:0] quiesce,
+
+    input logic              rsv_commit,
+    input logic [FUNC_W-1:0] rsv_func,
+    input logic [       5:0] rsv_tags,
+    input logic [       6:0] rsv_blocks,
+
+    input logic                  alloc_valid,
+    input logic [    FUNC_W-1:0] alloc_func,
+    input logic [TICK_CNT_W-1:0] alloc_stamp,
+    input logic                  alloc_epoch,
+    input logic [           3:0] alloc_blocks,
+
+    input logic             sent_valid,
+    input logic [TAG_W-1:0] sent_tag,
+    input logic             flush_valid,
+    input logic [TAG_W-1:0] flush_tag,
+
+    input logic [SEGS-1:0]            issue_valid,
+    input logic [SEGS-1:0][TAG_W-1:0] issue_tag,
+
+    input logic [SEGS-1:0]            release_valid,
+    input logic [SEGS-1:0][TAG_W-1:0] release_tag,
+    input logic [SEGS-1:0]            release_quar,
+
+    input logic [1:0]             int_req_valid,
+    input logic [1:0]             int_req_prefetch,
+    input logic [1:0][FUNC_W-1:0] int_req_func,
+    input logic [1:0][       6:0] int_req_addr,
+    input logic [1:0]             int_drop_valid,
+    input logic [1:0][ TAG_W-1:0] int_drop_tag
+);
+
+  localparam int TAGS = NUM_TAGS + ITAGS;
+  localparam int RETIRE_LATENCY = 3;
+  localparam int AGE_W = $clog2(QUAR_TICKS + 1);
+  localparam int TIDX_W = $clog2(TAGS);
+
+  localparam logic [1:0] TS_FREE = 2'd0;
+  localparam logic [1:0] TS_RSV = 2'd1;
+  localparam logic [1:0] TS_SENT = 2'd2;
+  localparam logic [1:0] TS_QUAR = 2'd3;
+
+  // ==========================================================================
+  // Reset at the start
+  // ==========================================================================
+
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+  end
+
+  // ==========================================================================
+  // Tick and reset quarantine
+  // ==========================================================================
+
+  logic [TICK_CNT_W-1:0] tick_count;
+  logic [     AGE_W-1:0] reset_age;
+  logic                  reset_quar;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tick_count <= '0;
+      reset_age  <= '0;
+    end else begin
+      tick_count <= tick_count + TICK_CNT_W'(tick_step);
+      if (tick_step && reset_age < AGE_W'(QUAR_TICKS)) begin
+        reset_age <= reset_age + 1'b1;
+      end
+    end
+  end
+
+  assign reset_quar = (reset_age < AGE_W'(QUAR_TICKS));
+
+  // ==========================================================================
+  // Unit
+  // ==========================================================================
+
+  logic [               TAG_W:0]             dtag_avail;
+  logic [           TAG_W-1:0]               alloc_tag;
+  logic [                 1:0]               int_gnt;
+  logic [           TAG_W-1:0]               int_gnt_tag;
+  logic [              NF-1:0]               int_func_full;
+  logic [              NF-1:0]               int_func_pf_full;
+  logic                                      int_ctx_valid;
+  logic [           TAG_W-1:0]               int_ctx_tag;
+  ebl_itag_dest_e                            int_ctx_dest;
+  logic [          FUNC_W-1:0]               int_ctx_func;
+  logic [                 6:0]               int_ctx_addr;
+  logic                                      retire_valid;
+  logic [           TAG_W-1:0]               retire_tag;
+  ebl_retire_e                               retire_reason;
+  logic [            SEGS-1:0]               fence_dec;
+  logic [            SEGS-1:0][FUNC_W-1:0]   fence_func;
+  logic [            SEGS-1:0]               fence_epoch;
+  logic [              NF-1:0][ TAG_W-1:0]   tags_used;
+  logic [              NF-1:0][      12:0]   blocks_used;
+  logic [              NF-1:0]               tags_busy;
+  logic [              NF-1:0]               tags_freed;
+
+  ebl_dma_tags #(
+      .NF      (NF),
+      .NUM_TAGS(NUM_TAGS),
+      .ITAGS   (ITAGS)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tick_count      (tick_count),
+      .reset_quar      (reset_quar),
+      .quiesce         (quiesce),
+      .rsv_commit      (rsv_commit),
+      .rsv_func        (rsv_func),
+      .rsv_tags        (rsv_tags),
+      .rsv_blocks      (rsv_blocks),
+      .dtag_avail      (dtag_avail),
+      .alloc_valid     (alloc_valid),
+      .alloc_func      (alloc_func),
+      .alloc_stamp     (alloc_stamp),
+      .alloc_epoch     (alloc_epoch),
+      .alloc_blocks    (alloc_blocks),
+      .alloc_tag       (alloc_tag),
+      .sent_valid      (sent_valid),
+      .sent_tag        (sent_tag),
+      .flush_valid     (flush_valid),
+      .flush_tag       (flush_tag),
+      .issue_valid     (issue_valid),
+      .issue_tag       (issue_tag),
+      .release_valid   (release_valid),
+      .release_tag     (release_tag),
+      .release_quar    (release_quar),
+      .int_req_valid   (int_req_valid),
+      .int_req_prefetch(int_req_prefetch),
+      .int_req_func    (int_req_func),
+      .int_req_addr    (int_req_addr),
+      .int_gnt         (int_gnt),
+      .int_gnt_tag     (int_gnt_tag),
+      .int_drop_valid  (int_drop_valid),
+      .int_drop_tag    (int_drop_tag),
+      .int_func_full   (int_func_full),
+      .int_func_pf_full(int_func_pf_full),
+      .int_ctx_valid   (int_ctx_valid),
+      .int_ctx_tag     (int_ctx_tag),
+      .int_ctx_dest    (int_ctx_dest),
+      .int_ctx_func    (int_ctx_func),
+      .int_ctx_addr    (int_ctx_addr),
+      .retire_valid    (retire_valid),
+      .retire_tag      (retire_tag),
+      .retire_reason   (retire_reason),
+      .fence_dec       (fence_dec),
+      .fence_func      (fence_func),
+      .fence_epoch     (fence_epoch),
+      .tags_used       (tags_used),
+      .blocks_used     (blocks_used),
+      .tags_busy       (tags_busy),
+      .tags_freed      (tags_freed)
+  );
+
+  // ==========================================================================
+  // Shadow of every tag
+  // ==========================================================================
+
+  // out: allocated and not yet released by the buffer
+  // quar: released with quarantine and not allocated since
+  // age: ticks since the last issue, held at QUAR_TICKS
+  logic [TAGS-1:0]            out;
+  logic [TAGS-1:0]            quar;
+  logic [TAGS-1:0]            listed;
+  logic [TAGS-1:0][AGE_W-1:0] age;
+  logic [TAGS-1:0]            taken;
+  logic [TAGS-1:0]            issued;
+  logic [TAGS-1:0]            released;
+  logic [TAGS-1:0]            released_quar;
+  logic [TAGS-1:0]            in_lane;
+  logic [TAGS-1:0]            tag_free;
+
+  logic [RETIRE_LATENCY-1:0]            lane_valid;
+  logic [RETIRE_LATENCY-1:0][TAG_W-1:0] lane_tag;
+  logic [               5:0]            rsv_left;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      taken[t] = (alloc_valid && alloc_tag == TAG_W'(t)) ||
+          (dut.int_take && dut.int_tag == TAG_W'(t));
+      issued[t] = taken[t] || (sent_valid && sent_tag == TAG_W'(t));
+      released[t] = 1'b0;
+      released_quar[t] = 1'b0;
+      in_lane[t] = retire_valid && retire_tag == TAG_W'(t);
+      for (int s = 0; s < SEGS; s++) begin
+        if (issue_valid[s] && issue_tag[s] == TAG_W'(t)) begin
+          issued[t] = 1'b1;
+        end
+        if (release_valid[s] && release_tag[s] == TAG_W'(t)) begin
+          released[t]      = 1'b1;
+          released_quar[t] = release_quar[s];
+        end
+      end
+      for (int k = 0; k < RETIRE_LATENCY; k++) begin
+        if (lane_valid[k] && lane_tag[k] == TAG_W'(t)) begin
+          in_lane[t] = 1'b1;
+        end
+      end
+      tag_free[t] = !out[t] && !(quar[t] && age[t] < AGE_W'(QUAR_TICKS)) && !in_lane[t] &&
+          !reset_quar;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out        <= '0;
+      quar       <= '0;
+      listed     <= '0;
+      age        <= '0;
+      lane_valid <= '0;
+      lane_tag   <= '0;
+      rsv_left   <= '0;
+    end else begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (issued[t]) begin
+          age[t] <= AGE_W'(tick_step);
+        end else if (tick_step && age[t] < AGE_W'(QUAR_TICKS)) begin
+          age[t] <= age[t] + 1'b1;
+        end
+        if (taken[t]) begin
+          out[t]  <= 1'b1;
+          quar[t] <= 1'b0;
+        end else if (released[t]) begin
+          out[t]  <= 1'b0;
+          quar[t] <= released_quar[t];
+        end
+        if (alloc_valid && alloc_tag == TAG_W'(t)) begin
+          listed[t] <= 1'b1;
+        end else if ((sent_valid && sent_tag == TAG_W'(t)) ||
+                     (flush_valid && flush_tag == TAG_W'(t))) begin
+          listed[t] <= 1'b0;
+        end
+      end
+      lane_valid <= {lane_valid[RETIRE_LATENCY-2:0], retire_valid};
+      lane_tag   <= {lane_tag[RETIRE_LATENCY-2:0], retire_tag};
+      rsv_left   <= rsv_left + (rsv_commit ? rsv_tags : '0) - 6'(alloc_valid);
+    end
+  end
+
+  // ==========================================================================
+  // Contracts of the read path, the controller and the buffer
+  // ==========================================================================
+
+  // A burst reserves its tags against the free count before it allocates
+  // them, outside the reset quarantine. A request older than the timeout is
+  // answered at the queue head and never takes a tag. The issue list hands
+  // off or flushes only tags on it. The controller accepts a read only for
+  // an outstanding tag or one still in quarantine, and the buffer releases
+  // a tag once per allocation, never on both lanes in one cycle.
+  always_comb begin
+    if (rst_n && started) begin
+      assume (int'(rsv_func) < NF);
+      assume (int'(alloc_func) < NF);
+      for (int u = 0; u < 2; u++) begin
+        assume (int'(int_req_func[u]) < NF);
+      end
+      assume (!rsv_commit || (!reset_quar && rsv_tags <= 6'(BURST_MAX_TAGS) &&
+                              dtag_avail >= (TAG_W + 1)'(rsv_tags)));
+      assume (!alloc_valid || rsv_left != '0);
+      assume (!alloc_valid || TICK_CNT_W'(tick_count - alloc_stamp) < TICK_CNT_W'(TIMEOUT_TICKS));
+      assume (!sent_valid || (int'(sent_tag) < TAGS && listed[sent_tag[TIDX_W-1:0]]));
+      assume (!flush_valid || (int'(flush_tag) < TAGS && listed[flush_tag[TIDX_W-1:0]]));
+      assume (!(sent_valid && flush_valid && sent_tag == flush_tag));
+      for (int s = 0; s < SEGS; s++) begin
+        assume (!issue_valid[s] || (int'(issue_tag[s]) < TAGS && (out[issue_tag[s][TIDX_W-1:0]] ||
+            (quar[issue_tag[s][TIDX_W-1:0]] && age[issue_tag[s][TIDX_W-1:0]] < AGE_W'(QUAR_TICKS)))));
+        assume (!release_valid[s] || (int'(release_tag[s]) < TAGS && out[release_tag[s][TIDX_W-1:0]]));
+      end
+      assume (!(&issue_valid && issue_tag[0] == issue_tag[1]));
+      assume (!(&release_valid && release_tag[0] == release_tag[1]));
+    end
+  end
+
+  // ==========================================================================
+  // Helper invariants
+  // ==========================================================================
+
+  logic [TAGS-1:0] h_out;
+  logic [TAGS-1:0] h_stamp;
+  logic [TAGS-1:0] h_aged;
+  logic [TAGS-1:0] h_pending;
+  logic [TAGS-1:0] h_listed;
+  logic [TAGS-1:0] h_held;
+  logic [TAGS-1:0] h_age;
+  logic [TAGS-1:0] h_free;
+  logic            h_reset;
+  logic            h_lane;
+  logic            h_count;
+  logic [     2:0] dma_free;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      logic busy;
+      busy = (dut.state[t] == TS_RSV || dut.state[t] == TS_SENT);
+      h_out[t] = (out[t] == busy);
+      h_stamp[t] = dut.state[t] == TS_FREE || age[t] >= AGE_W'(QUAR_TICKS) ||
+          TICK_CNT_W'(tick_count - dut.issue_stamp[t]) == TICK_CNT_W'(age[t]);
+      h_aged[t] = dut.state[t] == TS_FREE || !dut.quar_aged[t] || age[t] >= AGE_W'(QUAR_TICKS);
+      h_pending[t] = busy || !dut.pending[t];
+      h_listed[t] = (listed[t] == dut.listed[t]) && (!listed[t] || dut.state[t] != TS_FREE);
+    end
+    h_reset = !reset_quar || (rsv_left == '0 && lane_valid == '0 && !retire_valid);
+    for (int t = 0; t < TAGS; t++) begin
+      h_held[t] = !dut.held[t] || (dut.state[t] == TS_QUAR && !quar[t]);
+      h_age[t] = age[t] <= AGE_W'(QUAR_TICKS);
+      h_free[t] = dut.state[t] != TS_FREE ||
+          (!in_lane[t] && (!quar[t] || age[t] >= AGE_W'(QUAR_TICKS)));
+      if (reset_quar && dut.state[t] != TS_FREE) begin
+        h_reset = 1'b0;
+      end
+    end
+    h_lane = (lane_valid == dut.lane_valid);
+    for (int k = 0; k < RETIRE_LATENCY; k++) begin
+      if (lane_valid[k] && lane_tag[k] != dut.lane_tag[k]) begin
+        h_lane = 1'b0;
+      end
+    end
+    dma_free = '0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      dma_free = dma_free + 3'(dut.state[t] == TS_FREE);
+    end
+    h_count = (32'(dtag_avail) + 32'(rsv_left) + 32'(dut.qexit_q && dut.qexit_dma) ==
+               32'(dma_free));
+  end
+
+  h_out_state :
+  assert property (@(posedge clk) !(rst_n && started) || &h_out);
+  h_issue_stamp :
+  assert property (@(posedge clk) !(rst_n && started) || &h_stamp);
+  h_quar_aged :
+  assert property (@(posedge clk) !(rst_n && started) || &h_aged);
+  h_no_pending :
+  assert property (@(posedge clk) !(rst_n && started) || &h_pending);
+  h_issue_list :
+  assert property (@(posedge clk) !(rst_n && started) || &h_listed);
+  h_held_state :
+  assert property (@(posedge clk) !(rst_n && started) || &h_held);
+  h_age_held :
+  assert property (@(posedge clk) !(rst_n && started) || &h_age);
+  h_free_state :
+  assert property (@(posedge clk) !(rst_n && started) || &h_free);
+  h_reset_quar :
+  assert property (@(posedge clk) !(rst_n && started) || h_reset);
+  h_retire_lane :
+  assert property (@(posedge clk) !(rst_n && started) || h_lane);
+  h_free_count :
+  assert property (@(posedge clk) !(rst_n && started) || h_count);
+
+
+  // no tag handed out while outstanding or quarantined, as in the tag job
+  logic reuse;
+
+  always_comb begin
+    reuse = 1'b0;
+    for (int t = 0; t < TAGS; t++) begin
+      if (taken[t] && !tag_free[t]) begin
+        reuse = 1'b1;
+      end
+    end
+    if (alloc_valid && int'(alloc_tag) >= NUM_TAGS) begin
+      reuse = 1'b1;
+    end
+  end
+
+  h_tag_not_reused :
+  assert property (@(posedge clk) !(rst_n && started && reuse));
+
+  // ==========================================================================
+  // Counts of the read tags
+  // ==========================================================================
+
+  localparam int DTAG_W = $clog2(NUM_TAGS);
+
+  // function and epoch of every DMA tag as its read was counted
+  logic [NUM_TAGS-1:0][FUNC_W-1:0] count_func;
+  logic [NUM_TAGS-1:0]             count_epoch;
+  logic [    SEGS-1:0]             due;
+  logic [    SEGS-1:0][FUNC_W-1:0] due_func;
+  logic [    SEGS-1:0]             due_epoch;
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      count_func[alloc_tag[DTAG_W-1:0]]  <= alloc_func;
+      count_epoch[alloc_tag[DTAG_W-1:0]] <= alloc_epoch;
+    end
+  end
+
+  // a read tag given back by the buffer owes one release of its count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      due <= '0;
+    end else begin
+      for (int s = 0; s < SEGS; s++) begin
+        due[s] <= release_valid[s] && int'(release_tag[s]) < NUM_TAGS
+            && out[release_tag[s][TIDX_W-1:0]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SEGS; s++) begin
+      due_func[s]  <= count_func[release_tag[s][DTAG_W-1:0]];
+      due_epoch[s] <= count_epoch[release_tag[s][DTAG_W-1:0]];
+    end
+  end
+
+  logic h_owner;
+
+  always_comb begin
+    h_owner = 1'b1;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (out[t] && (dut.owner[t] != count_func[t] || dut.epoch[t] != count_epoch[t])) begin
+        h_owner = 1'b0;
+      end
+    end
+  end
+
+  h_owner_epoch :
+  assert property (@(posedge clk) !(rst_n && started) || h_owner);
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  // The count of a read tag is released exactly once, in the cycle after the
+  // buffer gives the tag back, under the function and epoch it was counted
+  // with. Drops, flushes and deadlines reach the count only through that.
+  for (genvar s = 0; s < SEGS; s++) begin : g_lane
+    read_count_held :
+    assert property (@(posedge clk) !(rst_n && started) || (fence_dec[s] == due[s]));
+
+    read_count_epoch :
+    assert property (@(posedge clk) !(rst_n && started && due[s])
+        || (fence_func[s] == due_func[s] && fence_epoch[s] == due_epoch[s]));
+  end
+
+  // an accepted read finds the function and epoch of its count
+  for (genvar s = 0; s < SEGS; s++) begin : g_issue
+    read_issue_counted :
+    assert property (@(posedge clk) !(rst_n && started && issue_valid[s]
+        && int'(issue_tag[s]) < NUM_TAGS && out[issue_tag[s][TIDX_W-1:0]])
+        || (dut.owner[issue_tag[s][TIDX_W-1:0]] == count_func[issue_tag[s][DTAG_W-1:0]]
+            && dut.epoch[issue_tag[s][DTAG_W-1:0]] == count_epoch[issue_tag[s][DTAG_W-1:0]]));
+  end
+
+  // ==========================================================================
+  // Cover
+  // ==========================================================================
+
+  // The cover task ticks every cycle and leaves out the internal tags, so
+  // that the reset quarantine ends in few solver steps.
+`ifdef COVER
+  always_comb begin
+    if (started) begin
+      assume (rst_n);
+    end
+    if (rst_n && started) begin
+      assume (tick_step && int_req_valid == '0 && int_drop_valid == '0 && quiesce == '0);
+    end
+  end
+`endif
+
+  // reached: a read tag released under epoch 1 on lane 1
+  read_release_reached :
+  cover property (@(posedge clk) rst_n && started && fence_dec[1] && fence_epoch[1]);
+
+endmodule
