@@ -32,13 +32,13 @@ module ebl_xfence_rd_formal
     input logic [    XRES_W-1:0] pick_xres,
     input logic                  urgent_wait,
 
-    input logic [  NF-1:0][TAG_W-1:0]                tags_used,
-    input logic [  NF-1:0][     12:0]                blocks_used,
-    input logic [ TAG_W:0]                           dtag_avail,
-    input logic                                      blk_fits,
-    input logic                                      blk_ready,
-    input logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0]   blk_alloc,
-    input logic [TAG_W-1:0]                          tag_alloc_tag,
+    input logic [            NF-1:0][   TAG_W-1:0] tags_used,
+    input logic [            NF-1:0][        12:0] blocks_used,
+    input logic [           TAG_W:0]               dtag_avail,
+    input logic                                    blk_fits,
+    input logic                                    blk_ready,
+    input logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] blk_alloc,
+    input logic [         TAG_W-1:0]               tag_alloc_tag,
 
     input logic                        int_ctx_valid,
     input logic           [ TAG_W-1:0] int_ctx_tag,
@@ -252,32 +252,31 @@ module ebl_xfence_rd_formal
                                     input logic [11:0] last, input logic [11:0] first_last,
                                     input logic first_only);
     return shift >= 4'd7 && shift <= 4'd9 && start <= last && last[6:0] == 7'h7f
-        && first_last == first_last_of(shift, start, last)
-        && first_only == (first_last == last);
+        && first_last == first_last_of(shift, start, last) && first_only == (first_last == last);
   endfunction
 
-  logic                 w_seen;
-  logic                 w_committed;
-  logic                 w_dropped;
-  logic    [FUNC_W-1:0] w_func;
-  logic                 w_epoch;
-  logic                 w_counted;
-  logic    [ CNT_W-1:0] w_chunks;
-  logic    [ CNT_W-1:0] w_allocs;
-  logic    [ TAG_W-1:0] w_tag;
+  logic                  w_seen;
+  logic                  w_committed;
+  logic                  w_dropped;
+  logic   [  FUNC_W-1:0] w_func;
+  logic                  w_epoch;
+  logic                  w_counted;
+  logic   [   CNT_W-1:0] w_chunks;
+  logic   [   CNT_W-1:0] w_allocs;
+  logic   [   TAG_W-1:0] w_tag;
 
-  logic                 w_pick;
-  logic                 w_commit;
-  logic                 w_drop;
-  logic                 w_go;
-  logic                 w_final;
-  logic                 w_issue;
+  logic                  w_pick;
+  logic                  w_commit;
+  logic                  w_drop;
+  logic                  w_go;
+  logic                  w_final;
+  logic                  w_issue;
 
-  logic    [IQ_DEPTH-1:0] iq_w;
-  logic    [       1:0]   fifo_count;
-  burst_t  [       1:0]   fifo_entry;
-  logic    [       1:0]   fifo_w;
-  burst_t                 burst;
+  logic   [IQ_DEPTH-1:0] iq_w;
+  logic   [         1:0] fifo_count;
+  burst_t [         1:0] fifo_entry;
+  logic   [         1:0] fifo_w;
+  burst_t                burst;
 
   always_comb begin
     for (int i = 0; i < IQ_DEPTH; i++) begin
@@ -331,10 +330,10 @@ module ebl_xfence_rd_formal
   // ==========================================================================
 
   // The store picks a read in the cycle after the engine had room, for a valid
-  // function, and a read whose translation hit is counted. A read lies in one
-  // page, which the front checks. A descriptor keeps its function, epoch and
+  // function, and a read whose translation hit is counted. A read that the
+  // front found good lies in one page. A descriptor keeps its function, epoch and
   // count while it waits in its queue.
-  logic [ VA_W-1:0] pick_va;
+  logic [VA_W-1:0] pick_va;
   logic [AXI_LEN_W-1:0] pick_len;
 
   assign pick_va  = pick_data[DESC_D_W-1-:VA_W];
@@ -353,7 +352,7 @@ module ebl_xfence_rd_formal
   always_comb begin
     if (rst_n && started) begin
       assume (!pick_valid || (engine_free_q && int'(pick_func) < NF));
-      assume (!pick_valid || 32'(pick_va[11:7]) + 32'(pick_len) < 32);
+      assume (!pick_valid || pick_err || 32'(pick_va[11:7]) + 32'(pick_len) < 32);
       assume (!pick_valid || !pick_xdone || pick_xres[3:0] != 4'(FLT_NONE) || pick_counted);
       assume (!w_pick || (iq_w == '0 && !w_committed && !w_dropped));
       assume (!(w_pick && w_seen) || (pick_func == w_func && pick_epoch == w_epoch
@@ -385,8 +384,7 @@ module ebl_xfence_rd_formal
           && w_allocs < w_chunks));
 
   witness_tag_count :
-  assert property (@(posedge clk) !(rst_n && started && w_final)
-      || (w_allocs + 1'b1 == w_chunks));
+  assert property (@(posedge clk) !(rst_n && started && w_final) || (w_allocs + 1'b1 == w_chunks));
 
   // each read sent to the issue lists carries the tag it was given and its
   // function
@@ -411,12 +409,17 @@ module ebl_xfence_rd_formal
           h_iq = 1'b0;
         end
       end
-      if (32'(dut.iq_count) > i && dut.iq_live[i]) begin
-        if (!shape_ok(dut.iq[i].shift, dut.iq[i].va[11:0], dut.iq[i].last,
-                      dut.iq[i].first_last, dut.iq[i].first_only)
-            || dut.iq[i].chunks != chunks_of(dut.iq[i].shift, dut.iq[i].va[11:0], dut.iq[i].last)
-            || int'(dut.iq[i].func) >= NF
-            || (!dut.iq[i].counted && dut.iq[i].xdone && dut.iq[i].fault == FLT_NONE)) begin
+      if (32'(dut.iq_count) > i && dut.iq_live[i] && !dut.iq[i].err) begin
+        if (!shape_ok(
+                dut.iq[i].shift,
+                dut.iq[i].va[11:0],
+                dut.iq[i].last,
+                dut.iq[i].first_last,
+                dut.iq[i].first_only
+            ) || dut.iq[i].chunks != chunks_of(
+                dut.iq[i].shift, dut.iq[i].va[11:0], dut.iq[i].last
+            ) || int'(dut.iq[i].func) >= NF ||
+                (!dut.iq[i].counted && dut.iq[i].xdone && dut.iq[i].fault == FLT_NONE)) begin
           h_iq = 1'b0;
         end
       end
@@ -428,15 +431,20 @@ module ebl_xfence_rd_formal
     h_fifo = !(fifo_w[0] && fifo_w[1]) && int'(fifo_count) <= 2
         && dut.u_split.u_burst_fifo.wr_ptr == 1'(dut.u_split.u_burst_fifo.rd_ptr + 1'(fifo_count));
     for (int k = 0; k < 2; k++) begin
-      if (32'(fifo_count) > k && !shape_ok(fifo_entry[k].shift, fifo_entry[k].start,
-                                           fifo_entry[k].last, fifo_entry[k].first_last,
-                                           fifo_entry[k].first_only)) begin
+      if (32'(fifo_count) > k && !shape_ok(
+              fifo_entry[k].shift,
+              fifo_entry[k].start,
+              fifo_entry[k].last,
+              fifo_entry[k].first_last,
+              fifo_entry[k].first_only
+          )) begin
         h_fifo = 1'b0;
       end
       if (fifo_w[k] && (!w_committed || fifo_entry[k].func != w_func
                         || fifo_entry[k].epoch != w_epoch
-                        || chunks_of(fifo_entry[k].shift, fifo_entry[k].start,
-                                     fifo_entry[k].last) != w_chunks)) begin
+                        || chunks_of(
+              fifo_entry[k].shift, fifo_entry[k].start, fifo_entry[k].last
+          ) != w_chunks)) begin
         h_fifo = 1'b0;
       end
     end
@@ -466,7 +474,9 @@ module ebl_xfence_rd_formal
       if (dut.u_split.walk_start != walk_start || walk_index == '0
           || dut.u_split.walk_only != ((walk_start | walk_mask) >= burst.last)
           || dut.u_split.walk_last != (dut.u_split.walk_only ? burst.last : (walk_start | walk_mask))
-          || CNT_W'(walk_index) >= chunks_of(burst.shift, burst.start, burst.last)) begin
+          || CNT_W'(walk_index) >= chunks_of(
+              burst.shift, burst.start, burst.last
+          )) begin
         h_walk = 1'b0;
       end
     end

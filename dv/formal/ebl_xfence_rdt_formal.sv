@@ -98,27 +98,27 @@ module ebl_xfence_rdt_formal
   // Unit
   // ==========================================================================
 
-  logic [               TAG_W:0]             dtag_avail;
-  logic [           TAG_W-1:0]               alloc_tag;
-  logic [                 1:0]               int_gnt;
-  logic [           TAG_W-1:0]               int_gnt_tag;
-  logic [              NF-1:0]               int_func_full;
-  logic [              NF-1:0]               int_func_pf_full;
-  logic                                      int_ctx_valid;
-  logic [           TAG_W-1:0]               int_ctx_tag;
-  ebl_itag_dest_e                            int_ctx_dest;
-  logic [          FUNC_W-1:0]               int_ctx_func;
-  logic [                 6:0]               int_ctx_addr;
-  logic                                      retire_valid;
-  logic [           TAG_W-1:0]               retire_tag;
-  ebl_retire_e                               retire_reason;
-  logic [            SEGS-1:0]               fence_dec;
-  logic [            SEGS-1:0][FUNC_W-1:0]   fence_func;
-  logic [            SEGS-1:0]               fence_epoch;
-  logic [              NF-1:0][ TAG_W-1:0]   tags_used;
-  logic [              NF-1:0][      12:0]   blocks_used;
-  logic [              NF-1:0]               tags_busy;
-  logic [              NF-1:0]               tags_freed;
+  logic           [   TAG_W:0]             dtag_avail;
+  logic           [ TAG_W-1:0]             alloc_tag;
+  logic           [       1:0]             int_gnt;
+  logic           [ TAG_W-1:0]             int_gnt_tag;
+  logic           [    NF-1:0]             int_func_full;
+  logic           [    NF-1:0]             int_func_pf_full;
+  logic                                    int_ctx_valid;
+  logic           [ TAG_W-1:0]             int_ctx_tag;
+  ebl_itag_dest_e                          int_ctx_dest;
+  logic           [FUNC_W-1:0]             int_ctx_func;
+  logic           [       6:0]             int_ctx_addr;
+  logic                                    retire_valid;
+  logic           [ TAG_W-1:0]             retire_tag;
+  ebl_retire_e                             retire_reason;
+  logic           [  SEGS-1:0]             fence_dec;
+  logic           [  SEGS-1:0][FUNC_W-1:0] fence_func;
+  logic           [  SEGS-1:0]             fence_epoch;
+  logic           [    NF-1:0][ TAG_W-1:0] tags_used;
+  logic           [    NF-1:0][      12:0] blocks_used;
+  logic           [    NF-1:0]             tags_busy;
+  logic           [    NF-1:0]             tags_freed;
 
   ebl_dma_tags #(
       .NF      (NF),
@@ -184,16 +184,16 @@ module ebl_xfence_rdt_formal
   // out: allocated and not yet released by the buffer
   // quar: released with quarantine and not allocated since
   // age: ticks since the last issue, held at QUAR_TICKS
-  logic [TAGS-1:0]            out;
-  logic [TAGS-1:0]            quar;
-  logic [TAGS-1:0]            listed;
-  logic [TAGS-1:0][AGE_W-1:0] age;
-  logic [TAGS-1:0]            taken;
-  logic [TAGS-1:0]            issued;
-  logic [TAGS-1:0]            released;
-  logic [TAGS-1:0]            released_quar;
-  logic [TAGS-1:0]            in_lane;
-  logic [TAGS-1:0]            tag_free;
+  logic [          TAGS-1:0]            out;
+  logic [          TAGS-1:0]            quar;
+  logic [          TAGS-1:0]            listed;
+  logic [          TAGS-1:0][AGE_W-1:0] age;
+  logic [          TAGS-1:0]            taken;
+  logic [          TAGS-1:0]            issued;
+  logic [          TAGS-1:0]            released;
+  logic [          TAGS-1:0]            released_quar;
+  logic [          TAGS-1:0]            in_lane;
+  logic [          TAGS-1:0]            tag_free;
 
   logic [RETIRE_LATENCY-1:0]            lane_valid;
   logic [RETIRE_LATENCY-1:0][TAG_W-1:0] lane_tag;
