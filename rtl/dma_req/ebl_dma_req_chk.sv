@@ -379,6 +379,182 @@ module ebl_dma_req_chk
   assert property (u_wr_path.u_wr.pick_valid && u_wr_path.u_wr.pick_xdone
       && u_wr_path.u_wr.x_fault == FLT_NONE |-> u_wr_path.u_wr.pick_counted);
 
+  // A read whose translation hit is counted, and one without an error lies in
+  // one page, as assumed by dv/formal/ebl_xfence_rd_formal.sv.
+  a_rd_pick_counted :
+  assert property (u_rd_path.u_rd.pick_valid && u_rd_path.u_rd.pick_xdone
+      && u_rd_path.u_rd.in_head.fault == FLT_NONE |-> u_rd_path.u_rd.pick_counted);
+  a_rd_pick_free :
+  assert property (rd_pick_valid |-> $past(u_desc.rd_engine_free));
+  a_rd_pick_page :
+  assert property (u_rd_path.u_rd.pick_valid && !u_rd_path.u_rd.pick_err
+      |-> 32'(u_rd_path.u_rd.in_head.va[11:7]) + 32'(u_rd_path.u_rd.in_len) < 32);
+
+  // Read counts, as proved in dv/formal/ebl_xfence_rd_formal.sv. A
+  // committed read is counted, and each of its chunks takes one tag with the
+  // read's function and epoch.
+  localparam int RD_BURSTS = 2;
+
+  logic [RD_BURSTS-1:0][FUNC_W-1:0] rd_burst_func;
+  logic [RD_BURSTS-1:0]             rd_burst_epoch;
+  logic [RD_BURSTS-1:0][       5:0] rd_burst_chunks;
+  logic [          1:0]             rd_burst_count;
+  logic [          5:0]             rd_burst_tags;
+  logic                             rd_go;
+  logic                             rd_go_final;
+
+  assign rd_go       = u_rd_path.u_rd.u_split.go;
+  assign rd_go_final = rd_go && u_rd_path.u_rd.u_split.chunk_final;
+
+  a_fence_read_commit :
+  assert property (rsv_commit |-> u_rd_path.u_rd.fence_add);
+  a_fence_read_drop :
+  assert property (u_rd_path.u_rd.to_err |-> u_rd_path.u_rd.fence_dec
+      == u_rd_path.u_rd.head.counted && u_rd_path.u_rd.fence_epoch == u_rd_path.u_rd.head.epoch);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_burst_count <= '0;
+      rd_burst_tags  <= '0;
+    end else begin
+      logic [1:0] kept;
+      kept = rd_burst_count - 2'(rd_go_final && rd_burst_count != '0);
+      if (rd_go_final) begin
+        rd_burst_tags <= '0;
+        rd_burst_func[0] <= rd_burst_func[1];
+        rd_burst_epoch[0] <= rd_burst_epoch[1];
+        rd_burst_chunks[0] <= rd_burst_chunks[1];
+      end else if (rd_go) begin
+        rd_burst_tags <= rd_burst_tags + 1'b1;
+      end
+      if (rsv_commit && int'(kept) < RD_BURSTS) begin
+        rd_burst_func[kept[0]]   <= u_rd_path.u_rd.head.func;
+        rd_burst_epoch[kept[0]]  <= u_rd_path.u_rd.head.epoch;
+        rd_burst_chunks[kept[0]] <= u_rd_path.u_rd.head.chunks;
+      end
+      rd_burst_count <= kept + 2'(rsv_commit);
+    end
+  end
+
+  a_fence_read_tags :
+  assert property (rd_go |-> rd_burst_count != '0 && u_tags.alloc_func == rd_burst_func[0]
+      && u_tags.alloc_epoch == rd_burst_epoch[0] && rd_burst_tags < rd_burst_chunks[0]);
+  a_fence_read_tag_count :
+  assert property (rd_go_final |-> rd_burst_tags + 1'b1 == rd_burst_chunks[0]);
+
+  // Read tags, as proved in dv/formal/ebl_xfence_rdt_formal.sv. The count of a
+  // read tag is released once, in the cycle after the buffer gives the tag
+  // back, under the function and epoch the tag was allocated with.
+  logic [NUM_TAGS-1:0]             rd_tag_out;
+  logic [NUM_TAGS-1:0][FUNC_W-1:0] rd_tag_func;
+  logic [NUM_TAGS-1:0]             rd_tag_epoch;
+  logic [    SEGS-1:0]             rd_tag_due;
+  logic [    SEGS-1:0][FUNC_W-1:0] rd_tag_due_func;
+  logic [    SEGS-1:0]             rd_tag_due_epoch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_tag_out <= '0;
+      rd_tag_due <= '0;
+    end else begin
+      for (int s = 0; s < SEGS; s++) begin
+        rd_tag_due[s] <= u_tags.release_valid[s] && int'(u_tags.release_tag[s]) < NUM_TAGS
+            && rd_tag_out[u_tags.release_tag[s][DTAG_W-1:0]];
+        if (u_tags.release_valid[s] && int'(u_tags.release_tag[s]) < NUM_TAGS) begin
+          rd_tag_out[u_tags.release_tag[s][DTAG_W-1:0]] <= 1'b0;
+        end
+      end
+      if (u_tags.alloc_valid) begin
+        rd_tag_out[u_tags.alloc_tag[DTAG_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (u_tags.alloc_valid) begin
+      rd_tag_func[u_tags.alloc_tag[DTAG_W-1:0]]  <= u_tags.alloc_func;
+      rd_tag_epoch[u_tags.alloc_tag[DTAG_W-1:0]] <= u_tags.alloc_epoch;
+    end
+    for (int s = 0; s < SEGS; s++) begin
+      rd_tag_due_func[s]  <= rd_tag_func[u_tags.release_tag[s][DTAG_W-1:0]];
+      rd_tag_due_epoch[s] <= rd_tag_epoch[u_tags.release_tag[s][DTAG_W-1:0]];
+    end
+  end
+
+  a_fence_read_issue :
+  assert property (u_rd_path.issue_push |-> int'(u_rd_path.issue_tag) < NUM_TAGS
+      && rd_tag_out[u_rd_path.issue_tag[DTAG_W-1:0]]
+      && u_rd_path.issue_func == rd_tag_func[u_rd_path.issue_tag[DTAG_W-1:0]]);
+
+  for (genvar s = 0; s < SEGS; s++) begin : g_rd_tag
+    a_fence_read_release :
+    assert property (u_tags.fence_dec[s] == rd_tag_due[s]);
+    a_fence_read_release_epoch :
+    assert property (rd_tag_due[s] |-> u_tags.fence_func[s] == rd_tag_due_func[s]
+        && u_tags.fence_epoch[s] == rd_tag_due_epoch[s]);
+  end
+
+  // A descriptor is picked with its own function and the epoch and hit of
+  // its answer, and a hit answered on lane 0 is still in the last lookup
+  // stage, so its function is held busy until the count has taken it.
+  logic [DESC_NUM-1:0][FUNC_W-1:0] desc_func;
+  logic [DESC_NUM-1:0]             desc_epoch;
+  logic [DESC_NUM-1:0]             desc_hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_hit <= '0;
+    end else begin
+      if (u_desc.acc_valid) begin
+        desc_hit[u_desc.acc_desc] <= 1'b0;
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (u_desc.res_valid[k]) begin
+          desc_hit[u_desc.res_desc[k]] <= u_desc.res_hit[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (u_desc.acc_valid) begin
+      desc_func[u_desc.acc_desc] <= u_desc.acc_func;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (u_desc.res_valid[k]) begin
+        desc_epoch[u_desc.res_desc[k]] <= u_desc.res_epoch[k];
+      end
+    end
+  end
+
+  logic              pick_due;
+  logic [FUNC_W-1:0] pick_due_func;
+  logic              pick_due_epoch;
+  logic              pick_due_hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_due <= 1'b0;
+    end else begin
+      pick_due <= u_desc.take_rd || u_desc.take_wr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick_due_func  <= desc_func[u_desc.sel_desc];
+    pick_due_epoch <= desc_epoch[u_desc.sel_desc];
+    pick_due_hit   <= desc_hit[u_desc.sel_desc];
+  end
+
+  a_fence_pick_epoch :
+  assert property (pick_due |-> u_desc.pick_func == pick_due_func
+      && u_desc.pick_counted == pick_due_hit
+      && (!pick_due_hit || u_desc.pick_epoch == pick_due_epoch));
+
+  a_fence_look_busy :
+  assert property (u_desc.fence_inc[0] |-> u_xsched.look_valid[2]
+      && u_xsched.look_func[2] == u_desc.fence_inc_func[0]);
+
   typedef logic [COOKIE_W-1:0] cookie_queue_t[$];
 
   cookie_queue_t wr_sent[NF];
