@@ -97,12 +97,23 @@ The sign-off steps below are built but not complete.
   block's figures are not reported against the 90% target (Eboli-HIF
   Verification Report, section 8).
 * The invalidation fence is proved in the TLB, in the epoch counts, in the
-  invalidation unit and in the write engine, but not in the rest of the DMA
-  requester. That the requester counts every translated request under the
-  epoch of its answer, keeps the function busy while its lookup is in the
-  TLB pipeline, and releases the count of a read only after every tag of it
-  has been released is checked in simulation by its bound checker
-  (Eboli-HIF Verification Report, section 9).
+  invalidation unit, in the write engine, and for reads in the read engine
+  and the tag pool. The step in the translation scheduler and the
+  descriptor store is not proved: that a hit is counted under the epoch of
+  its answer and handed to the engine with its descriptor, and that the
+  function is held busy while its lookup is in the TLB pipeline. It is
+  checked in simulation by the requester's bound checker (Eboli-HIF
+  Verification Report, section 9).
+* A DMA read tag whose deadline passes while its memory read still waits on
+  the issue list of its function is retired, and the buffer gives it back
+  with quarantine. The tag pool then releases its fence count, but the issue
+  list still sends the memory read when its function is granted. An
+  invalidation WAIT of that function can therefore complete before a read
+  translated under the old epoch leaves. Its completion is discarded by the
+  quarantine, but the request itself uses the stale translation. No test
+  holds a function's reads on the issue list for the 8-tick deadline, and
+  the read jobs of ``make formal`` prove the count only up to the tag's
+  release.
 * ``make formal`` proves the epoch counts of the fence, the invalidation of
   the TLB array and that no tag is reused while outstanding or quarantined.
   "Every reserved block is freed exactly once" is proved only for the
