@@ -858,7 +858,11 @@ TLP it can become, and the accepted request gives back what it does not use.
 A class is open every cycle with room for two maximum TLPs, and with room for
 one only, the cycle after a pick of that class is skipped. A source is
 further masked when it was granted in the last cycle, when four of its grants
-wait for their request, or when the grant order FIFO is full.
+wait for their request, or when the grant order FIFO is full. The gate is
+sized by the largest MPS of any function and not by the picked TLP, so behind
+a receiver that advertises room for a single maximum TLP every posted TLP
+waits for the whole limit, and small writes never pass a large one that waits
+for room.
 
 ``ebl_tx_drr`` picks a function round robin among those with a non-negative
 deficit. A function has work while one of its sources is ready and it has BME
@@ -875,6 +879,16 @@ rest of a round for a function whose source stalled for longer than the hold,
 and a debt below -16 KB is cut back to -16 KB before the top-up. Inside the
 function a round robin per function picks the source.
 
+A gate that opens for one TLP at a time is open only a few cycles in each
+credit round trip, and the other class of a function is open in between. A
+function in credit whose TLPs of one class wait on a closed gate is therefore
+given a pass for that class. With the pass it can be picked for that class
+while out of credit, and it offers only that class until one of its TLPs is
+granted. Without it, the function would spend its deficit on the open class,
+be out of credit whenever the gate opened, and a 512-byte write behind a
+single-maximum posted limit would wait for as long as the function's reads
+kept coming. A pass is set in credit only, so it adds at most one TLP a round.
+
 A pick is charged in the next cycle with its reservation: MPS for a DMA
 write, 512 bytes for a DMA read and 64 bytes for the other sources. When the
 packer takes the request, the bytes it does not use are refunded, so a DMA
@@ -885,10 +899,10 @@ two cycles later.
 With every weight at least the largest reservation *M*, a function with work
 is picked in credit only after at most one other uncharged pick of its own,
 and a function picked out of credit gains at least its pick back at the
-replenish. Its deficit therefore stays between ``-3 * M`` and twice its
-weight plus eight pending refunds, so the debt cut is never reached. Up to 16
-TLPs lie between the pick and the link (grant order FIFO, packer, segment
-queue and output beat). These give the bound of the Eboli-HIF Host Interface
+replenish. A pass adds one pick out of credit. Its deficit therefore stays
+between ``-4 * M`` and twice its weight plus eight pending refunds, so the
+debt cut is never reached. Up to 16 TLPs lie between the pick and the link
+(grant order FIFO, packer, segment queue and output beat). These give the bound of the Eboli-HIF Host Interface
 Specification, section 7.4.
 
 Each grant pushes source, function and MPS into an eight-entry grant order
@@ -906,9 +920,10 @@ reset, at most one a cycle and never to one source in consecutive cycles,
 that at most four grants of a source wait, that requests follow grants and
 match the grant order, that one data port moves at a time, that completions
 pass only an open gate, that no credit limit is exceeded, that deficits stay
-between -2^18 and 0x27FFF (twice the largest weight and eight refunds), that the
-in-flight counts do not wrap, and that no ready or grant is shown in any
-cycle of reset.
+between -2^18 and 0x27FFF (twice the largest weight and eight refunds), that a
+function out of credit is not picked while one in credit has work unless it
+holds a pass for the granted class, that the in-flight counts do not wrap,
+and that no ready or grant is shown in any cycle of reset.
 
 4 Queues
 ========

@@ -84,6 +84,16 @@ module ebl_tx_arb
   logic [                   NF-1:0]                 func_open;
   logic [                   NF-1:0][TX_SOURCES-1:0] rdy_masked;
   logic [                   NF-1:0]                 backlog;
+  logic [                   NF-1:0]                 posted_waits;
+  logic [                   NF-1:0]                 nonposted_waits;
+  logic [                   NF-1:0]                 in_credit;
+  logic [                   NF-1:0]                 posted_pass_q;
+  logic [                   NF-1:0]                 nonposted_pass_q;
+  logic [                   NF-1:0]                 granted_posted;
+  logic [                   NF-1:0]                 granted_nonposted;
+  logic [                   NF-1:0]                 posted_pass;
+  logic [                   NF-1:0]                 nonposted_pass;
+  logic [                   NF-1:0][           1:0] class_open;
   logic                                             pick_valid;
   logic [               FUNC_W-1:0]                 pick_func;
   logic [           TX_SOURCES-1:0]                 pick_source;
@@ -316,12 +326,60 @@ module ebl_tx_arb
           (waiting_q[s] < GRANT_W'(GNT_DEPTH)) && !order_full;
     end
     for (int f = 0; f < NF; f++) begin
-      func_open[f] = func.link_up && func.bme[f] && !func.quiesce[f];
-      backlog[f]   = 1'b0;
+      func_open[f]       = func.link_up && func.bme[f] && !func.quiesce[f];
+      backlog[f]         = 1'b0;
+      posted_waits[f]    = 1'b0;
+      nonposted_waits[f] = 1'b0;
       for (int s = 0; s < TX_SOURCES; s++) begin
-        rdy_masked[f][s] = src_rdy[s][f] && func_open[f] && source_open[s];
-        backlog[f]       = backlog[f] || (src_rdy[s][f] && func_open[f]);
+        rdy_masked[f][s] = src_rdy[s][f] && func_open[f] && source_open[s] &&
+            class_open[f][SRC_POSTED[s]];
+        backlog[f] = backlog[f] || (src_rdy[s][f] && func_open[f]);
+        if (SRC_POSTED[s]) begin
+          posted_waits[f] = posted_waits[f] || (src_rdy[s][f] && func_open[f]);
+        end else begin
+          nonposted_waits[f] = nonposted_waits[f] || (src_rdy[s][f] && func_open[f]);
+        end
       end
+    end
+  end
+
+  // Class passes. A function in credit whose TLPs of one class wait on a
+  // closed gate gets a pass for that class, which lets it be picked for that
+  // class out of credit until one of them is granted. Behind a gate that
+  // opens for one TLP at a time it would otherwise have spent its deficit on
+  // the other class whenever the gate opens, and the waiting class would be
+  // passed over for as long as the other has work. A pass is set in credit
+  // only, so it adds at most one TLP a round. The grant is taken from the
+  // registered pick to keep the pass off the pick path.
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      granted_posted[f] = pick_q && pick_func_q == FUNC_W'(f) && SRC_POSTED[pick_index_q];
+      granted_nonposted[f] = pick_q && pick_func_q == FUNC_W'(f) && !SRC_POSTED[pick_index_q];
+      posted_pass[f] = posted_pass_q[f] && !granted_posted[f];
+      nonposted_pass[f] = nonposted_pass_q[f] && !granted_nonposted[f];
+      in_credit[f] = !deficit[f][DEFICIT_W-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      posted_pass_q    <= '0;
+      nonposted_pass_q <= '0;
+    end else begin
+      for (int f = 0; f < NF; f++) begin
+        posted_pass_q[f] <= posted_waits[f] &&
+            (posted_pass[f] || (in_credit[f] && !posted_open && !granted_posted[f]));
+        nonposted_pass_q[f] <= nonposted_waits[f] &&
+            (nonposted_pass[f] || (in_credit[f] && !nonposted_open && !granted_nonposted[f]));
+      end
+    end
+  end
+
+  // out of credit, only the classes held by a pass are offered
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      class_open[f][1] = in_credit[f] || posted_pass[f] || !nonposted_pass[f];
+      class_open[f][0] = in_credit[f] || nonposted_pass[f] || !posted_pass[f];
     end
   end
 
@@ -339,6 +397,7 @@ module ebl_tx_arb
       .rst_n          (rst_n),
       .rdy            (rdy_masked),
       .backlog        (backlog),
+      .pass           (posted_pass | nonposted_pass),
       .weight         (weight_q),
       .flush          (func.quiesce),
       .charge_valid   (pick_q),

@@ -47,6 +47,9 @@ module ebl_tx_arb_chk
     input logic cpl_open,
 
     input logic [NF-1:0][19:0] deficit,
+    input logic [NF-1:0]       backlog,
+    input logic [NF-1:0]       posted_pass,
+    input logic [NF-1:0]       nonposted_pass,
     input logic [NF-1:0][ 5:0] inflight_q,
     input logic [NF-1:0]       bme,
     input logic [NF-1:0]       quiesce
@@ -240,6 +243,32 @@ module ebl_tx_arb_chk
     assert property (@(posedge clk) disable iff (!rst_n) inflight_q[f] != '1);
   end
 
+  // A function in credit with work keeps its turn, so a function out of
+  // credit is picked ahead of it only on a pass for the class it is granted.
+  localparam logic [TX_SOURCES-1:0] SRC_POSTED =
+      (TX_SOURCES'(1) << TXS_DMA_WR) | (TX_SOURCES'(1) << TXS_INV_WR) |
+      (TX_SOURCES'(1) << TXS_MSIX);
+
+  logic [NF-1:0] in_credit;
+  logic          pick_in_credit;
+  logic          pick_passed;
+
+  always_comb begin
+    pick_in_credit = 1'b0;
+    pick_passed    = 1'b0;
+    for (int f = 0; f < NF; f++) begin
+      in_credit[f] = !deficit[f][19];
+      if (pick_func == FUNC_W'(f)) begin
+        pick_in_credit = in_credit[f];
+        pick_passed    = (|(src_gnt & SRC_POSTED)) ? posted_pass[f] : nonposted_pass[f];
+      end
+    end
+  end
+
+  a_pick_in_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|src_gnt) && (|(backlog & in_credit)) |-> pick_in_credit || pick_passed);
+
 endmodule
 
 bind ebl_tx_arb ebl_tx_arb_chk #(
@@ -278,6 +307,9 @@ bind ebl_tx_arb ebl_tx_arb_chk #(
     .cpl_ready     (cpl.ready),
     .cpl_open      (cpl_open),
     .deficit       (deficit),
+    .backlog       (backlog),
+    .posted_pass   (posted_pass),
+    .nonposted_pass(nonposted_pass),
     .inflight_q    (inflight_q),
     .bme           (func.bme),
     .quiesce       (func.quiesce)

@@ -15,6 +15,7 @@ module ebl_tx_drr
 
     input logic [NF-1:0][TX_SOURCES-1:0] rdy,
     input logic [NF-1:0]                 backlog,
+    input logic [NF-1:0]                 pass,
     input logic [NF-1:0][  WEIGHT_W-1:0] weight,
     input logic [NF-1:0]                 flush,
 
@@ -70,7 +71,8 @@ module ebl_tx_drr
   // Function pick
   // ==========================================================================
 
-  // Functions whose deficit is not negative go first. When none of them has
+  // Functions whose deficit is not negative go first, and so does a function
+  // with a pass for a class whose gate held it back. When none of them has
   // work, one of the others is served anyway and every deficit is
   // replenished, and the next cycle waits for the new deficits. Work is
   // judged on the backlog, which ignores the source masks and the credit
@@ -107,7 +109,7 @@ module ebl_tx_drr
     end
   end
 
-  assign eligible   = busy & in_credit;
+  assign eligible   = busy & (in_credit | pass);
   assign owed       = had_work & in_credit;
   assign candidates = (|owed) ? eligible : (replenish_q ? '0 : busy);
 

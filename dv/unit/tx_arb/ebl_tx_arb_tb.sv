@@ -880,6 +880,119 @@ module ebl_tx_arb_tb;
     finish_phase("debt of a function served alone");
   endtask
 
+  // Posted data credits for one 512-byte write while other functions of
+  // MPS 128 send small writes and reads. The function of MPS 512 must get
+  // its share within the link-sharing bound, counted in replenishes. At the
+  // smallest weight it still does, but waits thousands of cycles per write.
+  task automatic phase_single_maximum(input string name, input int write_gap,
+                                      input int large_weight);
+    localparam int SINGLE_WARMUP = 2000;
+    localparam int SINGLE_WINDOW = 40000;
+    localparam int SINGLE_LARGEST = 512;
+    localparam int SINGLE_ROUNDS = 2;
+    int            weights       [NF];
+    longint        start_bytes   [NF];
+    longint        moved;
+    longint        slack;
+    int            rounds;
+    int            worst_gap;
+    int            last_grant;
+    int            large_grants;
+    int            rounds_waited;
+    int            worst_rounds;
+    logic   [31:0] rdata;
+    logic          err;
+
+    limit_hdr  = '{18, 64, 8};
+    limit_data = '{32, 0, 8};
+    inf_hdr    = '{0, 0, 0};
+    inf_data   = '{0, 1, 0};
+    start_phase(name, 0);
+    func.mps[1]      = 3'd2;
+    ready_percent    = 100;
+    req_gap_percent  = 0;
+    data_gap_percent = 0;
+    return_min       = 20;
+    return_max       = 40;
+    weights          = '{512, large_weight, 512, 1024, 2048};
+    for (int f = 1; f < NF; f++) begin
+      reg_access(1'b1, 0, int'(REG_DRR_WEIGHT) + 4 * f, 32'(weights[f]), rdata, err);
+    end
+
+    rounds        = 0;
+    worst_gap     = 0;
+    last_grant    = cycle;
+    large_grants  = 0;
+    rounds_waited = 0;
+    worst_rounds  = 0;
+    for (int c = 0; c < SINGLE_WARMUP + SINGLE_WINDOW; c++) begin
+      if (c == SINGLE_WARMUP) begin
+        for (int f = 0; f < NF; f++) begin
+          start_bytes[f] = granted_bytes[f];
+        end
+        rounds        = 0;
+        worst_gap     = 0;
+        last_grant    = cycle;
+        rounds_waited = 0;
+        worst_rounds  = 0;
+      end
+      if (pending[TXS_DMA_WR][1].size() == 0) begin
+        add_request(TXS_DMA_WR, 1, 1'b1, fresh_addr(1'b0, 0), SINGLE_LARGEST / 4);
+      end
+      if (pending[TXS_DMA_RD][1].size() < 2) begin
+        add_request(TXS_DMA_RD, 1, 1'b0, fresh_addr(1'b0, 0), 32);
+      end
+      for (int f = 2; f < NF; f++) begin
+        if (pending[TXS_DMA_WR][f].size() < 2 && $urandom_range(write_gap) == 0) begin
+          add_request(TXS_DMA_WR, f, 1'b1, fresh_addr(1'b0, $urandom_range(15)), 1 + $urandom_range(
+                      15));
+        end
+        if (pending[TXS_DMA_RD][f].size() < 2 && $urandom_range(15) == 0) begin
+          add_request(TXS_DMA_RD, f, 1'b0, fresh_addr(1'b0, 0), 16);
+        end
+      end
+      @(posedge clk);
+      if (u_dut.u_drr.replenish_q) begin
+        rounds++;
+        rounds_waited++;
+        if (rounds_waited > worst_rounds) begin
+          worst_rounds = rounds_waited;
+        end
+      end
+      if (srcs[TXS_DMA_WR].gnt && srcs[TXS_DMA_WR].gnt_func == FUNC_W'(1)) begin
+        large_grants++;
+        last_grant    = cycle;
+        rounds_waited = 0;
+      end else if (cycle - last_grant > worst_gap) begin
+        worst_gap = cycle - last_grant;
+      end
+    end
+
+    // |B_f - n * w_f| <= 2 * w_f + 29 * M for every function with work
+    $display("  %0d replenishes, %0d writes of %0d bytes, longest wait %0d cycles or %0d rounds",
+             rounds, large_grants, SINGLE_LARGEST, worst_gap, worst_rounds);
+    if (large_weight >= SINGLE_LARGEST && worst_rounds > SINGLE_ROUNDS) begin
+      fail($sformatf("write of %0d bytes waited %0d rounds", SINGLE_LARGEST, worst_rounds));
+    end
+    for (int f = 1; f < NF; f++) begin
+      moved = granted_bytes[f] - start_bytes[f];
+      slack = 2 * weights[f] + 29 * SINGLE_LARGEST;
+      $display("  function %0d of weight %0d: %0d bytes, rounds give %0d", f, weights[f], moved,
+               longint'(rounds) * weights[f]);
+      if (moved < longint'(rounds) * weights[f] - slack ||
+          moved > longint'(rounds) * weights[f] + slack) begin
+        fail($sformatf(
+             "function %0d moved %0d bytes in %0d rounds of weight %0d, outside the bound",
+             f,
+             moved,
+             rounds,
+             weights[f]
+             ));
+      end
+    end
+    finish_phase(name);
+  endtask
+
   // ==========================================================================
   // Register bus
   // ==========================================================================
@@ -967,6 +1080,9 @@ module ebl_tx_arb_tb;
     phase_fairness("fairness behind posted credits", 100, 64, 30, 0);
     phase_fairness("fairness with gaps between writes", 100, 64, 30, 7);
     phase_lone_debt();
+    phase_single_maximum("one maximum posted TLP beside small writes", 0, 512);
+    phase_single_maximum("one maximum posted TLP beside sparse small writes", 3, 512);
+    phase_single_maximum("one maximum posted TLP at the smallest weight", 0, 64);
 
     if (fails == 0) begin
       $display("EBL_TEST_PASS");
