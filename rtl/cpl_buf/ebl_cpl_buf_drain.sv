@@ -11,7 +11,8 @@ module ebl_cpl_buf_drain
     parameter int BLK_NUM     = RDBUF_BYTES / BLK_BYTES,
     parameter int CTX_IDX_W   = $clog2(NUM_TAGS + INT_TAGS),
     parameter int DMA_IDX_W   = $clog2(NUM_TAGS),
-    parameter int R_DEPTH     = 4
+    parameter int R_DEPTH     = 4,
+    parameter int SLOTS       = RD_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -126,8 +127,9 @@ module ebl_cpl_buf_drain
   end
 
   ebl_ram_1r1w #(
-      .WIDTH(SLOT_INFO_W),
-      .DEPTH(RD_SLOTS)
+      .WIDTH (SLOT_INFO_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(SLOT_W)
   ) u_slot_info (
       .clk  (clk),
       .we   (open_valid),
@@ -139,8 +141,9 @@ module ebl_cpl_buf_drain
   );
 
   ebl_ram_1r1w #(
-      .WIDTH(DMA_IDX_W),
-      .DEPTH(RD_SLOTS)
+      .WIDTH (DMA_IDX_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(SLOT_W)
   ) u_first_tag (
       .clk  (clk),
       .we   (ctx_valid && ctx_chunk == '0),

@@ -1,0 +1,861 @@
+// ============================================================================
+// ebl_drain_formal.sv : proof harness of the drain's block frees
+// ============================================================================
+
+module ebl_drain_formal
+  import ebl_pkg::*;
+#(
+    parameter int NUM_TAGS    = 4,
+    parameter int SLOTS       = 4,
+    parameter int RDBUF_BYTES = 2048,
+    parameter int BLK_ID_W    = 5
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                 open_valid,
+    input logic [   SLOT_W-1:0] open_slot,
+    input logic [ DMA_ID_W-1:0] open_id,
+    input logic [AXI_LEN_W-1:0] open_len,
+    input logic [   FUNC_W-1:0] open_func,
+
+    input logic                                    ctx_valid,
+    input logic [      $clog2(NUM_TAGS)-1:0]       ctx_tag,
+    input logic [        SLOT_W-1:0]               ctx_slot,
+    input logic [               4:0]               ctx_chunk,
+    input logic [        FUNC_W-1:0]               ctx_func,
+    input logic [               9:0]               ctx_bytes,
+    input logic [               6:0]               ctx_addr,
+    input logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blocks,
+
+    input logic              pick_valid,
+    input logic [SLOT_W-1:0] pick_slot,
+    input logic [       5:0] pick_chunks,
+    input logic              pick_error,
+
+    input logic drain_okay,
+    input logic drain_quarantine,
+
+    input logic [RDBUF_BYTES/BLK_BYTES-1:0]            blk_queued,
+    input logic [RDBUF_BYTES/BLK_BYTES-1:0]            blk_written,
+    input logic [                      1:0][SEG_W-1:0] read_data,
+
+    input logic rready,
+
+    input logic [BLK_ID_W-1:0] watch_pick
+);
+
+  localparam int BLK_NUM = RDBUF_BYTES / BLK_BYTES;
+  localparam int DMA_IDX_W = $clog2(NUM_TAGS);
+  localparam int CTX_IDX_W = $clog2(NUM_TAGS + INT_TAGS);
+  localparam int SLOT_IDX_W = $clog2(SLOTS);
+  localparam int BANK_W = 3;
+  localparam int BLOCKS_W = CHUNK_MAX_BLKS * BLK_ID_W;
+  localparam int DCTX_W = FUNC_W + 10 + 7 + BLOCKS_W;
+  localparam int BEAT_CNT_W = AXI_LEN_W + 1;
+  localparam int OWED_W = 4;
+  localparam int R_DEPTH = 4;
+
+  localparam logic [1:0] T_FREE = 2'd0;
+  localparam logic [1:0] T_WRITTEN = 2'd1;
+  localparam logic [1:0] T_FETCHED = 2'd2;
+  localparam logic [1:0] T_ENDING = 2'd3;
+
+  localparam logic [1:0] S_WAIT = 2'd0;
+  localparam logic [1:0] S_QUEUED = 2'd1;
+  localparam logic [1:0] S_FETCH = 2'd2;
+  localparam logic [1:0] S_FETCHED = 2'd3;
+
+  localparam logic [1:0] F_IDLE = 2'd0;
+  localparam logic [1:0] F_INFO = 2'd1;
+  localparam logic [1:0] F_FETCH = 2'd2;
+
+  // same layout as the drain's chunk FIFO entry
+  typedef struct packed {
+    logic                                    slot_error;
+    logic [DMA_IDX_W-1:0]                    tag;
+    logic                                    okay;
+    logic                                    quarantine;
+    logic                                    upper;
+    logic [3:0]                              blocks_used;
+    logic [BEAT_CNT_W-1:0]                   beats;
+    logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] blocks;
+    logic [DMA_ID_W-1:0]                     id;
+    logic [SLOT_W-1:0]                       slot;
+    logic [FUNC_W-1:0]                       func;
+    logic                                    last_chunk;
+  } chunk_t;
+
+  localparam int CHUNK_W = $bits(chunk_t);
+  localparam int PICK_W = SLOT_W + 6 + 1;
+
+  // ==========================================================================
+  // Context word fields
+  // ==========================================================================
+
+  function automatic logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blk(input logic [DCTX_W-1:0] c);
+    return c[BLOCKS_W-1:0];
+  endfunction
+
+  function automatic logic [6:0] ctx_adr(input logic [DCTX_W-1:0] c);
+    return c[BLOCKS_W+:7];
+  endfunction
+
+  function automatic logic [9:0] ctx_len(input logic [DCTX_W-1:0] c);
+    return c[BLOCKS_W+7+:10];
+  endfunction
+
+  function automatic logic [OWED_W-1:0] span_of(input logic [6:0] addr, input logic [9:0] bytes);
+    logic [10:0] last;
+    last = 11'(addr[5:0]) + 11'(bytes) - 11'd1;
+    return OWED_W'(last >> 6) + 1'b1;
+  endfunction
+
+  function automatic logic [BEAT_CNT_W-1:0] beats_of(input logic [6:0] addr,
+                                                     input logic [9:0] bytes);
+    logic [10:0] last;
+    last = 11'(addr) + 11'(bytes) - 11'd1;
+    return BEAT_CNT_W'(last >> 7) + 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // Reset at the start
+  // ==========================================================================
+
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+  end
+
+  // ==========================================================================
+  // Unit
+  // ==========================================================================
+
+  logic                               pick_ready;
+  logic [DMA_IDX_W-1:0]               drain_tag;
+  logic [          1:0]               read;
+  logic [          1:0][BLK_ID_W-1:0] read_block;
+  logic [          1:0]               free;
+  logic [          1:0][BLK_ID_W-1:0] free_block;
+  logic                               release_now;
+  logic [CTX_IDX_W-1:0]               release_now_tag;
+  logic                               release_valid;
+  logic [    TAG_W-1:0]               release_tag;
+  logic                               release_quarantine;
+  logic [   FUNC_W-1:0]               release_func;
+  logic                               slot_free_valid;
+  logic [   SLOT_W-1:0]               slot_free;
+  logic [   FUNC_W-1:0]               slot_free_func;
+  logic                               rvalid;
+  logic [ DMA_ID_W-1:0]               rid;
+  logic [DMA_DATA_W-1:0]              rdata;
+  logic [          1:0]               rresp;
+  logic                               rlast;
+  logic [   SLOT_W-1:0]               r_slot;
+  logic                               r_fifo_push;
+  logic                               r_fifo_full;
+
+  ebl_cpl_buf_drain #(
+      .NUM_TAGS   (NUM_TAGS),
+      .RDBUF_BYTES(RDBUF_BYTES),
+      .BLK_ID_W   (BLK_ID_W),
+      .CTX_IDX_W  (CTX_IDX_W),
+      .DMA_IDX_W  (DMA_IDX_W),
+      .R_DEPTH    (R_DEPTH),
+      .SLOTS      (SLOTS)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .open_valid        (open_valid),
+      .open_slot         (open_slot),
+      .open_id           (open_id),
+      .open_len          (open_len),
+      .open_func         (open_func),
+      .ctx_valid         (ctx_valid),
+      .ctx_tag           (ctx_tag),
+      .ctx_slot          (ctx_slot),
+      .ctx_chunk         (ctx_chunk),
+      .ctx_func          (ctx_func),
+      .ctx_bytes         (ctx_bytes),
+      .ctx_addr          (ctx_addr),
+      .ctx_blocks        (ctx_blocks),
+      .pick_valid        (pick_valid),
+      .pick_slot         (pick_slot),
+      .pick_chunks       (pick_chunks),
+      .pick_error        (pick_error),
+      .pick_ready        (pick_ready),
+      .drain_tag         (drain_tag),
+      .drain_okay        (drain_okay),
+      .drain_quarantine  (drain_quarantine),
+      .blk_queued        (blk_queued),
+      .blk_written       (blk_written),
+      .read              (read),
+      .read_block        (read_block),
+      .read_data         (read_data),
+      .free              (free),
+      .free_block        (free_block),
+      .release_now       (release_now),
+      .release_now_tag   (release_now_tag),
+      .release_valid     (release_valid),
+      .release_tag       (release_tag),
+      .release_quarantine(release_quarantine),
+      .release_func      (release_func),
+      .slot_free_valid   (slot_free_valid),
+      .slot_free         (slot_free),
+      .slot_free_func    (slot_free_func),
+      .rvalid            (rvalid),
+      .rready            (rready),
+      .rid               (rid),
+      .rdata             (rdata),
+      .rresp             (rresp),
+      .rlast             (rlast),
+      .r_slot            (r_slot),
+      .r_fifo_push       (r_fifo_push),
+      .r_fifo_full       (r_fifo_full)
+  );
+
+  // ==========================================================================
+  // Shadow of tags, slots and blocks
+  // ==========================================================================
+
+  logic [NUM_TAGS-1:0][           1:0] t_phase;
+  logic [NUM_TAGS-1:0][    DCTX_W-1:0] t_ctx;
+  logic [NUM_TAGS-1:0][SLOT_IDX_W-1:0] t_slot;
+  logic [NUM_TAGS-1:0][           5:0] t_chunk;
+  logic [   SLOTS-1:0]                 s_open;
+  logic [   SLOTS-1:0]                 s_armed;
+  logic [   SLOTS-1:0]                 s_drained;
+  logic [   SLOTS-1:0][           1:0] s_stage;
+  logic [   SLOTS-1:0][           5:0] s_ctx;
+  logic                                prev_valid;
+  logic [SLOT_IDX_W-1:0]               prev_slot;
+  logic [ DMA_IDX_W-1:0]               prev_tag;
+  logic                                prev_pick_ready;
+  logic                                last_go;
+  logic [BLK_ID_W-1:0]                 watch;
+  logic                                watch_owed;
+  logic [ DMA_IDX_W-1:0]               watch_owner;
+  logic                                watch_freed;
+  logic                                watch_taken;
+
+  logic [  OWED_W-1:0]                 new_span;
+  logic                                fetch_push;
+  logic                                fetch_end;
+  logic                                slot_drained;
+  chunk_t                              head;
+  logic                                head_tagged;
+  logic [ DMA_IDX_W-1:0]               free_tag;
+
+  assign new_span = span_of(ctx_addr, ctx_bytes);
+  assign fetch_push = dut.f_state == F_FETCH && dut.cf_push;
+  assign fetch_end = dut.cf_push && (dut.f_state != F_FETCH || dut.f_left == 6'd1);
+  assign head = dut.cf_head;
+  assign head_tagged = !dut.cf_empty && !head.slot_error;
+  assign slot_drained = dut.go && dut.last_beat && head.last_chunk;
+  assign free_tag = DMA_IDX_W'(release_tag);
+
+  // One block, chosen freely at the start, stands for every block.
+  always_ff @(posedge clk) begin
+    if (!started) begin
+      watch <= watch_pick;
+    end
+  end
+
+  always_comb begin
+    watch_freed = (free[0] && free_block[0] == watch) || (free[1] && free_block[1] == watch);
+    watch_taken = 1'b0;
+    for (int p = 0; p < CHUNK_MAX_BLKS; p++) begin
+      if (ctx_valid && OWED_W'(p) < new_span && ctx_blocks[p] == watch) begin
+        watch_taken = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      t_phase         <= '0;
+      s_open          <= '0;
+      s_armed         <= '0;
+      s_drained       <= '0;
+      s_stage         <= '0;
+      s_ctx           <= '0;
+      prev_valid      <= 1'b0;
+      prev_pick_ready <= 1'b0;
+      last_go         <= 1'b0;
+      watch_owed      <= 1'b0;
+    end else begin
+      prev_pick_ready <= pick_ready;
+      last_go         <= dut.go && head_tagged;
+
+      // tags
+      if (fetch_push) begin
+        t_phase[dut.f_tag] <= T_FETCHED;
+      end
+      if (release_now) begin
+        t_phase[DMA_IDX_W'(release_now_tag)] <= T_ENDING;
+      end
+      if (release_valid) begin
+        t_phase[free_tag] <= T_FREE;
+      end
+      if (ctx_valid) begin
+        t_phase[ctx_tag] <= T_WRITTEN;
+        t_ctx[ctx_tag]   <= {ctx_func, ctx_bytes, ctx_addr, ctx_blocks};
+        t_slot[ctx_tag]  <= SLOT_IDX_W'(ctx_slot);
+        t_chunk[ctx_tag] <= 6'(ctx_chunk);
+        prev_valid       <= 1'b1;
+        prev_slot        <= SLOT_IDX_W'(ctx_slot);
+        prev_tag         <= ctx_tag;
+      end
+
+      // slots
+      if (ctx_valid) begin
+        s_ctx[SLOT_IDX_W'(ctx_slot)] <= s_ctx[SLOT_IDX_W'(ctx_slot)] + 1'b1;
+      end
+      if (pick_valid) begin
+        s_armed[SLOT_IDX_W'(pick_slot)] <= 1'b1;
+        s_stage[SLOT_IDX_W'(pick_slot)] <= S_QUEUED;
+      end
+      if (dut.take_slot) begin
+        s_stage[SLOT_IDX_W'(dut.slot_raddr)] <= S_FETCH;
+      end
+      if (fetch_end) begin
+        s_stage[SLOT_IDX_W'(dut.f_slot)] <= S_FETCHED;
+      end
+      if (slot_drained) begin
+        s_drained[SLOT_IDX_W'(head.slot)] <= 1'b1;
+      end
+      if (slot_free_valid) begin
+        s_open[SLOT_IDX_W'(slot_free)] <= 1'b0;
+      end
+      if (open_valid) begin
+        s_open[SLOT_IDX_W'(open_slot)]    <= 1'b1;
+        s_armed[SLOT_IDX_W'(open_slot)]   <= 1'b0;
+        s_drained[SLOT_IDX_W'(open_slot)] <= 1'b0;
+        s_stage[SLOT_IDX_W'(open_slot)]   <= S_WAIT;
+        s_ctx[SLOT_IDX_W'(open_slot)]     <= '0;
+      end
+
+      // the watched block
+      if (watch_freed) begin
+        watch_owed <= 1'b0;
+      end
+      if (watch_taken) begin
+        watch_owed  <= 1'b1;
+        watch_owner <= ctx_tag;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Contracts of the read contexts and of the pick
+  // ==========================================================================
+
+  // Slots are opened again only after their slot_free. The context writes of
+  // a slot come in chunk order, each for a tag given back, and are not
+  // interleaved with those of another slot. A chunk spans one to eight
+  // blocks in consecutive banks, none of them out. A slot is picked once per
+  // opening, after its last context write, with its chunk count, and with
+  // the error flag only when it has no tag. A pick follows a cycle of
+  // pick_ready.
+  logic ctx_ok;
+  logic pick_ok;
+
+  always_comb begin
+    logic [10:0] end_byte;
+
+    end_byte = 11'(ctx_addr[5:0]) + 11'(ctx_bytes);
+    ctx_ok = 32'(ctx_slot) < SLOTS && t_phase[ctx_tag] == T_FREE &&
+        s_open[SLOT_IDX_W'(ctx_slot)] && !s_armed[SLOT_IDX_W'(ctx_slot)] &&
+        !(pick_valid && pick_slot == ctx_slot) && 6'(ctx_chunk) == s_ctx[SLOT_IDX_W'(ctx_slot)] &&
+        (ctx_chunk == '0 || (prev_valid && prev_slot == SLOT_IDX_W'(ctx_slot))) &&
+        ctx_bytes != '0 && end_byte <= 11'(CHUNK_MAX_BLKS * BLK_BYTES) &&
+        !(watch_taken && watch_owed);
+    for (int p = 0; p < CHUNK_MAX_BLKS; p++) begin
+      if (p + 1 < CHUNK_MAX_BLKS && OWED_W'(p + 1) < new_span &&
+          ctx_blocks[(p+1)%CHUNK_MAX_BLKS][BANK_W-1:0] != ctx_blocks[p][BANK_W-1:0] + 1'b1) begin
+        ctx_ok = 1'b0;
+      end
+    end
+
+    pick_ok = prev_pick_ready && 32'(pick_slot) < SLOTS && s_open[SLOT_IDX_W'(pick_slot)] &&
+        !s_armed[SLOT_IDX_W'(pick_slot)] && pick_chunks == s_ctx[SLOT_IDX_W'(pick_slot)] &&
+        (!pick_error || pick_chunks == '0);
+  end
+
+  always_comb begin
+    if (rst_n && started) begin
+      assume (!open_valid || (32'(open_slot) < SLOTS && !s_open[SLOT_IDX_W'(open_slot)]));
+      assume (!ctx_valid || ctx_ok);
+      assume (!pick_valid || pick_ok);
+    end
+  end
+
+  // ==========================================================================
+  // Helper invariants
+  // ==========================================================================
+
+  // Each live tag still holds the blocks of its chunk from a start position
+  // on. A chunk in the FIFO behind the head holds all of them, the head those
+  // of its current beat on, and the chunk whose beat went last cycle also
+  // those of that beat, because their frees are on the port now.
+  logic [NUM_TAGS-1:0][BEAT_CNT_W:0] t_from;
+  logic [NUM_TAGS-1:0]               h_tag;
+  logic                              h_block;
+  logic                              h_free;
+  logic                              h_head;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      logic              upper;
+      logic [       6:0] addr;
+      logic [       9:0] bytes;
+
+      addr  = ctx_adr(t_ctx[t]);
+      bytes = ctx_len(t_ctx[t]);
+      upper = addr[6];
+      t_from[t] = '0;
+      if (t_phase[t] == T_ENDING) begin
+        t_from[t] = {beats_of(addr, bytes) - 1'b1, 1'b0};
+      end else if (head_tagged && head.tag == DMA_IDX_W'(t)) begin
+        t_from[t] = {dut.beat - BEAT_CNT_W'(last_go && free_tag == DMA_IDX_W'(t)), 1'b0};
+      end
+
+      h_tag[t] = 1'b1;
+      if (t_phase[t] != T_FREE) begin
+        h_tag[t] = bytes != '0 && 11'(addr[5:0]) + 11'(bytes) <= 11'(CHUNK_MAX_BLKS * BLK_BYTES) &&
+            32'(t_slot[t]) < SLOTS;
+        for (int p = 0; p < CHUNK_MAX_BLKS; p++) begin
+          if (OWED_W'(p) < span_of(addr, bytes)) begin
+            if ((BEAT_CNT_W + 1)'(p) + (BEAT_CNT_W + 1)'(upper) >= t_from[t]) begin
+              if (ctx_blk(t_ctx[t])[p] == watch && (!watch_owed || watch_owner != DMA_IDX_W'(t))) begin
+                h_tag[t] = 1'b0;
+              end
+            end
+            if (p + 1 < CHUNK_MAX_BLKS && OWED_W'(p + 1) < span_of(addr, bytes) &&
+                ctx_blk(t_ctx[t])[(p+1)%CHUNK_MAX_BLKS][BANK_W-1:0] != ctx_blk(t_ctx[t])[p][BANK_W-1:0] + 1'b1) begin
+              h_tag[t] = 1'b0;
+            end
+          end
+        end
+        if (t_phase[t] != T_ENDING && t_phase[t] != T_FREE) begin
+          if (!s_open[t_slot[t]] || s_drained[t_slot[t]] || t_chunk[t] >= s_ctx[t_slot[t]]) begin
+            h_tag[t] = 1'b0;
+          end
+        end
+        if (t_phase[t] == T_ENDING && !(release_valid && free_tag == DMA_IDX_W'(t) && last_go)) begin
+          h_tag[t] = 1'b0;
+        end
+        if (t_phase[t] == T_WRITTEN && dut.u_drain_ctx.g_flops.mem[t] != t_ctx[t]) begin
+          h_tag[t] = 1'b0;
+        end
+      end
+    end
+
+    // the watched block, while owed, sits in its owner's remaining positions
+    begin
+      logic found;
+      logic [6:0] addr;
+      logic [9:0] bytes;
+
+      addr  = ctx_adr(t_ctx[watch_owner]);
+      bytes = ctx_len(t_ctx[watch_owner]);
+      found = 1'b0;
+      for (int p = 0; p < CHUNK_MAX_BLKS; p++) begin
+        if (OWED_W'(p) < span_of(addr, bytes) &&
+            (BEAT_CNT_W + 1)'(p) + (BEAT_CNT_W + 1)'(addr[6]) >= t_from[watch_owner] &&
+            ctx_blk(t_ctx[watch_owner])[p] == watch) begin
+          found = 1'b1;
+        end
+      end
+      h_block = !watch_owed || (t_phase[watch_owner] != T_FREE && found);
+    end
+
+    // the frees on the port are the beat that went last cycle
+    h_free = 1'b1;
+    if (!last_go) begin
+      h_free = (free == '0) && !release_valid;
+    end else begin
+      logic [BEAT_CNT_W-1:0] fb;
+      logic [ BEAT_CNT_W:0] pos_high;
+      logic [ BEAT_CNT_W:0] pos_low;
+      logic [ OWED_W-1:0] span;
+      logic [6:0] addr;
+      logic [9:0] bytes;
+      logic [1:0] present;
+
+      addr = ctx_adr(t_ctx[free_tag]);
+      bytes = ctx_len(t_ctx[free_tag]);
+      span = span_of(addr, bytes);
+      if (t_phase[free_tag] == T_ENDING) begin
+        fb = beats_of(addr, bytes) - 1'b1;
+        h_free = release_valid && 32'(release_tag) < NUM_TAGS;
+      end else begin
+        fb = dut.beat - 1'b1;
+        h_free = !release_valid && head_tagged && head.tag == free_tag && dut.beat != '0 &&
+            t_phase[free_tag] == T_FETCHED && 32'(release_tag) < NUM_TAGS;
+      end
+      pos_high = {fb, 1'b0} + (BEAT_CNT_W + 1)'(!addr[6]);
+      pos_low = pos_high - 1'b1;
+      present[0] = !(addr[6] && fb == '0) && pos_low < (BEAT_CNT_W + 1)'(span);
+      present[1] = pos_high < (BEAT_CNT_W + 1)'(span);
+      if (free != present) begin
+        h_free = 1'b0;
+      end
+      if (free[0] && free_block[0] != ctx_blk(t_ctx[free_tag])[pos_low[2:0]]) begin
+        h_free = 1'b0;
+      end
+      if (free[1] && free_block[1] != ctx_blk(t_ctx[free_tag])[pos_high[2:0]]) begin
+        h_free = 1'b0;
+      end
+    end
+
+    // the head's beat stays inside its chunk
+    h_head = (dut.cf_empty ? dut.beat == '0 : dut.beat < head.beats) && dut.f_state != 2'd3;
+  end
+
+  // FIFO entries by their place in storage
+  logic   [3:0]              sf_in;
+  logic   [3:0]              cf_in;
+  logic   [3:0]              r_in;
+  logic   [3:0][        1:0] cf_rel;
+  logic   [3:0][PICK_W-1:0]  sf_entry;
+  chunk_t [3:0]              cf_entry;
+  logic   [3:0][  SLOT_W:0]  r_mark;
+
+  for (genvar i = 0; i < 4; i++) begin : g_entry
+    assign cf_rel[i]   = 2'(2'(i) - dut.u_chunk_fifo.rd_ptr);
+    assign sf_in[i]    = 3'(2'(2'(i) - dut.u_slot_fifo.rd_ptr)) < dut.u_slot_fifo.count;
+    assign cf_in[i]    = 3'(cf_rel[i]) < dut.u_chunk_fifo.count;
+    assign r_in[i]     = 3'(2'(2'(i) - dut.u_r_fifo.rd_ptr)) < dut.u_r_fifo.count;
+    assign sf_entry[i] = dut.u_slot_fifo.entries[i];
+    assign cf_entry[i] = dut.u_chunk_fifo.entries[i];
+    assign r_mark[i]   = dut.u_r_fifo.entries[i][FUNC_W+:SLOT_W+1];
+  end
+
+  // Fetch side: slots move from waiting through the slot FIFO and the
+  // fetcher to fetched, and their tags from written to fetched in chunk
+  // order, with the link RAMs and their read registers holding the list.
+  logic [  SLOTS-1:0] h_slot;
+  logic [        3:0] h_fifo;
+  logic [NUM_TAGS-1:0] h_chunk;
+
+  always_comb begin
+    logic [5:0] index;
+
+    index = dut.f_chunks - dut.f_left;
+    h_fifo[0] = dut.u_chunk_fifo.count <= 3'd4 &&
+        dut.u_chunk_fifo.wr_ptr == dut.u_chunk_fifo.rd_ptr + 2'(dut.u_chunk_fifo.count);
+    h_fifo[1] = dut.u_slot_fifo.count <= 3'd4 &&
+        dut.u_slot_fifo.wr_ptr == dut.u_slot_fifo.rd_ptr + 2'(dut.u_slot_fifo.count);
+    h_fifo[2] = dut.u_r_fifo.count <= 3'(R_DEPTH) &&
+        dut.u_r_fifo.wr_ptr == dut.u_r_fifo.rd_ptr + 2'(dut.u_r_fifo.count);
+    h_fifo[2] = h_fifo[2] &&
+        dut.r_used == 3'(dut.u_r_fifo.count) + 3'(dut.p1_valid) + 3'(dut.p2_valid) &&
+        dut.r_used <= 3'(R_DEPTH);
+    h_fifo[1] = h_fifo[1] && (!prev_pick_ready || dut.u_slot_fifo.count <= 3'd3) &&
+        (dut.f_state == F_IDLE || 32'(dut.f_slot) < SLOTS) &&
+        (!(dut.p1_valid && dut.p1_last) || 32'(dut.p1_slot) < SLOTS) &&
+        (!(dut.p2_valid && dut.p2_last) || 32'(dut.p2_slot) < SLOTS) &&
+        (!slot_free_valid || 32'(slot_free) < SLOTS);
+    for (int i = 0; i < 4; i++) begin
+      logic [PICK_W-1:0] entry;
+      entry = sf_entry[i];
+      if (sf_in[i] && 32'(entry[PICK_W-1-:SLOT_W]) >= SLOTS) begin
+        h_fifo[1] = 1'b0;
+      end
+    end
+    for (int i = 0; i < R_DEPTH; i++) begin
+      logic [SLOT_W:0] entry;
+      entry = r_mark[i];
+      if (r_in[i] && entry[SLOT_W] && 32'(entry[SLOT_W-1:0]) >= SLOTS) begin
+        h_fifo[2] = 1'b0;
+      end
+    end
+    h_fifo[3] = !prev_valid || dut.last_ctx_tag == prev_tag;
+    if (prev_valid && s_open[prev_slot] && !s_armed[prev_slot] && s_ctx[prev_slot] != '0) begin
+      if (t_phase[prev_tag] != T_WRITTEN || t_slot[prev_tag] != prev_slot ||
+          t_chunk[prev_tag] + 1'b1 != s_ctx[prev_slot]) begin
+        h_fifo[3] = 1'b0;
+      end
+    end
+
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [2:0] written;
+      logic [2:0] queued;
+      logic [2:0] lasts;
+      logic [2:0] marks;
+      logic       fetching;
+
+      fetching = dut.f_state != F_IDLE && dut.f_slot == SLOT_W'(s);
+      h_slot[s] = 1'b1;
+
+      written = '0;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (t_phase[t] == T_WRITTEN && t_slot[t] == SLOT_IDX_W'(s)) begin
+          written = written + 1'b1;
+          if (s_stage[s] == S_FETCH && dut.f_state == F_FETCH && t_chunk[t] < index) begin
+            h_slot[s] = 1'b0;
+          end
+          if (t_chunk[t] == '0 && dut.u_first_tag.g_flops.mem[s] != DMA_IDX_W'(t)) begin
+            h_slot[s] = 1'b0;
+          end
+        end
+        if (t_phase[t] == T_FETCHED && t_slot[t] == SLOT_IDX_W'(s) && s_stage[s] == S_FETCH &&
+            dut.f_state == F_FETCH && t_chunk[t] >= index) begin
+          h_slot[s] = 1'b0;
+        end
+      end
+
+      queued = '0;
+      for (int i = 0; i < 4; i++) begin
+        logic [PICK_W-1:0] entry;
+        entry = sf_entry[i];
+        if (sf_in[i] && entry[PICK_W-1-:SLOT_W] == SLOT_W'(s)) begin
+          queued = queued + 1'b1;
+          if (entry[6:1] != s_ctx[s] || (entry[0] && s_ctx[s] != '0)) begin
+            h_slot[s] = 1'b0;
+          end
+        end
+      end
+
+      lasts = '0;
+      for (int i = 0; i < 4; i++) begin
+        chunk_t entry;
+        entry = cf_entry[i];
+        if (cf_in[i] && entry.slot == SLOT_W'(s)) begin
+          if (!s_open[s] || s_drained[s] || s_stage[s] < S_FETCH) begin
+            h_slot[s] = 1'b0;
+          end
+          if (entry.last_chunk) begin
+            lasts = lasts + 1'b1;
+          end
+        end
+      end
+
+      marks = 3'(dut.p1_valid && dut.p1_last && dut.p1_slot == SLOT_W'(s)) +
+          3'(dut.p2_valid && dut.p2_last && dut.p2_slot == SLOT_W'(s)) +
+          3'(slot_free_valid && slot_free == SLOT_W'(s));
+      for (int i = 0; i < R_DEPTH; i++) begin
+        logic [SLOT_W:0] entry;
+        entry = r_mark[i];
+        if (r_in[i] && entry == {1'b1, SLOT_W'(s)}) begin
+          marks = marks + 1'b1;
+        end
+      end
+
+      if (queued != 3'(s_stage[s] == S_QUEUED) || fetching != (s_stage[s] == S_FETCH)) begin
+        h_slot[s] = 1'b0;
+      end
+      if (marks != 3'(s_open[s] && s_drained[s])) begin
+        h_slot[s] = 1'b0;
+      end
+      if (s_drained[s] && s_stage[s] != S_FETCHED) begin
+        h_slot[s] = 1'b0;
+      end
+      if ((s_stage[s] != S_WAIT) != s_armed[s] || (!s_open[s] && s_armed[s] && !s_drained[s])) begin
+        h_slot[s] = 1'b0;
+      end
+      if (s_open[s] && s_stage[s] == S_FETCHED && lasts != 3'(!s_drained[s])) begin
+        h_slot[s] = 1'b0;
+      end
+      if (s_stage[s] != S_FETCHED && lasts != '0) begin
+        h_slot[s] = 1'b0;
+      end
+      if (s_stage[s] != S_FETCH && s_stage[s] != S_FETCHED && 6'(written) != s_ctx[s] && s_open[s]) begin
+        h_slot[s] = 1'b0;
+      end
+      if (s_stage[s] == S_FETCHED && written != '0) begin
+        h_slot[s] = 1'b0;
+      end
+      if (fetching) begin
+        if (dut.f_chunks != s_ctx[s] || (dut.f_error && s_ctx[s] != '0)) begin
+          h_slot[s] = 1'b0;
+        end
+        if (dut.f_state == F_INFO && 6'(written) != s_ctx[s]) begin
+          h_slot[s] = 1'b0;
+        end
+        if (dut.f_state == F_INFO && !dut.f_error && s_ctx[s] != '0) begin
+          for (int t = 0; t < NUM_TAGS; t++) begin
+            if (t_phase[t] == T_WRITTEN && t_slot[t] == SLOT_IDX_W'(s) && t_chunk[t] == '0 &&
+                dut.first_tag != DMA_IDX_W'(t)) begin
+              h_slot[s] = 1'b0;
+            end
+          end
+        end
+        if (dut.f_state == F_FETCH) begin
+          if (dut.f_left == '0 || dut.f_left > dut.f_chunks || 6'(written) != dut.f_left) begin
+            h_slot[s] = 1'b0;
+          end
+          if (t_phase[dut.f_tag] != T_WRITTEN || t_slot[dut.f_tag] != SLOT_IDX_W'(s) ||
+              t_chunk[dut.f_tag] != index || dut.chunk_ctx != t_ctx[dut.f_tag]) begin
+            h_slot[s] = 1'b0;
+          end
+          for (int t = 0; t < NUM_TAGS; t++) begin
+            if (dut.f_left != 6'd1 && t_phase[t] == T_WRITTEN && t_slot[t] == SLOT_IDX_W'(s) &&
+                t_chunk[t] == index + 1'b1 && dut.next_tag != DMA_IDX_W'(t)) begin
+              h_slot[s] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    // chunks of one slot are written, fetched and queued in order
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      logic [2:0] copies;
+
+      h_chunk[t] = 1'b1;
+      for (int u = 0; u < NUM_TAGS; u++) begin
+        if (u != t && (t_phase[t] == T_WRITTEN || t_phase[t] == T_FETCHED) &&
+            (t_phase[u] == T_WRITTEN || t_phase[u] == T_FETCHED) && t_slot[t] == t_slot[u]) begin
+          if (t_chunk[t] == t_chunk[u]) begin
+            h_chunk[t] = 1'b0;
+          end
+          if (t_phase[t] == T_WRITTEN && t_phase[u] == T_WRITTEN &&
+              t_chunk[u] == t_chunk[t] + 1'b1 && dut.u_next_tag.g_flops.mem[t] != DMA_IDX_W'(u)) begin
+            h_chunk[t] = 1'b0;
+          end
+          if (t_phase[t] == T_WRITTEN && t_phase[u] == T_FETCHED && t_chunk[t] < t_chunk[u]) begin
+            h_chunk[t] = 1'b0;
+          end
+        end
+      end
+
+      copies = '0;
+      for (int i = 0; i < 4; i++) begin
+        chunk_t entry;
+        entry = cf_entry[i];
+        if (cf_in[i] && !entry.slot_error && entry.tag == DMA_IDX_W'(t)) begin
+          copies = copies + 1'b1;
+          if (entry.blocks != ctx_blk(t_ctx[t]) ||
+              entry.blocks_used != span_of(ctx_adr(t_ctx[t]), ctx_len(t_ctx[t])) ||
+              entry.upper != ctx_adr(t_ctx[t])[6] ||
+              entry.beats != beats_of(ctx_adr(t_ctx[t]), ctx_len(t_ctx[t])) ||
+              entry.slot != SLOT_W'(t_slot[t]) ||
+              entry.last_chunk != (t_chunk[t] + 1'b1 == s_ctx[t_slot[t]])) begin
+            h_chunk[t] = 1'b0;
+          end
+          // later entries of the same slot hold later chunks
+          for (int j = 0; j < 4; j++) begin
+            chunk_t other;
+            other = cf_entry[j];
+            if (cf_rel[j] > cf_rel[i] && cf_in[j] && other.slot == entry.slot &&
+                (other.slot_error || t_chunk[other.tag] <= t_chunk[t] || entry.last_chunk)) begin
+              h_chunk[t] = 1'b0;
+            end
+          end
+        end
+      end
+      if (copies != 3'(t_phase[t] == T_FETCHED)) begin
+        h_chunk[t] = 1'b0;
+      end
+    end
+
+    // slot error entries carry no blocks and end their slot
+    for (int i = 0; i < 4; i++) begin
+      chunk_t entry;
+      entry = cf_entry[i];
+      if (cf_in[i] && entry.slot_error) begin
+        if (entry.blocks_used != '0 || !entry.last_chunk || entry.beats == '0 ||
+            32'(entry.slot) >= SLOTS || s_ctx[SLOT_IDX_W'(entry.slot)] != '0) begin
+          h_fifo[0] = 1'b0;
+        end
+      end
+      if (cf_in[i] && 32'(entry.slot) >= SLOTS) begin
+        h_fifo[0] = 1'b0;
+      end
+    end
+  end
+
+  h_tags :
+  assert property (@(posedge clk) !(rst_n && started) || &h_tag);
+  h_blocks :
+  assert property (@(posedge clk) !(rst_n && started) || h_block);
+  h_frees :
+  assert property (@(posedge clk) !(rst_n && started) || h_free);
+  h_heads :
+  assert property (@(posedge clk) !(rst_n && started) || h_head);
+  h_slots :
+  assert property (@(posedge clk) !(rst_n && started) || &h_slot);
+  h_fifos :
+  assert property (@(posedge clk) !(rst_n && started) || &h_fifo);
+  h_chunks :
+  assert property (@(posedge clk) !(rst_n && started) || &h_chunk);
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  // a block is freed only while a chunk holds it, and on one lane
+  block_freed_once :
+  assert property (@(posedge clk) !(rst_n && started) || !watch_freed || watch_owed);
+
+  free_blocks_apart :
+  assert property (@(posedge clk) !(rst_n && started) ||
+      !(&free && free_block[0] == watch && free_block[1] == watch));
+
+  // a tag goes back only once every block of its chunk is free
+  blocks_back_at_release :
+  assert property (@(posedge clk) !(rst_n && started) || !release_valid ||
+      (32'(release_tag) < NUM_TAGS && !(watch_owed && !watch_freed && watch_owner == free_tag)));
+
+  // ==========================================================================
+  // Cover
+  // ==========================================================================
+
+  // reached: a tag given back after a completed chunk of two beats, one
+  // after a retired chunk, a slot answered SLVERR, and a block handed out
+  // again
+  logic [NUM_TAGS-1:0] was_okay;
+  logic [NUM_TAGS-1:0] was_failed;
+  logic [NUM_TAGS-1:0] was_long;
+  logic [ BLK_NUM-1:0] was_freed;
+  logic                error_slot;
+  logic                reused;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      was_okay   <= '0;
+      was_failed <= '0;
+      was_long   <= '0;
+      was_freed  <= '0;
+      error_slot <= 1'b0;
+      reused     <= 1'b0;
+    end else begin
+      if (dut.go && head_tagged) begin
+        was_okay[head.tag]   <= head.okay;
+        was_failed[head.tag] <= !head.okay;
+        was_long[head.tag]   <= dut.beat != '0;
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (free[k]) begin
+          was_freed[free_block[k]] <= 1'b1;
+        end
+      end
+      if (dut.go && !dut.cf_empty && head.slot_error) begin
+        error_slot <= 1'b1;
+      end
+      if (ctx_valid && was_freed[ctx_blocks[0]]) begin
+        reused <= 1'b1;
+      end
+    end
+  end
+
+  completed_released :
+  cover property (@(posedge clk) rst_n && started && release_valid && was_okay[free_tag] &&
+      was_long[free_tag]);
+  retired_released :
+  cover property (@(posedge clk) rst_n && started && release_valid && was_failed[free_tag]);
+  error_slot_drained :
+  cover property (@(posedge clk) rst_n && started && error_slot && slot_free_valid);
+  block_reused :
+  cover property (@(posedge clk) rst_n && started && reused);
+
+endmodule
