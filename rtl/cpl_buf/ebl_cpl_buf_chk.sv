@@ -47,6 +47,13 @@ module ebl_cpl_buf_chk
     input logic                                    slot_free_valid,
     input logic [        SLOT_W-1:0]               slot_free,
 
+    // slots handed to the drain
+    input logic              pick_valid,
+    input logic [SLOT_W-1:0] pick_slot,
+    input logic [       5:0] pick_chunks,
+    input logic              pick_error,
+    input logic              pick_ready,
+
     // R channel
     input logic                  rvalid,
     input logic                  rready,
@@ -302,6 +309,52 @@ module ebl_cpl_buf_chk
   else $error("slot %0d opened twice", open_slot);
 
   // ==========================================================================
+  // Picks, once per slot after its last context
+  // ==========================================================================
+
+  // The drain follows the tag list of a picked slot for exactly the chunks
+  // written, so its block frees rest on these.
+  logic [RD_SLOTS-1:0]      slot_picked;
+  logic [RD_SLOTS-1:0][5:0] slot_chunks;
+  logic                     pick_room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_picked <= '0;
+      slot_chunks <= '0;
+      pick_room   <= 1'b0;
+    end else begin
+      pick_room <= pick_ready;
+      if (ctx_valid && !ctx_internal) begin
+        slot_chunks[ctx_slot] <= slot_chunks[ctx_slot] + 1'b1;
+      end
+      if (pick_valid) begin
+        slot_picked[pick_slot] <= 1'b1;
+      end
+      if (open_valid) begin
+        slot_picked[open_slot] <= 1'b0;
+        slot_chunks[open_slot] <= '0;
+      end
+    end
+  end
+
+  pick_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid |-> slot_live[pick_slot] && !slot_picked[pick_slot] && pick_room)
+  else $error("slot %0d picked twice or without room", pick_slot);
+
+  pick_chunk_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid |-> (pick_chunks == slot_chunks[pick_slot]) && (!pick_error || pick_chunks == '0))
+  else $error("slot %0d picked with %0d chunks", pick_slot, pick_chunks);
+
+  ctx_before_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctx_valid && !ctx_internal) |-> !slot_picked[ctx_slot] &&
+      !(pick_valid && pick_slot == ctx_slot))
+  else $error("context of slot %0d after its pick", ctx_slot);
+
+  // ==========================================================================
   // R bursts, whole and not interleaved
   // ==========================================================================
 
@@ -420,6 +473,11 @@ bind ebl_cpl_buf ebl_cpl_buf_chk #(
     .release_tag     (rdctx.release_tag),
     .slot_free_valid (rdctx.slot_free_valid),
     .slot_free       (rdctx.slot_free),
+    .pick_valid      (pick_valid),
+    .pick_slot       (pick_slot),
+    .pick_chunks     (pick_chunks),
+    .pick_error      (pick_error),
+    .pick_ready      (pick_ready),
     .rvalid          (axi_r.rvalid),
     .rready          (axi_r.rready),
     .rid             (axi_r.rid),
