@@ -19,14 +19,14 @@ module ebl_drain_formal
     input logic [AXI_LEN_W-1:0] open_len,
     input logic [   FUNC_W-1:0] open_func,
 
-    input logic                                    ctx_valid,
-    input logic [      $clog2(NUM_TAGS)-1:0]       ctx_tag,
-    input logic [        SLOT_W-1:0]               ctx_slot,
-    input logic [               4:0]               ctx_chunk,
-    input logic [        FUNC_W-1:0]               ctx_func,
-    input logic [               9:0]               ctx_bytes,
-    input logic [               6:0]               ctx_addr,
-    input logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blocks,
+    input logic                                      ctx_valid,
+    input logic [$clog2(NUM_TAGS)-1:0]               ctx_tag,
+    input logic [          SLOT_W-1:0]               ctx_slot,
+    input logic [                 4:0]               ctx_chunk,
+    input logic [          FUNC_W-1:0]               ctx_func,
+    input logic [                 9:0]               ctx_bytes,
+    input logic [                 6:0]               ctx_addr,
+    input logic [  CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blocks,
 
     input logic              pick_valid,
     input logic [SLOT_W-1:0] pick_slot,
@@ -53,7 +53,7 @@ module ebl_drain_formal
   localparam int BLOCKS_W = CHUNK_MAX_BLKS * BLK_ID_W;
   localparam int DCTX_W = FUNC_W + 10 + 7 + BLOCKS_W;
   localparam int BEAT_CNT_W = AXI_LEN_W + 1;
-  localparam int OWED_W = 4;
+  localparam int SPAN_W = 4;
   localparam int R_DEPTH = 4;
 
   localparam logic [1:0] T_FREE = 2'd0;
@@ -93,10 +93,6 @@ module ebl_drain_formal
   // Context word fields
   // ==========================================================================
 
-  function automatic logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blk(input logic [DCTX_W-1:0] c);
-    return c[BLOCKS_W-1:0];
-  endfunction
-
   function automatic logic [6:0] ctx_adr(input logic [DCTX_W-1:0] c);
     return c[BLOCKS_W+:7];
   endfunction
@@ -105,10 +101,10 @@ module ebl_drain_formal
     return c[BLOCKS_W+7+:10];
   endfunction
 
-  function automatic logic [OWED_W-1:0] span_of(input logic [6:0] addr, input logic [9:0] bytes);
+  function automatic logic [SPAN_W-1:0] span_of(input logic [6:0] addr, input logic [9:0] bytes);
     logic [10:0] last;
     last = 11'(addr[5:0]) + 11'(bytes) - 11'd1;
-    return OWED_W'(last >> 6) + 1'b1;
+    return SPAN_W'(last >> 6) + 1'b1;
   endfunction
 
   function automatic logic [BEAT_CNT_W-1:0] beats_of(input logic [6:0] addr,
@@ -138,29 +134,29 @@ module ebl_drain_formal
   // Unit
   // ==========================================================================
 
-  logic                               pick_ready;
-  logic [DMA_IDX_W-1:0]               drain_tag;
-  logic [          1:0]               read;
-  logic [          1:0][BLK_ID_W-1:0] read_block;
-  logic [          1:0]               free;
-  logic [          1:0][BLK_ID_W-1:0] free_block;
-  logic                               release_now;
-  logic [CTX_IDX_W-1:0]               release_now_tag;
-  logic                               release_valid;
-  logic [    TAG_W-1:0]               release_tag;
-  logic                               release_quarantine;
-  logic [   FUNC_W-1:0]               release_func;
-  logic                               slot_free_valid;
-  logic [   SLOT_W-1:0]               slot_free;
-  logic [   FUNC_W-1:0]               slot_free_func;
-  logic                               rvalid;
-  logic [ DMA_ID_W-1:0]               rid;
-  logic [DMA_DATA_W-1:0]              rdata;
-  logic [          1:0]               rresp;
-  logic                               rlast;
-  logic [   SLOT_W-1:0]               r_slot;
-  logic                               r_fifo_push;
-  logic                               r_fifo_full;
+  logic                                pick_ready;
+  logic [ DMA_IDX_W-1:0]               drain_tag;
+  logic [           1:0]               read;
+  logic [           1:0][BLK_ID_W-1:0] read_block;
+  logic [           1:0]               free;
+  logic [           1:0][BLK_ID_W-1:0] free_block;
+  logic                                release_now;
+  logic [ CTX_IDX_W-1:0]               release_now_tag;
+  logic                                release_valid;
+  logic [     TAG_W-1:0]               release_tag;
+  logic                                release_quarantine;
+  logic [    FUNC_W-1:0]               release_func;
+  logic                                slot_free_valid;
+  logic [    SLOT_W-1:0]               slot_free;
+  logic [    FUNC_W-1:0]               slot_free_func;
+  logic                                rvalid;
+  logic [  DMA_ID_W-1:0]               rid;
+  logic [DMA_DATA_W-1:0]               rdata;
+  logic [           1:0]               rresp;
+  logic                                rlast;
+  logic [    SLOT_W-1:0]               r_slot;
+  logic                                r_fifo_push;
+  logic                                r_fifo_full;
 
   ebl_cpl_buf_drain #(
       .NUM_TAGS   (NUM_TAGS),
@@ -225,33 +221,33 @@ module ebl_drain_formal
   // Shadow of tags, slots and blocks
   // ==========================================================================
 
-  logic [NUM_TAGS-1:0][           1:0] t_phase;
-  logic [NUM_TAGS-1:0][    DCTX_W-1:0] t_ctx;
-  logic [NUM_TAGS-1:0][SLOT_IDX_W-1:0] t_slot;
-  logic [NUM_TAGS-1:0][           5:0] t_chunk;
-  logic [   SLOTS-1:0]                 s_open;
-  logic [   SLOTS-1:0]                 s_armed;
-  logic [   SLOTS-1:0]                 s_drained;
-  logic [   SLOTS-1:0][           1:0] s_stage;
-  logic [   SLOTS-1:0][           5:0] s_ctx;
-  logic                                prev_valid;
-  logic [SLOT_IDX_W-1:0]               prev_slot;
-  logic [ DMA_IDX_W-1:0]               prev_tag;
-  logic                                prev_pick_ready;
-  logic                                last_go;
-  logic [BLK_ID_W-1:0]                 watch;
-  logic                                watch_owed;
-  logic [ DMA_IDX_W-1:0]               watch_owner;
-  logic                                watch_freed;
-  logic                                watch_taken;
+  logic   [  NUM_TAGS-1:0][           1:0] t_phase;
+  logic   [  NUM_TAGS-1:0][    DCTX_W-1:0] t_ctx;
+  logic   [  NUM_TAGS-1:0][SLOT_IDX_W-1:0] t_slot;
+  logic   [  NUM_TAGS-1:0][           5:0] t_chunk;
+  logic   [     SLOTS-1:0]                 s_open;
+  logic   [     SLOTS-1:0]                 s_armed;
+  logic   [     SLOTS-1:0]                 s_drained;
+  logic   [     SLOTS-1:0][           1:0] s_stage;
+  logic   [     SLOTS-1:0][           5:0] s_ctx;
+  logic                                    prev_valid;
+  logic   [SLOT_IDX_W-1:0]                 prev_slot;
+  logic   [ DMA_IDX_W-1:0]                 prev_tag;
+  logic                                    prev_pick_ready;
+  logic                                    last_go;
+  logic   [  BLK_ID_W-1:0]                 watch;
+  logic                                    watch_owed;
+  logic   [ DMA_IDX_W-1:0]                 watch_owner;
+  logic                                    watch_freed;
+  logic                                    watch_taken;
 
-  logic [  OWED_W-1:0]                 new_span;
-  logic                                fetch_push;
-  logic                                fetch_end;
-  logic                                slot_drained;
-  chunk_t                              head;
-  logic                                head_tagged;
-  logic [ DMA_IDX_W-1:0]               free_tag;
+  logic   [    SPAN_W-1:0]                 new_span;
+  logic                                    fetch_push;
+  logic                                    fetch_end;
+  logic                                    slot_drained;
+  chunk_t                                  head;
+  logic                                    head_tagged;
+  logic   [ DMA_IDX_W-1:0]                 free_tag;
 
   assign new_span = span_of(ctx_addr, ctx_bytes);
   assign fetch_push = dut.f_state == F_FETCH && dut.cf_push;
@@ -272,7 +268,7 @@ module ebl_drain_formal
     watch_freed = (free[0] && free_block[0] == watch) || (free[1] && free_block[1] == watch);
     watch_taken = 1'b0;
     for (int p = 0; p < CHUNK_MAX_BLKS; p++) begin
-      if (ctx_valid && OWED_W'(p) < new_span && ctx_blocks[p] == watch) begin
+      if (ctx_valid && SPAN_W'(p) < new_span && ctx_blocks[p] == watch) begin
         watch_taken = 1'b1;
       end
     end
@@ -378,7 +374,7 @@ module ebl_drain_formal
         ctx_bytes != '0 && end_byte <= 11'(CHUNK_MAX_BLKS * BLK_BYTES) &&
         !(watch_taken && watch_owed);
     for (int p = 0; p < CHUNK_MAX_BLKS; p++) begin
-      if (p + 1 < CHUNK_MAX_BLKS && OWED_W'(p + 1) < new_span &&
+      if (p + 1 < CHUNK_MAX_BLKS && SPAN_W'(p + 1) < new_span &&
           ctx_blocks[(p+1)%CHUNK_MAX_BLKS][BANK_W-1:0] != ctx_blocks[p][BANK_W-1:0] + 1'b1) begin
         ctx_ok = 1'b0;
       end
@@ -405,19 +401,24 @@ module ebl_drain_formal
   // on. A chunk in the FIFO behind the head holds all of them, the head those
   // of its current beat on, and the chunk whose beat went last cycle also
   // those of that beat, because their frees are on the port now.
-  logic [NUM_TAGS-1:0][BEAT_CNT_W:0] t_from;
-  logic [NUM_TAGS-1:0]               h_tag;
-  logic                              h_block;
-  logic                              h_free;
-  logic                              h_head;
+  logic [NUM_TAGS-1:0][CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] t_blocks;
+  logic [NUM_TAGS-1:0][      BEAT_CNT_W:0]               t_from;
+  logic [NUM_TAGS-1:0]                                   h_tag;
+  logic                                                  h_block;
+  logic                                                  h_free;
+  logic                                                  h_head;
+
+  for (genvar t = 0; t < NUM_TAGS; t++) begin : g_blocks
+    assign t_blocks[t] = t_ctx[t][BLOCKS_W-1:0];
+  end
 
   always_comb begin
     for (int t = 0; t < NUM_TAGS; t++) begin
-      logic              upper;
-      logic [       6:0] addr;
-      logic [       9:0] bytes;
+      logic       upper;
+      logic [6:0] addr;
+      logic [9:0] bytes;
 
-      addr  = ctx_adr(t_ctx[t]);
+      addr = ctx_adr(t_ctx[t]);
       bytes = ctx_len(t_ctx[t]);
       upper = addr[6];
       t_from[t] = '0;
@@ -432,14 +433,16 @@ module ebl_drain_formal
         h_tag[t] = bytes != '0 && 11'(addr[5:0]) + 11'(bytes) <= 11'(CHUNK_MAX_BLKS * BLK_BYTES) &&
             32'(t_slot[t]) < SLOTS;
         for (int p = 0; p < CHUNK_MAX_BLKS; p++) begin
-          if (OWED_W'(p) < span_of(addr, bytes)) begin
+          if (SPAN_W'(p) < span_of(addr, bytes)) begin
             if ((BEAT_CNT_W + 1)'(p) + (BEAT_CNT_W + 1)'(upper) >= t_from[t]) begin
-              if (ctx_blk(t_ctx[t])[p] == watch && (!watch_owed || watch_owner != DMA_IDX_W'(t))) begin
+              if (t_blocks[t][p] == watch && (!watch_owed || watch_owner != DMA_IDX_W'(t))) begin
                 h_tag[t] = 1'b0;
               end
             end
-            if (p + 1 < CHUNK_MAX_BLKS && OWED_W'(p + 1) < span_of(addr, bytes) &&
-                ctx_blk(t_ctx[t])[(p+1)%CHUNK_MAX_BLKS][BANK_W-1:0] != ctx_blk(t_ctx[t])[p][BANK_W-1:0] + 1'b1) begin
+            if (p + 1 < CHUNK_MAX_BLKS && SPAN_W'(p + 1) < span_of(
+                    addr, bytes
+                ) && t_blocks[t][(p+1)%CHUNK_MAX_BLKS][BANK_W-1:0] !=
+                    t_blocks[t][p][BANK_W-1:0] + 1'b1) begin
               h_tag[t] = 1'b0;
             end
           end
@@ -458,41 +461,52 @@ module ebl_drain_formal
       end
     end
 
-    // the watched block, while owed, sits in its owner's remaining positions
-    begin
-      logic found;
-      logic [6:0] addr;
-      logic [9:0] bytes;
+  end
 
-      addr  = ctx_adr(t_ctx[watch_owner]);
-      bytes = ctx_len(t_ctx[watch_owner]);
-      found = 1'b0;
-      for (int p = 0; p < CHUNK_MAX_BLKS; p++) begin
-        if (OWED_W'(p) < span_of(addr, bytes) &&
-            (BEAT_CNT_W + 1)'(p) + (BEAT_CNT_W + 1)'(addr[6]) >= t_from[watch_owner] &&
-            ctx_blk(t_ctx[watch_owner])[p] == watch) begin
-          found = 1'b1;
-        end
+  // the watched block, while owed, sits in its owner's remaining positions
+  always_comb begin
+    logic       found;
+    logic [6:0] addr;
+    logic [9:0] bytes;
+
+    addr  = ctx_adr(t_ctx[watch_owner]);
+    bytes = ctx_len(t_ctx[watch_owner]);
+    found = 1'b0;
+    for (int p = 0; p < CHUNK_MAX_BLKS; p++) begin
+      if (SPAN_W'(p) < span_of(
+              addr, bytes
+          ) && (BEAT_CNT_W + 1)'(p) + (BEAT_CNT_W + 1)'(addr[6]) >= t_from[watch_owner] &&
+              t_blocks[watch_owner][p] == watch) begin
+        found = 1'b1;
       end
-      h_block = !watch_owed || (t_phase[watch_owner] != T_FREE && found);
     end
+    h_block = !watch_owed || (t_phase[watch_owner] != T_FREE && found);
+  end
 
-    // the frees on the port are the beat that went last cycle
+  // the frees on the port are the beat that went last cycle
+  always_comb begin
+    logic [BEAT_CNT_W-1:0] fb;
+    logic [  BEAT_CNT_W:0] pos_high;
+    logic [  BEAT_CNT_W:0] pos_low;
+    logic [    SPAN_W-1:0] span;
+    logic [           6:0] addr;
+    logic [           9:0] bytes;
+    logic [           1:0] present;
+
+    fb = '0;
+    pos_high = '0;
+    pos_low = '0;
+    span = '0;
+    addr = '0;
+    bytes = '0;
+    present = '0;
     h_free = 1'b1;
     if (!last_go) begin
       h_free = (free == '0) && !release_valid;
     end else begin
-      logic [BEAT_CNT_W-1:0] fb;
-      logic [ BEAT_CNT_W:0] pos_high;
-      logic [ BEAT_CNT_W:0] pos_low;
-      logic [ OWED_W-1:0] span;
-      logic [6:0] addr;
-      logic [9:0] bytes;
-      logic [1:0] present;
-
-      addr = ctx_adr(t_ctx[free_tag]);
+      addr  = ctx_adr(t_ctx[free_tag]);
       bytes = ctx_len(t_ctx[free_tag]);
-      span = span_of(addr, bytes);
+      span  = span_of(addr, bytes);
       if (t_phase[free_tag] == T_ENDING) begin
         fb = beats_of(addr, bytes) - 1'b1;
         h_free = release_valid && 32'(release_tag) < NUM_TAGS;
@@ -508,26 +522,27 @@ module ebl_drain_formal
       if (free != present) begin
         h_free = 1'b0;
       end
-      if (free[0] && free_block[0] != ctx_blk(t_ctx[free_tag])[pos_low[2:0]]) begin
+      if (free[0] && free_block[0] != t_blocks[free_tag][pos_low[2:0]]) begin
         h_free = 1'b0;
       end
-      if (free[1] && free_block[1] != ctx_blk(t_ctx[free_tag])[pos_high[2:0]]) begin
+      if (free[1] && free_block[1] != t_blocks[free_tag][pos_high[2:0]]) begin
         h_free = 1'b0;
       end
     end
 
-    // the head's beat stays inside its chunk
-    h_head = (dut.cf_empty ? dut.beat == '0 : dut.beat < head.beats) && dut.f_state != 2'd3;
   end
 
+  // the head's beat stays inside its chunk
+  assign h_head = (dut.cf_empty ? dut.beat == '0 : dut.beat < head.beats) && dut.f_state != 2'd3;
+
   // FIFO entries by their place in storage
-  logic   [3:0]              sf_in;
-  logic   [3:0]              cf_in;
-  logic   [3:0]              r_in;
-  logic   [3:0][        1:0] cf_rel;
-  logic   [3:0][PICK_W-1:0]  sf_entry;
-  chunk_t [3:0]              cf_entry;
-  logic   [3:0][  SLOT_W:0]  r_mark;
+  logic   [3:0]             sf_in;
+  logic   [3:0]             cf_in;
+  logic   [3:0]             r_in;
+  logic   [3:0][       1:0] cf_rel;
+  logic   [3:0][PICK_W-1:0] sf_entry;
+  chunk_t [3:0]             cf_entry;
+  logic   [3:0][  SLOT_W:0] r_mark;
 
   for (genvar i = 0; i < 4; i++) begin : g_entry
     assign cf_rel[i]   = 2'(2'(i) - dut.u_chunk_fifo.rd_ptr);
@@ -542,8 +557,8 @@ module ebl_drain_formal
   // Fetch side: slots move from waiting through the slot FIFO and the
   // fetcher to fetched, and their tags from written to fetched in chunk
   // order, with the link RAMs and their read registers holding the list.
-  logic [  SLOTS-1:0] h_slot;
-  logic [        3:0] h_fifo;
+  logic [   SLOTS-1:0] h_slot;
+  logic [         3:0] h_fifo;
   logic [NUM_TAGS-1:0] h_chunk;
 
   always_comb begin
@@ -593,10 +608,10 @@ module ebl_drain_formal
       logic [2:0] marks;
       logic       fetching;
 
-      fetching = dut.f_state != F_IDLE && dut.f_slot == SLOT_W'(s);
+      fetching  = dut.f_state != F_IDLE && dut.f_slot == SLOT_W'(s);
       h_slot[s] = 1'b1;
 
-      written = '0;
+      written   = '0;
       for (int t = 0; t < NUM_TAGS; t++) begin
         if (t_phase[t] == T_WRITTEN && t_slot[t] == SLOT_IDX_W'(s)) begin
           written = written + 1'b1;
@@ -734,12 +749,14 @@ module ebl_drain_formal
         entry = cf_entry[i];
         if (cf_in[i] && !entry.slot_error && entry.tag == DMA_IDX_W'(t)) begin
           copies = copies + 1'b1;
-          if (entry.blocks != ctx_blk(t_ctx[t]) ||
-              entry.blocks_used != span_of(ctx_adr(t_ctx[t]), ctx_len(t_ctx[t])) ||
-              entry.upper != ctx_adr(t_ctx[t])[6] ||
-              entry.beats != beats_of(ctx_adr(t_ctx[t]), ctx_len(t_ctx[t])) ||
-              entry.slot != SLOT_W'(t_slot[t]) ||
-              entry.last_chunk != (t_chunk[t] + 1'b1 == s_ctx[t_slot[t]])) begin
+          if (entry.blocks != t_blocks[t] || entry.blocks_used != span_of(
+                  ctx_adr(t_ctx[t]), ctx_len(t_ctx[t])
+              ) || entry.upper != ctx_adr(
+                  t_ctx[t]
+              ) [6] || entry.beats != beats_of(
+                  ctx_adr(t_ctx[t]), ctx_len(t_ctx[t])
+              ) || entry.slot != SLOT_W'(t_slot[t]) ||
+                  entry.last_chunk != (t_chunk[t] + 1'b1 == s_ctx[t_slot[t]])) begin
             h_chunk[t] = 1'b0;
           end
           // later entries of the same slot hold later chunks
@@ -811,13 +828,14 @@ module ebl_drain_formal
   // ==========================================================================
 
   // reached: a tag given back after a completed chunk of two beats, one
-  // after a retired chunk, a slot answered SLVERR, and a block handed out
-  // again
+  // after a retired chunk, a slot answered SLVERR, a slot of two chunks
+  // drained, and a block handed out again
   logic [NUM_TAGS-1:0] was_okay;
   logic [NUM_TAGS-1:0] was_failed;
   logic [NUM_TAGS-1:0] was_long;
   logic [ BLK_NUM-1:0] was_freed;
   logic                error_slot;
+  logic                long_slot;
   logic                reused;
 
   always_ff @(posedge clk) begin
@@ -827,6 +845,7 @@ module ebl_drain_formal
       was_long   <= '0;
       was_freed  <= '0;
       error_slot <= 1'b0;
+      long_slot  <= 1'b0;
       reused     <= 1'b0;
     end else begin
       if (dut.go && head_tagged) begin
@@ -842,6 +861,9 @@ module ebl_drain_formal
       if (dut.go && !dut.cf_empty && head.slot_error) begin
         error_slot <= 1'b1;
       end
+      if (slot_drained && !head.slot_error && s_ctx[SLOT_IDX_W'(head.slot)] >= 6'd2) begin
+        long_slot <= 1'b1;
+      end
       if (ctx_valid && was_freed[ctx_blocks[0]]) begin
         reused <= 1'b1;
       end
@@ -855,6 +877,8 @@ module ebl_drain_formal
   cover property (@(posedge clk) rst_n && started && release_valid && was_failed[free_tag]);
   error_slot_drained :
   cover property (@(posedge clk) rst_n && started && error_slot && slot_free_valid);
+  two_chunks_drained :
+  cover property (@(posedge clk) rst_n && started && long_slot && slot_free_valid);
   block_reused :
   cover property (@(posedge clk) rst_n && started && reused);
 
