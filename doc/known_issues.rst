@@ -103,14 +103,6 @@ The sign-off steps below are built but not complete.
   TLB pipeline, and releases the count of a read only after every tag of it
   has been released is checked in simulation by its bound checker
   (Eboli-HIF Verification Report, section 9).
-* ``make formal`` proves the epoch counts of the fence, the invalidation of
-  the TLB array and that no tag is reused while outstanding or quarantined.
-  "Every reserved block is freed exactly once" is proved only for the
-  requester's half, the per-bank free lists, which never hand out a block
-  that is out. The buffer's half, that the drain frees every block of a
-  chunk exactly once, whether the chunk completed or was retired, is not
-  proved. It is checked in simulation by the shadow maps of the buffer's and
-  the requester's bound checkers.
 * ``make pnr`` laid out ten units on an earlier state of the RTL (before the
   read engine, the internal tag pool and the neighbour fill were merged). The
   completion buffer and the DMA requester, which missed the clock in
