@@ -123,14 +123,6 @@ The sign-off steps below are built but not complete.
   holds a function's reads on the issue list for the 8-tick deadline, and
   the read jobs of ``make formal`` prove the count only up to the tag's
   release.
-* ``make formal`` proves the epoch counts of the fence, the invalidation of
-  the TLB array and that no tag is reused while outstanding or quarantined.
-  "Every reserved block is freed exactly once" is proved only for the
-  requester's half, the per-bank free lists, which never hand out a block
-  that is out. The buffer's half, that the drain frees every block of a
-  chunk exactly once, whether the chunk completed or was retired, is not
-  proved. It is checked in simulation by the shadow maps of the buffer's and
-  the requester's bound checkers.
 * ``make pnr`` was run step by step on the delivered RTL, not in one call.
   Ten units pass layout, timing at both corners, routing and the proof
   against the RTL. The DMA requester was laid out but misses setup and
