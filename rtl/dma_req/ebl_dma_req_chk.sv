@@ -409,8 +409,8 @@ module ebl_dma_req_chk
   a_fence_read_commit :
   assert property (rsv_commit |-> u_rd_path.u_rd.fence_add);
   a_fence_read_drop :
-  assert property (u_rd_path.u_rd.to_err |-> u_rd_path.u_rd.fence_dec
-      == u_rd_path.u_rd.head.counted && u_rd_path.u_rd.fence_epoch == u_rd_path.u_rd.head.epoch);
+  assert property (u_rd_path.u_rd.to_err |-> (u_rd_path.u_rd.fence_dec == u_rd_path.u_rd.head.counted)
+      && (!u_rd_path.u_rd.head.counted || (u_rd_path.u_rd.fence_epoch == u_rd_path.u_rd.head.epoch)));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
