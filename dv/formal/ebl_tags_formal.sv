@@ -30,6 +30,8 @@ module ebl_tags_formal
     input logic [TAG_W-1:0] sent_tag,
     input logic             flush_valid,
     input logic [TAG_W-1:0] flush_tag,
+    input logic             push_valid,
+    input logic [TAG_W-1:0] push_tag,
 
     input logic [SEGS-1:0]            issue_valid,
     input logic [SEGS-1:0][TAG_W-1:0] issue_tag,
@@ -111,6 +113,8 @@ module ebl_tags_formal
   logic [                 6:0]               int_ctx_addr;
   logic                                      retire_valid;
   logic [           TAG_W-1:0]               retire_tag;
+  logic                                      stale_valid;
+  logic [           TAG_W-1:0]               stale_tag;
   ebl_retire_e                               retire_reason;
   logic [            SEGS-1:0]               fence_dec;
   logic [            SEGS-1:0][FUNC_W-1:0]   fence_func;
@@ -145,6 +149,10 @@ module ebl_tags_formal
       .sent_tag        (sent_tag),
       .flush_valid     (flush_valid),
       .flush_tag       (flush_tag),
+      .push_valid      (push_valid),
+      .push_tag        (push_tag),
+      .stale_valid     (stale_valid),
+      .stale_tag       (stale_tag),
       .issue_valid     (issue_valid),
       .issue_tag       (issue_tag),
       .release_valid   (release_valid),

@@ -24,6 +24,12 @@ module ebl_dma_rd_issue
     input logic [FUNC_W-1:0] push_func,
     input logic [ MRD_W-1:0] push_info,
 
+    // tags retired while listed
+    input logic             stale_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [TAG_W-1:0] stale_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // transmit source
     output logic [      NF-1:0] rdy,
     input  logic                gnt,
@@ -83,11 +89,56 @@ module ebl_dma_rd_issue
   logic                          link_wait;
   logic [FUNC_W-1:0]             link_func;
 
+  // ==========================================================================
+  // Stale entries
+  // ==========================================================================
+
+  // A tag retired while listed is marked here and dropped at its list head
+  // like a flush, never granted. The marks of the head and second entries are
+  // registered, so the grant sees flops only.
+  logic [    NF-1:0]             head_stale;
+  logic [    NF-1:0]             second_stale;
+  logic [    NF-1:0]             head_hit;
+  logic [    NF-1:0]             second_hit;
+  logic [    NF-1:0]             second_now;
+  logic                          link_stale;
+  logic                          pop_stale;
+  logic [DTAG_W-1:0]             stale_index;
+
+  assign stale_index = stale_tag[DTAG_W-1:0];
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      head_hit[f]   = stale_valid && head[f] == stale_index;
+      second_hit[f] = stale_valid && second[f] == stale_index;
+      second_now[f] = second_stale[f] || second_hit[f];
+    end
+  end
+
+  logic [NUM_TAGS-1:0] stale;
+
+  assign link_stale = stale[link_rdata] || (stale_valid && link_rdata == stale_index);
+  assign pop_stale  = (link_wait && link_func == pop_func) ? link_stale : second_now[fi(pop_func)];
+
+  // Only a pushed tag is ever marked, so a push clears its own mark.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale <= '0;
+    end else begin
+      if (stale_valid) begin
+        stale[stale_index] <= 1'b1;
+      end
+      if (push_valid) begin
+        stale[push_tag[DTAG_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
   // A flush that lost the link port to a grant holds back the next grant.
   always_comb begin
     for (int f = 0; f < NF; f++) begin
-      rdy[f]         = (count[f] != '0) && bme[f] && !quiesce[f] && !flush_hold;
-      flush_cand[f]  = (count[f] != '0) && (!bme[f] || quiesce[f]);
+      rdy[f]         = (count[f] != '0) && bme[f] && !quiesce[f] && !head_stale[f] && !flush_hold;
+      flush_cand[f]  = (count[f] != '0) && (!bme[f] || quiesce[f] || head_stale[f]);
       lists_empty[f] = (count[f] == '0);
     end
   end
@@ -109,14 +160,21 @@ module ebl_dma_rd_issue
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count      <= '0;
-      link_wait  <= 1'b0;
-      flush_hold <= 1'b0;
+      count        <= '0;
+      link_wait    <= 1'b0;
+      flush_hold   <= 1'b0;
+      head_stale   <= '0;
+      second_stale <= '0;
     end else begin
       link_wait  <= link_read;
       flush_hold <= gnt && flush_found;
+      for (int f = 0; f < NF; f++) begin
+        head_stale[f]   <= head_stale[f] || head_hit[f];
+        second_stale[f] <= second_stale[f] || second_hit[f];
+      end
       if (link_wait) begin
-        second[fi(link_func)] <= link_rdata;
+        second[fi(link_func)]       <= link_rdata;
+        second_stale[fi(link_func)] <= link_stale;
       end
       for (int f = 0; f < NF; f++) begin
         logic popping;
@@ -129,19 +187,24 @@ module ebl_dma_rd_issue
         end
         if (popping) begin
           if (count[f] == CNT_W'(1)) begin
-            head[f] <= push_tag[DTAG_W-1:0];
+            head[f]       <= push_tag[DTAG_W-1:0];
+            head_stale[f] <= 1'b0;
           end else begin
-            head[f] <= pop_second;
+            head[f]       <= pop_second;
+            head_stale[f] <= pop_stale;
           end
           if (count[f] == CNT_W'(2)) begin
-            second[f] <= push_tag[DTAG_W-1:0];
+            second[f]       <= push_tag[DTAG_W-1:0];
+            second_stale[f] <= 1'b0;
           end
         end else if (pushing) begin
           if (count[f] == '0) begin
-            head[f] <= push_tag[DTAG_W-1:0];
+            head[f]       <= push_tag[DTAG_W-1:0];
+            head_stale[f] <= 1'b0;
           end
           if (count[f] == CNT_W'(1)) begin
-            second[f] <= push_tag[DTAG_W-1:0];
+            second[f]       <= push_tag[DTAG_W-1:0];
+            second_stale[f] <= 1'b0;
           end
         end
       end

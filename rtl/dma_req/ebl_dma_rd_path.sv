@@ -58,6 +58,10 @@ module ebl_dma_rd_path
     output logic [     TAG_W-1:0]            sent_tag,
     output logic                             flush_valid,
     output logic [     TAG_W-1:0]            flush_tag,
+    output logic                             push_valid,
+    output logic [     TAG_W-1:0]            push_tag,
+    input  logic                             stale_valid,
+    input  logic [     TAG_W-1:0]            stale_tag,
     output logic [        NF-1:0]            lists_empty,
 
     // internal tag contexts go first on the context port
@@ -251,6 +255,8 @@ module ebl_dma_rd_path
       .push_tag    (issue_tag),
       .push_func   (issue_func),
       .push_info   (issue_info),
+      .stale_valid (stale_valid),
+      .stale_tag   (stale_tag),
       .rdy         (tx_rd.rdy),
       .gnt         (tx_rd.gnt),
       .gnt_func    (tx_rd.gnt_func),
@@ -270,6 +276,9 @@ module ebl_dma_rd_path
       .flush_tag   (flush_tag),
       .lists_empty (lists_empty)
   );
+
+  assign push_valid       = issue_push;
+  assign push_tag         = issue_tag;
 
   assign tx_rd.req_write  = 1'b0;
   assign tx_rd.data_valid = 1'b0;

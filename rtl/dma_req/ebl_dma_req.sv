@@ -353,6 +353,10 @@ module ebl_dma_req
   logic           [     TAG_W-1:0]               sent_tag;
   logic                                          flush_valid;
   logic           [     TAG_W-1:0]               flush_tag;
+  logic                                          list_push;
+  logic           [     TAG_W-1:0]               list_push_tag;
+  logic                                          stale_valid;
+  logic           [     TAG_W-1:0]               stale_tag;
   logic                                          int_ctx_valid;
   logic           [     TAG_W-1:0]               int_ctx_tag;
   ebl_itag_dest_e                                int_ctx_dest;
@@ -393,6 +397,10 @@ module ebl_dma_req
       .sent_tag      (sent_tag),
       .flush_valid   (flush_valid),
       .flush_tag     (flush_tag),
+      .push_valid    (list_push),
+      .push_tag      (list_push_tag),
+      .stale_valid   (stale_valid),
+      .stale_tag     (stale_tag),
       .issue_valid   (tag_issue.valid),
       .issue_tag     (tag_issue.tag),
       .release_valid (rdctx.release_valid),
@@ -501,6 +509,10 @@ module ebl_dma_req
       .sent_tag        (sent_tag),
       .flush_valid     (flush_valid),
       .flush_tag       (flush_tag),
+      .push_valid      (list_push),
+      .push_tag        (list_push_tag),
+      .stale_valid     (stale_valid),
+      .stale_tag       (stale_tag),
       .lists_empty     (lists_empty),
       .int_ctx_valid   (int_ctx_valid),
       .int_ctx_tag     (int_ctx_tag),

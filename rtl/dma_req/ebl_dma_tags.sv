@@ -36,6 +36,12 @@ module ebl_dma_tags
     input logic [TAG_W-1:0] sent_tag,
     input logic             flush_valid,
     input logic [TAG_W-1:0] flush_tag,
+    input logic             push_valid,
+    input logic [TAG_W-1:0] push_tag,
+
+    // listed tags whose retire is due, dropped by the issue list
+    output logic             stale_valid,
+    output logic [TAG_W-1:0] stale_tag,
 
     // reads accepted by the controller
     input logic [SEGS-1:0]            issue_valid,
@@ -102,6 +108,8 @@ module ebl_dma_tags
   logic        [    TAGS-1:0]                 retired;
   logic        [    TAGS-1:0]                 pending;
   logic        [    TAGS-1:0]                 listed;
+  logic        [    TAGS-1:0]                 pushed;
+  logic        [    TAGS-1:0]                 told;
   logic        [    TAGS-1:0]                 held;
   logic        [    TAGS-1:0]                 dropped;
   logic        [    TAGS-1:0]                 aged;
@@ -320,6 +328,7 @@ module ebl_dma_tags
 
   logic              retire_found;
   logic [ TAG_W-1:0] retire_pick;
+  logic              retire_listed;
   logic              qexit_found;
   logic [ TAG_W-1:0] qexit_tag;
 
@@ -337,7 +346,10 @@ module ebl_dma_tags
         releasing[ti(release_tag[s])] = 1'b1;
       end
     end
-    retire_vec = pending;
+    // A listed tag is retired only once it is off its issue list. The list
+    // is told once, after the push, and drops the tag at its head, so a
+    // retired tag never sends its memory read nor releases its count early.
+    retire_vec = pending & (~listed | (pushed & ~told));
   end
 
   ebl_ffs2 #(
@@ -386,6 +398,8 @@ module ebl_dma_tags
       retired <= '0;
       pending <= '0;
       listed  <= '0;
+      pushed  <= '0;
+      told    <= '0;
       held    <= '0;
       dropped <= '0;
     end else begin
@@ -429,10 +443,20 @@ module ebl_dma_tags
         reason[ti(int_cancel_tag)]  <= RET_CANCEL;
       end
 
-      // retire lane
-      if (retire_found) begin
-        pending[ti(retire_pick)] <= 1'b0;
-        retired[ti(retire_pick)] <= (reason[ti(retire_pick)] != RET_STALE);
+      if (push_valid) begin
+        pushed[ti(push_tag)] <= 1'b1;
+      end
+
+      // retire lane, or a notice to the issue list
+      for (int t = 0; t < TAGS; t++) begin
+        if (retire_found && retire_pick == TAG_W'(t)) begin
+          if (listed[t]) begin
+            told[t] <= 1'b1;
+          end else begin
+            pending[t] <= 1'b0;
+            retired[t] <= (reason[t] != RET_STALE);
+          end
+        end
       end
 
       // hand-off and issue stamps
@@ -467,6 +491,8 @@ module ebl_dma_tags
       if (alloc_valid) begin
         state[ti(alloc_tag)]                <= TS_RSV;
         listed[ti(alloc_tag)]               <= 1'b1;
+        pushed[ti(alloc_tag)]               <= 1'b0;
+        told[ti(alloc_tag)]                 <= 1'b0;
         retired[ti(alloc_tag)]              <= 1'b0;
         pending[ti(alloc_tag)]              <= 1'b0;
         owner[ti(alloc_tag)]                <= alloc_func;
@@ -496,12 +522,16 @@ module ebl_dma_tags
   logic [RETIRE_LATENCY-1:0]            lane_valid;
   logic [RETIRE_LATENCY-1:0][TAG_W-1:0] lane_tag;
 
+  assign retire_listed = listed[ti(retire_pick)];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       retire_valid <= 1'b0;
+      stale_valid  <= 1'b0;
       lane_valid   <= '0;
     end else begin
-      retire_valid <= retire_found;
+      retire_valid <= retire_found && !retire_listed;
+      stale_valid  <= retire_found && retire_listed;
       lane_valid   <= {lane_valid[RETIRE_LATENCY-2:0], retire_valid};
     end
   end
@@ -513,6 +543,8 @@ module ebl_dma_tags
     end
     lane_tag <= {lane_tag[RETIRE_LATENCY-2:0], retire_tag};
   end
+
+  assign stale_tag = retire_tag;
 
   always_comb begin
     retire_lane = '0;
