@@ -10,7 +10,7 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 24
+cover: depth 26
 cover: skip 18
 timeout 1200
 

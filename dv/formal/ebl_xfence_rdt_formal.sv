@@ -30,6 +30,8 @@ module ebl_xfence_rdt_formal
     input logic [TAG_W-1:0] sent_tag,
     input logic             flush_valid,
     input logic [TAG_W-1:0] flush_tag,
+    input logic             push_valid,
+    input logic [TAG_W-1:0] push_tag,
 
     input logic [SEGS-1:0]            issue_valid,
     input logic [SEGS-1:0][TAG_W-1:0] issue_tag,
@@ -111,6 +113,8 @@ module ebl_xfence_rdt_formal
   logic           [       6:0]             int_ctx_addr;
   logic                                    retire_valid;
   logic           [ TAG_W-1:0]             retire_tag;
+  logic                                    stale_valid;
+  logic           [ TAG_W-1:0]             stale_tag;
   ebl_retire_e                             retire_reason;
   logic           [  SEGS-1:0]             fence_dec;
   logic           [  SEGS-1:0][FUNC_W-1:0] fence_func;
@@ -145,6 +149,10 @@ module ebl_xfence_rdt_formal
       .sent_tag        (sent_tag),
       .flush_valid     (flush_valid),
       .flush_tag       (flush_tag),
+      .push_valid      (push_valid),
+      .push_tag        (push_tag),
+      .stale_valid     (stale_valid),
+      .stale_tag       (stale_tag),
       .issue_valid     (issue_valid),
       .issue_tag       (issue_tag),
       .release_valid   (release_valid),
@@ -187,12 +195,15 @@ module ebl_xfence_rdt_formal
   logic [          TAGS-1:0]            out;
   logic [          TAGS-1:0]            quar;
   logic [          TAGS-1:0]            listed;
+  logic [          TAGS-1:0]            pushed;
   logic [          TAGS-1:0][AGE_W-1:0] age;
   logic [          TAGS-1:0]            taken;
   logic [          TAGS-1:0]            issued;
   logic [          TAGS-1:0]            released;
   logic [          TAGS-1:0]            released_quar;
   logic [          TAGS-1:0]            in_lane;
+  logic [          TAGS-1:0]            sent_seen;
+  logic [          TAGS-1:0]            retire_seen;
   logic [          TAGS-1:0]            tag_free;
 
   logic [RETIRE_LATENCY-1:0]            lane_valid;
@@ -228,13 +239,16 @@ module ebl_xfence_rdt_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out        <= '0;
-      quar       <= '0;
-      listed     <= '0;
-      age        <= '0;
-      lane_valid <= '0;
-      lane_tag   <= '0;
-      rsv_left   <= '0;
+      out         <= '0;
+      quar        <= '0;
+      listed      <= '0;
+      pushed      <= '0;
+      sent_seen   <= '0;
+      retire_seen <= '0;
+      age         <= '0;
+      lane_valid  <= '0;
+      lane_tag    <= '0;
+      rsv_left    <= '0;
     end else begin
       for (int t = 0; t < TAGS; t++) begin
         if (issued[t]) begin
@@ -248,6 +262,22 @@ module ebl_xfence_rdt_formal
         end else if (released[t]) begin
           out[t]  <= 1'b0;
           quar[t] <= released_quar[t];
+        end
+        if (alloc_valid && alloc_tag == TAG_W'(t)) begin
+          pushed[t] <= 1'b0;
+        end else if (push_valid && push_tag == TAG_W'(t)) begin
+          pushed[t] <= 1'b1;
+        end
+        if (alloc_valid && alloc_tag == TAG_W'(t)) begin
+          sent_seen[t]   <= 1'b0;
+          retire_seen[t] <= 1'b0;
+        end else begin
+          if (sent_valid && sent_tag == TAG_W'(t)) begin
+            sent_seen[t] <= 1'b1;
+          end
+          if (retire_valid && retire_tag == TAG_W'(t)) begin
+            retire_seen[t] <= 1'b1;
+          end
         end
         if (alloc_valid && alloc_tag == TAG_W'(t)) begin
           listed[t] <= 1'b1;
@@ -283,13 +313,19 @@ module ebl_xfence_rdt_formal
                               dtag_avail >= (TAG_W + 1)'(rsv_tags)));
       assume (!alloc_valid || rsv_left != '0);
       assume (!alloc_valid || TICK_CNT_W'(tick_count - alloc_stamp) < TICK_CNT_W'(TIMEOUT_TICKS));
-      assume (!sent_valid || (int'(sent_tag) < TAGS && listed[sent_tag[TIDX_W-1:0]]));
-      assume (!flush_valid || (int'(flush_tag) < TAGS && listed[flush_tag[TIDX_W-1:0]]));
+      assume (!push_valid || (int'(push_tag) < NUM_TAGS && listed[push_tag[TIDX_W-1:0]] &&
+                              !pushed[push_tag[TIDX_W-1:0]]));
+      assume (!sent_valid || (int'(sent_tag) < TAGS && listed[sent_tag[TIDX_W-1:0]] &&
+                              pushed[sent_tag[TIDX_W-1:0]]));
+      assume (!flush_valid || (int'(flush_tag) < TAGS && listed[flush_tag[TIDX_W-1:0]] &&
+                               pushed[flush_tag[TIDX_W-1:0]]));
       assume (!(sent_valid && flush_valid && sent_tag == flush_tag));
       for (int s = 0; s < SEGS; s++) begin
         assume (!issue_valid[s] || (int'(issue_tag[s]) < TAGS && (out[issue_tag[s][TIDX_W-1:0]] ||
             (quar[issue_tag[s][TIDX_W-1:0]] && age[issue_tag[s][TIDX_W-1:0]] < AGE_W'(QUAR_TICKS)))));
         assume (!release_valid[s] || (int'(release_tag[s]) < TAGS && out[release_tag[s][TIDX_W-1:0]]));
+        assume (!release_valid[s] || int'(release_tag[s]) >= NUM_TAGS ||
+                sent_seen[release_tag[s][TIDX_W-1:0]] || retire_seen[release_tag[s][TIDX_W-1:0]]);
       end
       assume (!(&issue_valid && issue_tag[0] == issue_tag[1]));
       assume (!(&release_valid && release_tag[0] == release_tag[1]));
@@ -469,6 +505,45 @@ module ebl_xfence_rdt_formal
   end
 
   // ==========================================================================
+  // Tags retired while listed
+  // ==========================================================================
+
+  // The buffer gives a read tag back only after its memory read left or its
+  // retire reached it. A listed tag is retired only once it is off the list.
+  logic [TAGS-1:0] h_pushed;
+  logic [TAGS-1:0] h_told;
+  logic [TAGS-1:0] h_unlisted;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      h_pushed[t] = (pushed[t] == dut.pushed[t]);
+      h_told[t] = !(dut.told[t] && dut.listed[t]) || (dut.pending[t] && dut.pushed[t]);
+      h_unlisted[t] = !listed[t] || (!in_lane[t] && !retire_seen[t] && !sent_seen[t] &&
+          !dut.retired[t] && dut.state[t] == TS_RSV && int'(t) < NUM_TAGS);
+    end
+  end
+
+  h_push_state :
+  assert property (@(posedge clk) !(rst_n && started) || &h_pushed);
+  h_told_state :
+  assert property (@(posedge clk) !(rst_n && started) || &h_told);
+  h_listed_live :
+  assert property (@(posedge clk) !(rst_n && started) || &h_unlisted);
+
+  // a memory read leaves only for an outstanding tag with no retire
+  read_sent_outstanding :
+  assert property (@(posedge clk) !(rst_n && started && sent_valid && int'(sent_tag) < NUM_TAGS)
+      || (dut.state[sent_tag[TIDX_W-1:0]] == TS_RSV && !dut.retired[sent_tag[TIDX_W-1:0]]
+          && !in_lane[sent_tag[TIDX_W-1:0]]));
+
+  // no count is released for a tag still on its issue list
+  for (genvar s = 0; s < SEGS; s++) begin : g_unlisted
+    read_count_unlisted :
+    assert property (@(posedge clk) !(rst_n && started && release_valid[s]
+        && int'(release_tag[s]) < NUM_TAGS) || !listed[release_tag[s][TIDX_W-1:0]]);
+  end
+
+  // ==========================================================================
   // Cover
   // ==========================================================================
 
@@ -488,5 +563,9 @@ module ebl_xfence_rdt_formal
   // reached: a read tag released under epoch 1 on lane 1
   read_release_reached :
   cover property (@(posedge clk) rst_n && started && fence_dec[1] && fence_epoch[1]);
+
+  // reached: a listed read tag past its deadline, told to its list
+  read_stale_reached :
+  cover property (@(posedge clk) rst_n && started && stale_valid);
 
 endmodule

@@ -494,6 +494,45 @@ module ebl_dma_req_chk
         && u_tags.fence_epoch[s] == rd_tag_due_epoch[s]);
   end
 
+  // A read tag is on its issue list from allocation until its memory read
+  // leaves or is dropped. No memory read leaves once its tag was retired, and
+  // no count is released while the tag is still listed.
+  logic [NUM_TAGS-1:0] rd_tag_listed;
+  logic [NUM_TAGS-1:0] rd_tag_retired;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_tag_listed  <= '0;
+      rd_tag_retired <= '0;
+    end else begin
+      if (u_tags.sent_valid && int'(u_tags.sent_tag) < NUM_TAGS) begin
+        rd_tag_listed[u_tags.sent_tag[DTAG_W-1:0]] <= 1'b0;
+      end
+      if (u_tags.flush_valid && int'(u_tags.flush_tag) < NUM_TAGS) begin
+        rd_tag_listed[u_tags.flush_tag[DTAG_W-1:0]] <= 1'b0;
+      end
+      if (u_tags.retire_valid && int'(u_tags.retire_tag) < NUM_TAGS) begin
+        rd_tag_retired[u_tags.retire_tag[DTAG_W-1:0]] <= 1'b1;
+      end
+      if (u_tags.alloc_valid) begin
+        rd_tag_listed[u_tags.alloc_tag[DTAG_W-1:0]]  <= 1'b1;
+        rd_tag_retired[u_tags.alloc_tag[DTAG_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  a_fence_read_sent_live :
+  assert property (u_tags.sent_valid |-> int'(u_tags.sent_tag) < NUM_TAGS
+      && rd_tag_out[u_tags.sent_tag[DTAG_W-1:0]] && rd_tag_listed[u_tags.sent_tag[DTAG_W-1:0]]
+      && !rd_tag_retired[u_tags.sent_tag[DTAG_W-1:0]]
+      && !(u_tags.retire_valid && u_tags.retire_tag == u_tags.sent_tag));
+
+  for (genvar s = 0; s < SEGS; s++) begin : g_rd_listed
+    a_fence_read_release_unlisted :
+    assert property (u_tags.release_valid[s] && int'(u_tags.release_tag[s]) < NUM_TAGS
+        |-> !rd_tag_listed[u_tags.release_tag[s][DTAG_W-1:0]]);
+  end
+
   // A descriptor is picked with its own function and the epoch and hit of
   // its answer, and a hit answered on lane 0 is still in the last lookup
   // stage, so its function is held busy until the count has taken it.
