@@ -475,7 +475,10 @@ each list is held in a register and a pop reads the link behind it, with the
 link read of the cycle before forwarded from the RAM output, so one function
 can be granted in consecutive cycles. When BME clears or the function is
 reset the list is flushed to the tag manager, and a flush that loses the link
-port to a grant holds off the grants of the next cycle. With every lookup a
+port to a grant holds off the grants of the next cycle. A tag that the tag
+manager reports stale is marked in a flag per tag, and the head and second
+entries carry their marks in registers, so a stale head is never offered for
+a grant and is dropped through the flush path instead. With every lookup a
 TLB hit and a grant in every cycle, ``make test TESTS=dma_rd_rate`` measures
 200 reads of 512 bytes of one function leaving the issue lists in 200
 cycles.
@@ -495,7 +498,16 @@ pending flags one a cycle by find-first, leave on the retire lane and take
 effect in the buffer three cycles later. A tag whose retire is pending or on
 its way is held out of the free pool when it is released, until the retire
 has passed, so that the retire cannot reach a new owner. This keeps the
-release out of the retire search. A released tag that was retired before its
+release out of the retire search. A DMA tag is listed from its allocation
+until its memory read leaves the request FIFO or is dropped, and a listed tag
+is not retired. When it falls due after its push, the retire search picks it
+once as a notice to the issue list instead, and its retire is picked when it
+is off the list. Its memory read therefore never leaves after the retire, and
+its count is never released while the request can still leave. A request
+already granted when the notice arrives is sent, and the tag is retired
+after it. A marked tag behind its list head is dropped once the entries
+ahead of it are gone. Reads of a function join its list in acceptance order,
+so those entries fall due no later than it does. A released tag that was retired before its
 terminating completion stays in ``TS_QUAR`` until 17 ticks after its issue.
 Every tag leaves ``TS_QUAR`` only in a cycle where no retire for it is on the
 lane, so the quarantine never relies on the tick being slower than the lane.
@@ -544,7 +556,8 @@ FIFO, and read faults are reported first.
 requests not yet finished. A read's count moves to its tags, one per chunk,
 and returns with their release. A lookup still in the TLB pipeline holds its
 function busy for both epochs, and ``noncur_idle[f]`` is set while the count
-of the other epoch is zero.
+of the other epoch is zero. A read tag is given back, and its count
+released, only after its memory read has left or been dropped.
 
 The checker ``ebl_dma_req_chk`` asserts the following:
 
@@ -573,6 +586,8 @@ The checker ``ebl_dma_req_chk`` asserts the following:
 * the request, job and write order FIFOs are never pushed when full, and the
   B queue never exceeds 256 entries
 * a cancelled descriptor gets no translation result from the next cycle on
+* no memory read leaves for a tag that is not outstanding or was retired, and
+  no read tag is given back while it is still on its issue list
 * the fence releases never exceed the counts, a count under the non-current
   epoch keeps its function from looking idle, and no memory write is taken
   by the controller, nor a memory read tag issued, while the count of its

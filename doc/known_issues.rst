@@ -113,16 +113,6 @@ The sign-off steps below are built but not complete.
   function is held busy while its lookup is in the TLB pipeline. It is
   checked in simulation by the requester's bound checker (Eboli-HIF
   Verification Report, section 9).
-* A DMA read tag whose deadline passes while its memory read still waits on
-  the issue list of its function is retired, and the buffer gives it back
-  with quarantine. The tag pool then releases its fence count, but the issue
-  list still sends the memory read when its function is granted. An
-  invalidation WAIT of that function can therefore complete before a read
-  translated under the old epoch leaves. Its completion is discarded by the
-  quarantine, but the request itself uses the stale translation. No test
-  holds a function's reads on the issue list for the 8-tick deadline, and
-  the read jobs of ``make formal`` prove the count only up to the tag's
-  release.
 * ``make formal`` proves the epoch counts of the fence, the invalidation of
   the TLB array and that no tag is reused while outstanding or quarantined.
   "Every reserved block is freed exactly once" is proved only for the
