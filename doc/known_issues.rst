@@ -82,29 +82,21 @@ Layout of every unit                12 units     10 pass, 1 at -79 ps, 1 not lai
 
 The sign-off steps below are built but not complete.
 
-* ``make coverage`` is a step of ``make ci``, but it does not pass yet.
-  Under Verilator eleven top-level tests that pass in the simulator stop
-  with the reference model's check "B before its data" (``ebl_dma_basic``,
-  ``ebl_resets``, ``ebl_regs``, ``test_wline_quota_isolation``,
-  ``test_head_timeout_walk``, ``test_fairness_weights``,
-  ``test_fairness_bad_vf`` and ``ebl_random_s1`` to ``_s4``). The check
-  depended on the order in which the simulator ran the testbench models
-  within one clock edge. With the check counting bytes by clock edge
-  instead, all but two of them pass under Verilator. ``ebl_random_s1`` and
-  ``ebl_random_s3`` then stop later, with the arbiter checker's
-  ``a_credit_limit`` assertion after a link-down or with a block interrupt
-  that was expected and never sent, and which of the two depends on the
-  build, so an ordering race remains. ``test_win_hung_vf`` reaches no pass
-  line within its 300 s limit under Verilator, and it is listed in
-  ``dv/cover/known.txt``. Because stopped runs write no coverage, the
-  block's figures are not complete (Eboli-HIF Verification Report,
-  section 8).
-* ``make coverage`` needs more time than the half hour that CI aims at on a
-  two-core machine. From the parts measured, its six top-level builds,
-  sixteen unit builds and their runs need about 100 CPU minutes, about 50
-  minutes on two cores, and the five top-level builds other than the default
-  were not run under the present build rules (Eboli-HIF Verification
-  Report, section 8).
+* ``make coverage`` is a step of ``make ci`` and passes with 98.9% of lines
+  and 95.6% of branches, but three of its 85 runs stop under Verilator and
+  are listed in ``dv/cover/known.txt``. ``perf_page_per_read`` is the failing
+  stress case of section 2. ``test_win_hung_vf`` reaches no pass line within
+  its 300 s limit, and ``ebl_resets`` answers one DMA read SLVERR where the
+  model expects OKAY. Both pass in the simulator, and why they stop under
+  Verilator was not found. Stopped runs add no coverage.
+* The cover point of the bus-master fault (``cg_fault.code_cp.bme``) is not
+  hit. The walk of ``closure_fault_bme`` faults with BME, but its DMA read
+  has already been answered SLVERR at its queue head while BME was clear, so
+  no fault record is written, and no test makes a request wait for such a
+  walk.
+* ``make coverage`` needs about 96 CPU minutes, about 48 minutes on a
+  two-core machine, so ``make ci`` takes about an hour there, against the
+  half hour that CI aims at (Eboli-HIF Verification Report, section 8).
 * The invalidation fence is proved in the TLB, in the epoch counts, in the
   invalidation unit, in the write engine, and for reads in the read engine
   and the tag pool. The step in the translation scheduler and the
@@ -152,3 +144,25 @@ These are known limits of the design that no test fails on yet.
   Specification, section 7.4) was derived by hand. The weight-4 function of
   ``test_fairness_weights`` keeps 97% of its share with reads and writes
   mixed, against the 95% that the test requires.
+* A command-ring read of the invalidation unit whose internal tag passes its
+  8-tick deadline while the read still waits in its transmit source for
+  non-posted credits is sent with a tag that is no longer its own. The
+  checker's ``a_read_tag_owned`` fires, the completion is logged as
+  unexpected and the WAIT of that function did not complete within 32,768
+  cycles after the credits returned. It was seen in a variant of
+  ``ebl_fence_stale`` that rings the invalidation while the credits are
+  held at zero. No test in the list holds a ring read that long, and the
+  DMA read path has the same case handled by the drop on its issue list
+  (Eboli-HIF Microarchitecture, read engine). The table reads of the walker
+  use internal tags the same way and were not checked for it.
+* The transmit arbiter gives a function that is in credit while one class
+  of its TLPs waits on a closed credit gate a pass for that class, so a
+  single-maximum receiver serves every function. The pass lowers the
+  deficit floor by one largest reservation, and the share bound of the
+  Eboli-HIF Host Interface Specification, section 7.4, was not derived again
+  for it. The unit phases of ``tx_arb_credit`` stay within the bound.
+* ``ebl_random`` draws DRR weights from 64 to 4,096, but the share bound of
+  section 7.4 holds only for weights of at least the largest reservation
+  (512). At weight 64 behind a single-maximum posted limit a 512-byte write
+  can wait about 15,000 cycles, close to its queue-head deadline, so a seed
+  can expect OKAY where the specification allows SLVERR.
