@@ -105,13 +105,15 @@ The sign-off steps below are built but not complete.
   function is held busy while its lookup is in the TLB pipeline. It is
   checked in simulation by the requester's bound checker (Eboli-HIF
   Verification Report, section 9).
-* ``make pnr`` was run step by step on the delivered RTL, not in one call.
+* ``make pnr`` was run step by step, not in one call, on the RTL before the
+  last changes of the transmit arbiter, the walker and the DMA requester,
+  which were not laid out again.
   Ten units pass layout, timing at both corners, routing and the proof
   against the RTL. The DMA requester was laid out but misses setup and
   routing (section 3), and its proof against the RTL did not end. The completion buffer, with
   403,813 cells at the layout build, was not laid out (Eboli-HIF
   Verification Report, section 10). The gate-level run of ``make pnr-gate``
-  passes on the delivered RTL.
+  passes on that RTL.
 
 5 Design weaknesses
 ===================

@@ -99,7 +99,8 @@ outside CI. The block has 1.5 million cells at the default build, so it is
 laid out unit by unit at a reduced build (3 VFs, 32 TLB entries, 128 tags and
 a 32 KB buffer), from one flow configuration and one SDC. The layout build,
 the units and the reasons are given in `syn/README.rst`, and the results in
-`doc/verification.rst`. On the delivered RTL its steps were run one by one.
+`doc/verification.rst`. Its steps were run one by one, before the last
+changes of the transmit arbiter, the walker and the DMA requester.
 Ten units pass layout and their proofs, the DMA requester misses the clock
 by 79 ps with 433 router violations, the completion buffer (400,000 cells
 at the layout build) was not laid out, and the synthesized netlist of the
