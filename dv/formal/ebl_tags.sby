@@ -29,3 +29,4 @@ prep -top ebl_tags_formal
 ../../rtl/dma_req/ebl_dma_itags.sv
 ../../rtl/dma_req/ebl_dma_tags.sv
 ebl_tags_formal.sv
+ebl_tags_harness.svh
