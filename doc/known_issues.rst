@@ -26,7 +26,7 @@ for ``make perf-full``.
 Test                        Reason
 ==========================  ================================================================
 ``perf_page_per_read``      Every read touches a new 4 KB page, a stress case beyond the
-                            workload of the read-bandwidth target. It reaches 68.8% of the
+                            workload of the read-bandwidth target. It reaches 68.4% of the
                             link payload in ``make test`` and 67.4% at full size
                             (``perf_page_per_read_full``), against 90% (section 3).
 ``perf_err_inject_full``    At full size, 226 errors injected into 100,000 reads are all
@@ -71,7 +71,7 @@ Report, section 10).
 ==================================  ===========  ======================================  =====================
 Target                              Required     Best measured                           Measured by
 ==================================  ===========  ======================================  =====================
-Page per read (stress case)         90%          68.8% of the link's payload             ``make test``
+Page per read (stress case)         90%          68.4% of the link's payload             ``make test``
 Others under 1-in-500 errors        over 95%     87.6% at full size                      ``make perf-full``
 Clock of the whole block            0 ps slack   -233 ps, every unit alone meets it      ``make synth``
 Layout of every unit                12 units     10 pass, 1 at -79 ps, 1 not laid out    ``make pnr``

@@ -131,7 +131,7 @@ size the length that `make perf-full` runs.
 | Read bandwidth, 512-byte reads, 1.5 us   | 90%       | 96.2% of the link payload (CI size) | `make test` |
 | TLB-hit baseline of the TLB-miss stream  | 90%       | 100.6% of the link payload (CI size) | `make test` |
 | Sequential TLB-miss stream               | 90%       | 96.8% of the TLB-hit baseline (CI size) | `make test` |
-| Page per read (stress case, not a target)| 90%       | 68.8% of the link payload (CI size) | `make test` |
+| Page per read (stress case, not a target)| 90%       | 68.4% of the link payload (CI size) | `make test` |
 | Injected errors retired and logged       | T + 1,000 cycles | slowest 30,516 of 33,768 cycles, 15 errors (CI size) | `make test` |
 | Other functions under 1-in-500 errors    | over 95%  | 106.3% to 110.3% (CI size)        | `make test`   |
 | Read bandwidth, full size                | 90%       | 99.4% of the link payload         | `make perf-full` |
