@@ -83,7 +83,7 @@ Layout of every unit                12 units     10 pass, 1 at -79 ps, 1 not lai
 The sign-off steps below are built but not complete.
 
 * ``make coverage`` is a step of ``make ci`` and passes with 98.9% of lines
-  and 95.6% of branches, but three of its 85 runs stop under Verilator and
+  and 95.8% of branches, but three of its 86 runs stop under Verilator and
   are listed in ``dv/cover/known.txt``. ``perf_page_per_read`` is the failing
   stress case of section 2. ``test_win_hung_vf`` reaches no pass line within
   its 300 s limit, and ``ebl_resets`` answers one DMA read SLVERR where the

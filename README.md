@@ -140,7 +140,7 @@ size the length that `make perf-full` runs.
 | 100,000-read error injection             | T + 1,000 cycles, over 95% | 226 errors, slowest 31,172 of 33,768 cycles; others kept only 87.6% to 87.7% | `make perf-full` |
 | Slow-corner slack at 533 MHz             | 0 ps      | every unit meets it; the whole block -233 ps | `make synth` |
 | Layout at 533 MHz, both corners, proved  | 12 units  | 10 units pass; `ebl_dma_req` -79 ps and 433 router violations, `ebl_cpl_buf` not laid out | `make pnr` |
-| Line and branch coverage                 | 90% each  | 98.9% of lines and 95.6% of branches; 50 of 51 cover points, 3 of 85 runs stop under Verilator (listed) | `make coverage` |
+| Line and branch coverage                 | 90% each  | 98.9% of lines and 95.8% of branches; 50 of 51 cover points, 3 of 86 runs stop under Verilator (listed) | `make coverage` |
 | Formal proofs                            | tags, blocks, fence | 10 of 10 proofs pass, unbounded; the fence step of the translation scheduler and descriptor store is not in a proof | `make formal` |
 | Tests                                    | all pass  | 85 pass, 1 known issue            | `make test`   |
 | Mutants                                  | all caught| 23 killed, 5 proved equal, 2 waived | `make mutants` |
