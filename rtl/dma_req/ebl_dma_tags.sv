@@ -448,14 +448,12 @@ module ebl_dma_tags
       end
 
       // retire lane, or a notice to the issue list
-      for (int t = 0; t < TAGS; t++) begin
-        if (retire_found && retire_pick == TAG_W'(t)) begin
-          if (listed[t]) begin
-            told[t] <= 1'b1;
-          end else begin
-            pending[t] <= 1'b0;
-            retired[t] <= (reason[t] != RET_STALE);
-          end
+      if (retire_found) begin
+        if (retire_listed) begin
+          told[ti(retire_pick)] <= 1'b1;
+        end else begin
+          pending[ti(retire_pick)] <= 1'b0;
+          retired[ti(retire_pick)] <= (reason[ti(retire_pick)] != RET_STALE);
         end
       end
 

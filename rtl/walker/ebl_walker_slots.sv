@@ -209,6 +209,7 @@ module ebl_walker_slots
   logic        [          63:0]                 done_entry;
   check_t                                       done_check;
   logic                                         wake_joins;
+  logic                                         wake_now;
   logic                                         wake_q;
   logic                                         look_used;
 
@@ -540,13 +541,14 @@ module ebl_walker_slots
   // A finished leaf line read sends every joined walk back to its start.
   // The wake is repeated in the next cycle for a walk that joined a read in
   // the cycle the read ended.
-  assign wake_joins = done_valid || (|stale) || (|killed) || (|bme_stop) || wake_q;
+  assign wake_now   = done_valid || (|stale) || (|killed) || (|bme_stop);
+  assign wake_joins = wake_now || wake_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wake_q <= 1'b0;
     end else begin
-      wake_q <= done_valid || (|stale) || (|killed) || (|bme_stop);
+      wake_q <= wake_now;
     end
   end
 
