@@ -89,11 +89,6 @@ The sign-off steps below are built but not complete.
   its 300 s limit, and ``ebl_resets`` answers one DMA read SLVERR where the
   model expects OKAY. Both pass in the simulator, and why they stop under
   Verilator was not found. Stopped runs add no coverage.
-* The cover point of the bus-master fault (``cg_fault.code_cp.bme``) is not
-  hit. The walk of ``closure_fault_bme`` faults with BME, but its DMA read
-  has already been answered SLVERR at its queue head while BME was clear, so
-  no fault record is written, and no test makes a request wait for such a
-  walk.
 * ``make coverage`` needs about 96 CPU minutes, about 48 minutes on a
   two-core machine, so ``make ci`` takes about an hour there, against the
   half hour that CI aims at (Eboli-HIF Verification Report, section 8).
