@@ -213,11 +213,17 @@ module ebl_test;
     foreach (queued[i]) tb_top.dma.wait_done(queued[i], 4 * timeout_cycles);
     tb_top.dma.wait_done(fault_read, 4 * timeout_cycles);
     if (!all_resp(hold_read, AXI_OKAY)) fail("the 4 KB read sent before BME cleared not OKAY");
+    // The queue is served in order, so the reads whose turn came while BME
+    // was clear are the oldest ones.
     queued_slverr = 0;
     foreach (queued[i]) begin
-      if (all_resp(queued[i], AXI_SLVERR)) queued_slverr++;
-      else if (!all_resp(queued[i], AXI_OKAY))
+      if (all_resp(queued[i], AXI_SLVERR)) begin
+        if (queued_slverr != i)
+          fail($sformatf("%s answered SLVERR behind a read answered OKAY", queued[i].sprint()));
+        queued_slverr++;
+      end else if (!all_resp(queued[i], AXI_OKAY)) begin
         fail($sformatf("%s answered with mixed responses", queued[i].sprint()));
+      end
     end
     note($sformatf("%0d of %0d queued reads answered SLVERR while BME was clear", queued_slverr,
                    QUEUED_READS));
