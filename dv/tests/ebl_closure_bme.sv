@@ -8,11 +8,11 @@ module ebl_test;
   import ebl_ref_pkg::*;
   import ebl_tb_pkg::*;
 
-  localparam bit [31:0] TIMEOUT      = 32'h0001_0000;
-  localparam int        PASID        = 1;
-  localparam addr_t     WINDOW       = 64'h10_0000;
-  localparam addr_t     FAULT_VA     = 64'h0000_2000_0000_0000;
-  localparam int        FLT_VECTOR   = 3;
+  localparam bit [31:0] TIMEOUT       = 32'h0001_0000;
+  localparam int        PASID         = 1;
+  localparam addr_t     WINDOW        = 64'h10_0000;
+  localparam addr_t     FAULT_VA      = 64'h0000_2000_0000_0000;
+  localparam int        FLT_VECTOR    = 3;
 
   // one 4 KB read fills the smallest block quota
   localparam int        BLK_QUOTA_MIN = 64;
@@ -25,11 +25,11 @@ module ebl_test;
   localparam int        BME_OFF_AFTER = 64;
 
   // AXI IDs: the function under test below 128, the bystander above
-  localparam int        ID_HOLD      = 1;
-  localparam int        ID_QUEUED    = 8;
-  localparam int        ID_FAULT     = 100;
-  localparam int        ID_CHECK     = 101;
-  localparam int        ID_OTHER     = 128;
+  localparam int        ID_HOLD       = 1;
+  localparam int        ID_QUEUED     = 8;
+  localparam int        ID_FAULT      = 100;
+  localparam int        ID_CHECK      = 101;
+  localparam int        ID_OTHER      = 128;
 
   string      case_name;
   int         case_errors;
