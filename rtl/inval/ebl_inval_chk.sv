@@ -298,6 +298,7 @@ module ebl_inval_chk
   logic [TAG_SLOTS-1:0][FUNC_W-1:0] tag_func;
   logic [   FUNC_W-1:0]             pending_func;
   logic [       NF-1:0][       1:0] owned_count;
+  logic [       NF-1:0]             owns_tag;
   logic [       NF-1:0]             acked_with_tag;
 
   // the request being answered, as the grant pairs with it
@@ -334,6 +335,7 @@ module ebl_inval_chk
           acked_with_tag[f] = flr_ack[f];
         end
       end
+      owns_tag[f] = owned_count[f] != '0;
     end
   end
 
@@ -373,6 +375,12 @@ module ebl_inval_chk
   a_no_drop_of_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(itag_drop_valid && icpl_valid && (itag_drop_tag == icpl_tag)));
+
+  // a ring read is granted only while its function still owns the read's tag
+  a_ring_gnt_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_gnt |-> bit_of(
+      owns_tag, ring_gnt_func
+  ));
 
   a_read_tag_owned :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -130,6 +130,7 @@ module ebl_inval_fetch
   logic         [NF-1:0]            line_valid;
   logic         [NF-1:0][SLOTS-1:0] line_slots;
   logic         [NF-1:0]            abort;
+  logic         [NF-1:0]            cpl_hit;
 
   always_comb begin
     for (int f = 0; f < NF; f++) begin
@@ -278,10 +279,13 @@ module ebl_inval_fetch
   logic [     TAG_W-1:0]                 out_tag;
   logic [    BASE_W-1:0]                 out_addr;
 
+  // A tag answered while its read waits for the grant, by its deadline or a
+  // reset, is no longer the function's. The read is withdrawn in the cycle
+  // the answer is registered, so it never leaves on that tag.
   always_comb begin
     tx.rdy = '0;
     for (int f = 0; f < NF; f++) begin
-      tx.rdy[f] = (state[f] == FETCH_TAGGED) && bme[f] && cmd_live[f];
+      tx.rdy[f] = (state[f] == FETCH_TAGGED) && bme[f] && cmd_live[f] && !cpl_hit[f];
     end
   end
 
@@ -351,7 +355,6 @@ module ebl_inval_fetch
   ebl_icpl_status_e              cpl_status;
   logic             [ SEG_W-1:0] cpl_data;
   logic             [    NF-1:0] done_hit;
-  logic             [    NF-1:0] cpl_hit;
   logic             [    NF-1:0] cpl_drop_hit;
   logic                          cpl_found;
   logic             [FIDX_W-1:0] cpl_idx;
@@ -382,8 +385,7 @@ module ebl_inval_fetch
         end
       end
       done_hit[f] = done_hit[f] && (state[f] == FETCH_SENT);
-      cpl_hit[f] = cpl_valid && (cpl_tag == tag[f])
-          && ((state[f] == FETCH_SENT) || (state[f] == FETCH_WAIT));
+      cpl_hit[f] = cpl_valid && (cpl_tag == tag[f]) && (state[f] != FETCH_IDLE);
       cpl_drop_hit[f] = cpl_valid && drop_pending[f] && (cpl_tag == tag[f]);
     end
   end
@@ -510,6 +512,7 @@ module ebl_inval_fetch
         case (state[f])
           FETCH_IDLE: begin
             if (tag_taken[f]) begin
+              abort_after_send[f] <= 1'b0;
               if (abort[f]) begin
                 drop_pending[f] <= 1'b1;
               end else begin
@@ -517,8 +520,12 @@ module ebl_inval_fetch
               end
             end
           end
+          // An answer here ends the read unsent. A timeout then stops the
+          // ring with a read error, as for a read that has left.
           FETCH_TAGGED: begin
-            if (send_taken[f]) begin
+            if (cpl_hit[f]) begin
+              state[f] <= FETCH_IDLE;
+            end else if (send_taken[f]) begin
               state[f]            <= FETCH_SENT;
               abort_after_send[f] <= abort[f];
             end else if (abort[f]) begin

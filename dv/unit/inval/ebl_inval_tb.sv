@@ -218,8 +218,10 @@ module ebl_inval_tb;
     return -1;
   endfunction
   int ring_pick, wr_pick;
+  // functions whose ring reads get no grant, as behind closed non-posted credits
+  logic [NF-1:0] ring_held = '0;
   always_comb begin
-    ring_pick = pick(tx_ring.rdy, ring_start);
+    ring_pick = pick(tx_ring.rdy & ~ring_held, ring_start);
     wr_pick = pick(tx_wr.rdy, wr_start);
     tx_ring.gnt = ring_gnt_en && !ring_last && (ring_waiting < GNT_DEPTH) && (ring_pick >= 0)
         && bme[ring_pick < 0 ? 0 : ring_pick] && !quiesce[ring_pick < 0 ? 0 : ring_pick];

@@ -343,6 +343,53 @@
     do_flr(0);
   endtask
 
+  // The tag of a line read still waiting for its grant times out. The read
+  // must never be sent, the ring stops with a read error, and clearing the
+  // error reads the line again on a new tag.
+  task automatic test_unsent_timeout();
+    localparam int F = 3;
+    int      mrd0;
+    int      expired;
+    cpl_ev_t answer;
+    $display("[%0d] tag timeout before the grant", cycle);
+    ring_setup(F, 4);
+    ring_held[F] = 1'b1;
+    mrd0 = mrd_count[F];
+    put_cmd(F, mk_inv(CMD_INV_PASID, 20'h33));
+    put_cmd(F, mk_wait(F, 7, 0, 0));
+    ring_kick(F);
+
+    // the tag is granted and the read waits
+    expired = -1;
+    for (int i = 0; i < 400 && expired < 0; i++) begin
+      wait_cycles(1);
+      for (int t = 0; t < 64; t++)
+        if (tag_busy[t] && tag_func_of[t] == F && dut.u_fetch.state[F] != 0) expired = t;
+    end
+    `CHECK(expired >= 0, "no tag granted for the ring read")
+    if (expired < 0) return;
+    wait_cycles(20);
+
+    answer.at     = cycle;
+    answer.tag    = TAG_W'(NUM_TAGS + expired);
+    answer.addr   = ring_base(F);
+    answer.data   = '0;
+    answer.status = ICPL_TIMEOUT;
+    cpl_q.push_back(answer);
+    expect_error(F, int'(CMD_ERR_READ), 0);
+
+    // the read of the timed-out tag never leaves
+    ring_held[F] = 1'b0;
+    wait_cycles(200);
+    `CHECK(mrd_count[F] == mrd0, $sformatf("%0d ring reads after the timeout", mrd_count[F] - mrd0))
+
+    wr_reg(F, REG_CMD_STATUS, 32'h1);
+    wait_empty(F, 1000);
+    check_head(F);
+    `CHECK(mrd_count[F] - mrd0 == 1, $sformatf("%0d ring reads after the error was cleared",
+                                               mrd_count[F] - mrd0))
+  endtask
+
   task automatic test_random(int rounds);
     $display("[%0d] random traffic", cycle);
     for (int f = 0; f < NF; f++) begin
@@ -410,6 +457,7 @@
       test_bme();
       test_func_full();
       test_flr();
+      test_unsent_timeout();
     end else begin
       test_r2();
     end
