@@ -1,0 +1,216 @@
+// ============================================================================
+// ebl_itag_stall.sv : internal reads held past their deadline
+// ============================================================================
+
+module ebl_test;
+
+  import ebl_pkg::*;
+  import ebl_ref_pkg::*;
+  import ebl_tb_pkg::*;
+
+  localparam int        PASID   = 3;
+  localparam addr_t     VA      = 64'h0000_4000_0000_0000;
+  localparam bit [31:0] TIMEOUT = 32'h0000_2000;
+  localparam bit [31:0] STATUS  = 32'h0000_C0DE;
+  localparam int        ENTRIES = 64;
+
+  string case_name;
+  int    fa;
+  addr_t phys;
+  int    held_from;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic addr_t va_of(int page);
+    return VA + addr_t'(fa) * 64'h10_0000_0000 + addr_t'(page) * 4096;
+  endfunction
+
+  function automatic int credits_left();
+    return (tb_top.ctl.hdr_limit[FC_NONPOSTED] - tb_top.ctl.hdr_used[FC_NONPOSTED]) %
+        (1 << FC_HDR_W);
+  endfunction
+
+  // memory reads into [lo, hi) sent since the credits were held
+  function automatic int reads_into(addr_t lo, addr_t hi);
+    int count;
+    count = 0;
+    for (int i = held_from; i < tx_log.size(); i++)
+      if (tx_log[i].is_mrd() && tx_log[i].addr >= lo && tx_log[i].addr < hi) count++;
+    return count;
+  endfunction
+
+  // Every non-posted credit is taken by reads of a cached page, and the
+  // controller returns none until the case lets it.
+  task automatic take_credits(addr_t va);
+    ebl_axi_req reads[$];
+    tb_top.ctl.hold_returns[FC_NONPOSTED] = 1;
+    while (credits_left() != 0) begin
+      reads.push_back(tb_top.dma.read(reads.size() % 4, va + 512 * (reads.size() % 8), 3, fa,
+                                      PASID));
+      tb_top.dma.wait_done(reads[$]);
+    end
+    held_from = tx_log.size();
+  endtask
+
+  task automatic wait_ring_error(output bit [31:0] status, input longint limit);
+    longint begun;
+    begun = cycle;
+    status = '0;
+    while (!status[0] && cycle - begun < limit) begin
+      tb_top.idle(200);
+      tb_top.drv.reg_read(fa, REG_CMD_STATUS, status);
+    end
+  endtask
+
+  // ==========================================================================
+  // Command-line read held behind the non-posted credits
+  // ==========================================================================
+
+  // The line of an INV_RANGE and a WAIT is fetched on an internal tag that
+  // cannot leave. Its deadline stops the ring with a read error and a
+  // completion timeout, the read never leaves on the retired tag, and the
+  // ring completes both commands once software clears the error.
+  task automatic test_ring_read_stall();
+    ebl_axi_req req;
+    bit [31:0]  status;
+    bit [31:0]  head;
+    addr_t      ring_lo;
+    addr_t      ring_hi;
+    longint     rung;
+    longint     took;
+
+    tb_top.drv.map_page(fa, PASID, va_of(0), phys, PAGE_4K);
+    tb_top.drv.map_page(fa, PASID, va_of(1), phys + 4096, PAGE_4K);
+    tb_top.drv.cmd_ring_setup(fa, ENTRIES);
+    tb_top.drv.sync(fa);
+    ring_lo = tb_top.drv.cmd_base[fa];
+    ring_hi = ring_lo + addr_t'(ENTRIES) * CMD_BYTES;
+
+    // page 0 is cached before it moves
+    req = tb_top.dma.read(0, va_of(0), 3, fa, PASID);
+    tb_top.dma.wait_done(req);
+    take_credits(va_of(1));
+    tb_top.drv.map_page(fa, PASID, va_of(0), phys + 64'h8000, PAGE_4K);
+
+    expect_event(fa, ERR_CPL_TIMEOUT);
+    tb_top.drv.inv_range(fa, PASID, va_of(0), 0);
+    tb_top.drv.cmd_wait(fa, STATUS, 0);
+    rung = cycle;
+
+    // the line read ends at its deadline, unsent
+    wait_ring_error(status, 2 * timeout_cycles);
+    if (!status[0]) begin
+      fail($sformatf("ring not stopped %0d cycles after the commands were rung",
+                     2 * timeout_cycles));
+      return;
+    end
+    note($sformatf("ring stopped %0d cycles after the commands were rung", cycle - rung));
+    if (status[3:1] != 3'(CMD_ERR_READ))
+      fail($sformatf("CMD_STATUS %h, expected a read error", status));
+    tb_top.drv.reg_read(fa, REG_CMD_HEAD, head);
+    if (head != 0) fail($sformatf("CMD_HEAD %0d, expected the INV_RANGE at 0", head));
+    if (reads_into(ring_lo, ring_hi) != 0) fail("a command-line read left without credits");
+
+    // credits return, and the read of the retired tag never leaves
+    tb_top.ctl.hold_returns[FC_NONPOSTED] = 0;
+    tb_top.idle(int'(timeout_cycles / 2));
+    if (reads_into(ring_lo, ring_hi) != 0)
+      fail("a command-line read left while the ring was stopped");
+    if (host.read32(tb_top.drv.wait_status[fa]) == STATUS)
+      fail("WAIT completed while the ring was stopped");
+
+    // the error is cleared, the line is read again and both commands complete
+    tb_top.drv.reg_write(fa, REG_CMD_STATUS, 32'h1);
+    tb_top.drv.wait_status_is(fa, STATUS, took, timeout_cycles);
+    note($sformatf("WAIT done %0d cycles after the error was cleared", took));
+    if (reads_into(ring_lo, ring_hi) != 1)
+      fail($sformatf("%0d command-line reads after the error was cleared, expected 1",
+                     reads_into(ring_lo, ring_hi)));
+
+    // the invalidation took the old translation
+    req = tb_top.dma.read(1, va_of(0), 3, fa, PASID);
+    tb_top.dma.wait_done(req);
+    if (req.all_slverr()) fail("the read of the moved page was answered SLVERR");
+  endtask
+
+  // ==========================================================================
+  // Table reads held behind the non-posted credits
+  // ==========================================================================
+
+  // Two cold misses on different leaf lines walk on internal tags that
+  // cannot leave. Each walk faults at its read's deadline, no table read
+  // leaves on a retired tag after the credits return, and the pages then
+  // translate.
+  task automatic test_walk_read_stall();
+    localparam int COLD = 'h300;
+    ebl_axi_req req;
+    ebl_axi_req cold[2];
+    longint     held_reads;
+
+    tb_top.drv.map_page(fa, PASID, va_of(0), phys, PAGE_4K);
+    for (int i = 0; i < 2; i++)
+      tb_top.drv.map_page(fa, PASID, va_of(COLD + 64 * i), phys + 64'h1_0000 + addr_t'(i) * 4096,
+                          PAGE_4K);
+    tb_top.drv.sync(fa);
+    allow_event_of(fa, ERR_CPL_TIMEOUT);
+
+    req = tb_top.dma.read(0, va_of(0), 3, fa, PASID);
+    tb_top.dma.wait_done(req);
+    take_credits(va_of(0));
+    held_reads = tb_top.rc.table_reads_func[fa];
+
+    // both walks need a table read that cannot be sent
+    table_read_fails[fa] = 1;
+    for (int i = 0; i < 2; i++) begin
+      cold[i] = tb_top.dma.read(4 + i, va_of(COLD + 64 * i), 0, fa, PASID);
+      while (!cold[i].accepted) @(posedge tb_top.clk);
+    end
+    table_read_fails[fa] = 0;
+
+    foreach (cold[i]) begin
+      tb_top.dma.wait_done(cold[i], 3 * timeout_cycles);
+      if (!cold[i].all_slverr())
+        fail($sformatf("cold read %0d behind the unsent table read was not answered SLVERR", i));
+    end
+    note($sformatf("cold reads answered %0d and %0d cycles after acceptance",
+                   cold[0].first_resp_cycle - cold[0].accept_cycle,
+                   cold[1].first_resp_cycle - cold[1].accept_cycle));
+    if (tb_top.rc.table_reads_func[fa] != held_reads)
+      fail("a table read left without credits");
+
+    // credits return, and no table read of a retired tag leaves
+    tb_top.ctl.hold_returns[FC_NONPOSTED] = 0;
+    tb_top.idle(int'(timeout_cycles / 2));
+    if (tb_top.rc.table_reads_func[fa] != held_reads)
+      fail($sformatf("%0d table reads left after their walks had ended",
+                     tb_top.rc.table_reads_func[fa] - held_reads));
+
+    // the pages translate again
+    for (int i = 0; i < 2; i++) begin
+      req = tb_top.dma.read(6 + i, va_of(COLD + 64 * i), 1, fa, PASID);
+      tb_top.dma.wait_done(req, 20000);
+      if (req.all_slverr()) fail($sformatf("cold page %0d did not translate after the stall", i));
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("case=%s", case_name)) case_name = "test_ring_read_stall";
+    tb_top.test_name = case_name;
+    tb_top.start(100, 300, TIMEOUT);
+    fa   = tb_top.NF > 1 ? 1 : 0;
+    phys = tb_top.drv.alloc_data(64'h10_0000, 64'h10_0000);
+    tb_top.drv.setup_pasid_table(fa, 16);
+    void'(tb_top.drv.add_pasid(fa, PASID));
+    tb_top.drv.sync(fa);
+
+    case (case_name)
+      "test_ring_read_stall": test_ring_read_stall();
+      "test_walk_read_stall": test_walk_read_stall();
+      default: fail($sformatf("no case %s", case_name));
+    endcase
+    tb_top.finish_test();
+  end
+
+endmodule
