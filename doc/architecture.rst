@@ -524,7 +524,14 @@ take of that cycle, so it can only undercount. A function that holds tags may
 take another only while the spare count is positive, and a function that
 holds none may always take one, so the reservation holds without a search. A
 drop marks the line unwanted on the retire lane (``RET_STALE``) and leaves
-the tag outstanding until its completion, timeout or bad completion.
+the tag outstanding until its completion, timeout or bad completion. An
+internal tag's deadline runs from its take, which is the issue of its table
+or ring read (Eboli-HIF Host Interface Specification, section 11), so it can
+pass while the read still waits in its transmit source for non-posted
+credits. Its timeout answer then reaches the user before the transmit
+grant, and the user withdraws the read, so it never leaves on the retired
+tag. A read granted in the few cycles before that answer is still
+sent (Eboli-HIF Known Issues, section 5).
 
 **Read blocks.** The 64-byte blocks of the reassembly buffer are kept in
 eight free lists, one per data bank (bank is block number modulo 8). A list is
@@ -807,7 +814,10 @@ withdraws the request when its function enters reset, reaches its tag cap or
 has BME clear. The slots register BME per slot, and a read that waits for
 its tag while BME is clear ends its walk with the BME fault (a prefetch slot
 is freed without an answer). A read that already holds its tag is sent once
-BME is set again, and its walk goes on.
+BME is set again, and its walk goes on. A read whose tag is answered
+before its transmit grant, as happens when its deadline passes while
+non-posted credits are held, leaves the transmit source in the next cycle
+and ends its walk with READ_ERR.
 A read given up because its walk went stale keeps its tag. The read is still
 sent if the tag was granted, the slot lets go of it, and its completion
 matches no slot and is discarded. Only a function reset drops a tag.
@@ -852,8 +862,12 @@ reads the line of each function's head command on an internal tag, chosen
 round robin over functions, into a line RAM of one 64-byte row per function.
 After a request is withdrawn no new one is made for four cycles, so a late
 grant is seen as stale and given back. Read requests wait in a four-entry
-send queue. A drop of a tag that is answered in the same cycle waits a cycle
-and the answer cancels it.
+send queue. A line read whose tag is answered before its transmit grant,
+by its deadline while non-posted credits are held or by a reset, is no
+longer offered from the cycle the answer is registered. A timeout then
+stops the ring with a read error, as it does for a read that has left, and
+clearing the error reads the line again on a new tag. A drop of a tag that
+is answered in the same cycle waits a cycle and the answer cancels it.
 
 ``ebl_inval_exec`` picks one function a cycle round robin among those with a
 command in the fetched line, BME set and no command in execution, decodes the
@@ -887,6 +901,7 @@ The checker ``ebl_inval_chk`` asserts the following:
 * internal tags are above the DMA range, granted only while requested or
   within four cycles of a withdrawal, owned when dropped, answered or read,
   never dropped when answered in the same cycle, and at most one per function
+* a ring read is granted only while its function owns a tag
 * no tag is owned when a reset is acknowledged
 * register responses match requests, and no queue overflows or underflows
 

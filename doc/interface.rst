@@ -942,6 +942,12 @@ function holds fewer than seven, so a demand walk never waits for the
 function's own prefetches. One free tag is kept for every function that
 holds none, so no set of functions can hold the whole pool.
 
+The eight ticks of a table or ring read count from the allocation of its tag,
+whether or not the read has been sent. A read still waiting for non-posted
+credits at its deadline is never sent. Its walk faults with READ_ERR, or its
+ring stops with a read error, and CPL_TIMEOUT is logged against its
+function.
+
 A walk made stale by an invalidation keeps its tag until the tag's
 terminating completion arrives. The line is then discarded and the tag is
 freed without quarantine. If the stale read times out or its completion is

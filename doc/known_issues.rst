@@ -146,17 +146,16 @@ These are known limits of the design that no test fails on yet.
   Specification, section 7.4) was derived by hand. The weight-4 function of
   ``test_fairness_weights`` keeps 97% of its share with reads and writes
   mixed, against the 95% that the test requires.
-* A command-ring read of the invalidation unit whose internal tag passes its
-  8-tick deadline while the read still waits in its transmit source for
-  non-posted credits is sent with a tag that is no longer its own. The
-  checker's ``a_read_tag_owned`` fires, the completion is logged as
-  unexpected and the WAIT of that function did not complete within 32,768
-  cycles after the credits returned. It was seen in a variant of
-  ``ebl_fence_stale`` that rings the invalidation while the credits are
-  held at zero. No test in the list holds a ring read that long, and the
-  DMA read path has the same case handled by the drop on its issue list
-  (Eboli-HIF Microarchitecture, read engine). The table reads of the walker
-  use internal tags the same way and were not checked for it.
+* A ring or table read whose internal tag is answered by its deadline in
+  the few cycles between its grant by the transmit arbiter and the taking of
+  its request is still sent, on the retired tag. The tag stays quarantined
+  until 17 ticks after that memory read, so no other read can take it, but
+  the completion is logged as unexpected, and for a ring read the checker's
+  ``a_read_tag_owned`` fires. Closing the window needs the tag manager to
+  hold the retire of an internal tag while its read is granted, as it does
+  for a DMA tag on its issue list. No test hits the window. A read still
+  waiting for its grant at the deadline is withdrawn and never sent
+  (``test_ring_read_stall`` and ``test_walk_read_stall``).
 * The transmit arbiter gives a function that is in credit while one class
   of its TLPs waits on a closed credit gate a pass for that class, so a
   single-maximum receiver serves every function. The pass lowers the
