@@ -195,10 +195,94 @@ module ebl_test;
     end
   endtask
 
+  // ==========================================================================
+  // Credit returned between a line read's deadline and its timeout answer
+  // ==========================================================================
+
+  // One non-posted credit comes back a set number of cycles after the tag of
+  // a waiting line read falls due, one delay per try. The read must not be
+  // sent on the tag in any try, and each try ends with a read error that is
+  // cleared before the next.
+  task automatic test_ring_grant_window();
+    localparam int TRIES = 24;
+    ebl_axi_req req;
+    bit [31:0]  status;
+    bit [31:0]  head;
+    int         tag;
+    longint     due;
+    longint     answered;
+
+    tb_top.drv.map_page(fa, PASID, va_of(0), phys, PAGE_4K);
+    tb_top.drv.cmd_ring_setup(fa, ENTRIES);
+    tb_top.drv.sync(fa);
+    req = tb_top.dma.read(0, va_of(0), 3, fa, PASID);
+    tb_top.dma.wait_done(req);
+    take_credits(va_of(0));
+
+    for (int delay = TRIES - 1; delay >= 0; delay--) begin
+      expect_event(fa, ERR_CPL_TIMEOUT);
+      tb_top.drv.inv_pasid(fa, PASID);
+
+      // the line read waits with its tag until the tag falls due
+      tag = -1;
+      for (int i = 0; i < 20000 && tag < 0; i++) begin
+        @(posedge tb_top.clk);
+        if (tb_top.dut.u_inval.u_fetch.state[fa] == 1) tag = int'(tb_top.dut.u_inval.u_fetch.tag[fa]);
+      end
+      if (tag < 0) begin
+        fail($sformatf("try %0d: no line read waits with a tag", delay));
+        return;
+      end
+      while (!tb_top.dut.u_dma_req.u_tags.pending[tag] && tb_top.dut.u_inval.u_fetch.state[fa] == 1)
+        @(posedge tb_top.clk);
+      due = cycle;
+
+      // one credit comes back
+      repeat (delay) @(posedge tb_top.clk);
+      tb_top.ctl.hdr_limit[FC_NONPOSTED] = (tb_top.ctl.hdr_limit[FC_NONPOSTED] + 1) %
+          (1 << FC_HDR_W);
+      answered = -1;
+      for (int i = 0; i < 200 && answered < 0; i++) begin
+        @(posedge tb_top.clk);
+        if (tb_top.dut.u_inval.u_fetch.cpl_valid && tb_top.dut.u_inval.u_fetch.cpl_tag == tag)
+          answered = cycle;
+      end
+
+      wait_ring_error(status, 2 * timeout_cycles);
+      if (!status[0] || status[3:1] != 3'(CMD_ERR_READ))
+        fail($sformatf("try %0d: CMD_STATUS %h, expected a read error", delay, status));
+      for (int i = held_from; i < tx_log.size(); i++) begin
+        if (tx_log[i].is_mrd() && int'(tx_log[i].tag) == tag) begin
+          fail($sformatf("credit back %0d cycles after the deadline: line read sent on tag %0d %0d cycles after the deadline, timeout answer after %0d",
+                         delay, tag, tx_log[i].stamp - due, answered - due));
+          return;
+        end
+      end
+
+      // the error is cleared and the line is read again on the returned credit
+      tb_top.drv.reg_write(fa, REG_CMD_STATUS, 32'h1);
+      head = 0;
+      for (int i = 0; i < 50 && head != tb_top.drv.cmd_tail[fa]; i++) begin
+        tb_top.idle(100);
+        tb_top.drv.reg_read(fa, REG_CMD_HEAD, head);
+      end
+      if (head != tb_top.drv.cmd_tail[fa]) begin
+        fail($sformatf("try %0d: CMD_HEAD %0d, expected %0d", delay, head, tb_top.drv.cmd_tail[fa]));
+        return;
+      end
+      held_from = tx_log.size();
+    end
+    note($sformatf("%0d tries, the timeout answer came %0d cycles after the tag fell due", TRIES,
+                   answered - due));
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", case_name)) case_name = "test_ring_read_stall";
     tb_top.test_name = case_name;
-    tb_top.start(100, 300, TIMEOUT);
+    // the grant window case runs at the shortest timeout, with latencies that
+    // keep a cold walk well inside it
+    if (case_name == "test_ring_grant_window") tb_top.start(20, 60, CPL_TIMEOUT_MIN);
+    else tb_top.start(100, 300, TIMEOUT);
     fa   = tb_top.NF > 1 ? 1 : 0;
     phys = tb_top.drv.alloc_data(64'h10_0000, 64'h10_0000);
     tb_top.drv.setup_pasid_table(fa, 16);
@@ -208,6 +292,7 @@ module ebl_test;
     case (case_name)
       "test_ring_read_stall": test_ring_read_stall();
       "test_walk_read_stall": test_walk_read_stall();
+      "test_ring_grant_window": test_ring_grant_window();
       default: fail($sformatf("no case %s", case_name));
     endcase
     tb_top.finish_test();
