@@ -530,8 +530,8 @@ or ring read (Eboli-HIF Host Interface Specification, section 11), so it can
 pass while the read still waits in its transmit source for non-posted
 credits. Its timeout answer then reaches the user before the transmit
 grant, and the user withdraws the read, so it never leaves on the retired
-tag. A read granted in the few cycles before that answer is still
-sent (Eboli-HIF Known Issues, section 5).
+tag. A read granted between the deadline and that answer, about eight
+cycles, is still sent (Eboli-HIF Known Issues, section 2).
 
 **Read blocks.** The 64-byte blocks of the reassembly buffer are kept in
 eight free lists, one per data bank (bank is block number modulo 8). A list is

@@ -36,6 +36,16 @@ Test                        Reason
                             throughput, against 95%. At the CI size (``perf_err_inject``,
                             15 errors) they keep 106.3% to 110.3%. The loss is the same for
                             every function, and its cause has not been found.
+``test_ring_grant_window``  A command-line read granted between its internal tag's deadline
+                            and the timeout answer, which reaches the invalidation unit 8
+                            cycles after the deadline, is still sent on the retired tag. With
+                            a credit returned 5 cycles after the deadline the read leaves 15
+                            cycles after it, ``a_read_tag_owned`` fires and the completion is
+                            logged as unexpected. Closing the window needs the tag manager to
+                            stop the deadline of an internal tag, or hold its retire, once its
+                            read is granted. The walker's table reads have the same window,
+                            which no test reaches. A read still waiting for its grant when
+                            the answer arrives is withdrawn and never sent.
 ==========================  ================================================================
 
 3 Missed targets
@@ -146,16 +156,6 @@ These are known limits of the design that no test fails on yet.
   Specification, section 7.4) was derived by hand. The weight-4 function of
   ``test_fairness_weights`` keeps 97% of its share with reads and writes
   mixed, against the 95% that the test requires.
-* A ring or table read whose internal tag is answered by its deadline in
-  the few cycles between its grant by the transmit arbiter and the taking of
-  its request is still sent, on the retired tag. The tag stays quarantined
-  until 17 ticks after that memory read, so no other read can take it, but
-  the completion is logged as unexpected, and for a ring read the checker's
-  ``a_read_tag_owned`` fires. Closing the window needs the tag manager to
-  hold the retire of an internal tag while its read is granted, as it does
-  for a DMA tag on its issue list. No test hits the window. A read still
-  waiting for its grant at the deadline is withdrawn and never sent
-  (``test_ring_read_stall`` and ``test_walk_read_stall``).
 * The transmit arbiter gives a function that is in credit while one class
   of its TLPs waits on a closed credit gate a pass for that class, so a
   single-maximum receiver serves every function. The pass lowers the
