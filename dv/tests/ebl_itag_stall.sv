@@ -13,6 +13,8 @@ module ebl_test;
   localparam bit [31:0] TIMEOUT = 32'h0000_2000;
   localparam bit [31:0] STATUS  = 32'h0000_C0DE;
   localparam int        ENTRIES = 64;
+  // fetch state of a line read that holds its tag and waits for its grant
+  localparam int        TAGGED  = 1;
 
   string case_name;
   int    fa;
@@ -227,13 +229,15 @@ module ebl_test;
       tag = -1;
       for (int i = 0; i < 20000 && tag < 0; i++) begin
         @(posedge tb_top.clk);
-        if (tb_top.dut.u_inval.u_fetch.state[fa] == 1) tag = int'(tb_top.dut.u_inval.u_fetch.tag[fa]);
+        if (tb_top.dut.u_inval.u_fetch.state[fa] == TAGGED)
+          tag = int'(tb_top.dut.u_inval.u_fetch.tag[fa]);
       end
       if (tag < 0) begin
         fail($sformatf("try %0d: no line read waits with a tag", delay));
         return;
       end
-      while (!tb_top.dut.u_dma_req.u_tags.pending[tag] && tb_top.dut.u_inval.u_fetch.state[fa] == 1)
+      while (!tb_top.dut.u_dma_req.u_tags.pending[tag] &&
+             tb_top.dut.u_inval.u_fetch.state[fa] == TAGGED)
         @(posedge tb_top.clk);
       due = cycle;
 
@@ -253,7 +257,8 @@ module ebl_test;
         fail($sformatf("try %0d: CMD_STATUS %h, expected a read error", delay, status));
       for (int i = held_from; i < tx_log.size(); i++) begin
         if (tx_log[i].is_mrd() && int'(tx_log[i].tag) == tag) begin
-          fail($sformatf("credit back %0d cycles after the deadline: line read sent on tag %0d %0d cycles after the deadline, timeout answer after %0d",
+          fail($sformatf({"credit back %0d cycles after the deadline: line read sent on tag %0d ",
+                          "%0d cycles after the deadline, timeout answer after %0d"},
                          delay, tag, tx_log[i].stamp - due, answered - due));
           return;
         end
