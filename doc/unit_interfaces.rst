@@ -221,6 +221,11 @@ error status, unless the user has dropped it first. A tag retired by timeout
 is answered ``ICPL_TIMEOUT`` and one retired by a function reset
 ``ICPL_FLUSH``.
 
+The deadline of a tag runs from its take, so the answer can come while the
+read still waits for its transmit grant. The user then withdraws the read
+from its transmit source by the cycle after the answer and never sends it,
+and handles the answer as for a read that has left.
+
 A drop tells the manager that the line is no longer wanted. It does not end
 the tag. The manager passes it to the buffer on the retire lane
 (``RET_STALE``), the tag stays outstanding, and its terminating completion is
