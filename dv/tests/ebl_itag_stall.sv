@@ -15,6 +15,8 @@ module ebl_test;
   localparam int        ENTRIES = 64;
   // fetch state of a line read that holds its tag and waits for its grant
   localparam int        TAGGED  = 1;
+  // walker read state of a read that holds its tag and waits for its grant
+  localparam int        WALK_TX = 3;
 
   string case_name;
   int    fa;
@@ -281,12 +283,95 @@ module ebl_test;
                    answered - due));
   endtask
 
+  // ==========================================================================
+  // Credit returned between a table read's deadline and its timeout answer
+  // ==========================================================================
+
+  // The same sweep for the walker. Each try walks a page of a new 2 MB
+  // region, so its leaf-line read is the one held, and its request must
+  // fault without the read being sent.
+  task automatic test_walk_grant_window();
+    localparam int TRIES = 24;
+    localparam int SLOTS = 12;
+    ebl_axi_req req;
+    ebl_axi_req cold;
+    int         tag;
+    longint     due;
+    longint     answered;
+
+    tb_top.drv.map_page(fa, PASID, va_of(0), phys, PAGE_4K);
+    for (int t = 0; t < TRIES; t++)
+      tb_top.drv.map_page(fa, PASID, va_of(512 * (t + 1)), phys + 64'h1_0000, PAGE_4K);
+    tb_top.drv.sync(fa);
+    req = tb_top.dma.read(0, va_of(0), 3, fa, PASID);
+    tb_top.dma.wait_done(req);
+    take_credits(va_of(0));
+
+    for (int delay = TRIES - 1; delay >= 0; delay--) begin
+      expect_event(fa, ERR_CPL_TIMEOUT);
+      table_read_fails[fa] = 1;
+      cold = tb_top.dma.read(1, va_of(512 * (delay + 1)), 0, fa, PASID);
+      while (!cold.accepted) @(posedge tb_top.clk);
+      table_read_fails[fa] = 0;
+
+      // a table read of the walk waits with its tag until the tag falls due
+      tag = -1;
+      for (int i = 0; i < 20000 && tag < 0; i++) begin
+        @(posedge tb_top.clk);
+        for (int s = 0; s < SLOTS; s++)
+          if (tb_top.dut.u_walker.u_reader.state_q[s] == WALK_TX &&
+              int'(tb_top.dut.u_walker.u_reader.slot_func[s]) == fa)
+            tag = int'(tb_top.dut.u_walker.u_reader.tag_q[s]);
+      end
+      if (tag < 0) begin
+        fail($sformatf("try %0d: no table read waits with a tag", delay));
+        return;
+      end
+      while (!tb_top.dut.u_dma_req.u_tags.pending[tag] && !cold.done) @(posedge tb_top.clk);
+      due = cycle;
+
+      // one credit comes back
+      repeat (delay) @(posedge tb_top.clk);
+      tb_top.ctl.hdr_limit[FC_NONPOSTED] = (tb_top.ctl.hdr_limit[FC_NONPOSTED] + 1) %
+          (1 << FC_HDR_W);
+      answered = -1;
+      for (int i = 0; i < 200 && answered < 0; i++) begin
+        @(posedge tb_top.clk);
+        if (tb_top.dut.u_walker.u_reader.icpl.valid &&
+            tb_top.dut.u_walker.u_reader.icpl.tag == tag)
+          answered = cycle;
+      end
+
+      tb_top.dma.wait_done(cold, 2 * timeout_cycles);
+      if (!cold.all_slverr())
+        fail($sformatf("try %0d: the held walk's read was not answered SLVERR", delay));
+      for (int i = held_from; i < tx_log.size(); i++) begin
+        if (tx_log[i].is_mrd() && int'(tx_log[i].tag) == tag) begin
+          fail($sformatf({"credit back %0d cycles after the deadline: table read sent on tag %0d ",
+                          "%0d cycles after the deadline, timeout answer after %0d"},
+                         delay, tag, tx_log[i].stamp - due, answered - due));
+          return;
+        end
+      end
+
+      // the unused credit is taken again by a read of the cached page
+      if (credits_left() != 0) begin
+        req = tb_top.dma.read(2, va_of(0), 3, fa, PASID);
+        tb_top.dma.wait_done(req);
+      end
+      held_from = tx_log.size();
+    end
+    note($sformatf("%0d tries, the timeout answer came %0d cycles after the tag fell due", TRIES,
+                   answered - due));
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", case_name)) case_name = "test_ring_read_stall";
     tb_top.test_name = case_name;
     // the grant window case runs at the shortest timeout, with latencies that
     // keep a cold walk well inside it
-    if (case_name == "test_ring_grant_window") tb_top.start(20, 60, CPL_TIMEOUT_MIN);
+    if (case_name inside {"test_ring_grant_window", "test_walk_grant_window"})
+      tb_top.start(20, 60, CPL_TIMEOUT_MIN);
     else tb_top.start(100, 300, TIMEOUT);
     fa   = tb_top.NF > 1 ? 1 : 0;
     phys = tb_top.drv.alloc_data(64'h10_0000, 64'h10_0000);
@@ -298,6 +383,7 @@ module ebl_test;
       "test_ring_read_stall": test_ring_read_stall();
       "test_walk_read_stall": test_walk_read_stall();
       "test_ring_grant_window": test_ring_grant_window();
+      "test_walk_grant_window": test_walk_grant_window();
       default: fail($sformatf("no case %s", case_name));
     endcase
     tb_top.finish_test();
