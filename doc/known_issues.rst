@@ -42,10 +42,14 @@ Test                        Reason
                             a credit returned 5 cycles after the deadline the read leaves 15
                             cycles after it, ``a_read_tag_owned`` fires and the completion is
                             logged as unexpected. Closing the window needs the tag manager to
-                            stop the deadline of an internal tag, or hold its retire, once its
-                            read is granted. The walker's table reads have the same window,
-                            which no test reaches. A read still waiting for its grant when
-                            the answer arrives is withdrawn and never sent.
+                            mask the transmit grant of a read whose tag is due and to hold the
+                            retire of a tag whose read is granted until the read has left, as
+                            it does for a DMA tag on its issue list. A read still waiting for
+                            its grant when the answer arrives is withdrawn and never sent.
+``test_walk_grant_window``  The same window for a table read of the walker, whose answer
+                            comes 7 cycles after the deadline. With a credit returned 5
+                            cycles after the deadline the read leaves 13 cycles after it, and
+                            its completion is logged as unexpected.
 ==========================  ================================================================
 
 3 Missed targets
