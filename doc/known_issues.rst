@@ -36,6 +36,20 @@ Test                        Reason
                             throughput, against 95%. At the CI size (``perf_err_inject``,
                             15 errors) they keep 106.3% to 110.3%. The loss is the same for
                             every function, and its cause has not been found.
+``test_ring_grant_window``  A command-line read granted between its internal tag's deadline
+                            and the timeout answer, which reaches the invalidation unit 8
+                            cycles after the deadline, is still sent on the retired tag. With
+                            a credit returned 5 cycles after the deadline the read leaves 15
+                            cycles after it, ``a_read_tag_owned`` fires and the completion is
+                            logged as unexpected. Closing the window needs the tag manager to
+                            mask the transmit grant of a read whose tag is due and to hold the
+                            retire of a tag whose read is granted until the read has left, as
+                            it does for a DMA tag on its issue list. A read still waiting for
+                            its grant when the answer arrives is withdrawn and never sent.
+``test_walk_grant_window``  The same window for a table read of the walker, whose answer
+                            comes 7 cycles after the deadline. With a credit returned 5
+                            cycles after the deadline the read leaves 13 cycles after it, and
+                            its completion is logged as unexpected.
 ==========================  ================================================================
 
 3 Missed targets
@@ -141,17 +155,6 @@ These are known limits of the design that no test fails on yet.
   Specification, section 7.4) was derived by hand. The weight-4 function of
   ``test_fairness_weights`` keeps 97% of its share with reads and writes
   mixed, against the 95% that the test requires.
-* A command-ring read of the invalidation unit whose internal tag passes its
-  8-tick deadline while the read still waits in its transmit source for
-  non-posted credits is sent with a tag that is no longer its own. The
-  checker's ``a_read_tag_owned`` fires, the completion is logged as
-  unexpected and the WAIT of that function did not complete within 32,768
-  cycles after the credits returned. It was seen in a variant of
-  ``ebl_fence_stale`` that rings the invalidation while the credits are
-  held at zero. No test in the list holds a ring read that long, and the
-  DMA read path has the same case handled by the drop on its issue list
-  (Eboli-HIF Microarchitecture, read engine). The table reads of the walker
-  use internal tags the same way and were not checked for it.
 * The transmit arbiter gives a function that is in credit while one class
   of its TLPs waits on a closed credit gate a pass for that class, so a
   single-maximum receiver serves every function. The pass lowers the
