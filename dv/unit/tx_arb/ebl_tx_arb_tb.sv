@@ -56,6 +56,7 @@ module ebl_tx_arb_tb;
   int                 line_index       [TX_SOURCES];
   int                 grants_seen      [TX_SOURCES]          [NF];
   longint             granted_bytes    [        NF];
+  longint             sent_bytes       [        NF];
 
   for (genvar g = 0; g < TX_SOURCES; g++) begin : g_source
     always @(posedge clk) begin
@@ -256,6 +257,7 @@ module ebl_tx_arb_tb;
     end else begin
       addr = hdr[29] ? {hdr[95:64], hdr[127:98], 2'b00} : {32'h0, hdr[95:66], 2'b00};
       r = expected[addr];
+      sent_bytes[r.func] += charged_bytes(r);
       if ((hdr[29] ? hdr : {32'h0, hdr[95:0]}) != request_header(r, rid_of[r.func])) begin
         fail($sformatf("request header %h, expected %h", hdr, request_header(r, rid_of[r.func])));
       end
@@ -393,6 +395,162 @@ module ebl_tx_arb_tb;
   end
 
   // ==========================================================================
+  // Link-sharing bound
+  // ==========================================================================
+
+  // Every function with a weight of at least M that has a TLP ready, BME set
+  // and no reset is followed through each stretch of such cycles. With X the
+  // charged bytes sent at the controller less n times the weight, the bound
+  // |B_f - n * w_f| <= 2 * w_f + 29 * M holds for every interval of the
+  // stretch exactly when the highest X less the lowest stays within it.
+  localparam int BOUND_WEIGHTS = 2;
+  localparam int BOUND_LARGEST = 29;
+  localparam int READY_HOLD = 32;
+  localparam int SMALLEST_M = 512;
+
+  int     weight_of      [NF];
+  int     replenishes;
+  int     idle_cycles    [NF];
+  bit     in_stretch     [NF];
+  bit     stretch_failed [NF];
+  int     stretch_weight [NF];
+  int     stretch_largest[NF];
+  int     stretch_start  [NF];
+  longint x_low          [NF];
+  longint x_high         [NF];
+  longint worst_spread   [NF];
+  longint worst_allowed  [NF];
+  int     longest_stretch[NF];
+  int     covered_cycles [NF];
+  int     pass_grants    [NF];
+
+  function automatic int charged_bytes(input request_t r);
+    return (r.source == TXS_DMA_RD || r.source == TXS_DMA_WR) ? 4 * r.dws : 64;
+  endfunction
+
+  // M is the larger of 512 bytes and the largest MPS of any function
+  function automatic int largest_reservation();
+    int largest;
+    largest = SMALLEST_M;
+    for (int f = 0; f < NF; f++) begin
+      if ((128 << func.mps[f]) > largest) begin
+        largest = 128 << func.mps[f];
+      end
+    end
+    return largest;
+  endfunction
+
+  function automatic longint bound_of(input int weight, input int largest);
+    return longint'(BOUND_WEIGHTS) * weight + longint'(BOUND_LARGEST) * largest;
+  endfunction
+
+  function automatic void clear_bound();
+    replenishes = 0;
+    for (int f = 0; f < NF; f++) begin
+      weight_of[f]       = int'(DRR_WEIGHT_RESET);
+      sent_bytes[f]      = 0;
+      idle_cycles[f]     = READY_HOLD;
+      in_stretch[f]      = 1'b0;
+      worst_spread[f]    = 0;
+      worst_allowed[f]   = 0;
+      longest_stretch[f] = 0;
+      covered_cycles[f]  = 0;
+      pass_grants[f]     = 0;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    int     largest;
+    bit     covered;
+    longint x;
+    if (rst_n) begin
+      largest = largest_reservation();
+      if (u_dut.u_drr.replenish_q) begin
+        replenishes++;
+      end
+
+      // picks out of credit on a pass, while a function in credit has work
+      if (u_dut.pick_valid && !u_dut.in_credit[u_dut.pick_func] && |u_dut.u_drr.owed &&
+          (u_dut.posted_pass[u_dut.pick_func] || u_dut.nonposted_pass[u_dut.pick_func])) begin
+        pass_grants[u_dut.pick_func]++;
+      end
+
+      for (int f = 0; f < NF; f++) begin
+        bit ready;
+        ready = 1'b0;
+        for (int g = 0; g < TX_SOURCES; g++) begin
+          ready = ready || srcs_rdy(g, f);
+        end
+        idle_cycles[f] = ready ? 0 : idle_cycles[f] + 1;
+        covered = idle_cycles[f] < READY_HOLD && func.link_up && func.bme[f] &&
+            !func.quiesce[f] && weight_of[f] >= largest;
+        x = sent_bytes[f] - longint'(replenishes) * weight_of[f];
+
+        // a new stretch when the conditions begin or the weight or M change
+        if (in_stretch[f] && (!covered || stretch_weight[f] != weight_of[f] ||
+                              stretch_largest[f] != largest)) begin
+          in_stretch[f] = 1'b0;
+        end
+        if (covered && !in_stretch[f]) begin
+          in_stretch[f]      = 1'b1;
+          stretch_failed[f]  = 1'b0;
+          stretch_weight[f]  = weight_of[f];
+          stretch_largest[f] = largest;
+          stretch_start[f]   = cycle;
+          x_low[f]           = x;
+          x_high[f]          = x;
+        end
+        if (in_stretch[f]) begin
+          covered_cycles[f]++;
+          if (x < x_low[f]) begin
+            x_low[f] = x;
+          end
+          if (x > x_high[f]) begin
+            x_high[f] = x;
+          end
+          if (cycle - stretch_start[f] > longest_stretch[f]) begin
+            longest_stretch[f] = cycle - stretch_start[f];
+          end
+          if (x_high[f] - x_low[f] > worst_spread[f]) begin
+            worst_spread[f]  = x_high[f] - x_low[f];
+            worst_allowed[f] = bound_of(weight_of[f], largest);
+          end
+          if (x_high[f] - x_low[f] > bound_of(weight_of[f], largest) && !stretch_failed[f]) begin
+            stretch_failed[f] = 1'b1;
+            fail($sformatf(
+                 "function %0d of weight %0d: |B_f - n * w_f| reached %0d, bound %0d",
+                 f,
+                 weight_of[f],
+                 x_high[f] - x_low[f],
+                 bound_of(
+                     weight_of[f], largest
+                 )
+                 ));
+          end
+        end
+      end
+    end
+  end
+
+  function automatic logic srcs_rdy(input int source, input int f);
+    logic [TX_SOURCES-1:0][NF-1:0] rdy;
+    rdy = {srcs[5].rdy, srcs[4].rdy, srcs[3].rdy, srcs[2].rdy, srcs[1].rdy, srcs[0].rdy};
+    return rdy[source][f];
+  endfunction
+
+  // A phase that relies on the bound must have followed the function long enough.
+  task automatic bound_report(input int f, input int min_cycles);
+    if (covered_cycles[f] < min_cycles) begin
+      fail($sformatf(
+           "function %0d was followed for %0d cycles, the phase needs %0d",
+           f,
+           covered_cycles[f],
+           min_cycles
+           ));
+    end
+  endtask
+
+  // ==========================================================================
   // Stimulus
   // ==========================================================================
 
@@ -467,6 +625,7 @@ module ebl_tx_arb_tb;
     for (int f = 0; f < NF; f++) begin
       granted_bytes[f] = 0;
     end
+    clear_bound();
     expected.delete();
     cpl_pending.delete();
     cpl_expected.delete();
@@ -509,6 +668,13 @@ module ebl_tx_arb_tb;
         "  %0d TLPs in %0d cycles, %0d beats with two starts, peak credits in use %0d/%0d %0d/%0d %0d/%0d",
         sent_tlps, cycle - start, two_start_beats, peak_hdr[0], peak_data[0], peak_hdr[1],
         peak_data[1], peak_hdr[2], peak_data[2]);
+    for (int f = 0; f < NF; f++) begin
+      if (longest_stretch[f] != 0) begin
+        $display(
+            "  function %0d: |B_f - n * w_f| spread %0d of %0d, %0d cycles followed, longest %0d",
+            f, worst_spread[f], worst_allowed[f], covered_cycles[f], longest_stretch[f]);
+      end
+    end
     if (!idle) begin
       fail($sformatf(
            "phase %s stalled with %0d requests and %0d completions left",
@@ -827,6 +993,9 @@ module ebl_tx_arb_tb;
              ));
       end
     end
+    for (int i = 0; i < FAIR_FUNCS; i++) begin
+      bound_report(i + 1, FAIR_WINDOW / 2);
+    end
     finish_phase(name);
   endtask
 
@@ -893,7 +1062,6 @@ module ebl_tx_arb_tb;
     int            weights       [NF];
     longint        start_bytes   [NF];
     longint        moved;
-    longint        slack;
     int            rounds;
     int            worst_gap;
     int            last_grant;
@@ -968,7 +1136,6 @@ module ebl_tx_arb_tb;
       end
     end
 
-    // |B_f - n * w_f| <= 2 * w_f + 29 * M for every function with work
     $display("  %0d replenishes, %0d writes of %0d bytes, longest wait %0d cycles or %0d rounds",
              rounds, large_grants, SINGLE_LARGEST, worst_gap, worst_rounds);
     if (large_weight >= SINGLE_LARGEST && worst_rounds > SINGLE_ROUNDS) begin
@@ -976,18 +1143,17 @@ module ebl_tx_arb_tb;
     end
     for (int f = 1; f < NF; f++) begin
       moved = granted_bytes[f] - start_bytes[f];
-      slack = 2 * weights[f] + 29 * SINGLE_LARGEST;
-      $display("  function %0d of weight %0d: %0d bytes, rounds give %0d", f, weights[f], moved,
-               longint'(rounds) * weights[f]);
-      if (moved < longint'(rounds) * weights[f] - slack ||
-          moved > longint'(rounds) * weights[f] + slack) begin
-        fail($sformatf(
-             "function %0d moved %0d bytes in %0d rounds of weight %0d, outside the bound",
-             f,
-             moved,
-             rounds,
-             weights[f]
-             ));
+      $display("  function %0d of weight %0d: %0d bytes, rounds give %0d, %0d picks on a pass", f,
+               weights[f], moved, longint'(rounds) * weights[f], pass_grants[f]);
+    end
+
+    // the pass must have been used, and the bound held for every function it covers
+    if (pass_grants[1] == 0) begin
+      fail("function 1 was never picked out of credit on a pass");
+    end
+    for (int f = 1; f < NF; f++) begin
+      if (weights[f] >= SINGLE_LARGEST) begin
+        bound_report(f, SINGLE_WINDOW / 2);
       end
     end
     finish_phase(name);
@@ -1010,6 +1176,12 @@ module ebl_tx_arb_tb;
     do @(posedge clk); while (!regs.rsp_valid);
     rdata = regs.rsp_rdata;
     err   = regs.rsp_err;
+
+    // weights as the specification clamps them, for the bound
+    if (write && func_index == 0 && addr >= int'(REG_DRR_WEIGHT) &&
+        addr < int'(REG_DRR_WEIGHT) + 4 * NF) begin
+      weight_of[(addr-int'(REG_DRR_WEIGHT))/4] = (wdata[15:0] < 16'd64) ? 64 : int'(wdata[15:0]);
+    end
   endtask
 
   task automatic phase_registers();
