@@ -407,6 +407,7 @@ module ebl_tx_arb_tb;
   localparam int BOUND_LARGEST = 29;
   localparam int READY_HOLD = 32;
   localparam int SMALLEST_M = 512;
+  localparam int DEFICIT_FLOOR = 4;
 
   int     weight_of      [NF];
   int     replenishes;
@@ -423,6 +424,7 @@ module ebl_tx_arb_tb;
   int     longest_stretch[NF];
   int     covered_cycles [NF];
   int     pass_grants    [NF];
+  int     lowest_deficit [NF];
 
   function automatic int charged_bytes(input request_t r);
     return (r.source == TXS_DMA_RD || r.source == TXS_DMA_WR) ? 4 * r.dws : 64;
@@ -456,6 +458,7 @@ module ebl_tx_arb_tb;
       longest_stretch[f] = 0;
       covered_cycles[f]  = 0;
       pass_grants[f]     = 0;
+      lowest_deficit[f]  = 0;
     end
   endfunction
 
@@ -485,6 +488,23 @@ module ebl_tx_arb_tb;
         covered = idle_cycles[f] < READY_HOLD && func.link_up && func.bme[f] &&
             !func.quiesce[f] && weight_of[f] >= largest;
         x = sent_bytes[f] - longint'(replenishes) * weight_of[f];
+
+        // two uncharged picks in credit, one on a pass and one before a replenish
+        if (weight_of[f] >= largest && !func.quiesce[f]) begin
+          if (int'($signed(u_dut.deficit[f])) < lowest_deficit[f]) begin
+            lowest_deficit[f] = int'($signed(u_dut.deficit[f]));
+          end
+          if (int'($signed(u_dut.deficit[f])) < -DEFICIT_FLOOR * largest) begin
+            fail($sformatf(
+                 "function %0d deficit %0d below %0d",
+                 f,
+                 int'($signed(
+                     u_dut.deficit[f]
+                 )),
+                 -DEFICIT_FLOOR * largest
+                 ));
+          end
+        end
 
         // a new stretch when the conditions begin or the weight or M change
         if (in_stretch[f] && (!covered || stretch_weight[f] != weight_of[f] ||
@@ -671,8 +691,8 @@ module ebl_tx_arb_tb;
     for (int f = 0; f < NF; f++) begin
       if (longest_stretch[f] != 0) begin
         $display(
-            "  function %0d: |B_f - n * w_f| spread %0d of %0d, %0d cycles followed, longest %0d",
-            f, worst_spread[f], worst_allowed[f], covered_cycles[f], longest_stretch[f]);
+            "  function %0d: |B_f - n * w_f| spread %0d of %0d, %0d cycles followed, lowest deficit %0d",
+            f, worst_spread[f], worst_allowed[f], covered_cycles[f], lowest_deficit[f]);
       end
     end
     if (!idle) begin
