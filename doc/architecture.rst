@@ -938,14 +938,60 @@ write is charged its payload and a DMA read its requested bytes in the end.
 The pick path holds no adder, and a function sees its own pick in its deficit
 two cycles later.
 
-With every weight at least the largest reservation *M*, a function with work
-is picked in credit only after at most one other uncharged pick of its own,
-and a function picked out of credit gains at least its pick back at the
-replenish. A pass adds one pick out of credit. Its deficit therefore stays
-between ``-4 * M`` and twice its weight plus eight pending refunds, so the
-debt cut is never reached. Up to 16 TLPs lie between the pick and the link
-(grant order FIFO, packer, segment queue and output beat). These give the bound of the Eboli-HIF Host Interface
-Specification, section 7.4.
+The bound of the Eboli-HIF Host Interface Specification, section 7.4, is
+derived below for a function *f* that has work, BME set and no reset
+throughout an interval, with every weight at least the largest reservation
+*M*. The deficit is counted here with each pick at its final charge, the
+value the register reaches once the pick is charged and refunded. It rises
+by the replenishes and falls by the charged bytes of the picks, so the picks
+of the interval are charged ``n * w_f`` plus the fall of this deficit. The
+steps are these.
+
+* **Raise.** While *f* is in credit it has work, through the 32-cycle hold,
+  so it is owed and no replenish can happen. At a replenish its register is
+  negative and at most one refund of less than *M* lands before the top-up
+  is written, so the register is below ``w_f`` and the cap at twice the
+  weight does not cut the raise. Each of the *n* replenishes raises *f* by
+  exactly ``w_f``. A function whose TLPs wait on a closed credit gate still
+  has work, so the gate delays its picks without ending the round.
+* **Below zero.** A pick in credit sees a register that lacks the function's
+  pick of the cycle before, so picks in credit take the deficit at most
+  ``2 * M`` below zero. A pass is set only while the register is not
+  negative. The pick that makes it negative was granted two cycles earlier
+  and ends the pass of its own class, so after the last pick in credit at
+  most one pass is left, for the other class, and it adds one pick. A pick
+  made out of credit in the cycle before a replenish adds one more, which
+  that replenish pays back because ``w_f >= M``. The deficit therefore never
+  falls below ``-4 * M``, and since *M* is at most 4 KB the debt cut at
+  -16 KB is never reached.
+* **Above zero.** The top-up stops at ``2 * w_f``. A replenish needs a
+  source that is not masked, and a full grant order FIFO masks every source,
+  so when the top-up is written at most eight picks still wait for their
+  refund (seven in the FIFO and the pick of the cycle before). The deficit
+  therefore stays below ``2 * w_f + 8 * M``, and the register below twice the
+  weight plus eight refunds.
+* **Link.** Up to 16 TLPs lie between the pick and the link: eight in the
+  grant order FIFO, two in the packer (one being packed and its previous
+  chunk), four in the segment queue, which takes a chunk only while it holds
+  three segments or fewer, and two in the output beat. Those in flight at
+  either end of the interval put ``B_f`` at most ``16 * M`` from the charged
+  bytes of the picks.
+
+The terms add up as shown below. The same terms with the two ends exchanged
+bound ``n * w_f - B_f``.
+
+=====================================  ===================
+Term                                   Bytes
+=====================================  ===================
+Deficit at the start, above zero       ``2 * w_f + 8 * M``
+Deficit at the end, below zero         ``4 * M``
+TLPs between the pick and the link     ``16 * M``
+``B_f - n * w_f`` at most              ``2 * w_f + 28 * M``
+=====================================  ===================
+
+The floor of ``-4 * M`` is not tight, because one source is never granted
+in consecutive cycles and each class has only one source that reserves more
+than 64 bytes.
 
 Each grant pushes source, function and MPS into an eight-entry grant order
 FIFO. ``ebl_tx_packer`` takes the request of the head source, builds the

@@ -663,20 +663,30 @@ DRR_WEIGHT. A function with a non-negative deficit is raised to twice its
 weight at most, and a function counts as having a TLP ready until 32 cycles
 after its last one.
 
+A function whose posted or non-posted TLPs wait for flow-control credits
+while its deficit is non-negative may send one TLP of that class once the
+credits return, even if its deficit has become negative meanwhile. Behind a
+receiver that advertises room for a single maximum TLP, this keeps a large
+write from waiting while the same function's reads spend its deficit.
+
 The bound below holds for functions that have TLPs ready and BME set
-throughout an interval and have weights of at least *M*, the larger of MPS
-and 512 bytes. A function whose TLPs wait for flow-control credits still
-counts as having TLPs ready. If the deficits are raised *n* times in the
+throughout an interval and have weights of at least *M*, the larger of 512
+bytes and the largest MPS of any function. A function whose TLPs wait for
+flow-control credits still counts as having TLPs ready. If the deficits are raised *n* times in the
 interval, the charged bytes ``B_f`` of the TLPs of function *f* sent in it
 satisfy
 
-    ``|B_f - n * w_f| <= 2 * w_f + 29 * M``
+    ``|B_f - n * w_f| <= 2 * w_f + 28 * M``
 
 where ``w_f`` is the weight of *f*. The share of *f* in the bytes of these
 functions is therefore at least ``(n * w_f - e_f) / (n * W + E)``, with
-``e_f = 2 * w_f + 29 * M``, where ``W`` is the sum of their weights and ``E``
+``e_f = 2 * w_f + 28 * M``, where ``W`` is the sum of their weights and ``E``
 the sum of their ``e_f``. The share tends to ``w_f / W`` as the window grows,
 and verification checks the shares of saturating functions against it.
+
+No bound is given for a weight below *M*. Such a function can be served a
+large TLP only once in several raises, so its requests can pass the
+eight-tick deadline of section 11 and be answered SLVERR.
 
 8 TLP forms
 ===========

@@ -401,10 +401,10 @@ module ebl_tx_arb_tb;
   // Every function with a weight of at least M that has a TLP ready, BME set
   // and no reset is followed through each stretch of such cycles. With X the
   // charged bytes sent at the controller less n times the weight, the bound
-  // |B_f - n * w_f| <= 2 * w_f + 29 * M holds for every interval of the
+  // |B_f - n * w_f| <= 2 * w_f + 28 * M holds for every interval of the
   // stretch exactly when the highest X less the lowest stays within it.
   localparam int BOUND_WEIGHTS = 2;
-  localparam int BOUND_LARGEST = 29;
+  localparam int BOUND_LARGEST = 28;
   localparam int READY_HOLD = 32;
   localparam int SMALLEST_M = 512;
   localparam int DEFICIT_FLOOR = 4;
