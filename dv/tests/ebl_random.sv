@@ -15,6 +15,7 @@ module ebl_test;
   localparam addr_t     VA       = 64'h0000_5000_0000_0000;
   localparam addr_t     AREA     = 64'h80_0000;
   localparam int        VECTORS_USED = 4;
+  localparam int        LARGEST_TLP  = 512;
 
   // pages of the VA plan, the same in every function
   localparam int READ_PAGES  = 8;
@@ -118,10 +119,12 @@ module ebl_test;
     tb_top.drv.sync(f);
   endtask
 
-  // PF registers of the whole block, random legal values
+  // PF registers of the whole block, random legal values. Weights start at
+  // the largest reservation, because below it the link-sharing bound does not
+  // hold and a write may reach its deadline while the model expects OKAY.
   task automatic program_globals();
     for (int f = 0; f < nf; f++) begin
-      tb_top.drv.reg_write(0, int'(REG_DRR_WEIGHT) + 4 * f, $urandom_range(4096, 64));
+      tb_top.drv.reg_write(0, int'(REG_DRR_WEIGHT) + 4 * f, $urandom_range(4096, LARGEST_TLP));
       tb_top.drv.reg_write(0, int'(REG_TAG_QUOTA) + 4 * f,
                            $urandom_range(tb_top.NUM_TAGS / 2, 32));
       tb_top.drv.reg_write(0, int'(REG_DESC_QUOTA) + 4 * f, $urandom_range(64, 8));
