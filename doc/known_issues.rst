@@ -157,14 +157,9 @@ These are known limits of the design that no test fails on yet.
   DMA read path has the same case handled by the drop on its issue list
   (Eboli-HIF Microarchitecture, read engine). The table reads of the walker
   use internal tags the same way and were not checked for it.
-* The transmit arbiter gives a function that is in credit while one class
-  of its TLPs waits on a closed credit gate a pass for that class, so a
-  single-maximum receiver serves every function. The pass lowers the
-  deficit floor by one largest reservation, and the share bound of the
-  Eboli-HIF Host Interface Specification, section 7.4, was not derived again
-  for it. The unit phases of ``tx_arb_credit`` stay within the bound.
-* ``ebl_random`` draws DRR weights from 64 to 4,096, but the share bound of
-  section 7.4 holds only for weights of at least the largest reservation
-  (512). At weight 64 behind a single-maximum posted limit a 512-byte write
-  can wait about 15,000 cycles, close to its queue-head deadline, so a seed
-  can expect OKAY where the specification allows SLVERR.
+* A function whose DRR_WEIGHT is below the largest reservation is not
+  covered by the link-sharing bound (Eboli-HIF Host Interface
+  Specification, section 7.4). Behind posted credits for one maximum TLP
+  each of its 512-byte writes waits for several raises, and in
+  ``test_small_weight_deadline``, at a completion timeout of 8,192 cycles,
+  one of 70 such writes passed its deadline and was answered SLVERR.
