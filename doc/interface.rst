@@ -672,9 +672,9 @@ write from waiting while the same function's reads spend its deficit.
 The bound below holds for functions that have TLPs ready and BME set
 throughout an interval and have weights of at least *M*, the larger of 512
 bytes and the largest MPS of any function. A function whose TLPs wait for
-flow-control credits still counts as having TLPs ready. If the deficits are raised *n* times in the
-interval, the charged bytes ``B_f`` of the TLPs of function *f* sent in it
-satisfy
+flow-control credits still counts as having TLPs ready. If the deficits are
+raised *n* times in the interval, the charged bytes ``B_f`` of the TLPs of
+function *f* sent in it satisfy
 
     ``|B_f - n * w_f| <= 2 * w_f + 28 * M``
 
