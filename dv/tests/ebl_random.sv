@@ -60,6 +60,13 @@ module ebl_test;
   bit     no_faults;
   int     active_count = 8;
   longint post_reset_until[MAX_FUNCS];
+  int     disrupt_serial[MAX_FUNCS];
+  ebl_axi_req open_reads[$];
+  longint timed_out_until[MAX_FUNCS];
+  bit     timeout_allowed[MAX_FUNCS];
+  int     timeout_allowed_serial[MAX_FUNCS];
+  int     strict_answers;
+  int     deadline_answers;
   bit     small_pages;
   int     pasids_used = PASIDS;
 
@@ -120,8 +127,9 @@ module ebl_test;
   endtask
 
   // PF registers of the whole block, random legal values. Weights start at
-  // the largest reservation, because below it the link-sharing bound does not
-  // hold and a write may reach its deadline while the model expects OKAY.
+  // the largest reservation, where the link-sharing bound holds. Below it
+  // most large writes would end at their deadline, and a directed case
+  // covers that.
   task automatic program_globals();
     for (int f = 0; f < nf; f++) begin
       tb_top.drv.reg_write(0, int'(REG_DRR_WEIGHT) + 4 * f, $urandom_range(4096, LARGEST_TLP));
@@ -242,15 +250,58 @@ module ebl_test;
     return req;
   endfunction
 
-  task automatic track(int f, ebl_axi_req req, int page);
+  task automatic track(int f, ebl_axi_req req, int page, bit strict, int serial);
     while (!req.done) @(posedge tb_top.clk);
     if ($test$plusargs("trace_dma"))
       note($sformatf("%s offered %0d taken %0d answered %0d resp %0d", req.sprint(), req.issue_cycle,
                      req.accept_cycle, req.first_resp_cycle, req.resp.size() ? req.resp[0] : -1));
+    foreach (open_reads[i])
+      if (open_reads[i] == req) begin
+        open_reads.delete(i);
+        break;
+      end
+    if (!req.write && req.any_slverr() &&
+        req.first_resp_cycle - req.accept_cycle >= earliest_deadline())
+      timed_out_until[f] = cycle + drain_bound;
+    if (strict && disrupt_serial[f] == serial) check_deadline_answer(req);
     open_dma[f]--;
     dma_open--;
     if (page >= 0) write_busy[f][page] = 0;
   endtask
+
+  // ==========================================================================
+  // Deadlines
+  // ==========================================================================
+
+  // The specification bounds shares, not waits, so a request that waits at
+  // its function's head or on the link for eight ticks is answered SLVERR,
+  // and a read whose tag times out logs CPL_TIMEOUT. A request with no
+  // injected error, fault or reset to explain an SLVERR may therefore get
+  // one, but never before its deadline can have passed.
+  function automatic longint earliest_deadline();
+    return (TIMEOUT_TICKS - 1) * timeout_cycles / TIMEOUT_TICKS;
+  endfunction
+
+  function automatic void check_deadline_answer(ebl_axi_req req);
+    bit     unexplained;
+    longint took;
+    if (req.exp_error) return;
+    unexplained = 0;
+    foreach (req.resp[beat])
+      if (req.resp[beat] != AXI_OKAY &&
+          (req.write || beat >= req.must_error.size() || !req.must_error[beat]))
+        unexplained = 1;
+    strict_answers++;
+    if (!unexplained) return;
+    deadline_answers++;
+    took = req.first_resp_cycle - req.accept_cycle;
+    if (took < earliest_deadline())
+      fail($sformatf("%s answered SLVERR %0d cycles after acceptance, before its deadline at %0d",
+                     req.sprint(), took, earliest_deadline()));
+    else if ($test$plusargs("trace_dma"))
+      note($sformatf("%s answered SLVERR at its deadline, %0d cycles after acceptance",
+                     req.sprint(), took));
+  endfunction
 
   // The walker serves eight walks at a time, so only some functions send DMA
   // at once; the set moves on so that every function takes its turn.
@@ -285,10 +336,15 @@ module ebl_test;
         if ($urandom_range(1, 0)) req = mark_recent(random_read(f));
         else req = mark_recent(random_write(f, page));
         if (req != null) begin
+          bit strict;
+          strict = !req.may_error;
+          req.may_error = 1;
+          if (!req.write) open_reads.push_back(req);
           open_dma[f]++;
           dma_open++;
           fork
-            track(f, req, page);
+            automatic int serial = disrupt_serial[f];
+            track(f, req, page, strict, serial);
           join_none
         end
       end
@@ -536,6 +592,7 @@ module ebl_test;
   task automatic random_flr(int f);
     longint took;
     busy[f] = 1;
+    disrupt_serial[f]++;
     wait_host_idle(f);
 
     // posted writes still inside the block would meet the reset
@@ -556,12 +613,14 @@ module ebl_test;
     // registers are at reset: PASID 1 is out of range
     first_access(f, "FLR", 1);
     program_function(f);
+    disrupt_serial[f]++;
     busy[f] = 0;
   endtask
 
   task automatic random_bme(int f);
     ebl_axi_req during;
     busy[f] = 1;
+    disrupt_serial[f]++;
     wait_host_idle(f);
     hold_dma(f);
     allow_errors(f);
@@ -580,11 +639,13 @@ module ebl_test;
     tb_top.dma.hold_func[f] = 0;
     count("BME toggle");
     first_access(f, "BME set", 0);
+    disrupt_serial[f]++;
     busy[f] = 0;
   endtask
 
   task automatic quiesce_all();
     hold_engines = 1;
+    for (int f = 0; f < nf; f++) disrupt_serial[f]++;
     for (int f = 0; f < nf; f++) while (inv_active[f]) @(posedge tb_top.clk);
     wait_host_idle(-1);
     tb_top.idle(300);
@@ -597,6 +658,7 @@ module ebl_test;
 
   task automatic release_all();
     for (int f = 0; f < nf; f++) tb_top.dma.hold_func[f] = 0;
+    for (int f = 0; f < nf; f++) disrupt_serial[f]++;
     hold_engines = 0;
   endtask
 
@@ -789,10 +851,41 @@ module ebl_test;
     report = "";
     foreach (counts[what]) report = {report, $sformatf(" %s %0d,", what, counts[what])};
     note($sformatf("ran%s", report));
+    note($sformatf("%0d of %0d requests without another cause answered SLVERR at their deadline",
+                   deadline_answers, strict_answers));
     for (int kind = 1; kind < INJ_KINDS; kind++)
       if (injected[kind] != 0)
         note($sformatf("injected %s: %0d", kind_name(kind), injected[kind]));
     tb_top.finish_test();
+  end
+
+  // ==========================================================================
+  // Deadline events
+  // ==========================================================================
+
+  // CPL_TIMEOUT of a function is allowed only while one of its reads is
+  // past its earliest deadline, or was answered SLVERR there within the
+  // drain bound. An
+  // allowance that a reset set is left alone. The block is placed after the
+  // run so that the processes above keep their random streams.
+  always @(posedge tb_top.clk) begin
+    bit want[MAX_FUNCS];
+    int key;
+    for (int f = 0; f < MAX_FUNCS; f++) want[f] = cycle < timed_out_until[f];
+    foreach (open_reads[i])
+      if (open_reads[i].accepted && cycle - open_reads[i].accept_cycle >= earliest_deadline())
+        want[open_reads[i].func] = 1;
+    for (int f = 0; f < nf; f++) begin
+      key = f * 32 + int'(ERR_CPL_TIMEOUT);
+      if (want[f] && !allow_func_code.exists(key)) begin
+        allow_event_of(f, ERR_CPL_TIMEOUT);
+        timeout_allowed[f]        = 1;
+        timeout_allowed_serial[f] = disrupt_serial[f];
+      end else if (!want[f] && timeout_allowed[f]) begin
+        if (disrupt_serial[f] == timeout_allowed_serial[f]) allow_func_code.delete(key);
+        timeout_allowed[f] = 0;
+      end
+    end
   end
 
 endmodule
