@@ -38,6 +38,16 @@ Test                        Reason
                             every function, and its cause has not been found.
 ==========================  ================================================================
 
+``make random-long``, which runs outside CI, fails on seeds 101 to 103 of the
+random test. In all three the block sends MSI-X messages that the reference
+model did not expect (function 12, vector 1, at cycle 16,810 of seed 101 is
+the first),
+and seed 102 ends with the WAIT interrupts of functions 1 and 3 expected and
+never sent. Seed 101 also misses three expected CPL_UNEXPECT events, fires
+the TLB checker's ``a_nb_not_in_inv``, and fires the transmit arbiter
+checker's ``a_credit_limit`` two cycles after a link down that changes the
+credit limits. Their causes have not been looked into.
+
 3 Missed targets
 ================
 
