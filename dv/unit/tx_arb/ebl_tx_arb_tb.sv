@@ -416,12 +416,10 @@ module ebl_tx_arb_tb;
   bit     stretch_failed [NF];
   int     stretch_weight [NF];
   int     stretch_largest[NF];
-  int     stretch_start  [NF];
   longint x_low          [NF];
   longint x_high         [NF];
   longint worst_spread   [NF];
   longint worst_allowed  [NF];
-  int     longest_stretch[NF];
   int     covered_cycles [NF];
   int     pass_grants    [NF];
   int     lowest_deficit [NF];
@@ -449,16 +447,15 @@ module ebl_tx_arb_tb;
   function automatic void clear_bound();
     replenishes = 0;
     for (int f = 0; f < NF; f++) begin
-      weight_of[f]       = int'(DRR_WEIGHT_RESET);
-      sent_bytes[f]      = 0;
-      idle_cycles[f]     = READY_HOLD;
-      in_stretch[f]      = 1'b0;
-      worst_spread[f]    = 0;
-      worst_allowed[f]   = 0;
-      longest_stretch[f] = 0;
-      covered_cycles[f]  = 0;
-      pass_grants[f]     = 0;
-      lowest_deficit[f]  = 0;
+      weight_of[f]      = int'(DRR_WEIGHT_RESET);
+      sent_bytes[f]     = 0;
+      idle_cycles[f]    = READY_HOLD;
+      in_stretch[f]     = 1'b0;
+      worst_spread[f]   = 0;
+      worst_allowed[f]  = 0;
+      covered_cycles[f] = 0;
+      pass_grants[f]    = 0;
+      lowest_deficit[f] = 0;
     end
   endfunction
 
@@ -516,7 +513,6 @@ module ebl_tx_arb_tb;
           stretch_failed[f]  = 1'b0;
           stretch_weight[f]  = weight_of[f];
           stretch_largest[f] = largest;
-          stretch_start[f]   = cycle;
           x_low[f]           = x;
           x_high[f]          = x;
         end
@@ -527,9 +523,6 @@ module ebl_tx_arb_tb;
           end
           if (x > x_high[f]) begin
             x_high[f] = x;
-          end
-          if (cycle - stretch_start[f] > longest_stretch[f]) begin
-            longest_stretch[f] = cycle - stretch_start[f];
           end
           if (x_high[f] - x_low[f] > worst_spread[f]) begin
             worst_spread[f]  = x_high[f] - x_low[f];
@@ -559,7 +552,7 @@ module ebl_tx_arb_tb;
   endfunction
 
   // A phase that relies on the bound must have followed the function long enough.
-  task automatic bound_report(input int f, input int min_cycles);
+  task automatic require_followed(input int f, input int min_cycles);
     if (covered_cycles[f] < min_cycles) begin
       fail($sformatf(
            "function %0d was followed for %0d cycles, the phase needs %0d",
@@ -689,7 +682,7 @@ module ebl_tx_arb_tb;
         sent_tlps, cycle - start, two_start_beats, peak_hdr[0], peak_data[0], peak_hdr[1],
         peak_data[1], peak_hdr[2], peak_data[2]);
     for (int f = 0; f < NF; f++) begin
-      if (longest_stretch[f] != 0) begin
+      if (covered_cycles[f] != 0) begin
         $display(
             "  function %0d: |B_f - n * w_f| spread %0d of %0d, %0d cycles followed, lowest deficit %0d",
             f, worst_spread[f], worst_allowed[f], covered_cycles[f], lowest_deficit[f]);
@@ -1014,7 +1007,7 @@ module ebl_tx_arb_tb;
       end
     end
     for (int i = 0; i < FAIR_FUNCS; i++) begin
-      bound_report(i + 1, FAIR_WINDOW / 2);
+      require_followed(i + 1, FAIR_WINDOW / 2);
     end
     finish_phase(name);
   endtask
@@ -1173,7 +1166,7 @@ module ebl_tx_arb_tb;
     end
     for (int f = 1; f < NF; f++) begin
       if (weights[f] >= SINGLE_LARGEST) begin
-        bound_report(f, SINGLE_WINDOW / 2);
+        require_followed(f, SINGLE_WINDOW / 2);
       end
     end
     finish_phase(name);
