@@ -408,6 +408,7 @@ module ebl_tx_arb_tb;
   localparam int READY_HOLD = 32;
   localparam int SMALLEST_M = 512;
   localparam int DEFICIT_FLOOR = 4;
+  localparam int PENDING_REFUNDS = 8;
 
   int     weight_of      [NF];
   int     replenishes;
@@ -423,6 +424,7 @@ module ebl_tx_arb_tb;
   int     covered_cycles [NF];
   int     pass_grants    [NF];
   int     lowest_deficit [NF];
+  int     highest_deficit[NF];
 
   function automatic int charged_bytes(input request_t r);
     return (r.source == TXS_DMA_RD || r.source == TXS_DMA_WR) ? 4 * r.dws : 64;
@@ -447,15 +449,16 @@ module ebl_tx_arb_tb;
   function automatic void clear_bound();
     replenishes = 0;
     for (int f = 0; f < NF; f++) begin
-      weight_of[f]      = int'(DRR_WEIGHT_RESET);
-      sent_bytes[f]     = 0;
-      idle_cycles[f]    = READY_HOLD;
-      in_stretch[f]     = 1'b0;
-      worst_spread[f]   = 0;
-      worst_allowed[f]  = 0;
-      covered_cycles[f] = 0;
-      pass_grants[f]    = 0;
-      lowest_deficit[f] = 0;
+      weight_of[f]       = int'(DRR_WEIGHT_RESET);
+      sent_bytes[f]      = 0;
+      idle_cycles[f]     = READY_HOLD;
+      in_stretch[f]      = 1'b0;
+      worst_spread[f]    = 0;
+      worst_allowed[f]   = 0;
+      covered_cycles[f]  = 0;
+      pass_grants[f]     = 0;
+      lowest_deficit[f]  = 0;
+      highest_deficit[f] = 0;
     end
   endfunction
 
@@ -486,10 +489,25 @@ module ebl_tx_arb_tb;
             !func.quiesce[f] && weight_of[f] >= largest;
         x = sent_bytes[f] - longint'(replenishes) * weight_of[f];
 
-        // two uncharged picks in credit, one on a pass and one before a replenish
+        // the register range of the derivation: below zero two uncharged picks
+        // in credit, one on a pass and one before a replenish, and above twice
+        // the weight the refunds still to come
         if (weight_of[f] >= largest && !func.quiesce[f]) begin
           if (int'($signed(u_dut.deficit[f])) < lowest_deficit[f]) begin
             lowest_deficit[f] = int'($signed(u_dut.deficit[f]));
+          end
+          if (int'($signed(u_dut.deficit[f])) > highest_deficit[f]) begin
+            highest_deficit[f] = int'($signed(u_dut.deficit[f]));
+          end
+          if (int'($signed(u_dut.deficit[f])) >= 2 * weight_of[f] + PENDING_REFUNDS * largest) begin
+            fail($sformatf(
+                 "function %0d deficit %0d not below %0d",
+                 f,
+                 int'($signed(
+                     u_dut.deficit[f]
+                 )),
+                 2 * weight_of[f] + PENDING_REFUNDS * largest
+                 ));
           end
           if (int'($signed(u_dut.deficit[f])) < -DEFICIT_FLOOR * largest) begin
             fail($sformatf(
@@ -684,8 +702,9 @@ module ebl_tx_arb_tb;
     for (int f = 0; f < NF; f++) begin
       if (covered_cycles[f] != 0) begin
         $display(
-            "  function %0d: |B_f - n * w_f| spread %0d of %0d, %0d cycles followed, lowest deficit %0d",
-            f, worst_spread[f], worst_allowed[f], covered_cycles[f], lowest_deficit[f]);
+            "  function %0d: |B_f - n * w_f| spread %0d of %0d, %0d cycles followed, deficit %0d to %0d",
+            f, worst_spread[f], worst_allowed[f], covered_cycles[f], lowest_deficit[f],
+            highest_deficit[f]);
       end
     end
     if (!idle) begin
@@ -1172,6 +1191,55 @@ module ebl_tx_arb_tb;
     finish_phase(name);
   endtask
 
+  // Functions of MPS 4 KB, so M is 4 KB, send 4-byte and 4 KB writes and
+  // 4-byte reads behind a slow link. The small TLPs leave refunds of almost M
+  // waiting in the grant order, and the third function stops for longer than
+  // the hold now and then, so its top-up is capped at twice its weight.
+  task automatic phase_large_reservations();
+    localparam int LARGE_WINDOW = 30000;
+    localparam int LARGE_DWS = 1024;
+    localparam int BURST_CYCLES = 2000;
+    localparam int PAUSE_CYCLES = 300;
+    int          weights[NF];
+    logic [31:0] rdata;
+    logic        err;
+
+    limit_hdr  = '{64, 64, 8};
+    limit_data = '{1024, 0, 8};
+    inf_hdr    = '{0, 0, 0};
+    inf_data   = '{0, 1, 0};
+    start_phase("largest reservation of 4 KB", 5);
+    ready_percent    = 30;
+    req_gap_percent  = 0;
+    data_gap_percent = 0;
+    return_min       = 10;
+    return_max       = 40;
+    weights          = '{512, 4096, 8192, 16384, 512};
+    for (int f = 1; f < 4; f++) begin
+      reg_access(1'b1, 0, int'(REG_DRR_WEIGHT) + 4 * f, 32'(weights[f]), rdata, err);
+    end
+
+    for (int c = 0; c < LARGE_WINDOW; c++) begin
+      for (int f = 1; f < 4; f++) begin
+        if (f == 3 && c % (BURST_CYCLES + PAUSE_CYCLES) >= BURST_CYCLES) begin
+          continue;
+        end
+        if (pending[TXS_DMA_WR][f].size() < 2) begin
+          add_request(TXS_DMA_WR, f, 1'b1, fresh_addr(1'b0, 0), $urandom_range(3
+                      ) == 0 ? LARGE_DWS : 1);
+        end
+        if (pending[TXS_DMA_RD][f].size() < 2) begin
+          add_request(TXS_DMA_RD, f, 1'b0, fresh_addr(1'b0, 0), 1);
+        end
+      end
+      @(posedge clk);
+    end
+    for (int f = 1; f < 3; f++) begin
+      require_followed(f, LARGE_WINDOW / 2);
+    end
+    finish_phase("largest reservation of 4 KB");
+  endtask
+
   // ==========================================================================
   // Register bus
   // ==========================================================================
@@ -1268,6 +1336,7 @@ module ebl_tx_arb_tb;
     phase_single_maximum("one maximum posted TLP beside small writes", 0, 512);
     phase_single_maximum("one maximum posted TLP beside sparse small writes", 3, 512);
     phase_single_maximum("one maximum posted TLP at the smallest weight", 0, 64);
+    phase_large_reservations();
 
     if (fails == 0) begin
       $display("EBL_TEST_PASS");
