@@ -865,9 +865,9 @@ module ebl_test;
 
   // CPL_TIMEOUT of a function is allowed only while one of its reads is
   // past its earliest deadline, or was answered SLVERR there within the
-  // drain bound. An
-  // allowance that a reset set is left alone. The block is placed after the
-  // run so that the processes above keep their random streams.
+  // drain bound. An allowance that a reset set is left alone. The block is
+  // placed after the run so that the processes above keep their random
+  // streams.
   always @(posedge tb_top.clk) begin
     bit want[MAX_FUNCS];
     int key;
