@@ -52,6 +52,18 @@ Test                        Reason
                             its completion is logged as unexpected.
 ==========================  ================================================================
 
+``make random-long``, which runs outside CI, was run on seeds 101 to 105 of
+the random test and fails on four of them. On seeds 101, 102, 103 and 105
+the block sends MSI-X messages that the reference model did not expect
+(function 12, vector 1, at cycle 16,810 of seed 101 is the first), and on
+seed 105 one of them, of function 16 after a link down, leaves ahead of the
+last MWr of a DMA write of that function. Seed 102 ends with the WAIT
+interrupts of functions 1 and 3 expected and never sent. Seeds 101 and 105
+miss expected CPL_UNEXPECT events, and seed 101 fires the TLB checker's
+``a_nb_not_in_inv`` and the transmit arbiter checker's ``a_credit_limit``
+two cycles after a link down that changes the credit limits. Their causes
+have not been looked into.
+
 3 Missed targets
 ================
 
@@ -152,17 +164,13 @@ These are known limits of the design that no test fails on yet.
   read engine and its issue lists give one a cycle (``dma_rd_rate``). This
   is above the one every 4.3 cycles that the link carries.
 * The fairness bound on shares by weight (Eboli-HIF Host Interface
-  Specification, section 7.4) was derived by hand. The weight-4 function of
-  ``test_fairness_weights`` keeps 97% of its share with reads and writes
-  mixed, against the 95% that the test requires.
-* The transmit arbiter gives a function that is in credit while one class
-  of its TLPs waits on a closed credit gate a pass for that class, so a
-  single-maximum receiver serves every function. The pass lowers the
-  deficit floor by one largest reservation, and the share bound of the
-  Eboli-HIF Host Interface Specification, section 7.4, was not derived again
-  for it. The unit phases of ``tx_arb_credit`` stay within the bound.
-* ``ebl_random`` draws DRR weights from 64 to 4,096, but the share bound of
-  section 7.4 holds only for weights of at least the largest reservation
-  (512). At weight 64 behind a single-maximum posted limit a 512-byte write
-  can wait about 15,000 cycles, close to its queue-head deadline, so a seed
-  can expect OKAY where the specification allows SLVERR.
+  Specification, section 7.4) is derived by hand in the Eboli-HIF
+  Microarchitecture, section 3.12, and checked by simulation only. The
+  weight-4 function of ``test_fairness_weights`` keeps 97% of its share with
+  reads and writes mixed, against the 95% that the test requires.
+* A function whose DRR_WEIGHT is below the largest reservation is not
+  covered by the link-sharing bound (Eboli-HIF Host Interface
+  Specification, section 7.4). Behind posted credits for one maximum TLP
+  each of its 512-byte writes waits for several raises, and in
+  ``test_small_weight_deadline``, at a completion timeout of 8,192 cycles,
+  one of 70 such writes passed its deadline and was answered SLVERR.
