@@ -5,10 +5,12 @@
 module ebl_dma_desc
   import ebl_pkg::*;
 #(
-    parameter int NF       = 33,
-    parameter int DESC_D_W = 84,
-    parameter int XRES_W   = 45,
-    parameter int WINFO_W  = 24
+    parameter int NF         = 33,
+    parameter int DESC_D_W   = 84,
+    parameter int XRES_W     = 45,
+    parameter int WINFO_W    = 24,
+    parameter int NUM_DESCS  = DESC_NUM,
+    parameter int DESC_IDX_W = (NUM_DESCS > 1) ? $clog2(NUM_DESCS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,12 +21,12 @@ module ebl_dma_desc
 
     // allocation and acceptance
     output logic                       desc_found,
-    output logic [    DESC_W-1:0]      desc_index,
+    output logic [DESC_IDX_W-1:0]      desc_index,
     input  logic                       desc_alloc,
     input  logic [    FUNC_W-1:0]      desc_alloc_func,
     output logic [        NF-1:0][8:0] desc_used,
     input  logic                       acc_valid,
-    input  logic [    DESC_W-1:0]      acc_desc,
+    input  logic [DESC_IDX_W-1:0]      acc_desc,
     input  logic [    FUNC_W-1:0]      acc_func,
     input  logic                       acc_write,
     input  logic                       acc_err,
@@ -32,24 +34,24 @@ module ebl_dma_desc
     input  logic [  DESC_D_W-1:0]      acc_data,
 
     // translation results
-    input  logic [         1:0]             res_valid,
-    input  logic [         1:0][DESC_W-1:0] res_desc,
-    input  logic [         1:0]             res_hit,
-    input  logic [         1:0]             res_epoch,
-    input  logic [         1:0][XRES_W-1:0] res_data,
-    input  logic [DESC_NUM-1:0]             x_done,
-    input  logic [DESC_NUM-1:0]             x_idle,
-    output logic [         1:0]             fence_inc,
-    output logic [         1:0][FUNC_W-1:0] fence_inc_func,
+    input  logic [          1:0]                 res_valid,
+    input  logic [          1:0][DESC_IDX_W-1:0] res_desc,
+    input  logic [          1:0]                 res_hit,
+    input  logic [          1:0]                 res_epoch,
+    input  logic [          1:0][    XRES_W-1:0] res_data,
+    input  logic [NUM_DESCS-1:0]                 x_done,
+    input  logic [NUM_DESCS-1:0]                 x_idle,
+    output logic [          1:0]                 fence_inc,
+    output logic [          1:0][    FUNC_W-1:0] fence_inc_func,
 
     // write data complete
-    input logic               dd_valid,
-    input logic [ DESC_W-1:0] dd_desc,
-    input logic [WINFO_W-1:0] dd_info,
+    input logic                  dd_valid,
+    input logic [DESC_IDX_W-1:0] dd_desc,
+    input logic [   WINFO_W-1:0] dd_info,
 
     // descriptors leaving their queue
-    output logic [1:0]             ret_valid,
-    output logic [1:0][DESC_W-1:0] ret_desc,
+    output logic [1:0]                 ret_valid,
+    output logic [1:0][DESC_IDX_W-1:0] ret_desc,
 
     // read head to the read engine
     input  logic              rd_engine_free,
@@ -96,19 +98,19 @@ module ebl_dma_desc
   // Descriptor state
   // ==========================================================================
 
-  logic [DESC_NUM-1:0]                 in_use;
-  logic [DESC_NUM-1:0]                 retired;
-  logic [DESC_NUM-1:0]                 err;
-  logic [DESC_NUM-1:0]                 data_done;
-  logic [DESC_NUM-1:0]                 epoch;
-  logic [DESC_NUM-1:0]                 counted;
-  logic [DESC_NUM-1:0]                 xbank;
-  logic [DESC_NUM-1:0][    FUNC_W-1:0] owner;
-  logic [DESC_NUM-1:0][TICK_CNT_W-1:0] stamp;
-  logic [DESC_NUM-1:0][    DESC_W-1:0] next;
+  logic [NUM_DESCS-1:0]                 in_use;
+  logic [NUM_DESCS-1:0]                 retired;
+  logic [NUM_DESCS-1:0]                 err;
+  logic [NUM_DESCS-1:0]                 data_done;
+  logic [NUM_DESCS-1:0]                 epoch;
+  logic [NUM_DESCS-1:0]                 counted;
+  logic [NUM_DESCS-1:0]                 xbank;
+  logic [NUM_DESCS-1:0][    FUNC_W-1:0] owner;
+  logic [NUM_DESCS-1:0][TICK_CNT_W-1:0] stamp;
+  logic [NUM_DESCS-1:0][DESC_IDX_W-1:0] next;
 
   ebl_ffs2 #(
-      .N    (DESC_NUM),
+      .N    (NUM_DESCS),
       .GROUP(16)
   ) u_alloc_ffs (
       .vec  (~in_use),
@@ -117,11 +119,11 @@ module ebl_dma_desc
   );
 
   // one descriptor freed a cycle
-  logic              free_found;
-  logic [DESC_W-1:0] free_desc;
+  logic                  free_found;
+  logic [DESC_IDX_W-1:0] free_desc;
 
   ebl_ffs2 #(
-      .N    (DESC_NUM),
+      .N    (NUM_DESCS),
       .GROUP(16)
   ) u_free_ffs (
       .vec  (in_use & retired & x_idle),
@@ -143,8 +145,8 @@ module ebl_dma_desc
   localparam int RD = 0;
   localparam int WR = 1;
 
-  logic [1:0][NF-1:0][    DESC_W-1:0] head;
-  logic [1:0][NF-1:0][    DESC_W-1:0] tail;
+  logic [1:0][NF-1:0][DESC_IDX_W-1:0] head;
+  logic [1:0][NF-1:0][DESC_IDX_W-1:0] tail;
   logic [1:0][NF-1:0][           8:0] count;
   logic [1:0][NF-1:0]                 head_xr;
   logic [1:0][NF-1:0]                 head_dd;
@@ -156,19 +158,19 @@ module ebl_dma_desc
   localparam int AHEAD_MAX = 4;
   localparam int AHEAD_W = 3;
 
-  logic [    NF-1:0][AHEAD_W-1:0] ahead;
-  logic [    NF-1:0][ DESC_W-1:0] next_rd;
-  logic [    NF-1:0]              next_xr;
-  logic [    NF-1:0]              next_ok;
-  logic                           take_rd;
-  logic [FUNC_W-1:0]              rd_gnt_idx;
-  logic [DESC_W-1:0]              after_desc;
-  logic                           after_xr;
+  logic [        NF-1:0][   AHEAD_W-1:0] ahead;
+  logic [        NF-1:0][DESC_IDX_W-1:0] next_rd;
+  logic [        NF-1:0]                 next_xr;
+  logic [        NF-1:0]                 next_ok;
+  logic                                  take_rd;
+  logic [    FUNC_W-1:0]                 rd_gnt_idx;
+  logic [DESC_IDX_W-1:0]                 after_desc;
+  logic                                  after_xr;
 
-  logic [       1:0]              pop;
-  logic [       1:0][ FUNC_W-1:0] pop_func;
-  logic [       1:0][ DESC_W-1:0] pop_head;
-  logic [       1:0][ DESC_W-1:0] pop_next;
+  logic [           1:0]                 pop;
+  logic [           1:0][    FUNC_W-1:0] pop_func;
+  logic [           1:0][DESC_IDX_W-1:0] pop_head;
+  logic [           1:0][DESC_IDX_W-1:0] pop_next;
 
   always_comb begin
     for (int q = 0; q < 2; q++) begin
@@ -195,7 +197,7 @@ module ebl_dma_desc
           logic                  popping;
           logic                  pushing;
           logic                  changed;
-          logic [    DESC_W-1:0] head_next;
+          logic [DESC_IDX_W-1:0] head_next;
           logic                  xr_next;
           logic                  dd_next;
           logic [TICK_CNT_W-1:0] stamp_next;
@@ -246,12 +248,12 @@ module ebl_dma_desc
           end
 
           if (q == RD) begin
-            logic               taking;
-            logic               sent_back;
-            logic [AHEAD_W-1:0] ahead_next;
-            logic [ DESC_W-1:0] pick_next;
-            logic               pick_xr;
-            logic [        8:0] left;
+            logic                  taking;
+            logic                  sent_back;
+            logic [   AHEAD_W-1:0] ahead_next;
+            logic [DESC_IDX_W-1:0] pick_next;
+            logic                  pick_xr;
+            logic [           8:0] left;
 
             taking    = take_rd && rd_gnt_idx == FUNC_W'(f);
             sent_back = (rd_return || rd_yield) && rd_done_func == FUNC_W'(f);
@@ -470,7 +472,7 @@ module ebl_dma_desc
   assign pop[RD] = rd_pop;
   assign pop_func[RD] = rd_done_func;
 
-  logic [DESC_W-1:0] sel_desc;
+  logic [DESC_IDX_W-1:0] sel_desc;
   logic [FUNC_W-1:0] sel_func;
 
   assign sel_func = take_rd ? rd_gnt_idx : wr_gnt_idx;
@@ -528,7 +530,7 @@ module ebl_dma_desc
 
   ebl_ram_1r1w #(
       .WIDTH(DESC_D_W),
-      .DEPTH(DESC_NUM)
+      .DEPTH(NUM_DESCS)
   ) u_head_ram (
       .clk  (clk),
       .we   (acc_valid),
@@ -541,7 +543,7 @@ module ebl_dma_desc
 
   ebl_ram_1r1w #(
       .WIDTH(WINFO_W),
-      .DEPTH(DESC_NUM)
+      .DEPTH(NUM_DESCS)
   ) u_winfo_ram (
       .clk  (clk),
       .we   (dd_valid),
@@ -555,7 +557,7 @@ module ebl_dma_desc
   for (genvar k = 0; k < 2; k++) begin : g_xres
     ebl_ram_1r1w #(
         .WIDTH(XRES_W),
-        .DEPTH(DESC_NUM)
+        .DEPTH(NUM_DESCS)
     ) u_xres_ram (
         .clk  (clk),
         .we   (res_valid[k]),

@@ -5,8 +5,10 @@
 module ebl_dma_xsched
   import ebl_pkg::*;
 #(
-    parameter int NF     = 33,
-    parameter int XRES_W = 45
+    parameter int NF         = 33,
+    parameter int XRES_W     = 45,
+    parameter int NUM_DESCS  = DESC_NUM,
+    parameter int DESC_IDX_W = (NUM_DESCS > 1) ? $clog2(NUM_DESCS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,44 +16,44 @@ module ebl_dma_xsched
     input logic [NF-1:0] quiesce,
 
     // accepted descriptors
-    input logic               acc_valid,
-    input logic [ DESC_W-1:0] acc_desc,
-    input logic [ FUNC_W-1:0] acc_func,
-    input logic               acc_write,
-    input logic               acc_err,
-    input logic [PASID_W-1:0] acc_pasid,
-    input logic [  VPN_W-1:0] acc_vpn,
+    input logic                  acc_valid,
+    input logic [DESC_IDX_W-1:0] acc_desc,
+    input logic [    FUNC_W-1:0] acc_func,
+    input logic                  acc_write,
+    input logic                  acc_err,
+    input logic [   PASID_W-1:0] acc_pasid,
+    input logic [     VPN_W-1:0] acc_vpn,
 
     // descriptors that left their queue
-    input logic [1:0]             ret_valid,
-    input logic [1:0][DESC_W-1:0] ret_desc,
+    input logic [1:0]                 ret_valid,
+    input logic [1:0][DESC_IDX_W-1:0] ret_desc,
 
     // lookups to the TLB
-    output logic                                        req_valid,
-    output logic              [ DESC_W-1:0]             req_desc,
-    output logic              [ FUNC_W-1:0]             req_func,
-    output logic              [PASID_W-1:0]             req_pasid,
-    output logic              [  VPN_W-1:0]             req_vpn,
-    output logic                                        req_write,
-    input  logic              [        1:0]             rsp_valid,
-    input  logic              [        1:0][DESC_W-1:0] rsp_desc,
-    input  ebl_xlate_status_e [        1:0]             rsp_status,
-    input  logic              [        1:0][ PFN_W-1:0] rsp_pfn,
-    input  logic              [        1:0]             rsp_ns,
-    input  ebl_fault_e        [        1:0]             rsp_fault,
-    input  logic              [        1:0]             rsp_epoch,
-    output logic                                        cancel_valid,
-    output logic              [ DESC_W-1:0]             cancel_desc,
-    input  logic              [     NF-1:0]             miss_full,
+    output logic                                               req_valid,
+    output logic              [DESC_IDX_W-1:0]                 req_desc,
+    output logic              [    FUNC_W-1:0]                 req_func,
+    output logic              [   PASID_W-1:0]                 req_pasid,
+    output logic              [     VPN_W-1:0]                 req_vpn,
+    output logic                                               req_write,
+    input  logic              [           1:0]                 rsp_valid,
+    input  logic              [           1:0][DESC_IDX_W-1:0] rsp_desc,
+    input  ebl_xlate_status_e [           1:0]                 rsp_status,
+    input  logic              [           1:0][     PFN_W-1:0] rsp_pfn,
+    input  logic              [           1:0]                 rsp_ns,
+    input  ebl_fault_e        [           1:0]                 rsp_fault,
+    input  logic              [           1:0]                 rsp_epoch,
+    output logic                                               cancel_valid,
+    output logic              [DESC_IDX_W-1:0]                 cancel_desc,
+    input  logic              [        NF-1:0]                 miss_full,
 
     // results into the descriptors
-    output logic [         1:0]             res_valid,
-    output logic [         1:0][DESC_W-1:0] res_desc,
-    output logic [         1:0]             res_hit,
-    output logic [         1:0]             res_epoch,
-    output logic [         1:0][XRES_W-1:0] res_data,
-    output logic [DESC_NUM-1:0]             x_done,
-    output logic [DESC_NUM-1:0]             x_idle,
+    output logic [          1:0]                 res_valid,
+    output logic [          1:0][DESC_IDX_W-1:0] res_desc,
+    output logic [          1:0]                 res_hit,
+    output logic [          1:0]                 res_epoch,
+    output logic [          1:0][    XRES_W-1:0] res_data,
+    output logic [NUM_DESCS-1:0]                 x_done,
+    output logic [NUM_DESCS-1:0]                 x_idle,
 
     // lookups in the TLB pipeline, for the fence
     output logic [2:0]             look_valid,
@@ -86,11 +88,11 @@ module ebl_dma_xsched
 
   localparam int SREQ_W = PASID_W + VPN_W + 1;
 
-  xstate_e [DESC_NUM-1:0]             xstate;
-  logic    [DESC_NUM-1:0]             dead;
-  logic    [DESC_NUM-1:0][DESC_W-1:0] unext;
+  xstate_e [NUM_DESCS-1:0]                 xstate;
+  logic    [NUM_DESCS-1:0]                 dead;
+  logic    [NUM_DESCS-1:0][DESC_IDX_W-1:0] unext;
 
-  for (genvar d = 0; d < DESC_NUM; d++) begin : g_xflags
+  for (genvar d = 0; d < NUM_DESCS; d++) begin : g_xflags
     assign x_done[d] = (xstate[d] == XS_DONE);
     assign x_idle[d] = (xstate[d] == XS_NONE) || (xstate[d] == XS_DONE);
   end
@@ -99,14 +101,14 @@ module ebl_dma_xsched
   // Untranslated lists
   // ==========================================================================
 
-  logic [    NF-1:0][DESC_W-1:0] uhead;
-  logic [    NF-1:0][DESC_W-1:0] utail;
-  logic [    NF-1:0][       8:0] ucount;
-  logic [    NF-1:0]             ucand;
-  logic                          pick_valid;
-  logic [FUNC_W-1:0]             pick_func;
-  logic [DESC_W-1:0]             pick_desc;
-  logic [FIDX_W-1:0]             pick_index;
+  logic [        NF-1:0][DESC_IDX_W-1:0] uhead;
+  logic [        NF-1:0][DESC_IDX_W-1:0] utail;
+  logic [        NF-1:0][           8:0] ucount;
+  logic [        NF-1:0]                 ucand;
+  logic                                  pick_valid;
+  logic [    FUNC_W-1:0]                 pick_func;
+  logic [DESC_IDX_W-1:0]                 pick_desc;
+  logic [    FIDX_W-1:0]                 pick_index;
 
   assign pick_func = FUNC_W'(pick_index);
   logic pick_drop;
@@ -136,28 +138,28 @@ module ebl_dma_xsched
   assign pick_drop = dead[pick_desc] || fbit(quiesce, pick_func);
 
   // pushes: a new descriptor, then a lookup sent back for retry
-  logic              push_new;
-  logic              push_retry;
-  logic [FUNC_W-1:0] retry_func;
-  logic [DESC_W-1:0] retry_desc;
-  logic              retry_valid;
-  logic [FUNC_W-1:0] retry_func_q;
-  logic [DESC_W-1:0] retry_desc_q;
+  logic                  push_new;
+  logic                  push_retry;
+  logic [    FUNC_W-1:0] retry_func;
+  logic [DESC_IDX_W-1:0] retry_desc;
+  logic                  retry_valid;
+  logic [    FUNC_W-1:0] retry_func_q;
+  logic [DESC_IDX_W-1:0] retry_desc_q;
 
   assign push_new = acc_valid && !acc_err;
 
   // The retry link and the tail link are the two writes of the link array a
   // cycle. They are worked out once, for the function of each push, so that
   // no per-function loop writes the array.
-  logic [FIDX_W-1:0] retry_index;
-  logic [FIDX_W-1:0] acc_index;
-  logic              retry_pop;
-  logic              retry_first;
-  logic              retry_rest;
-  logic [DESC_W-1:0] retry_head;
-  logic [DESC_W-1:0] retry_link;
-  logic              acc_pop;
-  logic              acc_rest;
+  logic [    FIDX_W-1:0] retry_index;
+  logic [    FIDX_W-1:0] acc_index;
+  logic                  retry_pop;
+  logic                  retry_first;
+  logic                  retry_rest;
+  logic [DESC_IDX_W-1:0] retry_head;
+  logic [DESC_IDX_W-1:0] retry_link;
+  logic                  acc_pop;
+  logic                  acc_rest;
 
   always_comb begin
     retry_index = fi(retry_func_q);
@@ -220,21 +222,21 @@ module ebl_dma_xsched
   // Lookup pipeline
   // ==========================================================================
 
-  logic              q1_valid;
-  logic [DESC_W-1:0] q1_desc;
-  logic [FUNC_W-1:0] q1_func;
-  logic              q2_valid;
-  logic [DESC_W-1:0] q2_desc;
-  logic [FUNC_W-1:0] q2_func;
-  logic              q3_valid;
-  logic [DESC_W-1:0] q3_desc;
-  logic [FUNC_W-1:0] q3_func;
-  logic              q3_lost;
-  logic [SREQ_W-1:0] sreq;
+  logic                  q1_valid;
+  logic [DESC_IDX_W-1:0] q1_desc;
+  logic [    FUNC_W-1:0] q1_func;
+  logic                  q2_valid;
+  logic [DESC_IDX_W-1:0] q2_desc;
+  logic [    FUNC_W-1:0] q2_func;
+  logic                  q3_valid;
+  logic [DESC_IDX_W-1:0] q3_desc;
+  logic [    FUNC_W-1:0] q3_func;
+  logic                  q3_lost;
+  logic [    SREQ_W-1:0] sreq;
 
   ebl_ram_1r1w #(
       .WIDTH(SREQ_W),
-      .DEPTH(DESC_NUM)
+      .DEPTH(NUM_DESCS)
   ) u_lookup_ram (
       .clk  (clk),
       .we   (acc_valid),
@@ -322,16 +324,16 @@ module ebl_dma_xsched
   // Cancels
   // ==========================================================================
 
-  logic [DESC_NUM-1:0] cancel_cand;
-  logic                cancel_found;
-  logic [  DESC_W-1:0] cancel_pick;
+  logic [ NUM_DESCS-1:0] cancel_cand;
+  logic                  cancel_found;
+  logic [DESC_IDX_W-1:0] cancel_pick;
 
-  for (genvar d = 0; d < DESC_NUM; d++) begin : g_cancel
+  for (genvar d = 0; d < NUM_DESCS; d++) begin : g_cancel
     assign cancel_cand[d] = dead[d] && (xstate[d] == XS_PARKED);
   end
 
   ebl_ffs2 #(
-      .N    (DESC_NUM),
+      .N    (NUM_DESCS),
       .GROUP(16)
   ) u_cancel_ffs (
       .vec  (cancel_cand),
@@ -359,7 +361,7 @@ module ebl_dma_xsched
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int d = 0; d < DESC_NUM; d++) begin
+      for (int d = 0; d < NUM_DESCS; d++) begin
         xstate[d] <= XS_NONE;
       end
       dead <= '0;
