@@ -104,6 +104,7 @@ module ebl_dma_desc
   logic [NUM_DESCS-1:0]                 data_done;
   logic [NUM_DESCS-1:0]                 epoch;
   logic [NUM_DESCS-1:0]                 counted;
+  logic [NUM_DESCS-1:0]                 picked_raw;
   logic [NUM_DESCS-1:0]                 xbank;
   logic [NUM_DESCS-1:0][    FUNC_W-1:0] owner;
   logic [NUM_DESCS-1:0][TICK_CNT_W-1:0] stamp;
@@ -133,7 +134,7 @@ module ebl_dma_desc
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      fence_inc[k]      = res_valid[k] && res_hit[k];
+      fence_inc[k]      = res_valid[k] && res_hit[k] && !picked_raw[res_desc[k]];
       fence_inc_func[k] = owner[res_desc[k]];
     end
   end
@@ -349,7 +350,7 @@ module ebl_dma_desc
       end
       for (int k = 0; k < 2; k++) begin
         if (res_valid[k]) begin
-          counted[res_desc[k]] <= res_hit[k];
+          counted[res_desc[k]] <= res_hit[k] && !picked_raw[res_desc[k]];
         end
       end
     end
@@ -504,14 +505,39 @@ module ebl_dma_desc
     end
   end
 
+  // An urgent head can be taken before its lookup ends. A hit that lands in
+  // the cycle of the take is counted and goes with the head. A later answer
+  // is neither counted nor marked done, because the engine holds the head as
+  // untranslated and will not release a count for it.
+  logic [1:0] sel_hit;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      sel_hit[k] = fence_inc[k] && res_desc[k] == sel_desc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      picked_raw <= '0;
+    end else begin
+      if (desc_alloc) begin
+        picked_raw[desc_index] <= 1'b0;
+      end
+      if ((take_rd || take_wr) && !x_done[sel_desc]) begin
+        picked_raw[sel_desc] <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (take_rd || take_wr) begin
       pick_func    <= sel_func;
       pick_err     <= err[sel_desc];
-      pick_xdone   <= x_done[sel_desc];
+      pick_xdone   <= x_done[sel_desc] && !picked_raw[sel_desc];
       pick_stamp   <= stamp[sel_desc];
-      pick_epoch   <= epoch[sel_desc];
-      pick_counted <= counted[sel_desc];
+      pick_epoch   <= sel_hit[0] ? res_epoch[0] : (sel_hit[1] ? res_epoch[1] : epoch[sel_desc]);
+      pick_counted <= counted[sel_desc] || (sel_hit != '0);
     end
   end
 

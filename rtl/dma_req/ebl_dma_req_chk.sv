@@ -533,24 +533,37 @@ module ebl_dma_req_chk
         |-> !rd_tag_listed[u_tags.release_tag[s][DTAG_W-1:0]]);
   end
 
-  // A descriptor is picked with its own function and the epoch and hit of
-  // its answer, and a hit answered on lane 0 is still in the last lookup
-  // stage, so its function is held busy until the count has taken it.
+  // A descriptor is picked with its own function and the count it has
+  // taken, with the epoch of that count. A descriptor handed to an engine
+  // untranslated takes no count afterwards. A hit answered on lane 0 is still
+  // in the last lookup stage, so its function is held busy until the count
+  // has taken it. As proved in dv/formal/ebl_xfence_desc_formal.sv.
   logic [DESC_NUM-1:0][FUNC_W-1:0] desc_func;
-  logic [DESC_NUM-1:0]             desc_epoch;
-  logic [DESC_NUM-1:0]             desc_hit;
+  logic [DESC_NUM-1:0]             desc_count;
+  logic [DESC_NUM-1:0]             desc_count_epoch;
+  logic [DESC_NUM-1:0]             desc_raw;
+  logic                            pick_due;
+  logic [  DESC_W-1:0]             pick_due_desc;
+  logic                            pick_raw;
+
+  assign pick_raw = pick_due && !u_desc.pick_xdone;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      desc_hit <= '0;
+      desc_count <= '0;
+      desc_raw   <= '0;
     end else begin
       if (u_desc.acc_valid) begin
-        desc_hit[u_desc.acc_desc] <= 1'b0;
+        desc_count[u_desc.acc_desc] <= 1'b0;
+        desc_raw[u_desc.acc_desc]   <= 1'b0;
       end
       for (int k = 0; k < 2; k++) begin
-        if (u_desc.res_valid[k]) begin
-          desc_hit[u_desc.res_desc[k]] <= u_desc.res_hit[k];
+        if (u_desc.fence_inc[k]) begin
+          desc_count[u_desc.res_desc[k]] <= 1'b1;
         end
+      end
+      if (pick_raw) begin
+        desc_raw[pick_due_desc] <= 1'b1;
       end
     end
   end
@@ -560,16 +573,11 @@ module ebl_dma_req_chk
       desc_func[u_desc.acc_desc] <= u_desc.acc_func;
     end
     for (int k = 0; k < 2; k++) begin
-      if (u_desc.res_valid[k]) begin
-        desc_epoch[u_desc.res_desc[k]] <= u_desc.res_epoch[k];
+      if (u_desc.fence_inc[k]) begin
+        desc_count_epoch[u_desc.res_desc[k]] <= u_desc.res_epoch[k];
       end
     end
   end
-
-  logic              pick_due;
-  logic [FUNC_W-1:0] pick_due_func;
-  logic              pick_due_epoch;
-  logic              pick_due_hit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -580,19 +588,88 @@ module ebl_dma_req_chk
   end
 
   always_ff @(posedge clk) begin
-    pick_due_func  <= desc_func[u_desc.sel_desc];
-    pick_due_epoch <= desc_epoch[u_desc.sel_desc];
-    pick_due_hit   <= desc_hit[u_desc.sel_desc];
+    pick_due_desc <= u_desc.sel_desc;
   end
 
   a_fence_pick_epoch :
-  assert property (pick_due |-> u_desc.pick_func == pick_due_func
-      && u_desc.pick_counted == pick_due_hit
-      && (!pick_due_hit || u_desc.pick_epoch == pick_due_epoch));
+  assert property (pick_due |-> u_desc.pick_func == desc_func[pick_due_desc]
+      && u_desc.pick_counted == desc_count[pick_due_desc]
+      && (!u_desc.pick_counted || u_desc.pick_epoch == desc_count_epoch[pick_due_desc]));
+
+  for (genvar k = 0; k < 2; k++) begin : g_raw
+    a_fence_raw_uncounted :
+    assert property (u_desc.fence_inc[k] |-> !desc_raw[u_desc.res_desc[k]]
+        && !(pick_raw && pick_due_desc == u_desc.res_desc[k]));
+  end
 
   a_fence_look_busy :
   assert property (u_desc.fence_inc[0] |-> u_xsched.look_valid[2]
       && u_xsched.look_func[2] == u_desc.fence_inc_func[0]);
+
+  // A descriptor taken by the front is accepted in the next cycle, and the
+  // read engine ends one head a cycle, of a function it holds a head of.
+  // Both are assumed by the proof of the descriptor hand-off.
+  localparam int FENCE_FIDX_W = (NF > 1) ? $clog2(NF) : 1;
+
+  logic [NF-1:0][2:0] rd_held;
+  logic [NF-1:0]      rd_kill_prev;
+  logic [NF-1:0]      rd_arriving;
+  logic               rd_ending;
+
+  assign rd_ending = u_desc.rd_pop || u_desc.rd_return || u_desc.rd_yield;
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      rd_arriving[f] = u_desc.rd_pick_valid && u_desc.pick_func == FUNC_W'(f) && !rd_kill_prev[f];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_held      <= '0;
+      rd_kill_prev <= '0;
+    end else begin
+      for (int f = 0; f < NF; f++) begin
+        logic kill;
+        kill = (u_desc.rd_return || u_desc.rd_yield) && u_desc.rd_done_func == FUNC_W'(f);
+        rd_kill_prev[f] <= kill;
+        if (kill) begin
+          rd_held[f] <= '0;
+        end else begin
+          rd_held[f] <= rd_held[f] + 3'(rd_arriving[f])
+                      - 3'(u_desc.rd_pop && u_desc.rd_done_func == FUNC_W'(f));
+        end
+      end
+    end
+  end
+
+  logic              acc_due;
+  logic [DESC_W-1:0] acc_due_desc;
+  logic [FUNC_W-1:0] acc_due_func;
+  logic              rd_end_one;
+
+  assign rd_end_one = $onehot0({u_desc.rd_pop, u_desc.rd_return, u_desc.rd_yield});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_due <= 1'b0;
+    end else begin
+      acc_due <= u_desc.desc_alloc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    acc_due_desc <= u_desc.desc_index;
+    acc_due_func <= u_desc.desc_alloc_func;
+  end
+
+  a_front_accept :
+  assert property (u_desc.acc_valid == acc_due
+      && (!acc_due || (u_desc.acc_desc == acc_due_desc && u_desc.acc_func == acc_due_func)));
+
+  a_rd_end_held :
+  assert property (rd_ending |-> rd_end_one && int'(u_desc.rd_done_func) < NF
+      && rd_held[FENCE_FIDX_W'(u_desc.rd_done_func)] != '0);
 
   typedef logic [COOKIE_W-1:0] cookie_queue_t[$];
 
