@@ -533,31 +533,55 @@ module ebl_dma_req_chk
         |-> !rd_tag_listed[u_tags.release_tag[s][DTAG_W-1:0]]);
   end
 
-  // A descriptor is picked with its own function and the count it has
-  // taken, with the epoch of that count. A descriptor handed to an engine
-  // untranslated takes no count afterwards. A hit answered on lane 0 is still
-  // in the last lookup stage, so its function is held busy until the count
-  // has taken it. As proved in dv/formal/ebl_xfence_desc_formal.sv.
+  // Descriptor hand-off, as proved in dv/formal/ebl_xfence_desc_formal.sv. A
+  // result is the TLB answer of its lane, once for each acceptance, and a hit
+  // is counted for the descriptor's function unless an engine holds the
+  // descriptor untranslated. A lookup is sent for its descriptor's function,
+  // and a hit answered on lane 0 is still in the last lookup stage, so its
+  // function is held busy until the count has taken it. A picked head
+  // carries the function, error and count of its descriptor, and a
+  // translated head the answer.
+  localparam int XRES_W = PFN_W + 1 + $bits(ebl_fault_e);
+
   logic [DESC_NUM-1:0][FUNC_W-1:0] desc_func;
+  logic [DESC_NUM-1:0]             desc_err;
+  logic [DESC_NUM-1:0]             desc_result;
+  logic [DESC_NUM-1:0]             desc_hit;
+  logic [DESC_NUM-1:0][XRES_W-1:0] desc_xres;
   logic [DESC_NUM-1:0]             desc_count;
   logic [DESC_NUM-1:0]             desc_count_epoch;
   logic [DESC_NUM-1:0]             desc_raw;
   logic                            pick_due;
   logic [  DESC_W-1:0]             pick_due_desc;
   logic                            pick_raw;
+  logic [         1:0]             raw_hit;
+  logic [         2:1]             look_due;
+  logic [         2:1][FUNC_W-1:0] look_due_func;
 
   assign pick_raw = pick_due && !u_desc.pick_xdone;
 
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      raw_hit[k] = desc_raw[u_desc.res_desc[k]]
+                || (pick_raw && pick_due_desc == u_desc.res_desc[k]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      desc_count <= '0;
-      desc_raw   <= '0;
+      desc_result <= '0;
+      desc_count  <= '0;
+      desc_raw    <= '0;
     end else begin
       if (u_desc.acc_valid) begin
-        desc_count[u_desc.acc_desc] <= 1'b0;
-        desc_raw[u_desc.acc_desc]   <= 1'b0;
+        desc_result[u_desc.acc_desc] <= 1'b0;
+        desc_count[u_desc.acc_desc]  <= 1'b0;
+        desc_raw[u_desc.acc_desc]    <= 1'b0;
       end
       for (int k = 0; k < 2; k++) begin
+        if (u_desc.res_valid[k]) begin
+          desc_result[u_desc.res_desc[k]] <= 1'b1;
+        end
         if (u_desc.fence_inc[k]) begin
           desc_count[u_desc.res_desc[k]] <= 1'b1;
         end
@@ -571,8 +595,13 @@ module ebl_dma_req_chk
   always_ff @(posedge clk) begin
     if (u_desc.acc_valid) begin
       desc_func[u_desc.acc_desc] <= u_desc.acc_func;
+      desc_err[u_desc.acc_desc]  <= u_desc.acc_err;
     end
     for (int k = 0; k < 2; k++) begin
+      if (u_desc.res_valid[k]) begin
+        desc_hit[u_desc.res_desc[k]]  <= u_desc.res_hit[k];
+        desc_xres[u_desc.res_desc[k]] <= u_desc.res_data[k];
+      end
       if (u_desc.fence_inc[k]) begin
         desc_count_epoch[u_desc.res_desc[k]] <= u_desc.res_epoch[k];
       end
@@ -582,29 +611,50 @@ module ebl_dma_req_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_due <= 1'b0;
+      look_due <= '0;
     end else begin
       pick_due <= u_desc.take_rd || u_desc.take_wr;
+      look_due <= {look_due[1], u_xsched.req_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     pick_due_desc <= u_desc.sel_desc;
+    look_due_func <= {look_due_func[1], u_xsched.req_func};
   end
 
-  a_fence_pick_epoch :
-  assert property (pick_due |-> u_desc.pick_func == desc_func[pick_due_desc]
-      && u_desc.pick_counted == desc_count[pick_due_desc]
-      && (!u_desc.pick_counted || u_desc.pick_epoch == desc_count_epoch[pick_due_desc]));
+  for (genvar k = 0; k < 2; k++) begin : g_result
+    a_fence_result_once :
+    assert property (u_desc.res_valid[k] |-> rsp_valid[k] && rsp_desc[k] == u_desc.res_desc[k]
+        && u_desc.res_epoch[k] == u_xsched.rsp_epoch[k] && !desc_result[u_desc.res_desc[k]]);
 
-  for (genvar k = 0; k < 2; k++) begin : g_raw
-    a_fence_raw_uncounted :
-    assert property (u_desc.fence_inc[k] |-> !desc_raw[u_desc.res_desc[k]]
-        && !(pick_raw && pick_due_desc == u_desc.res_desc[k]));
+    a_fence_hit_counted :
+    assert property (u_desc.fence_inc[k]
+        == (u_desc.res_valid[k] && u_desc.res_hit[k] && !raw_hit[k])
+        && (!u_desc.fence_inc[k] || u_desc.fence_inc_func[k] == desc_func[u_desc.res_desc[k]]));
   end
+
+  a_fence_result_lanes :
+  assert property (u_desc.res_valid == 2'b11 |-> u_desc.res_desc[0] != u_desc.res_desc[1]);
+
+  a_fence_look_stages :
+  assert property (u_xsched.look_valid == {look_due, u_xsched.req_valid}
+      && (!u_xsched.req_valid || u_xsched.look_func[0] == desc_func[u_xsched.req_desc])
+      && (!look_due[1] || u_xsched.look_func[1] == look_due_func[1])
+      && (!look_due[2] || u_xsched.look_func[2] == look_due_func[2]));
 
   a_fence_look_busy :
   assert property (u_desc.fence_inc[0] |-> u_xsched.look_valid[2]
       && u_xsched.look_func[2] == u_desc.fence_inc_func[0]);
+
+  a_fence_pick_epoch :
+  assert property (pick_due |-> u_desc.pick_func == desc_func[pick_due_desc]
+      && u_desc.pick_err == desc_err[pick_due_desc]
+      && u_desc.pick_counted == desc_count[pick_due_desc]
+      && (!u_desc.pick_counted || u_desc.pick_epoch == desc_count_epoch[pick_due_desc])
+      && (!u_desc.pick_xdone || (desc_result[pick_due_desc]
+                                 && u_desc.pick_counted == desc_hit[pick_due_desc]
+                                 && u_desc.pick_xres == desc_xres[pick_due_desc])));
 
   // A descriptor taken by the front is accepted in the next cycle, and the
   // read engine ends one head a cycle, of a function it holds a head of.
