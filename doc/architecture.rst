@@ -425,7 +425,10 @@ that is cancelled gets no result from the next cycle on.
 **Head pick.** One round robin per direction picks a function whose head is
 translated and, for a write, whose data is stored. A head past its deadline,
 in reset or with BME clear is picked without its translation, so that it is
-answered SLVERR in time. Such read heads go first, and a read that waits for
+answered SLVERR in time. A hit that lands in the cycle of such a pick goes to
+the engine with the head, and a later answer is neither counted nor taken as
+its translation, because the engine releases only the count it was given.
+Such read heads go first, and a read that waits for
 buffer space yields the engine to them. Reads and writes alternate when both
 are picked, and the chosen head's RAMs are read in the pick cycle. A read
 queue is picked ahead of the engine's outcome: each function keeps the number

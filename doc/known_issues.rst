@@ -97,14 +97,6 @@ The sign-off steps below are built but not complete.
 * ``make coverage`` needs about 96 CPU minutes, about 48 minutes on a
   two-core machine, so ``make ci`` takes about an hour there, against the
   half hour that CI aims at (Eboli-HIF Verification Report, section 8).
-* The invalidation fence is proved in the TLB, in the epoch counts, in the
-  invalidation unit, in the write engine, and for reads in the read engine
-  and the tag pool. The step in the translation scheduler and the
-  descriptor store is not proved: that a hit is counted under the epoch of
-  its answer and handed to the engine with its descriptor, and that the
-  function is held busy while its lookup is in the TLB pipeline. It is
-  checked in simulation by the requester's bound checker (Eboli-HIF
-  Verification Report, section 9).
 * ``make pnr`` was run step by step, not in one call, on the RTL before the
   last changes of the transmit arbiter, the walker and the DMA requester,
   which were not laid out again.

@@ -141,7 +141,7 @@ size the length that `make perf-full` runs.
 | Slow-corner slack at 533 MHz             | 0 ps      | every unit meets it; the whole block -233 ps | `make synth` |
 | Layout at 533 MHz, both corners, proved  | 12 units  | 10 units pass; `ebl_dma_req` -79 ps and 433 router violations, `ebl_cpl_buf` not laid out | `make pnr` |
 | Line and branch coverage                 | 90% each  | 98.9% of lines and 95.8% of branches; 50 of 51 cover points, 3 of 86 runs stop under Verilator (listed) | `make coverage` |
-| Formal proofs                            | tags, blocks, fence | 10 of 10 proofs pass, unbounded; the fence step of the translation scheduler and descriptor store is not in a proof | `make formal` |
+| Formal proofs                            | tags, blocks, fence | 11 of 11 proofs pass, unbounded | `make formal` |
 | Tests                                    | all pass  | 85 pass, 1 known issue            | `make test`   |
 | Mutants                                  | all caught| 23 killed, 5 proved equal, 2 waived | `make mutants` |
 
