@@ -533,24 +533,61 @@ module ebl_dma_req_chk
         |-> !rd_tag_listed[u_tags.release_tag[s][DTAG_W-1:0]]);
   end
 
-  // A descriptor is picked with its own function and the epoch and hit of
-  // its answer, and a hit answered on lane 0 is still in the last lookup
-  // stage, so its function is held busy until the count has taken it.
+  // Descriptor hand-off, as proved in dv/formal/ebl_xfence_desc_formal.sv. A
+  // result is the TLB answer of its lane, once for each acceptance, and a hit
+  // is counted for the descriptor's function unless an engine holds the
+  // descriptor untranslated. A lookup is sent for its descriptor's function,
+  // and a hit answered on lane 0 is still in the last lookup stage, so its
+  // function is held busy until the count has taken it. A picked head
+  // carries the function, error and count of its descriptor, and a
+  // translated head the answer.
+  localparam int XRES_W = PFN_W + 1 + $bits(ebl_fault_e);
+
   logic [DESC_NUM-1:0][FUNC_W-1:0] desc_func;
-  logic [DESC_NUM-1:0]             desc_epoch;
+  logic [DESC_NUM-1:0]             desc_err;
+  logic [DESC_NUM-1:0]             desc_result;
   logic [DESC_NUM-1:0]             desc_hit;
+  logic [DESC_NUM-1:0][XRES_W-1:0] desc_xres;
+  logic [DESC_NUM-1:0]             desc_count;
+  logic [DESC_NUM-1:0]             desc_count_epoch;
+  logic [DESC_NUM-1:0]             desc_raw;
+  logic                            pick_due;
+  logic [  DESC_W-1:0]             pick_due_desc;
+  logic                            pick_raw;
+  logic [         1:0]             raw_hit;
+  logic [         2:1]             look_due;
+  logic [         2:1][FUNC_W-1:0] look_due_func;
+
+  assign pick_raw = pick_due && !u_desc.pick_xdone;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      raw_hit[k] = desc_raw[u_desc.res_desc[k]]
+                || (pick_raw && pick_due_desc == u_desc.res_desc[k]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      desc_hit <= '0;
+      desc_result <= '0;
+      desc_count  <= '0;
+      desc_raw    <= '0;
     end else begin
       if (u_desc.acc_valid) begin
-        desc_hit[u_desc.acc_desc] <= 1'b0;
+        desc_result[u_desc.acc_desc] <= 1'b0;
+        desc_count[u_desc.acc_desc]  <= 1'b0;
+        desc_raw[u_desc.acc_desc]    <= 1'b0;
       end
       for (int k = 0; k < 2; k++) begin
         if (u_desc.res_valid[k]) begin
-          desc_hit[u_desc.res_desc[k]] <= u_desc.res_hit[k];
+          desc_result[u_desc.res_desc[k]] <= 1'b1;
         end
+        if (u_desc.fence_inc[k]) begin
+          desc_count[u_desc.res_desc[k]] <= 1'b1;
+        end
+      end
+      if (pick_raw) begin
+        desc_raw[pick_due_desc] <= 1'b1;
       end
     end
   end
@@ -558,41 +595,131 @@ module ebl_dma_req_chk
   always_ff @(posedge clk) begin
     if (u_desc.acc_valid) begin
       desc_func[u_desc.acc_desc] <= u_desc.acc_func;
+      desc_err[u_desc.acc_desc]  <= u_desc.acc_err;
     end
     for (int k = 0; k < 2; k++) begin
       if (u_desc.res_valid[k]) begin
-        desc_epoch[u_desc.res_desc[k]] <= u_desc.res_epoch[k];
+        desc_hit[u_desc.res_desc[k]]  <= u_desc.res_hit[k];
+        desc_xres[u_desc.res_desc[k]] <= u_desc.res_data[k];
+      end
+      if (u_desc.fence_inc[k]) begin
+        desc_count_epoch[u_desc.res_desc[k]] <= u_desc.res_epoch[k];
       end
     end
   end
 
-  logic              pick_due;
-  logic [FUNC_W-1:0] pick_due_func;
-  logic              pick_due_epoch;
-  logic              pick_due_hit;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_due <= 1'b0;
+      look_due <= '0;
     end else begin
       pick_due <= u_desc.take_rd || u_desc.take_wr;
+      look_due <= {look_due[1], u_xsched.req_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    pick_due_func  <= desc_func[u_desc.sel_desc];
-    pick_due_epoch <= desc_epoch[u_desc.sel_desc];
-    pick_due_hit   <= desc_hit[u_desc.sel_desc];
+    pick_due_desc <= u_desc.sel_desc;
+    look_due_func <= {look_due_func[1], u_xsched.req_func};
   end
 
-  a_fence_pick_epoch :
-  assert property (pick_due |-> u_desc.pick_func == pick_due_func
-      && u_desc.pick_counted == pick_due_hit
-      && (!pick_due_hit || u_desc.pick_epoch == pick_due_epoch));
+  for (genvar k = 0; k < 2; k++) begin : g_result
+    a_fence_result_once :
+    assert property (u_desc.res_valid[k] |-> rsp_valid[k] && rsp_desc[k] == u_desc.res_desc[k]
+        && u_desc.res_epoch[k] == u_xsched.rsp_epoch[k] && !desc_result[u_desc.res_desc[k]]);
+
+    a_fence_hit_counted :
+    assert property (u_desc.fence_inc[k]
+        == (u_desc.res_valid[k] && u_desc.res_hit[k] && !raw_hit[k])
+        && (!u_desc.fence_inc[k] || u_desc.fence_inc_func[k] == desc_func[u_desc.res_desc[k]]));
+  end
+
+  a_fence_result_lanes :
+  assert property (u_desc.res_valid == 2'b11 |-> u_desc.res_desc[0] != u_desc.res_desc[1]);
+
+  a_fence_look_stages :
+  assert property (u_xsched.look_valid == {look_due, u_xsched.req_valid}
+      && (!u_xsched.req_valid || u_xsched.look_func[0] == desc_func[u_xsched.req_desc])
+      && (!look_due[1] || u_xsched.look_func[1] == look_due_func[1])
+      && (!look_due[2] || u_xsched.look_func[2] == look_due_func[2]));
 
   a_fence_look_busy :
   assert property (u_desc.fence_inc[0] |-> u_xsched.look_valid[2]
       && u_xsched.look_func[2] == u_desc.fence_inc_func[0]);
+
+  a_fence_pick_epoch :
+  assert property (pick_due |-> u_desc.pick_func == desc_func[pick_due_desc]
+      && u_desc.pick_err == desc_err[pick_due_desc]
+      && u_desc.pick_counted == desc_count[pick_due_desc]
+      && (!u_desc.pick_counted || u_desc.pick_epoch == desc_count_epoch[pick_due_desc])
+      && (!u_desc.pick_xdone || (desc_result[pick_due_desc]
+                                 && u_desc.pick_counted == desc_hit[pick_due_desc]
+                                 && u_desc.pick_xres == desc_xres[pick_due_desc])));
+
+  // A descriptor taken by the front is accepted in the next cycle, and the
+  // read engine ends one head a cycle, of a function it holds a head of.
+  // Both are assumed by the proof of the descriptor hand-off.
+  localparam int FENCE_FIDX_W = (NF > 1) ? $clog2(NF) : 1;
+
+  logic [NF-1:0][2:0] rd_held;
+  logic [NF-1:0]      rd_kill_prev;
+  logic [NF-1:0]      rd_arriving;
+  logic               rd_ending;
+
+  assign rd_ending = u_desc.rd_pop || u_desc.rd_return || u_desc.rd_yield;
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      rd_arriving[f] = u_desc.rd_pick_valid && u_desc.pick_func == FUNC_W'(f) && !rd_kill_prev[f];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_held      <= '0;
+      rd_kill_prev <= '0;
+    end else begin
+      for (int f = 0; f < NF; f++) begin
+        logic kill;
+        kill = (u_desc.rd_return || u_desc.rd_yield) && u_desc.rd_done_func == FUNC_W'(f);
+        rd_kill_prev[f] <= kill;
+        if (kill) begin
+          rd_held[f] <= '0;
+        end else begin
+          rd_held[f] <= rd_held[f] + 3'(rd_arriving[f])
+                      - 3'(u_desc.rd_pop && u_desc.rd_done_func == FUNC_W'(f));
+        end
+      end
+    end
+  end
+
+  logic              acc_due;
+  logic [DESC_W-1:0] acc_due_desc;
+  logic [FUNC_W-1:0] acc_due_func;
+  logic              rd_end_one;
+
+  assign rd_end_one = $onehot0({u_desc.rd_pop, u_desc.rd_return, u_desc.rd_yield});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_due <= 1'b0;
+    end else begin
+      acc_due <= u_desc.desc_alloc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    acc_due_desc <= u_desc.desc_index;
+    acc_due_func <= u_desc.desc_alloc_func;
+  end
+
+  a_front_accept :
+  assert property (u_desc.acc_valid == acc_due
+      && (!acc_due || (u_desc.acc_desc == acc_due_desc && u_desc.acc_func == acc_due_func)));
+
+  a_rd_end_held :
+  assert property (rd_ending |-> rd_end_one && int'(u_desc.rd_done_func) < NF
+      && rd_held[FENCE_FIDX_W'(u_desc.rd_done_func)] != '0);
 
   typedef logic [COOKIE_W-1:0] cookie_queue_t[$];
 
