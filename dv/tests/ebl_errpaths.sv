@@ -31,6 +31,11 @@ module ebl_test;
   longint rx_low_cycles;
   bit     watch_rx;
 
+  // Kept at module level because Verilator copies a task local that forked
+  // threads only read into each thread as it forks, and the later write of
+  // the parent would not reach them.
+  bit     stop_retry;
+
   // ==========================================================================
   // Helpers
   // ==========================================================================
@@ -729,7 +734,6 @@ module ebl_test;
     int     others[2];
     int     retries;
     int     answered_ca;
-    bit     stop_retry;
 
     others = '{0, fb};
     set_win_timeout(WIN_TIMEOUT_SET);
