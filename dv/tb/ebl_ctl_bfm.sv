@@ -155,6 +155,25 @@ module ebl_ctl_bfm
     link = value;
   endtask
 
+  // link down resets every function, each ending with its flr_done pulse
+  task automatic wait_link_resets(output longint took, input longint limit = 200000);
+    logic [NF-1:0] ended;
+    longint        start;
+    ended = '0;
+    start = cycle;
+    while (ended != '1) begin
+      @(posedge clk);
+      ended |= flr_done;
+      if (cycle - start > limit) begin
+        fail($sformatf("link down: functions %h without flr_done within %0d cycles", ~ended,
+                       limit));
+        took = -1;
+        return;
+      end
+    end
+    took = cycle - start;
+  endtask
+
   // ==========================================================================
   // Credit limits
   // ==========================================================================
