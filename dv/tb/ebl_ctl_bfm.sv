@@ -128,12 +128,17 @@ module ebl_ctl_bfm
     msix_fmask[func]  = mask;
   endfunction
 
-  // function-level reset, a one-cycle request answered by a flr_done pulse
-  task automatic flr(int func, output longint took, input longint limit = 200000);
+  // Function-level reset, a one-cycle request answered by a flr_done pulse.
+  // With allow_live set, the live requests of the function may end SLVERR.
+  // They are marked at the edge the request rises, because a test that marks
+  // them before the call can miss a request accepted at that same clock edge.
+  task automatic flr(int func, output longint took, input longint limit = 200000,
+                     input bit allow_live = 0);
     longint start;
     @(negedge clk);
     flr_pulse[func] = 1'b1;
     func_resetting[func] = 1'b1;
+    if (allow_live) allow_errors(func);
     @(negedge clk);
     flr_pulse[func] = 1'b0;
     start = cycle;
@@ -150,9 +155,13 @@ module ebl_ctl_bfm
     took = cycle - start;
   endtask
 
+  // The model takes the new state here, not at the next edge, so that a
+  // request accepted at the edge where the block samples the change is judged
+  // the same way in either order of this model and the DMA masters.
   task automatic set_link(bit value);
     @(negedge clk);
-    link = value;
+    link      = value;
+    link_down = !value;
   endtask
 
   // link down resets every function, each ending with its flr_done pulse

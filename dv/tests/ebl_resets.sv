@@ -68,9 +68,8 @@ module ebl_test;
     // function-level reset of one VF while all functions run
     background(300);
     tb_top.idle(1500);
-    allow_errors(vf);
     reset_registers(vf);
-    tb_top.ctl.flr(vf, took);
+    tb_top.ctl.flr(vf, took, 200000, 1);
     note($sformatf("FLR took %0d cycles", took));
     first_cycle_access(vf, "FLR");
     tb_top.dma.wait_idle();
@@ -81,8 +80,9 @@ module ebl_test;
     // link down and up
     background(300);
     tb_top.idle(1500);
-    allow_errors(-1);
+    // allowed once the link is down, so a request taken at the edge before is live
     tb_top.ctl.set_link(0);
+    allow_errors(-1);
     tb_top.ctl.wait_link_resets(took);
     note($sformatf("link-down resets took %0d cycles", took));
     if (took < 200) tb_top.idle(int'(200 - took));
