@@ -82,13 +82,14 @@ Layout of every unit                12 units     10 pass, 1 at -79 ps, 1 not lai
 
 The sign-off steps below are built but not complete.
 
-* ``make coverage`` is a step of ``make ci`` and passes with 98.9% of lines
-  and 95.8% of branches, but three of its 86 runs stop under Verilator and
-  are listed in ``dv/cover/known.txt``. ``perf_page_per_read`` is the failing
-  stress case of section 2. ``test_win_hung_vf`` reaches no pass line within
-  its 300 s limit, and ``ebl_resets`` answers one DMA read SLVERR where the
-  model expects OKAY. Both pass in the simulator, and why they stop under
-  Verilator was not found. Stopped runs add no coverage.
+* ``make coverage`` is a step of ``make ci`` and passed with 98.9% of lines
+  and 95.8% of branches in a run where three of its 86 runs stopped under
+  Verilator. ``perf_page_per_read`` is the failing stress case of section 2
+  and stops there still. ``test_win_hung_vf`` and ``ebl_resets`` stopped
+  through faults of the testbench, which have been mended. Both now reach
+  their pass lines under Verilator
+  (``make coverage TESTS="ebl_resets test_win_hung_vf"``), but these figures
+  were not measured again with them. Stopped runs add no coverage.
 * The cover point of the bus-master fault (``cg_fault.code_cp.bme``) is not
   hit. The walk of ``closure_fault_bme`` faults with BME, but its DMA read
   has already been answered SLVERR at its queue head while BME was clear, so
