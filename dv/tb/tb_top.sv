@@ -543,11 +543,16 @@ module tb_top;
     allow_event(ERR_CPL_UNEXPECT);
     @(negedge clk);
     rst_n = 1'b0;
+
+    // The root complex model checks the TLPs of the last edge before the
+    // reset at the first edge in it, in either order with this task, so the
+    // requests are forgotten half a cycle later, once they have been checked.
     @(posedge clk);
+    @(negedge clk);
     dma.forget_open();
     wanted_events.delete();
     reset_registers(-1);
-    repeat (cycles) @(negedge clk);
+    repeat (cycles - 1) @(negedge clk);
     rst_n = 1'b1;
     reset_end_cycle = cycle;
   endtask
