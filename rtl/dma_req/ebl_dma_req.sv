@@ -366,6 +366,7 @@ module ebl_dma_req
   logic           [     TAG_W-1:0]               int_gnt_tag;
   logic           [        NF-1:0]               int_func_full;
   logic           [        NF-1:0]               int_func_pf_full;
+  logic           [int_pool(NF)-1:0]             int_due;
   logic           [      SEGS-1:0]               tag_fence_dec;
   logic           [      SEGS-1:0][  FUNC_W-1:0] tag_fence_func;
   logic           [      SEGS-1:0]               tag_fence_epoch;
@@ -416,6 +417,9 @@ module ebl_dma_req
       .int_drop_tag  ({itag_inval.drop_tag, itag_walk.drop_tag}),
       .int_func_full (int_func_full),
       .int_func_pf_full(int_func_pf_full),
+      .int_tx_gnt_valid({itag_inval.tx_gnt_valid, itag_walk.tx_gnt_valid}),
+      .int_tx_gnt_tag({itag_inval.tx_gnt_tag, itag_walk.tx_gnt_tag}),
+      .int_due       (int_due),
       .int_ctx_valid (int_ctx_valid),
       .int_ctx_tag   (int_ctx_tag),
       .int_ctx_dest  (int_ctx_dest),
@@ -441,6 +445,8 @@ module ebl_dma_req
   assign itag_inval.gnt_tag   = int_gnt_tag;
   assign itag_inval.func_full = int_func_full;
   assign itag_inval.func_pf_full = int_func_pf_full;
+  assign itag_walk.due        = int_due;
+  assign itag_inval.due       = int_due;
 
   // ==========================================================================
   // Read engine and issue lists

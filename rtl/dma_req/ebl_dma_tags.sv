@@ -63,6 +63,9 @@ module ebl_dma_tags
     input  logic [      1:0][ TAG_W-1:0] int_drop_tag,
     output logic [   NF-1:0]             int_func_full,
     output logic [   NF-1:0]             int_func_pf_full,
+    input  logic [      1:0]             int_tx_gnt_valid,
+    input  logic [      1:0][ TAG_W-1:0] int_tx_gnt_tag,
+    output logic [ITAGS-1:0]             int_due,
 
     // internal tag context, ahead of the read engine on the context port
     output logic                        int_ctx_valid,
@@ -122,6 +125,7 @@ module ebl_dma_tags
   logic        [NUM_TAGS-1:0][           3:0] nblocks;
 
   localparam int TIDX_W = $clog2(TAGS);
+  localparam logic [TAGS-1:0] DMA_TAGS = {{ITAGS{1'b0}}, {NUM_TAGS{1'b1}}};
 
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
 
@@ -244,6 +248,35 @@ module ebl_dma_tags
   end
 
   // ==========================================================================
+  // Internal reads between grant and issue
+  // ==========================================================================
+
+  // An internal tag is listed from its read's transmit grant until the
+  // controller accepts the read. A user lowers its transmit ready one cycle
+  // after it sees the tag due and reports a grant two cycles after it, so a
+  // pending internal tag waits three cycles before its retire can be picked.
+  // By then every grant given before the user saw it due has listed it.
+  localparam logic [1:0] SETTLED = 2'd3;
+
+  logic [ITAGS-1:0][1:0] settle;
+  logic [ TAGS-1:0]      settled;
+
+  for (genvar i = 0; i < ITAGS; i++) begin : g_settle
+    always_ff @(posedge clk) begin
+      if (!rst_n || !pending[NUM_TAGS+i]) begin
+        settle[i] <= '0;
+      end else if (settle[i] != SETTLED) begin
+        settle[i] <= settle[i] + 1'b1;
+      end
+    end
+
+    assign settled[NUM_TAGS+i] = (settle[i] == SETTLED);
+    assign int_due[i] = aged[NUM_TAGS+i] || pending[NUM_TAGS+i] || retired[NUM_TAGS+i];
+  end
+
+  assign settled[NUM_TAGS-1:0] = '1;
+
+  // ==========================================================================
   // Deadlines, function reset sweep and retire candidates
   // ==========================================================================
 
@@ -349,7 +382,8 @@ module ebl_dma_tags
     // A listed tag is retired only once it is off its issue list. The list
     // is told once, after the push, and drops the tag at its head, so a
     // retired tag never sends its memory read nor releases its count early.
-    retire_vec = pending & (~listed | (pushed & ~told));
+    // An internal tag gets no notice and waits for its read to leave.
+    retire_vec = pending & settled & (~listed | (pushed & ~told & DMA_TAGS));
   end
 
   ebl_ffs2 #(
@@ -378,6 +412,7 @@ module ebl_dma_tags
 
   logic [SEGS-1:0] release_free;
   logic [SEGS-1:0] release_hold;
+  logic [     1:0] int_report;
 
   // A tag whose retire is still on its way to the buffer, or may be picked
   // in this cycle, is held back from the free pool until the retire has
@@ -387,6 +422,10 @@ module ebl_dma_tags
       release_hold[s] = retire_lane[ti(release_tag[s])] || pending[ti(release_tag[s])];
       release_free[s] = release_valid[s] && (state[ti(release_tag[s])] == TS_SENT) &&
           !release_quar[s] && !listed[ti(release_tag[s])] && !release_hold[s];
+    end
+    for (int u = 0; u < 2; u++) begin
+      int_report[u] = int_tx_gnt_valid[u] && (state[ti(int_tx_gnt_tag[u])] == TS_SENT) &&
+          !releasing[ti(int_tx_gnt_tag[u])];
     end
   end
 
@@ -471,6 +510,18 @@ module ebl_dma_tags
         end
       end
 
+      // internal reads granted, and accepted by the controller
+      for (int u = 0; u < 2; u++) begin
+        if (int_report[u]) begin
+          listed[ti(int_tx_gnt_tag[u])] <= 1'b1;
+        end
+      end
+      for (int s = 0; s < SEGS; s++) begin
+        if (issue_valid[s] && (int'(issue_tag[s]) >= NUM_TAGS)) begin
+          listed[ti(issue_tag[s])] <= 1'b0;
+        end
+      end
+
       // release, quarantined unless the terminating completion arrived
       for (int s = 0; s < SEGS; s++) begin
         if (release_valid[s]) begin
@@ -501,6 +552,7 @@ module ebl_dma_tags
       end
       if (int_take) begin
         state[ti(int_tag)]       <= TS_SENT;
+        listed[ti(int_tag)]      <= 1'b0;
         retired[ti(int_tag)]     <= 1'b0;
         pending[ti(int_tag)]     <= 1'b0;
         dropped[ti(int_tag)]     <= 1'b0;

@@ -41,6 +41,13 @@ module ebl_dma_tags_chk
     input logic [       1:0] gnt,
     input logic              gnt_live,
 
+    // transmit grants of internal reads, tags outstanding and not retired,
+    // and tags whose granted read has not left
+    input logic [               1:0]            tx_gnt_valid,
+    input logic [               1:0][TAG_W-1:0] tx_gnt_tag,
+    input logic [NUM_TAGS+ITAGS-1:0]            tag_live,
+    input logic [NUM_TAGS+ITAGS-1:0]            tag_listed,
+
     // counts
     input logic [    NF-1:0][ICNT_W-1:0] int_used,
     input logic [POOL_W-1:0]             free_count,
@@ -181,6 +188,39 @@ module ebl_dma_tags_chk
   else $error("internal tag %0d reused while outstanding or quarantined", take_tag);
 
   // ==========================================================================
+  // Internal reads between transmit grant and issue
+  // ==========================================================================
+
+  // A read is granted and reported before its tag is retired, the
+  // controller accepts it only once reported, and the tag is retired only
+  // after the read has left.
+  logic [     1:0] report_live;
+  logic [SEGS-1:0] issue_listed;
+
+  always_comb begin
+    for (int u = 0; u < 2; u++) begin
+      report_live[u] = int'(tx_gnt_tag[u]) >= NUM_TAGS && tag_live[ti(tx_gnt_tag[u])];
+    end
+    for (int s = 0; s < SEGS; s++) begin
+      issue_listed[s] = int'(issue_tag[s]) < NUM_TAGS || tag_listed[ti(issue_tag[s])];
+    end
+  end
+
+  for (genvar u = 0; u < 2; u++) begin : g_report
+    a_report_live :
+    assert property (tx_gnt_valid[u] |-> report_live[u])
+    else $error("internal read granted on tag %0d after its retire", tx_gnt_tag[u]);
+  end
+  for (genvar s = 0; s < SEGS; s++) begin : g_issue
+    a_issue_listed :
+    assert property (issue_valid[s] |-> issue_listed[s])
+    else $error("internal read %0d accepted before its grant was reported", issue_tag[s]);
+  end
+  a_retire_unlisted :
+  assert property (retire_valid && int'(retire_tag) >= NUM_TAGS |-> !tag_listed[ti(retire_tag)])
+  else $error("internal tag %0d retired while its read waits to leave", retire_tag);
+
+  // ==========================================================================
   // Counts and reservation
   // ==========================================================================
 
@@ -229,6 +269,10 @@ bind ebl_dma_tags ebl_dma_tags_chk #(
     .req_valid    (int_req_valid),
     .gnt          (int_gnt),
     .gnt_live     (state[ti(int_gnt_tag)] == TS_SENT && !retired[ti(int_gnt_tag)]),
+    .tx_gnt_valid (int_tx_gnt_valid),
+    .tx_gnt_tag   (int_tx_gnt_tag),
+    .tag_live     (live | pending),
+    .tag_listed   (listed),
     .int_used     (int_used),
     .free_count   (u_itags.free_count),
     .empty_funcs  (u_itags.empty_funcs)

@@ -45,6 +45,7 @@ module ebl_inval_fetch
   localparam int SEND_W = FUNC_W + TAG_W + BASE_W;
   localparam logic [LEN_W-1:0] LINE_DW = LEN_W'(BLK_BYTES / 4);
   localparam int GNT_LATENCY = 4;
+  localparam int ITAG_W = $clog2(int_pool(NF));
   localparam int QUIET_W = $clog2(GNT_LATENCY + 1);
 
   // ==========================================================================
@@ -278,14 +279,26 @@ module ebl_inval_fetch
   logic [    FUNC_W-1:0]                 out_func;
   logic [     TAG_W-1:0]                 out_tag;
   logic [    BASE_W-1:0]                 out_addr;
+  logic [        NF-1:0]                 tag_due;
 
-  // A tag answered while its read waits for the grant, by its deadline or a
-  // reset, is no longer the function's. The read is withdrawn in the cycle
-  // the answer is registered, so it never leaves on that tag.
+  // A read whose tag the manager shows due is held from the next cycle, so
+  // it is never granted after its deadline. Its answer then ends it unsent.
+  // A tag is never due at its grant, so the cycle of the grant looks up
+  // nothing instead of the function's previous tag.
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < NF; f++) begin
+      if (!rst_n || (req_taken && (req_func == FIDX_W'(f)))) begin
+        tag_due[f] <= 1'b0;
+      end else begin
+        tag_due[f] <= itag.due[tag[f][ITAG_W-1:0]];
+      end
+    end
+  end
+
   always_comb begin
     tx.rdy = '0;
     for (int f = 0; f < NF; f++) begin
-      tx.rdy[f] = (state[f] == FETCH_TAGGED) && bme[f] && cmd_live[f] && !cpl_hit[f];
+      tx.rdy[f] = (state[f] == FETCH_TAGGED) && bme[f] && cmd_live[f] && !cpl_hit[f] && !tag_due[f];
     end
   end
 
@@ -331,6 +344,10 @@ module ebl_inval_fetch
   );
 
   assign {out_func, out_tag, out_addr} = out_head;
+
+  // grant report, two cycles after the grant
+  assign itag.tx_gnt_valid             = sum_valid;
+  assign itag.tx_gnt_tag               = sum_tag;
 
   assign tx.req_valid                  = !out_empty;
   assign tx.req_write                  = 1'b0;

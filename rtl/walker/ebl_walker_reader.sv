@@ -8,7 +8,8 @@ module ebl_walker_reader
     parameter int NF         = 33,
     parameter int SLOTS      = 12,
     parameter int DEMANDS    = 8,
-    parameter int SLOT_IDX_W = $clog2(SLOTS)
+    parameter int SLOT_IDX_W = $clog2(SLOTS),
+    parameter int ITAG_W     = $clog2(int_pool(NF))
 ) (
     input logic clk,
     input logic rst_n,
@@ -84,6 +85,10 @@ module ebl_walker_reader
   logic                                         grant_found;
   logic             [SLOT_IDX_W-1:0]            grant_index;
   logic             [     SLOTS-1:0]            grant_candidates;
+  logic             [     SLOTS-1:0]            tag_due;
+  logic             [     SLOTS-1:0]            granted_q;
+  logic                                         report_valid;
+  logic             [     TAG_W-1:0]            report_tag;
   logic                                         fifo_empty;
   logic             [SLOT_IDX_W-1:0]            fifo_head;
   logic                                         sent;
@@ -210,10 +215,24 @@ module ebl_walker_reader
   // Transmit source
   // ==========================================================================
 
+  // A read whose tag the manager shows due is held from the next cycle, so
+  // it is never granted after its deadline. Its answer then ends it unsent.
+  // A tag is never due at its grant, so the cycle of the grant looks up
+  // nothing instead of the slot's previous tag.
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!rst_n || (state_q[s] == R_ASK && itag.gnt)) begin
+        tag_due[s] <= 1'b0;
+      end else begin
+        tag_due[s] <= itag.due[tag_q[s][ITAG_W-1:0]];
+      end
+    end
+  end
+
   always_comb begin
     tx.rdy = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (state_q[s] == R_TX) begin
+      if (state_q[s] == R_TX && !tag_due[s]) begin
         for (int f = 0; f < NF; f++) begin
           if (slot_func[s] == FUNC_W'(f)) begin
             tx.rdy[f] = 1'b1;
@@ -227,7 +246,7 @@ module ebl_walker_reader
   // because every grant is owed one request
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      grant_candidates[s] = state_q[s] == R_TX && slot_func[s] == tx.gnt_func;
+      grant_candidates[s] = state_q[s] == R_TX && !tag_due[s] && slot_func[s] == tx.gnt_func;
     end
   end
 
@@ -245,6 +264,29 @@ module ebl_walker_reader
       granted[grant_index] = 1'b1;
     end
   end
+
+  // grant report, two cycles after the grant
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      granted_q    <= '0;
+      report_valid <= 1'b0;
+    end else begin
+      granted_q    <= granted;
+      report_valid <= |granted_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    report_tag <= '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (granted_q[s]) begin
+        report_tag <= tag_q[s];
+      end
+    end
+  end
+
+  assign itag.tx_gnt_valid = report_valid;
+  assign itag.tx_gnt_tag   = report_tag;
 
   // The arbiter holds at most GNT_DEPTH grants open, so the FIFO never
   // fills and its level is not needed.

@@ -11,6 +11,7 @@ module ebl_inval_fetch_flat
   input logic clk,
   input logic rst_n,
   output logic itag_req_valid,
+  output logic itag_req_prefetch,
   output logic [FUNC_W-1:0] itag_req_func,
   output logic [  PA_W-1:0] itag_req_addr,
   input logic itag_gnt,
@@ -18,6 +19,10 @@ module ebl_inval_fetch_flat
   output logic itag_drop_valid,
   output logic [ TAG_W-1:0] itag_drop_tag,
   input logic [    NF-1:0] itag_func_full,
+  input logic [    NF-1:0] itag_func_pf_full,
+  output logic itag_tx_gnt_valid,
+  output logic [ TAG_W-1:0] itag_tx_gnt_tag,
+  input logic [int_pool(NF)-1:0] itag_due,
   input logic icpl_valid,
   input logic             [TAG_W-1:0] icpl_tag,
   input ebl_icpl_status_e icpl_status,
@@ -61,6 +66,7 @@ module ebl_inval_fetch_flat
 );
   ebl_itag_if #(.NF(NF)) itag_if ();
   assign itag_req_valid = itag_if.req_valid;
+  assign itag_req_prefetch = itag_if.req_prefetch;
   assign itag_req_func = itag_if.req_func;
   assign itag_req_addr = itag_if.req_addr;
   assign itag_if.gnt = itag_gnt;
@@ -68,7 +74,10 @@ module ebl_inval_fetch_flat
   assign itag_drop_valid = itag_if.drop_valid;
   assign itag_drop_tag = itag_if.drop_tag;
   assign itag_if.func_full = itag_func_full;
-  assign itag_if.func_pf_full = itag_func_full;
+  assign itag_if.func_pf_full = itag_func_pf_full;
+  assign itag_tx_gnt_valid = itag_if.tx_gnt_valid;
+  assign itag_tx_gnt_tag = itag_if.tx_gnt_tag;
+  assign itag_if.due = itag_due;
   ebl_icpl_if icpl_if ();
   assign icpl_if.valid = icpl_valid;
   assign icpl_if.tag = icpl_tag;

@@ -134,12 +134,16 @@ module ebl_dma_rd_tb
     itag_walk.req_addr       = '0;
     itag_walk.drop_valid     = 1'b0;
     itag_walk.drop_tag       = '0;
+    itag_walk.tx_gnt_valid   = 1'b0;
+    itag_walk.tx_gnt_tag     = '0;
     itag_inval.req_valid     = 1'b0;
     itag_inval.req_prefetch  = 1'b0;
     itag_inval.req_func      = '0;
     itag_inval.req_addr      = '0;
     itag_inval.drop_valid    = 1'b0;
     itag_inval.drop_tag      = '0;
+    itag_inval.tx_gnt_valid  = 1'b0;
+    itag_inval.tx_gnt_tag    = '0;
 
     inv.valid                = 1'b0;
     inv.kind                 = ebl_inv_kind_e'(0);

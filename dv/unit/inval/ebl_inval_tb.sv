@@ -158,6 +158,8 @@ module ebl_inval_tb;
   int take_func[2];
   assign itag.gnt = gnt_pipe[1];
   assign itag.gnt_tag = TAG_W'(NUM_TAGS + take_tag[1]);
+  // tags are answered here by their completions only, never by a deadline
+  assign itag.due = '0;
   int tags_granted = 0, tags_dropped = 0;
   always @(posedge clk) begin
     if (itag.gnt && $test$plusargs("tagtrace")) $display("t=%0d gnt tag %0d", cycle, itag.gnt_tag);

@@ -212,6 +212,8 @@ module ebl_xlate_tb;
   int next_tag = 512;
   bit tag_busy[int];
   int gnt_delay = 0;
+  // tags are answered here by their completions only, never by a deadline
+  assign itag.due = '0;
   always @(negedge clk) begin
     itag.gnt = 0;
     for (int f = 0; f < NF; f++) begin
