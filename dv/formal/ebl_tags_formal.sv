@@ -15,6 +15,12 @@ module ebl_tags_formal
   tag_not_reused :
   assert property (@(posedge clk) !(rst_n && started && reuse));
 
+  // An internal tag is retired only after every read granted on it has been
+  // accepted by the controller.
+  read_left_before_retire :
+  assert property (@(posedge clk) !(rst_n && started && retire_valid && int'(retire_tag) >= NUM_TAGS)
+      || !in_flight[retire_tag[TIDX_W-1:0]]);
+
   // ==========================================================================
   // Cover
   // ==========================================================================

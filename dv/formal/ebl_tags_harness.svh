@@ -44,7 +44,9 @@
     input logic [1:0][FUNC_W-1:0] int_req_func,
     input logic [1:0][       6:0] int_req_addr,
     input logic [1:0]             int_drop_valid,
-    input logic [1:0][ TAG_W-1:0] int_drop_tag
+    input logic [1:0][ TAG_W-1:0] int_drop_tag,
+    input logic [1:0]             tx_grant_valid,
+    input logic [1:0][ TAG_W-1:0] tx_grant_tag
 );
 
   localparam int TAGS = NUM_TAGS + ITAGS;
@@ -105,6 +107,9 @@
   logic [           TAG_W-1:0]               int_gnt_tag;
   logic [              NF-1:0]               int_func_full;
   logic [              NF-1:0]               int_func_pf_full;
+  logic [                 1:0]               int_tx_gnt_valid;
+  logic [                 1:0][ TAG_W-1:0]   int_tx_gnt_tag;
+  logic [           ITAGS-1:0]               int_due;
   logic                                      int_ctx_valid;
   logic [           TAG_W-1:0]               int_ctx_tag;
   ebl_itag_dest_e                            int_ctx_dest;
@@ -167,6 +172,9 @@
       .int_drop_tag    (int_drop_tag),
       .int_func_full   (int_func_full),
       .int_func_pf_full(int_func_pf_full),
+      .int_tx_gnt_valid(int_tx_gnt_valid),
+      .int_tx_gnt_tag  (int_tx_gnt_tag),
+      .int_due         (int_due),
       .int_ctx_valid   (int_ctx_valid),
       .int_ctx_tag     (int_ctx_tag),
       .int_ctx_dest    (int_ctx_dest),
@@ -201,6 +209,8 @@
   logic [TAGS-1:0]            released_quar;
   logic [TAGS-1:0]            in_lane;
   logic [TAGS-1:0]            tag_free;
+  logic [TAGS-1:0]            int_issued;
+  logic [TAGS-1:0]            reported;
 
   logic [RETIRE_LATENCY-1:0]            lane_valid;
   logic [RETIRE_LATENCY-1:0][TAG_W-1:0] lane_tag;
@@ -214,9 +224,17 @@
       released[t] = 1'b0;
       released_quar[t] = 1'b0;
       in_lane[t] = retire_valid && retire_tag == TAG_W'(t);
+      int_issued[t] = 1'b0;
+      reported[t] = 1'b0;
+      for (int u = 0; u < 2; u++) begin
+        if (int_tx_gnt_valid[u] && int_tx_gnt_tag[u] == TAG_W'(t)) begin
+          reported[t] = 1'b1;
+        end
+      end
       for (int s = 0; s < SEGS; s++) begin
         if (issue_valid[s] && issue_tag[s] == TAG_W'(t)) begin
-          issued[t] = 1'b1;
+          issued[t]     = 1'b1;
+          int_issued[t] = (t >= NUM_TAGS);
         end
         if (release_valid[s] && release_tag[s] == TAG_W'(t)) begin
           released[t]      = 1'b1;
@@ -262,10 +280,80 @@
                      (flush_valid && flush_tag == TAG_W'(t))) begin
           listed[t] <= 1'b0;
         end
+        if (t >= NUM_TAGS) begin
+          if (taken[t] || int_issued[t]) begin
+            listed[t] <= 1'b0;
+          end else if (reported[t] && out[t] && !released[t]) begin
+            listed[t] <= 1'b1;
+          end
+        end
       end
       lane_valid <= {lane_valid[RETIRE_LATENCY-2:0], retire_valid};
       lane_tag   <= {lane_tag[RETIRE_LATENCY-2:0], retire_tag};
       rsv_left   <= rsv_left + (rsv_commit ? rsv_tags : '0) - 6'(alloc_valid);
+    end
+  end
+
+  // ==========================================================================
+  // Internal reads of the users
+  // ==========================================================================
+
+  // The transmit arbiter grants an internal read only while its user has not
+  // seen the tag due in the cycle before, once per take, and the user reports
+  // the grant two cycles later. in_flight: granted and not yet accepted by
+  // the controller.
+  localparam int REPORT_LATENCY = 2;
+
+  logic [         ITAGS-1:0]                 due_seen;
+  logic [          TAGS-1:0]                 granted_read;
+  logic [          TAGS-1:0]                 in_flight;
+  logic [REPORT_LATENCY-1:0][1:0]            report_valid;
+  logic [REPORT_LATENCY-1:0][1:0][TAG_W-1:0] report_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      due_seen     <= '0;
+      granted_read <= '0;
+      in_flight    <= '0;
+      report_valid <= '0;
+    end else begin
+      due_seen     <= int_due;
+      report_valid <= {report_valid[REPORT_LATENCY-2:0], tx_grant_valid};
+      for (int t = 0; t < TAGS; t++) begin
+        for (int u = 0; u < 2; u++) begin
+          if (tx_grant_valid[u] && tx_grant_tag[u] == TAG_W'(t)) begin
+            granted_read[t] <= 1'b1;
+            in_flight[t]    <= 1'b1;
+          end
+        end
+        if (int_issued[t]) begin
+          in_flight[t] <= 1'b0;
+        end
+        if (taken[t]) begin
+          granted_read[t] <= 1'b0;
+          in_flight[t]    <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    report_tag <= {report_tag[REPORT_LATENCY-2:0], tx_grant_tag};
+  end
+
+  assign int_tx_gnt_valid = report_valid[REPORT_LATENCY-1];
+  assign int_tx_gnt_tag   = report_tag[REPORT_LATENCY-1];
+
+  always_comb begin
+    if (rst_n && started) begin
+      for (int u = 0; u < 2; u++) begin
+        assume (!tx_grant_valid[u] || (int'(tx_grant_tag[u]) >= NUM_TAGS &&
+            int'(tx_grant_tag[u]) < TAGS && out[tx_grant_tag[u][TIDX_W-1:0]] &&
+            !released[tx_grant_tag[u][TIDX_W-1:0]] &&
+            !granted_read[tx_grant_tag[u][TIDX_W-1:0]] &&
+            !due_seen[TIDX_W'(tx_grant_tag[u]) - TIDX_W'(NUM_TAGS)]));
+      end
+      assume (!(&tx_grant_valid && tx_grant_tag[0] == tx_grant_tag[1]));
     end
   end
 
@@ -277,8 +365,10 @@
   // them, outside the reset quarantine. A request older than the timeout is
   // answered at the queue head and never takes a tag. The issue list hands
   // off or flushes only tags on it. The controller accepts a read only for
-  // an outstanding tag or one still in quarantine, and the buffer releases
-  // a tag once per allocation, never on both lanes in one cycle.
+  // an outstanding tag or one still in quarantine, and an internal read of
+  // an outstanding tag only after its grant was reported. The buffer
+  // releases a tag once per allocation, never on both lanes in one cycle,
+  // and an internal tag only once its granted read has left.
   always_comb begin
     if (rst_n && started) begin
       assume (int'(rsv_func) < NF);
@@ -290,13 +380,16 @@
                               dtag_avail >= (TAG_W + 1)'(rsv_tags)));
       assume (!alloc_valid || rsv_left != '0);
       assume (!alloc_valid || TICK_CNT_W'(tick_count - alloc_stamp) < TICK_CNT_W'(TIMEOUT_TICKS));
-      assume (!sent_valid || (int'(sent_tag) < TAGS && listed[sent_tag[TIDX_W-1:0]]));
-      assume (!flush_valid || (int'(flush_tag) < TAGS && listed[flush_tag[TIDX_W-1:0]]));
+      assume (!sent_valid || (int'(sent_tag) < NUM_TAGS && listed[sent_tag[TIDX_W-1:0]]));
+      assume (!flush_valid || (int'(flush_tag) < NUM_TAGS && listed[flush_tag[TIDX_W-1:0]]));
       assume (!(sent_valid && flush_valid && sent_tag == flush_tag));
       for (int s = 0; s < SEGS; s++) begin
         assume (!issue_valid[s] || (int'(issue_tag[s]) < TAGS && (out[issue_tag[s][TIDX_W-1:0]] ||
             (quar[issue_tag[s][TIDX_W-1:0]] && age[issue_tag[s][TIDX_W-1:0]] < AGE_W'(QUAR_TICKS)))));
         assume (!release_valid[s] || (int'(release_tag[s]) < TAGS && out[release_tag[s][TIDX_W-1:0]]));
+        assume (!issue_valid[s] || int'(issue_tag[s]) < NUM_TAGS ||
+                !out[issue_tag[s][TIDX_W-1:0]] || listed[issue_tag[s][TIDX_W-1:0]]);
+        assume (!release_valid[s] || !in_flight[release_tag[s][TIDX_W-1:0]]);
       end
       assume (!(&issue_valid && issue_tag[0] == issue_tag[1]));
       assume (!(&release_valid && release_tag[0] == release_tag[1]));
@@ -324,7 +417,7 @@
     for (int t = 0; t < TAGS; t++) begin
       logic busy;
       busy = (dut.state[t] == TS_RSV || dut.state[t] == TS_SENT);
-      h_out[t] = (out[t] == busy);
+      h_out[t] = (out[t] == busy) && (t < NUM_TAGS || dut.state[t] != TS_RSV);
       h_stamp[t] = dut.state[t] == TS_FREE || age[t] >= AGE_W'(QUAR_TICKS) ||
           TICK_CNT_W'(tick_count - dut.issue_stamp[t]) == TICK_CNT_W'(age[t]);
       h_aged[t] = dut.state[t] == TS_FREE || !dut.quar_aged[t] || age[t] >= AGE_W'(QUAR_TICKS);
@@ -377,6 +470,50 @@
   assert property (@(posedge clk) !(rst_n && started) || h_lane);
   h_free_count :
   assert property (@(posedge clk) !(rst_n && started) || h_count);
+
+  // A grant on its way to the manager names a tag in flight and not yet
+  // listed, whose pending retire has not settled. A read in flight and
+  // reported is listed.
+  logic [TAGS-1:0] in_report;
+  logic            h_report;
+  logic            h_flight;
+
+  always_comb begin
+    in_report = '0;
+    h_report  = 1'b1;
+    for (int k = 0; k < REPORT_LATENCY; k++) begin
+      for (int u = 0; u < 2; u++) begin
+        if (report_valid[k][u]) begin
+          if (int'(report_tag[k][u]) < NUM_TAGS || int'(report_tag[k][u]) >= TAGS) begin
+            h_report = 1'b0;
+          end else begin
+            in_report[report_tag[k][u][TIDX_W-1:0]] = 1'b1;
+            if (!in_flight[report_tag[k][u][TIDX_W-1:0]] || listed[report_tag[k][u][TIDX_W-1:0]]
+                || int'(dut.settle[TIDX_W'(report_tag[k][u]) - TIDX_W'(NUM_TAGS)]) > k + 1) begin
+              h_report = 1'b0;
+            end
+          end
+        end
+      end
+    end
+    if (&report_valid[0] && report_tag[0][0] == report_tag[0][1]) begin
+      h_report = 1'b0;
+    end
+    h_flight = 1'b1;
+    for (int t = NUM_TAGS; t < TAGS; t++) begin
+      if (in_flight[t] && (!granted_read[t] || !out[t] || (!in_report[t] && !listed[t]))) begin
+        h_flight = 1'b0;
+      end
+      if (listed[t] && !in_flight[t]) begin
+        h_flight = 1'b0;
+      end
+    end
+  end
+
+  h_report_pipe :
+  assert property (@(posedge clk) !(rst_n && started) || h_report);
+  h_read_in_flight :
+  assert property (@(posedge clk) !(rst_n && started) || h_flight);
 
   // reuse: a tag handed out while outstanding, quarantined, named by a
   // retire still on its way, or past the DMA tags

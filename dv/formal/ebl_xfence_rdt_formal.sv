@@ -152,9 +152,10 @@ module ebl_xfence_rdt_formal
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
       h_pushed[t] = (pushed[t] == dut.pushed[t]);
-      h_told[t] = !(dut.told[t] && dut.listed[t]) || (dut.pending[t] && dut.pushed[t]);
-      h_unlisted[t] = !listed[t] || (!in_lane[t] && !retire_seen[t] && !sent_seen[t] &&
-          !dut.retired[t] && dut.state[t] == TS_RSV && int'(t) < NUM_TAGS);
+      h_told[t] = (int'(t) < NUM_TAGS || !dut.told[t]) &&
+          (!(dut.told[t] && dut.listed[t]) || (dut.pending[t] && dut.pushed[t]));
+      h_unlisted[t] = int'(t) >= NUM_TAGS || !listed[t] || (!in_lane[t] && !retire_seen[t] &&
+          !sent_seen[t] && !dut.retired[t] && dut.state[t] == TS_RSV);
     end
   end
 
