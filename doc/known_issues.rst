@@ -36,20 +36,6 @@ Test                        Reason
                             throughput, against 95%. At the CI size (``perf_err_inject``,
                             15 errors) they keep 106.3% to 110.3%. The loss is the same for
                             every function, and its cause has not been found.
-``test_ring_grant_window``  A command-line read granted between its internal tag's deadline
-                            and the timeout answer, which reaches the invalidation unit 8
-                            cycles after the deadline, is still sent on the retired tag. With
-                            a credit returned 5 cycles after the deadline the read leaves 15
-                            cycles after it, ``a_read_tag_owned`` fires and the completion is
-                            logged as unexpected. Closing the window needs the tag manager to
-                            mask the transmit grant of a read whose tag is due and to hold the
-                            retire of a tag whose read is granted until the read has left, as
-                            it does for a DMA tag on its issue list. A read still waiting for
-                            its grant when the answer arrives is withdrawn and never sent.
-``test_walk_grant_window``  The same window for a table read of the walker, whose answer
-                            comes 7 cycles after the deadline. With a credit returned 5
-                            cycles after the deadline the read leaves 13 cycles after it, and
-                            its completion is logged as unexpected.
 ==========================  ================================================================
 
 3 Missed targets
