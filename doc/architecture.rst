@@ -528,10 +528,17 @@ the tag outstanding until its completion, timeout or bad completion. An
 internal tag's deadline runs from its take, which is the issue of its table
 or ring read (Eboli-HIF Host Interface Specification, section 11), so it can
 pass while the read still waits in its transmit source for non-posted
-credits. Its timeout answer then reaches the user before the transmit
-grant, and the user withdraws the read, so it never leaves on the retired
-tag. A read granted between the deadline and that answer, about eight
-cycles, is still sent (Eboli-HIF Known Issues, section 2).
+credits. The pool shows every internal tag that has reached its deadline or
+has a retire pending or sent on a ``due`` vector, and each user registers
+the bit of every waiting read's tag and holds the read from the next cycle.
+A read is therefore never granted after the cycle in which its tag's
+deadline is seen. A read granted before that is reported back two cycles
+after its grant, and its tag is listed until the controller accepts the
+read, like a DMA tag on its issue list. An internal tag's retire is picked
+only when it has been pending for three cycles, which covers the user's
+register and its report, and only when the tag is not listed. A read still
+waiting is then answered by the timeout and withdrawn unsent, and a read
+already granted leaves before its tag is retired.
 
 **Read blocks.** The 64-byte blocks of the reassembly buffer are kept in
 eight free lists, one per data bank (bank is block number modulo 8). A list is
@@ -614,6 +621,9 @@ The checker ``ebl_dma_tags_chk`` asserts the following:
   seven
 * a grant goes only to a raised request, never twice in a row, and with a tag
   still live
+* an internal read is reported granted only on a tag with no retire, is
+  accepted by the controller only once reported, and its tag is retired only
+  after the read has left
 * the free internal tags never fall below the number of functions that hold
   none, and never exceed the pool
 
@@ -814,10 +824,11 @@ withdraws the request when its function enters reset, reaches its tag cap or
 has BME clear. The slots register BME per slot, and a read that waits for
 its tag while BME is clear ends its walk with the BME fault (a prefetch slot
 is freed without an answer). A read that already holds its tag is sent once
-BME is set again, and its walk goes on. A read whose tag is answered
-before its transmit grant, as happens when its deadline passes while
-non-posted credits are held, leaves the transmit source in the next cycle
-and ends its walk with READ_ERR.
+BME is set again, and its walk goes on. A read whose tag the pool shows due
+while it waits for its transmit grant, as happens when its deadline passes
+while non-posted credits are held, is held from the next cycle and ends its
+walk with READ_ERR when the timeout answer arrives. Every transmit grant is
+reported to the pool with its tag two cycles later.
 A read given up because its walk went stale keeps its tag. The read is still
 sent if the tag was granted, the slot lets go of it, and its completion
 matches no slot and is discarded. Only a function reset drops a tag.
@@ -862,11 +873,13 @@ reads the line of each function's head command on an internal tag, chosen
 round robin over functions, into a line RAM of one 64-byte row per function.
 After a request is withdrawn no new one is made for four cycles, so a late
 grant is seen as stale and given back. Read requests wait in a four-entry
-send queue. A line read whose tag is answered before its transmit grant,
-by its deadline while non-posted credits are held or by a reset, is no
-longer offered from the cycle the answer is registered. A timeout then
-stops the ring with a read error, as it does for a read that has left, and
-clearing the error reads the line again on a new tag. A drop of a tag that
+send queue. A line read whose tag the pool shows due, by its deadline while
+non-posted credits are held or by a reset, is no longer offered from the
+next cycle, and one whose tag is answered from the cycle the answer is
+registered. Each grant is reported to the pool as the read enters the send
+queue. A timeout then stops the ring with a read error, as it does for a
+read that has left, and clearing the error reads the line again on a new
+tag. A drop of a tag that
 is answered in the same cycle waits a cycle and the answer cancels it.
 
 ``ebl_inval_exec`` picks one function a cycle round robin among those with a

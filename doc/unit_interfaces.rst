@@ -221,10 +221,31 @@ error status, unless the user has dropped it first. A tag retired by timeout
 is answered ``ICPL_TIMEOUT`` and one retired by a function reset
 ``ICPL_FLUSH``.
 
-The deadline of a tag runs from its take, so the answer can come while the
-read still waits for its transmit grant. The user then withdraws the read
-from its transmit source by the cycle after the answer and never sends it,
-and handles the answer as for a read that has left.
+The deadline of a tag runs from its take, so it can pass while the read
+still waits for its transmit grant. The manager and the users keep such a
+read from leaving with the signals below.
+
+=================  ========  ==============================================================
+Signal             Driver    Meaning
+=================  ========  ==============================================================
+``due[i]``         manager   tag ``NUM_TAGS`` + *i* has reached its deadline or has a retire
+                             pending or sent, selected by the low bits of the tag
+``tx_gnt_valid``   user      a read was granted by the transmit arbiter two cycles before
+``tx_gnt_tag``     user      the tag of that read
+=================  ========  ==============================================================
+
+A tag is never due when it is granted. A user registers ``due`` for the tag
+of each read that waits for its transmit grant and lowers its ready for that
+read from the next cycle, so no read is granted after the first cycle in
+which its tag shows due. Every transmit grant is reported two cycles after
+it, before the controller can accept the read. The manager lists the tag from
+the report until the controller accepts the read (``ebl_tag_issue_if``), and
+retires a listed tag only after that. It picks the retire of an internal tag
+no earlier than three cycles after the tag became pending, by which time a
+grant given before the user saw ``due`` has been reported. A read still
+waiting when its tag's answer arrives is withdrawn and never sent, and the
+user handles the answer as for a read that has left. A granted read is sent,
+and its tag is answered after it leaves.
 
 A drop tells the manager that the line is no longer wanted. It does not end
 the tag. The manager passes it to the buffer on the retire lane
