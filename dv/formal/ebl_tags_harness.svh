@@ -364,7 +364,7 @@
   // A burst reserves its tags against the free count before it allocates
   // them, outside the reset quarantine. A request older than the timeout is
   // answered at the queue head and never takes a tag. The issue list hands
-  // off or flushes only tags on it. The controller accepts a read only for
+  // off or flushes only DMA tags on it. The controller accepts a read only for
   // an outstanding tag or one still in quarantine, and an internal read of
   // an outstanding tag only after its grant was reported. The buffer
   // releases a tag once per allocation, never on both lanes in one cycle,
