@@ -40,6 +40,7 @@ module ebl_dma_tags_chk
     input logic [       1:0] req_valid,
     input logic [       1:0] gnt,
     input logic              gnt_live,
+    input logic              gnt_due,
 
     // transmit grants of internal reads, tags outstanding and not retired,
     // and tags whose granted read has not left
@@ -88,6 +89,11 @@ module ebl_dma_tags_chk
   a_gnt_live :
   assert property (|gnt |-> gnt_live)
   else $error("internal tag granted after it left its owner");
+
+  // users take a tag as not due in the cycle of its grant
+  a_gnt_not_due :
+  assert property (|gnt |-> !gnt_due)
+  else $error("internal tag granted while due");
 
   // ==========================================================================
   // Tag reuse, as proved in dv/formal/ebl_tags_formal.sv
@@ -269,6 +275,7 @@ bind ebl_dma_tags ebl_dma_tags_chk #(
     .req_valid    (int_req_valid),
     .gnt          (int_gnt),
     .gnt_live     (state[ti(int_gnt_tag)] == TS_SENT && !retired[ti(int_gnt_tag)]),
+    .gnt_due      (int_due[int_gnt_tag[ITAG_W-1:0]]),
     .tx_gnt_valid (int_tx_gnt_valid),
     .tx_gnt_tag   (int_tx_gnt_tag),
     .tag_live     (live | pending),
