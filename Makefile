@@ -64,6 +64,10 @@ PNR_LIMIT_S    ?= 5400
 PNR_SETTINGS   ?=
 # 8,874 port bits need about 570 um of edge, more than 40% utilization gives
 PNR_SETTINGS_ebl_tx_arb ?= CORE_UTILIZATION=25
+# Hold padding at flops fed from ports needs room, and the padding must not
+# use up the setup slack that extraction takes later.
+PNR_SETTINGS_ebl_cpl_buf ?= CORE_UTILIZATION=35 PLACE_DENSITY=0.55 SETUP_SLACK_MARGIN=30
+PNR_LIMIT_S_ebl_cpl_buf  ?= 14400
 PNR_GATE_TB    ?= rtl/pkg/ebl_pkg.sv -F rtl/ebl_macros.f -F dv/tb/ebl_tb.f \
                   syn/ebl_gate_check.sv dv/tests/ebl_smoke.sv
 
@@ -283,13 +287,13 @@ build/pnr/synth.result: FORCE
 build/pnr/%.layout.result: FORCE
 	@$(call check,layout $*,build/pnr/$*.layout.log,$(PNR_RUN) layout --unit $* \
 	  --synth build/pnr/synth --config $(PNR_CONFIG) --sdc $(SYNTH_SDC) \
-	  --out build/pnr/$* --cores $(PNR_CORES) --limit $(PNR_LIMIT_S) \
+	  --out build/pnr/$* --cores $(PNR_CORES) --limit $(or $(PNR_LIMIT_S_$*),$(PNR_LIMIT_S)) \
 	  --settings $(PNR_SETTINGS) $(PNR_SETTINGS_$*))
 
 build/pnr/%.equiv.result: FORCE
 	@$(call check,equivalence $*,build/pnr/$*.equiv.log,$(PNR_RUN) equiv --unit $* \
 	  --synth build/pnr/synth --layout build/pnr/$* --out build/pnr/equiv/$* \
-	  --cores $(PNR_CORES) --limit $(PNR_LIMIT_S))
+	  --cores $(PNR_CORES) --limit $(or $(PNR_EQUIV_LIMIT_S_$*),$(PNR_LIMIT_S)))
 
 build/pnr/gate.result: FORCE
 	@$(call check,gate level,build/pnr/gate.log,$(PNR_RUN) gate --synth build/pnr/synth \
