@@ -19,6 +19,7 @@ import sys
 
 TOOLS = os.path.dirname(os.path.abspath(__file__))
 SYNTH_SCRIPT = os.path.join(TOOLS, "pnr_synth.tcl")
+ROUTED_REPAIR = os.path.join(TOOLS, "pnr_routed_repair.tcl")
 
 
 def env_list(name):
@@ -161,7 +162,8 @@ def step_layout(args):
                f"DESIGN_CONFIG={os.path.abspath(args.config)}", f"WORK_HOME={work}",
                f"EBL_UNIT={args.unit}", f"EBL_NETLIST={netlist}",
                f"EBL_SDC={os.path.abspath(args.sdc)}", f"NUM_CORES={args.cores}",
-               f"OPENROAD_EXE={laypnr}"] + args.settings + ["finish"]
+               f"OPENROAD_EXE={laypnr}", f"POST_DETAIL_ROUTE_TCL={ROUTED_REPAIR}"] + \
+        args.settings + ["finish"]
     env = dict(os.environ, TMPDIR="/tmp")
     env.pop("MAKEFLAGS", None)
     env.pop("MFLAGS", None)
