@@ -162,8 +162,10 @@ def step_layout(args):
                f"DESIGN_CONFIG={os.path.abspath(args.config)}", f"WORK_HOME={work}",
                f"EBL_UNIT={args.unit}", f"EBL_NETLIST={netlist}",
                f"EBL_SDC={os.path.abspath(args.sdc)}", f"NUM_CORES={args.cores}",
-               f"OPENROAD_EXE={laypnr}", f"POST_DETAIL_ROUTE_TCL={ROUTED_REPAIR}"] + \
-        args.settings + ["finish"]
+               f"OPENROAD_EXE={laypnr}", f"POST_DETAIL_ROUTE_TCL={ROUTED_REPAIR}"]
+    if os.environ.get("PNR_CTS_ARGS"):
+        command.append(f"CTS_ARGS={os.environ['PNR_CTS_ARGS']}")
+    command += args.settings + ["finish"]
     env = dict(os.environ, TMPDIR="/tmp")
     env.pop("MAKEFLAGS", None)
     env.pop("MFLAGS", None)

@@ -53,3 +53,10 @@ TOOL_VERSIONS      := poppy --version; gatesyn --version; eqcheck --version; lay
 # The flow runs on laypnr in place of openroad.
 PNR_RUN            := $(PYTHON) tools/pnr_run.py
 export PLATFORM_DIR
+
+# Clock tree options of laypnr, given to the flow as CTS_ARGS. Ports are
+# timed against the ideal clock, so every flop that an input feeds is padded
+# for hold by its own latency. The limit on skew keeps the tree balanced, so
+# that padding shared by several flops costs none of them setup time.
+PNR_CTS_ARGS       ?= -max_skew 40
+export PNR_CTS_ARGS
