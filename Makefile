@@ -66,8 +66,12 @@ PNR_SETTINGS   ?=
 PNR_SETTINGS_ebl_tx_arb ?= CORE_UTILIZATION=25
 # Hold padding at flops fed from ports needs room, and the padding must not
 # use up the setup slack that extraction takes later.
+PNR_SETTINGS_ebl_dma_req ?= CORE_UTILIZATION=35 PLACE_DENSITY=0.55 SETUP_SLACK_MARGIN=30
 PNR_SETTINGS_ebl_cpl_buf ?= CORE_UTILIZATION=35 PLACE_DENSITY=0.55 SETUP_SLACK_MARGIN=30
+PNR_LIMIT_S_ebl_dma_req  ?= 9000
 PNR_LIMIT_S_ebl_cpl_buf  ?= 14400
+PNR_EQUIV_LIMIT_S_ebl_dma_req ?= 7200
+PNR_EQUIV_LIMIT_S_ebl_cpl_buf ?= 10800
 PNR_GATE_TB    ?= rtl/pkg/ebl_pkg.sv -F rtl/ebl_macros.f -F dv/tb/ebl_tb.f \
                   syn/ebl_gate_check.sv dv/tests/ebl_smoke.sv
 
