@@ -83,11 +83,18 @@ def main():
     for unit in args.units:
         equivalence = result(args.dir, f"{unit}.equiv")
         try:
-            values = signoff(args.dir, unit)
             drc = route_violations(args.dir, unit)
         except Missing as error:
+            drc = None
             notes.append(f"{unit}: {error}")
-            rows.append([unit] + ["-"] * 8 + [equivalence, "FAIL"])
+        try:
+            values = signoff(args.dir, unit)
+        except Missing as error:
+            notes.append(f"{unit}: {error}")
+            values = None
+        if values is None or drc is None:
+            rows.append([unit] + ["-"] * 6 + ["-" if drc is None else str(drc), "-",
+                                              equivalence, "FAIL"])
             failed += 1
             continue
         slacks = [values[f"{kind}_slack_ps_{corner}"] for corner in CORNERS
