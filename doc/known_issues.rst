@@ -61,12 +61,16 @@ issue lists, which the unit meets with its port budgets. The path is given in
 of pipelining before the read path was rebuilt, and the rebuild closed both
 units that missed then.
 
-After layout at the layout build, the DMA requester misses the clock at the
-slow corner by 79 ps and leaves 433 router violations, mostly spacing faults
-on M4. Its worst path starts at an input port and runs through hold buffers
-that pad the port's minimum input delay against a clock tree of 325 to
-581 ps latency. It has had one complete layout run (Eboli-HIF Verification
-Report, section 10).
+The DMA requester does not pass layout at the layout build after two
+complete runs. The first missed the clock at the slow corner by 79 ps and
+left 433 router violations, mostly spacing faults on M4. Its worst path ran
+from an input port through hold buffers, which pad the port's minimum input
+delay against a clock tree of 325 to 581 ps latency. The second run, with a
+balanced tree and a timing repair on the routed layout, met setup and hold
+by that repair's own extraction, but the router left 2,058 violations on M4
+beside the register-file macros at the top edge of the core. The final
+extraction refuses such a layout, so the best sign-off figure is still that
+of the first run (Eboli-HIF Verification Report, section 10).
 
 ==================================  ===========  ======================================  =====================
 Target                              Required     Best measured                           Measured by
@@ -74,7 +78,7 @@ Target                              Required     Best measured                  
 Page per read (stress case)         90%          68.4% of the link's payload             ``make test``
 Others under 1-in-500 errors        over 95%     87.6% at full size                      ``make perf-full``
 Clock of the whole block            0 ps slack   -233 ps, every unit alone meets it      ``make synth``
-Layout of every unit                12 units     10 pass, 1 at -79 ps, 1 not laid out    ``make pnr``
+Layout of every unit                12 units     11 pass, DMA requester -79 ps           ``make pnr``
 ==================================  ===========  ======================================  =====================
 
 4 Sign-off steps not complete
@@ -105,15 +109,16 @@ The sign-off steps below are built but not complete.
   function is held busy while its lookup is in the TLB pipeline. It is
   checked in simulation by the requester's bound checker (Eboli-HIF
   Verification Report, section 9).
-* ``make pnr`` was run step by step, not in one call, on the RTL before the
-  last changes of the transmit arbiter, the walker and the DMA requester,
-  which were not laid out again.
-  Ten units pass layout, timing at both corners, routing and the proof
-  against the RTL. The DMA requester was laid out but misses setup and
-  routing (section 3), and its proof against the RTL did not end. The completion buffer, with
-  403,813 cells at the layout build, was not laid out (Eboli-HIF
-  Verification Report, section 10). The gate-level run of ``make pnr-gate``
-  passes on that RTL.
+* ``make pnr`` was run step by step, not in one call. The transmit arbiter,
+  the DMA requester and the completion buffer were laid out from a netlist
+  of the delivered RTL. The walker, the invalidation unit and the other
+  seven units were not laid out again, and their figures are from the RTL
+  before the last changes of the transmit arbiter, the walker and the DMA
+  requester. Eleven units pass layout, timing at both corners, routing and
+  the proof against the RTL, the completion buffer at its first complete
+  run. The DMA requester misses routing (section 3), and its proof against
+  the RTL had not ended. The gate-level run of ``make pnr-gate`` passes on
+  the current netlist (Eboli-HIF Verification Report, section 10).
 
 5 Design weaknesses
 ===================
