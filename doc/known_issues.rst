@@ -116,8 +116,8 @@ The sign-off steps below are built but not complete.
   before the last changes of the transmit arbiter, the walker and the DMA
   requester. Eleven units pass layout, timing at both corners, routing and
   the proof against the RTL, the completion buffer at its first complete
-  run. The DMA requester misses routing (section 3), and its proof against
-  the RTL had not ended. The gate-level run of ``make pnr-gate`` passes on
+  run. The DMA requester misses routing (section 3), although its routed
+  netlist is proved equal to the RTL. The gate-level run of ``make pnr-gate`` passes on
   the current netlist (Eboli-HIF Verification Report, section 10).
 
 5 Design weaknesses
