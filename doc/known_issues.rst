@@ -117,8 +117,9 @@ The sign-off steps below are built but not complete.
   requester. Eleven units pass layout, timing at both corners, routing and
   the proof against the RTL, the completion buffer at its first complete
   run. The DMA requester misses routing (section 3), although its routed
-  netlist is proved equal to the RTL. The gate-level run of ``make pnr-gate`` passes on
-  the current netlist (Eboli-HIF Verification Report, section 10).
+  netlist is proved equal to the RTL. The gate-level run of
+  ``make pnr-gate`` passes on the current netlist (Eboli-HIF Verification
+  Report, section 10).
 
 5 Design weaknesses
 ===================
