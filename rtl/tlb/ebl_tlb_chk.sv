@@ -289,12 +289,13 @@ module ebl_tlb_chk
   assert property (@(posedge clk) disable iff (!rst_n) install_valid |-> install_fault == FLT_NONE)
   else failed("a_install_good");
 
-  // a neighbour install meets no invalidation of its function in its
-  // delivery cycle or its install cycle
+  // A neighbour install meets no invalidation of its function in its
+  // delivery cycle or its install cycle. The earlier invalidation is compared
+  // with the function installed now, not with the one installed then.
   a_nb_not_in_inv :
   assert property (@(posedge clk) disable iff (!rst_n)
       install_valid && install_neighbour |-> !(inv_valid && inv_func == install_func)
-      && !$past(inv_valid && inv_func == install_func))
+      && !($past(inv_valid) && $past(inv_func) == install_func))
   else failed("a_nb_not_in_inv");
 
   // ==========================================================================
