@@ -325,7 +325,9 @@ accepted before the later request. The transmit source is ready for a
 function with MSI-X enabled, not masked, BME set and an unmasked eligible
 vector.
 
-A grant picks the lowest unmasked eligible vector. The table is read in the
+A grant picks the lowest unmasked eligible vector and takes it out of
+``eligible``, so a request of that vector taken after the grant raises a
+second message. The table is read in the
 cycle after the grant, with priority over register accesses and the sweep,
 and the message is pushed into a four-entry FIFO one cycle later. The payload
 line repeats the data DW at every DW position.

@@ -395,6 +395,11 @@ address high, message data and vector control (bit 0 is the mask, set by
 reset). The pending-bit array at 0x1800 holds bit *v* for vector *v* and is
 read-only.
 
+A vector is pending from an interrupt request until its message is granted
+the transmit path, which is before the message leaves the block. A request
+taken after that grant makes the vector pending again and is sent as a
+message of its own, even when the earlier message has not yet left.
+
 4.5 Doorbells
 -------------
 

@@ -1193,8 +1193,20 @@ package ebl_ref_pkg;
     int         func;
     int         vector;
     longint     cycle;
+    longint     tx_mark;
+    longint     maybe_seq;
+    bit         maybe_sent;
     ebl_axi_req writes[$];
   endclass
+
+  // A vector stops being pending when its message is granted the transmit
+  // path, so a request taken while that message is still on its way gets a
+  // message of its own. From the link this shows only as a request taken
+  // fewer than IRQ_HANDOFF_TLPS TLPs before the message, which may be served
+  // by it or by the next. The bound covers the eight grants of the transmit
+  // order queue, five segments of the beat queue, the TLP being packed and
+  // the TLPs of the two cycles a request takes to reach the pending bits.
+  localparam int IRQ_HANDOFF_TLPS = 20;
 
   ebl_irq_wait irq_wanted[int][$];
   int          msi_extra[int];
@@ -1206,10 +1218,11 @@ package ebl_ref_pkg;
 
   function automatic void take_irq(int func, int vector);
     ebl_irq_wait item = new();
-    item.func   = func;
-    item.vector = vector;
-    item.cycle  = cycle;
-    item.writes = writes_before(func, null);
+    item.func    = func;
+    item.vector  = vector;
+    item.cycle   = cycle;
+    item.tx_mark = tx_seq;
+    item.writes  = writes_before(func, null);
     irq_wanted[irq_key(func, vector)].push_back(item);
     if ($test$plusargs("trace_irq"))
       note($sformatf("interrupt f%0d v%0d taken behind %0d writes", func, vector, item.writes.size()));
@@ -1220,17 +1233,32 @@ package ebl_ref_pkg;
     msi_extra[irq_key(func, vector)]++;
   endfunction
 
+  // a request that a message may have served is settled as served by it
+  function automatic void settle_maybe(int key, string what);
+    for (int i = 0; i < irq_wanted[key].size(); i++) begin
+      if (!irq_wanted[key][i].maybe_sent) continue;
+      order_after(irq_wanted[key][i].maybe_seq, what, irq_wanted[key][i].writes);
+      irq_wanted[key].delete(i);
+      i--;
+    end
+  endfunction
+
   function automatic void take_msi(ebl_tlp tlp);
     int    func;
     int    vector;
     int    key;
+    int    open_count;
+    int    maybe_count;
+    bit    served;
     addr_t offset;
+    string what;
     offset = tlp.addr - MSI_BASE;
     func   = int'(offset / 256);
     vector = int'((offset % 256) / 16);
     key    = irq_key(func, vector);
+    what   = $sformatf("MSI-X f%0d v%0d", func, vector);
     msi_count[key]++;
-    if ($test$plusargs("trace_irq")) note($sformatf("MSI-X f%0d v%0d sent", func, vector));
+    if ($test$plusargs("trace_irq")) note($sformatf("%s sent as TLP %0d", what, tlp.seq));
     if (tlp.len_dw() != 1 || tlp.first_be != 4'hF || tlp.payload.size() != 1) begin
       fail($sformatf("MSI-X write is not one whole DW: %s", tlp.sprint()));
       return;
@@ -1240,29 +1268,70 @@ package ebl_ref_pkg;
                      tlp.sprint()));
     if (rid_func(tlp.requester) != func)
       fail($sformatf("MSI-X of function %0d sent with requester %h", func, tlp.requester));
-    if (irq_wanted.exists(key) && irq_wanted[key].size() != 0) begin
-      // requests of a pending vector share one message, which follows all their writes
-      for (int i = 0; i < irq_wanted[key].size(); i++)
-        order_after(tlp.seq, $sformatf("MSI-X f%0d v%0d", func, vector),
-                    irq_wanted[key][i].writes);
-      irq_wanted[key].delete();
+
+    open_count  = 0;
+    maybe_count = 0;
+    served      = 0;
+    if (irq_wanted.exists(key)) begin
+      for (int i = 0; i < irq_wanted[key].size(); i++) begin
+        if (irq_wanted[key][i].maybe_sent) maybe_count++;
+        else open_count++;
+      end
+    end
+
+    if (open_count != 0) begin
+      // Requests of a pending vector share one message, which follows all
+      // their writes. A request that the previous message may have served is
+      // served by this one at the latest.
+      for (int i = 0; i < irq_wanted[key].size(); i++) begin
+        if (irq_wanted[key][i].maybe_sent) irq_wanted[key][i].maybe_seq = tlp.seq;
+      end
+      settle_maybe(key, what);
+      for (int i = 0; i < irq_wanted[key].size(); i++) begin
+        ebl_irq_wait item;
+        item = irq_wanted[key][i];
+        if ((served || maybe_count != 0) && tlp.seq - item.tx_mark <= IRQ_HANDOFF_TLPS) begin
+          item.maybe_sent = 1;
+          item.maybe_seq  = tlp.seq;
+          continue;
+        end
+        served = 1;
+        order_after(tlp.seq, what, item.writes);
+        irq_wanted[key].delete(i);
+        i--;
+      end
     end else if (msi_extra.exists(key) && msi_extra[key] != 0) begin
       msi_extra[key]--;
+    end else if (maybe_count != 0) begin
+      // the previous message was granted before these requests were taken
+      for (int i = 0; i < irq_wanted[key].size(); i++) irq_wanted[key][i].maybe_seq = tlp.seq;
+      settle_maybe(key, what);
     end else begin
       fail($sformatf("MSI-X for function %0d vector %0d that nobody raised", func, vector));
     end
   endfunction
 
+  // requests still waiting for a message
   function automatic int irq_waiting(int func, int vector);
     int key;
-    key = irq_key(func, vector);
-    return irq_wanted.exists(key) ? irq_wanted[key].size() : 0;
+    int count;
+    key   = irq_key(func, vector);
+    count = 0;
+    if (irq_wanted.exists(key))
+      for (int i = 0; i < irq_wanted[key].size(); i++)
+        if (!irq_wanted[key][i].maybe_sent) count++;
+    return count;
   endfunction
 
   function automatic void forget_irqs(int func);
     for (int vector = 0; vector < VECTORS; vector++) begin
-      if (irq_wanted.exists(irq_key(func, vector))) irq_wanted[irq_key(func, vector)].delete();
-      msi_extra[irq_key(func, vector)] = 0;
+      int key;
+      key = irq_key(func, vector);
+      if (irq_wanted.exists(key)) begin
+        settle_maybe(key, $sformatf("MSI-X f%0d v%0d", func, vector));
+        irq_wanted[key].delete();
+      end
+      msi_extra[key] = 0;
     end
   endfunction
 
@@ -1389,6 +1458,8 @@ package ebl_ref_pkg;
 
   function automatic void final_checks();
     foreach (live[i]) fail($sformatf("AXI request left unanswered: %s", live[i].sprint()));
+    foreach (irq_wanted[key]) settle_maybe(key, $sformatf("MSI-X f%0d v%0d", key / VECTORS,
+                                                          key % VECTORS));
     check_orders(1);
     for (int func = 0; func < MAX_FUNCS; func++)
       for (int i = 0; i < faults_wanted[func].size(); i++)
