@@ -1009,6 +1009,16 @@ package ebl_ref_pkg;
   ebl_event_t wanted_events[$];
   bit         allow_code[int];
 
+  // An event that finds its logger queue full is counted in ERR_LOST of its
+  // function instead of being sent. A test that reads ERR_LOST sets
+  // lost_reads_on, and an overdue event then waits in lost_suspects until
+  // the test has read the register. lost_cleared is the cycle in which the
+  // test last cleared it, and an event wanted before then may have been lost
+  // before the clear.
+  bit         lost_reads_on;
+  ebl_event_t lost_suspects[$];
+  longint     lost_cleared[MAX_FUNCS];
+
   function automatic void expect_event(int func, int code);
     ebl_event_t event_item;
     event_item.func  = func;
@@ -1060,6 +1070,11 @@ package ebl_ref_pkg;
       wanted_events.delete(i);
       i--;
     end
+    for (int i = 0; i < lost_suspects.size(); i++) begin
+      if (func >= 0 && lost_suspects[i].func != func) continue;
+      lost_suspects.delete(i);
+      i--;
+    end
   endfunction
 
   function automatic void take_event(int func, int code, bit [127:0] hdr);
@@ -1069,10 +1084,21 @@ package ebl_ref_pkg;
     event_item.cycle = cycle;
     event_item.hdr   = hdr;
     seen_events.push_back(event_item);
-    foreach (wanted_events[i]) begin
-      if (wanted_events[i].func == func && wanted_events[i].code == code &&
-          (!wanted_events[i].check_hdr || wanted_events[i].hdr == hdr)) begin
-        wanted_events.delete(i);
+
+    // The matching event wanted first is taken, because the events of a late
+    // completion are entered with its future arrival cycle and must not take
+    // the place of one that is already due.
+    begin
+      int pick;
+      pick = -1;
+      foreach (wanted_events[i]) begin
+        if (wanted_events[i].func == func && wanted_events[i].code == code &&
+            (!wanted_events[i].check_hdr || wanted_events[i].hdr == hdr) &&
+            (pick < 0 || wanted_events[i].cycle < wanted_events[pick].cycle))
+          pick = i;
+      end
+      if (pick >= 0) begin
+        wanted_events.delete(pick);
         return;
       end
     end
@@ -1089,15 +1115,39 @@ package ebl_ref_pkg;
   endfunction
 
   function automatic void check_events_overdue();
-    foreach (wanted_events[i]) begin
-      if (cycle - wanted_events[i].cycle > timeout_cycles + drain_bound) begin
+    for (int i = 0; i < wanted_events.size(); i++) begin
+      if (cycle - wanted_events[i].cycle <= timeout_cycles + drain_bound) continue;
+      if (lost_reads_on) begin
+        if (wanted_events[i].cycle <= lost_cleared[wanted_events[i].func]) begin
+          note($sformatf("error event function %0d code %0d not seen, wanted before %s",
+                         wanted_events[i].func, wanted_events[i].code, "ERR_LOST was cleared"));
+        end else begin
+          lost_suspects.push_back(wanted_events[i]);
+        end
+      end else begin
         fail($sformatf("error event function %0d code %0d not seen within %0d cycles",
                        wanted_events[i].func, wanted_events[i].code,
                        timeout_cycles + drain_bound));
-        wanted_events.delete(i);
-        return;
       end
+      wanted_events.delete(i);
+      i--;
     end
+  endfunction
+
+  // the test read ERR_LOST of func as set, or clear, and then cleared it
+  function automatic void settle_lost(int func, bit lost_set);
+    for (int i = 0; i < lost_suspects.size(); i++) begin
+      if (lost_suspects[i].func != func) continue;
+      if (lost_set)
+        note($sformatf("error event function %0d code %0d not seen, ERR_LOST set", func,
+                       lost_suspects[i].code));
+      else
+        fail($sformatf("error event function %0d code %0d neither seen nor counted in ERR_LOST",
+                       func, lost_suspects[i].code));
+      lost_suspects.delete(i);
+      i--;
+    end
+    lost_cleared[func] = cycle;
   endfunction
 
   // ==========================================================================
@@ -1475,6 +1525,9 @@ package ebl_ref_pkg;
     foreach (wanted_events[i])
       fail($sformatf("error event function %0d code %0d never seen", wanted_events[i].func,
                      wanted_events[i].code));
+    foreach (lost_suspects[i])
+      fail($sformatf("error event function %0d code %0d not seen and ERR_LOST not read",
+                     lost_suspects[i].func, lost_suspects[i].code));
   endfunction
 
 endpackage

@@ -424,6 +424,35 @@ module ebl_test;
   endtask
 
   // ==========================================================================
+  // Lost error events
+  // ==========================================================================
+
+  // An overdue event must be counted in ERR_LOST of its function. The
+  // register is read once the function is free and cleared after the read.
+  task automatic lost_engine();
+    lost_reads_on = 1;
+    forever begin
+      int        f;
+      bit [31:0] data;
+      int        status;
+      bit        pending;
+      while (lost_suspects.size() == 0) @(posedge tb_top.clk);
+      f = lost_suspects[0].func;
+      while (busy[f] || hold_engines) @(posedge tb_top.clk);
+      pending = 0;
+      foreach (lost_suspects[i]) if (lost_suspects[i].func == f) pending = 1;
+      if (!pending) continue;
+      host_open[f]++;
+      tb_top.drv.mmio_read(f, 0, int'(REG_ERR_LOST), data, status);
+      if (status != CPL_SC) fail($sformatf("ERR_LOST read of function %0d answered %0d", f, status));
+      tb_top.drv.mmio_write(f, 0, int'(REG_ERR_LOST), 32'h1);
+      settle_lost(f, status == CPL_SC && data[0]);
+      host_open[f]--;
+      count("ERR_LOST read");
+    end
+  endtask
+
+  // ==========================================================================
   // Table changes, invalidation and WAIT
   // ==========================================================================
 
@@ -858,6 +887,9 @@ module ebl_test;
         note($sformatf("injected %s: %0d", kind_name(kind), injected[kind]));
     tb_top.finish_test();
   end
+
+  // started on its own, so the processes above keep their random streams
+  initial lost_engine();
 
   // ==========================================================================
   // Deadline events
