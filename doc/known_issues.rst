@@ -53,16 +53,13 @@ Test                        Reason
 ==========================  ================================================================
 
 ``make random-long``, which runs outside CI, was run on seeds 101 to 105 of
-the random test and fails on four of them. On seeds 101, 102, 103 and 105
-the block sends MSI-X messages that the reference model did not expect
-(function 12, vector 1, at cycle 16,810 of seed 101 is the first), and on
-seed 105 one of them, of function 16 after a link down, leaves ahead of the
-last MWr of a DMA write of that function. Seed 102 ends with the WAIT
-interrupts of functions 1 and 3 expected and never sent. Seeds 101 and 105
-miss expected CPL_UNEXPECT events, and seed 101 fires the TLB checker's
-``a_nb_not_in_inv`` and the transmit arbiter checker's ``a_credit_limit``
-two cycles after a link down that changes the credit limits. Their causes
-have not been looked into.
+the random test. Seeds 101, 103 and 105 pass, and seed 102 ends with the
+WAIT interrupts of functions 1 and 3 expected and never sent. Seed 101 also
+fired the transmit arbiter checker's ``a_credit_limit`` two cycles after a
+link down that changes the credit limits. The test now reads ERR_LOST of
+function 2 at cycle 111,104 of that seed, the run takes another course from
+there and meets no such link down, so the failure is not shown any longer
+but is not fixed. The causes of both failures have not been looked into.
 
 3 Missed targets
 ================
