@@ -39,13 +39,13 @@ Test                        Reason
 ==========================  ================================================================
 
 ``make random-long``, which runs outside CI, was run on seeds 101 to 105 of
-the random test. Seeds 101, 103 and 105 pass, and seed 102 ends with the
+the random test. Seeds 101, 103, 104 and 105 pass, and seed 102 ends with the
 WAIT interrupts of functions 1 and 3 expected and never sent. Seed 101 also
 fired the transmit arbiter checker's ``a_credit_limit`` two cycles after a
 link down that changes the credit limits. The test now reads ERR_LOST of
 function 2 at cycle 111,104 of that seed, the run takes another course from
 there and meets no such link down, so the failure is not shown any longer
-but is not fixed. The causes of both failures have not been looked into.
+but is not fixed. Neither failure is fixed in the delivered design.
 
 3 Missed targets
 ================
@@ -156,3 +156,21 @@ These are known limits of the design that no test fails on yet.
   each of its 512-byte writes waits for several raises, and in
   ``test_small_weight_deadline``, at a completion timeout of 8,192 cycles,
   one of 70 such writes passed its deadline and was answered SLVERR.
+* The tag manager keeps an internal tag listed from its read's transmit
+  grant until the controller accepts the read, and retires it only after
+  that. A granted read that the transmit arbiter dropped without the
+  controller taking it would keep its tag listed and never retired. No such
+  path is known in the arbiter.
+* In one of eight seeds of ``ebl_resets`` under Verilator (seed 7), the
+  requester checker's ``a_wr_pick_idle`` fired just after link up, during a
+  burst of writes that fault on the PASID range. The write engine's idle
+  condition includes room in its fault queue, which is checked when a write
+  is taken, so a second faulting pick a cycle later may find the queue at
+  its limit although the queue cannot overflow. The assertion and the
+  matching assumption of the write fence proof may therefore be stricter
+  than the design. This was not confirmed, and the case is not in a test.
+* ``ebl_cpl_errors``, ``test_fairness_bad_vf`` and a case of
+  ``ebl_closure_link`` tell the model to allow errors at a rising clock edge
+  and then reset the function, which is the same-edge order that
+  ``ebl_resets`` had to mend. They pass, but a request accepted in that edge
+  could be judged either way.
