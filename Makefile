@@ -68,6 +68,8 @@ PNR_SETTINGS_ebl_tx_arb ?= CORE_UTILIZATION=25
 # use up the setup slack that extraction takes later.
 PNR_SETTINGS_ebl_dma_req ?= CORE_UTILIZATION=35 PLACE_DENSITY=0.55 SETUP_SLACK_MARGIN=30
 PNR_SETTINGS_ebl_cpl_buf ?= CORE_UTILIZATION=35 PLACE_DENSITY=0.55 SETUP_SLACK_MARGIN=30
+# register files placed against the core edge leave M4 faults at 10 um
+PNR_SETTINGS_ebl_inval  ?= EBL_MACRO_HALO=20
 PNR_LIMIT_S_ebl_dma_req  ?= 9000
 PNR_LIMIT_S_ebl_cpl_buf  ?= 14400
 PNR_EQUIV_LIMIT_S_ebl_dma_req ?= 7200

@@ -34,8 +34,10 @@ export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY        = fake.*
 
 # The platform's 10 um halo is kept, because with 2 um the router left
-# spacing faults beside the M4 pins of a column of register files.
-export MACRO_PLACE_HALO       = 10 10
+# spacing faults beside the M4 pins of a column of register files. A unit
+# can widen it through EBL_MACRO_HALO.
+EBL_MACRO_HALO               ?= 10
+export MACRO_PLACE_HALO       = $(EBL_MACRO_HALO) $(EBL_MACRO_HALO)
 
 # ----------------------------------------------------------------------------
 # Floorplan and placement
