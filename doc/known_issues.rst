@@ -39,13 +39,24 @@ Test                        Reason
 ==========================  ================================================================
 
 ``make random-long``, which runs outside CI, was run on seeds 101 to 105 of
-the random test. Seeds 101, 103, 104 and 105 pass, and seed 102 ends with the
-WAIT interrupts of functions 1 and 3 expected and never sent. Seed 101 also
-fired the transmit arbiter checker's ``a_credit_limit`` two cycles after a
-link down that changes the credit limits. The test now reads ERR_LOST of
-function 2 at cycle 111,104 of that seed, the run takes another course from
-there and meets no such link down, so the failure is not shown any longer
-but is not fixed. Neither failure is fixed in the delivered design.
+the random test. Seeds 101, 103, 104 and 105 pass, and two failures remain.
+Their causes are known, but the fixes are not in the delivered design.
+
+* Seed 102 ends with the WAIT interrupts of functions 1 and 3 expected and
+  never sent. The block is right: a second WAIT interrupt of a vector that
+  is still pending behind an unretired DMA write merges with the first, as
+  two requests of one pending vector may (Eboli-HIF Host Interface
+  Specification, section 4.4). The driver model expects one message for
+  every WAIT and has to treat a WAIT interrupt as an ordinary request taken
+  at its status write.
+* Seed 101 fired the transmit arbiter checker's ``a_credit_limit`` two
+  cycles after a link down that loaded new credit limits. The transmit
+  packer starts a TLP whenever one is ready, whatever the level of
+  ``link_up``, so a TLP can start while the link is down and is judged
+  against the new limits. The specification does not yet say that no TLP
+  starts while ``link_up`` is low. The test now reads ERR_LOST of function 2
+  at cycle 111,104 of that seed, the run takes another course from there and
+  meets no such link down, so the failure is not shown any longer.
 
 3 Missed targets
 ================
