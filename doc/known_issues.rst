@@ -53,8 +53,8 @@ Their causes are known, but the fixes are not in the delivered design.
   cycles after a link down that loaded new credit limits. The transmit
   packer starts a TLP whenever one is ready, whatever the level of
   ``link_up``, so a TLP can start while the link is down and is judged
-  against the new limits. The specification does not yet say that no TLP
-  starts while ``link_up`` is low. The test now reads ERR_LOST of function 2
+  against the new limits. The specification does not say whether a TLP may
+  start while ``link_up`` is low. The test now reads ERR_LOST of function 2
   at cycle 111,104 of that seed, the run takes another course from there and
   meets no such link down, so the failure is not shown any longer.
 
