@@ -98,7 +98,7 @@ Target                              Required     Best measured                  
 Page per read (stress case)         90%          68.4% of the link's payload             ``make test``
 Others under 1-in-500 errors        over 95%     87.6% at full size                      ``make perf-full``
 Clock of the whole block            0 ps slack   -233 ps, every unit alone meets it      ``make synth``
-Layout of every unit                12 units     11 pass, DMA requester -79 ps           ``make pnr``
+Layout of every unit                12 units     10 pass, DMA requester -79 ps           ``make pnr``
 ==================================  ===========  ======================================  =====================
 
 4 Sign-off steps not complete
@@ -106,28 +106,28 @@ Layout of every unit                12 units     11 pass, DMA requester -79 ps  
 
 The sign-off steps below are built but not complete.
 
-* ``make coverage`` is a step of ``make ci`` and passed with 98.9% of lines
-  and 95.8% of branches in a run where three of its 86 runs stopped under
-  Verilator. ``perf_page_per_read`` is the failing stress case of section 2
-  and stops there still. ``test_win_hung_vf`` and ``ebl_resets`` stopped
-  through faults of the testbench, which have been mended. Both now reach
-  their pass lines under Verilator
-  (``make coverage TESTS="ebl_resets test_win_hung_vf"``), but these figures
-  were not measured again with them. Stopped runs add no coverage.
-* ``make coverage`` needs about 96 CPU minutes, about 48 minutes on a
-  two-core machine, so ``make ci`` takes about an hour there, against the
-  half hour that CI aims at (Eboli-HIF Verification Report, section 8).
+* ``make coverage`` is a step of ``make ci`` and passes with 98.8% of lines
+  and 95.9% of branches and all 51 cover points, but two of its 93 runs stop
+  under Verilator. ``perf_page_per_read`` is the failing stress case of
+  section 2. ``test_walk_grant_window`` passes in the simulator, but under
+  Verilator the table read of the step that returns a credit 5 cycles after
+  the deadline is sent on tag 513, 13 cycles after the deadline, and its
+  timeout answer comes 76 cycles after it. The cause was not found, so the
+  grant window of the walker's table reads may not be closed in every
+  timing. The run is listed in ``dv/cover/known.txt``. Stopped runs add no
+  coverage.
 * ``make pnr`` was run step by step, not in one call. The transmit arbiter,
-  the DMA requester and the completion buffer were laid out from a netlist
-  of the delivered RTL. The walker, the invalidation unit and the other
-  seven units were not laid out again, and their figures are from the RTL
-  before the last changes of the transmit arbiter, the walker and the DMA
-  requester. Eleven units pass layout, timing at both corners, routing and
-  the proof against the RTL, the completion buffer at its first complete
-  run. The DMA requester misses routing (section 3), although its routed
-  netlist is proved equal to the RTL. The gate-level run of
-  ``make pnr-gate`` passes on the current netlist (Eboli-HIF Verification
-  Report, section 10).
+  the completion buffer, the invalidation unit and the walker were laid out
+  from the delivered RTL, and the seven units that have not changed since
+  from an earlier run. Ten units pass layout, timing at both corners,
+  routing and the proof against the RTL, the completion buffer at its first
+  complete run. The invalidation unit needs a wider macro halo than the
+  others. The walker meets timing and routing, but its proof against the
+  RTL was not finished. The DMA requester misses routing after two runs,
+  both on its RTL before its last change (section 3), although its routed
+  netlist is proved equal to that RTL. The gate-level run of
+  ``make pnr-gate`` passes on the netlist of the delivered RTL (Eboli-HIF
+  Verification Report, section 10).
 
 5 Design weaknesses
 ===================

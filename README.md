@@ -99,12 +99,13 @@ outside CI. The block has 1.5 million cells at the default build, so it is
 laid out unit by unit at a reduced build (3 VFs, 32 TLB entries, 128 tags and
 a 32 KB buffer), from one flow configuration and one SDC. The layout build,
 the units and the reasons are given in `syn/README.rst`, and the results in
-`doc/verification.rst`. Its steps were run one by one. The transmit arbiter,
-the DMA requester and the completion buffer were laid out from the delivered
-RTL, and the other nine units from the RTL before the last changes of the
-transmit arbiter, the walker and the DMA requester. Eleven units pass
-layout and their proofs, the completion buffer (530,000 cells after layout)
-among them. After two runs the DMA requester meets timing but leaves 2,058
+`doc/verification.rst`. Its steps were run one by one. The transmit
+arbiter, the completion buffer (530,000 cells after layout), the
+invalidation unit and the walker were laid out from the delivered RTL, and
+the seven units that have not changed since from an earlier run. Ten units
+pass layout and their proofs. The walker meets timing and routing, but its
+proof against the RTL was not finished. After two runs the DMA requester,
+laid out from its RTL before its last change, meets timing but leaves 2,058
 router violations beside its register files. The synthesized netlist of the
 whole block passes its gate-level test.
 
@@ -141,10 +142,10 @@ size the length that `make perf-full` runs.
 | Page per read, full size                 | 90%       | 67.4% of the link payload         | `make perf-full` |
 | 100,000-read error injection             | T + 1,000 cycles, over 95% | 226 errors, slowest 31,172 of 33,768 cycles; others kept only 87.6% to 87.7% | `make perf-full` |
 | Slow-corner slack at 533 MHz             | 0 ps      | every unit meets it; the whole block -233 ps | `make synth` |
-| Layout at 533 MHz, both corners, proved  | 12 units  | 11 units pass, `ebl_dma_req` fails routing after two runs, best -79 ps with 433 router violations | `make pnr` |
-| Line and branch coverage                 | 90% each  | 98.9% of lines and 95.8% of branches; 50 of 51 cover points, 3 of 86 runs stop under Verilator (listed) | `make coverage` |
+| Layout at 533 MHz, both corners, proved  | 12 units  | 10 units pass; the walker's proof not finished; `ebl_dma_req` fails routing after two runs, best -79 ps with 433 router violations | `make pnr` |
+| Line and branch coverage                 | 90% each  | 98.8% of lines and 95.9% of branches; 51 of 51 cover points, 2 of 93 runs stop under Verilator (listed) | `make coverage` |
 | Formal proofs                            | tags, blocks, fence | 11 of 11 proofs pass, unbounded | `make formal` |
-| Tests                                    | all pass  | 85 pass, 1 known issue            | `make test`   |
+| Tests                                    | all pass  | 92 pass, 1 known issue            | `make test`   |
 | Mutants                                  | all caught| 23 killed, 5 proved equal, 2 waived | `make mutants` |
 
 `doc/verification.rst` says what was run and what was not.
