@@ -98,7 +98,7 @@ Target                              Required     Best measured                  
 Page per read (stress case)         90%          68.4% of the link's payload             ``make test``
 Others under 1-in-500 errors        over 95%     87.6% at full size                      ``make perf-full``
 Clock of the whole block            0 ps slack   -233 ps, every unit alone meets it      ``make synth``
-Layout of every unit                12 units     10 pass, DMA requester -79 ps           ``make pnr``
+Layout of every unit                12 units     11 pass, DMA requester -79 ps           ``make pnr``
 ==================================  ===========  ======================================  =====================
 
 4 Sign-off steps not complete
@@ -119,11 +119,10 @@ The sign-off steps below are built but not complete.
 * ``make pnr`` was run step by step, not in one call. The transmit arbiter,
   the completion buffer, the invalidation unit and the walker were laid out
   from the delivered RTL, and the seven units that have not changed since
-  from an earlier run. Ten units pass layout, timing at both corners,
+  from an earlier run. Eleven units pass layout, timing at both corners,
   routing and the proof against the RTL, the completion buffer at its first
   complete run. The invalidation unit needs a wider macro halo than the
-  others. The walker meets timing and routing, but its proof against the
-  RTL was not finished. The DMA requester misses routing after two runs,
+  others. The DMA requester misses routing after two runs,
   both on its RTL before its last change (section 3), although its routed
   netlist is proved equal to that RTL. The gate-level run of
   ``make pnr-gate`` passes on the netlist of the delivered RTL (Eboli-HIF

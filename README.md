@@ -102,9 +102,8 @@ the units and the reasons are given in `syn/README.rst`, and the results in
 `doc/verification.rst`. Its steps were run one by one. The transmit
 arbiter, the completion buffer (530,000 cells after layout), the
 invalidation unit and the walker were laid out from the delivered RTL, and
-the seven units that have not changed since from an earlier run. Ten units
-pass layout and their proofs. The walker meets timing and routing, but its
-proof against the RTL was not finished. After two runs the DMA requester,
+the seven units that have not changed since from an earlier run. Eleven
+units pass layout and their proofs. After two runs the DMA requester,
 laid out from its RTL before its last change, meets timing but leaves 2,058
 router violations beside its register files. The synthesized netlist of the
 whole block passes its gate-level test.
@@ -142,7 +141,7 @@ size the length that `make perf-full` runs.
 | Page per read, full size                 | 90%       | 67.4% of the link payload         | `make perf-full` |
 | 100,000-read error injection             | T + 1,000 cycles, over 95% | 226 errors, slowest 31,172 of 33,768 cycles; others kept only 87.6% to 87.7% | `make perf-full` |
 | Slow-corner slack at 533 MHz             | 0 ps      | every unit meets it; the whole block -233 ps | `make synth` |
-| Layout at 533 MHz, both corners, proved  | 12 units  | 10 units pass; the walker's proof not finished; `ebl_dma_req` fails routing after two runs, best -79 ps with 433 router violations | `make pnr` |
+| Layout at 533 MHz, both corners, proved  | 12 units  | 11 units pass; `ebl_dma_req` fails routing after two runs, best -79 ps with 433 router violations | `make pnr` |
 | Line and branch coverage                 | 90% each  | 98.8% of lines and 95.9% of branches; 51 of 51 cover points, 2 of 93 runs stop under Verilator (listed) | `make coverage` |
 | Formal proofs                            | tags, blocks, fence | 11 of 11 proofs pass, unbounded | `make formal` |
 | Tests                                    | all pass  | 92 pass, 1 known issue            | `make test`   |
