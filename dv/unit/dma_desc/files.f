@@ -1,3 +1,4 @@
++incdir+../dma_rd
 ../../../rtl/pkg/ebl_pkg.sv
 ../../../rtl/if/ebl_axi_dma_if.sv
 ../../../rtl/if/ebl_fault_if.sv
