@@ -39,6 +39,11 @@ export GDS_ALLOW_EMPTY        = fake.*
 EBL_MACRO_HALO               ?= 10
 export MACRO_PLACE_HALO       = $(EBL_MACRO_HALO) $(EBL_MACRO_HALO)
 
+# A unit can keep its macros EBL_MACRO_INSET um inside the core edge, where
+# the port pins are; 0 leaves the macro placer free.
+export EBL_MACRO_INSET       ?= 0
+export MACRO_PLACEMENT_TCL    = $(dir $(DESIGN_CONFIG))macro_fence.tcl
+
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
