@@ -316,14 +316,22 @@ pnr-gate: build/pnr/gate.result
 pnr-report:
 	@$(PYTHON) syn/pnr_report.py --dir build/pnr $(PNR_UNITS)
 
+# Layout and then the proof of one unit
+build/pnr/%.unit: FORCE
+	@$(MAKE) --no-print-directory -j1 build/pnr/$*.layout.result build/pnr/$*.equiv.result
+
+# The units run PNR_PARALLEL at a time, the largest first, so that the
+# longest layout starts at once.
+PNR_PARALLEL   ?= $(shell n=$$(( $$(nproc) / $(PNR_CORES) )); echo $$(( n > 0 ? n : 1 )))
+PNR_ORDER       = $(filter $(PNR_UNITS),ebl_cpl_buf ebl_dma_req ebl_walker) \
+                  $(filter-out ebl_cpl_buf ebl_dma_req ebl_walker,$(PNR_UNITS))
+
 pnr:
 	@test -d "$(PLATFORM_DIR)/lib" || { echo "FAIL  pnr: no platform at '$(PLATFORM_DIR)'"; exit 1; }
 	@rm -rf build/pnr; mkdir -p build/pnr
+	@git rev-parse HEAD > build/pnr/commit 2>/dev/null || echo unknown > build/pnr/commit
 	@$(MAKE) --no-print-directory -j1 pnr-synth
-	@$(MAKE) --no-print-directory -j1 pnr-gate
-	@for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory -j1 build/pnr/$$unit.layout.result build/pnr/$$unit.equiv.result; \
-	done
+	@$(MAKE) --no-print-directory -j$(PNR_PARALLEL) pnr-gate $(PNR_ORDER:%=build/pnr/%.unit)
 	@$(MAKE) --no-print-directory pnr-report
 
 tool-versions:

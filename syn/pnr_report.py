@@ -111,6 +111,11 @@ def main():
     for row in [header] + rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
     print()
+    commit = os.path.join(args.dir, "commit")
+    if os.path.isfile(commit):
+        print(f"commit: {read(commit).strip()}")
+    else:
+        print("commit: not recorded (the layout was not run by one call of make pnr)")
     print(f"gate level: {result(args.dir, 'gate')}")
     for note in notes:
         print(f"FAIL  {note}")
