@@ -148,6 +148,18 @@ When fewer than two fit but one does, one TLP is sent and the class is blocked
 until its credits have been charged, so a receiver that advertises room for a
 single maximum TLP is still served.
 
+No TLP starts while ``link_up`` is low. A beat in which a segment starts a
+TLP is offered only in a cycle in which ``link_up`` is high. When ``link_up``
+is low in a cycle in which such a beat waits for ``tx_ready``, the start is
+withdrawn in that cycle: ``tx_valid`` falls when segment 0 starts a TLP, and
+``tx_sop[1]`` and ``tx_eop[1]`` clear when segment 0 continues a TLP that has
+already started. This is the only case in which a beat changes before it is
+taken. A TLP whose first beat has been taken is always finished. Its remaining
+beats follow whatever the level of ``link_up``, and the controller must take
+them and discard them while the link is down. The controller presents the
+credit limits of the new link no later than the cycle in which ``link_up``
+rises.
+
 3.3 Function state, function reset and errors
 ---------------------------------------------
 
@@ -769,6 +781,37 @@ While ``cfg_bme[f]`` is clear no TLP of *f* is sent. DMA requests are
 answered SLVERR, walks that need a table read fault with BME, and interrupts
 stay pending. When ``link_up`` falls, every function goes through a
 function-level reset and ``flr_done`` pulses for each.
+
+A TLP is granted to a function only while ``link_up`` is high and the
+function is not in reset, so from the cycle after ``link_up`` falls no TLP is
+granted until the function's ``flr_done`` has pulsed and ``link_up`` is high
+again. A TLP that was granted before ``link_up`` fell, and whose first beat
+had not been taken by the controller in a cycle with ``link_up`` high, is
+dropped. It is never sent, also when ``link_up`` rises again before the TLP
+reaches the transmit stream, and the credits reserved for it are not counted
+against the limits of the new link. A TLP whose first beat was taken is
+finished (section 3.2) and counts as sent. What happens to a dropped TLP of
+each source is listed below. Every source sees each granted TLP end exactly
+once, either sent or dropped, and the function-level reset of the link down
+ends only after every TLP of the function granted before it has ended.
+
+=====================  ======  =========================================================================
+Source                 TLP     Result of a dropped TLP
+=====================  ======  =========================================================================
+DMA read               MRd     The read's tags are retired and quarantined (section 11) and its buffer blocks freed. Every beat of the AXI read not yet returned is answered SLVERR.
+DMA write              MWr     The AXI write that lost a memory write is answered SLVERR, never OKAY. Its write lines are freed.
+MSI-X message          MWr     The message is lost and not sent again. The vector's pending bit returns to its reset value with the function's reset.
+Fault record           MWr     The record is lost and no interrupt is raised for it. The fault ring registers return to their reset values with the function's reset.
+WAIT status write      MWr     The status write is lost and the WAIT interrupt is not raised. The command ring work is dropped by the reset.
+Table-walk read        MRd     The internal tag is retired and quarantined (section 11). The walk is dropped by the function's reset.
+Command ring read      MRd     The internal tag is retired and quarantined (section 11). The ring work is dropped by the function's reset.
+MMIO completion        Cpl     A completion whose first beat was not taken while ``link_up`` was high is dropped, and so is every completion that is ready while ``link_up`` is low.
+=====================  ======  =========================================================================
+
+A write of which every memory write was sent before ``link_up`` fell is
+answered OKAY. The credits-consumed
+counters are zero while ``link_up`` is low, and TLPs granted after it rises
+are judged against the limits presented from that cycle on.
 
 A reset on ``rst_n`` alone returns every register and every queue to its
 reset value and answers nothing that was in flight. Completions for reads
