@@ -43,8 +43,9 @@ module ebl_dma_tags
     output logic             stale_valid,
     output logic [TAG_W-1:0] stale_tag,
 
-    // reads accepted by the controller
+    // reads accepted by the controller, or dropped at a link down
     input logic [SEGS-1:0]            issue_valid,
+    input logic [SEGS-1:0]            issue_drop,
     input logic [SEGS-1:0][TAG_W-1:0] issue_tag,
 
     // contexts given back by the buffer
@@ -519,6 +520,18 @@ module ebl_dma_tags
       for (int s = 0; s < SEGS; s++) begin
         if (issue_valid[s] && (int'(issue_tag[s]) >= NUM_TAGS)) begin
           listed[ti(issue_tag[s])] <= 1'b0;
+        end
+      end
+
+      // An internal read dropped at a link down is never sent, so its tag
+      // leaves the list and is retired through quarantine like a reset.
+      for (int s = 0; s < SEGS; s++) begin
+        if (issue_drop[s] && (int'(issue_tag[s]) >= NUM_TAGS)) begin
+          listed[ti(issue_tag[s])] <= 1'b0;
+          if (live[ti(issue_tag[s])] && !releasing[ti(issue_tag[s])]) begin
+            pending[ti(issue_tag[s])] <= 1'b1;
+            reason[ti(issue_tag[s])]  <= RET_FLR;
+          end
         end
       end
 
