@@ -21,6 +21,26 @@ module ebl_tags_formal
   assert property (@(posedge clk) !(rst_n && started && retire_valid && int'(retire_tag) >= NUM_TAGS)
       || !in_flight[retire_tag[TIDX_W-1:0]]);
 
+  // A read dropped at a link down takes its tag off the list, and a tag
+  // still outstanding then has its retire pending or sent, so it ends in
+  // quarantine.
+  logic             drop_q;
+  logic [TAG_W-1:0] drop_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_q <= 1'b0;
+    end else begin
+      drop_q <= |issue_drop;
+    end
+    drop_tag_q <= issue_drop[0] ? issue_tag[0] : issue_tag[1];
+  end
+
+  drop_retires :
+  assert property (@(posedge clk) !(rst_n && started && drop_q) ||
+      (!dut.listed[drop_tag_q[TIDX_W-1:0]] && (dut.state[drop_tag_q[TIDX_W-1:0]] != TS_SENT ||
+       dut.pending[drop_tag_q[TIDX_W-1:0]] || dut.retired[drop_tag_q[TIDX_W-1:0]])));
+
   // ==========================================================================
   // Cover
   // ==========================================================================
@@ -35,7 +55,7 @@ module ebl_tags_formal
     end
     if (rst_n && started) begin
       assume (int_req_valid == '0 && int_drop_valid == '0 && quiesce == '0);
-      assume (!flush_valid && issue_valid == '0 && !release_valid[1]);
+      assume (!flush_valid && issue_valid == '0 && issue_drop == '0 && !release_valid[1]);
       assume (tick_step && rsv_tags == 6'd1 && alloc_stamp == tick_count);
       assume (rsv_func == '0 && alloc_func == '0 && rsv_blocks == '0 && alloc_blocks == '0);
       assume (!alloc_epoch && sent_tag == '0 && release_tag[0] == '0 && release_quar[0]);

@@ -33,6 +33,7 @@
     input logic [TAG_W-1:0] push_tag,
 
     input logic [SEGS-1:0]            issue_valid,
+    input logic [SEGS-1:0]            issue_drop,
     input logic [SEGS-1:0][TAG_W-1:0] issue_tag,
 
     input logic [SEGS-1:0]            release_valid,
@@ -158,6 +159,7 @@
       .stale_valid     (stale_valid),
       .stale_tag       (stale_tag),
       .issue_valid     (issue_valid),
+      .issue_drop      (issue_drop),
       .issue_tag       (issue_tag),
       .release_valid   (release_valid),
       .release_tag     (release_tag),
@@ -210,6 +212,7 @@
   logic [TAGS-1:0]            in_lane;
   logic [TAGS-1:0]            tag_free;
   logic [TAGS-1:0]            int_issued;
+  logic [TAGS-1:0]            int_dropped;
   logic [TAGS-1:0]            reported;
 
   logic [RETIRE_LATENCY-1:0]            lane_valid;
@@ -225,6 +228,7 @@
       released_quar[t] = 1'b0;
       in_lane[t] = retire_valid && retire_tag == TAG_W'(t);
       int_issued[t] = 1'b0;
+      int_dropped[t] = 1'b0;
       reported[t] = 1'b0;
       for (int u = 0; u < 2; u++) begin
         if (int_tx_gnt_valid[u] && int_tx_gnt_tag[u] == TAG_W'(t)) begin
@@ -235,6 +239,9 @@
         if (issue_valid[s] && issue_tag[s] == TAG_W'(t)) begin
           issued[t]     = 1'b1;
           int_issued[t] = (t >= NUM_TAGS);
+        end
+        if (issue_drop[s] && issue_tag[s] == TAG_W'(t)) begin
+          int_dropped[t] = (t >= NUM_TAGS);
         end
         if (release_valid[s] && release_tag[s] == TAG_W'(t)) begin
           released[t]      = 1'b1;
@@ -281,7 +288,7 @@
           listed[t] <= 1'b0;
         end
         if (t >= NUM_TAGS) begin
-          if (taken[t] || int_issued[t]) begin
+          if (taken[t] || int_issued[t] || int_dropped[t]) begin
             listed[t] <= 1'b0;
           end else if (reported[t] && out[t] && !released[t]) begin
             listed[t] <= 1'b1;
@@ -326,7 +333,7 @@
             in_flight[t]    <= 1'b1;
           end
         end
-        if (int_issued[t]) begin
+        if (int_issued[t] || int_dropped[t]) begin
           in_flight[t] <= 1'b0;
         end
         if (taken[t]) begin
@@ -393,6 +400,17 @@
       end
       assume (!(&issue_valid && issue_tag[0] == issue_tag[1]));
       assume (!(&release_valid && release_tag[0] == release_tag[1]));
+
+      // A read dropped at a link down is an internal read granted, reported
+      // and not yet sent, and it ends once, in one segment.
+      for (int s = 0; s < SEGS; s++) begin
+        assume (!issue_drop[s] || (int'(issue_tag[s]) >= NUM_TAGS && int'(issue_tag[s]) < TAGS &&
+            in_flight[issue_tag[s][TIDX_W-1:0]] && listed[issue_tag[s][TIDX_W-1:0]]));
+        for (int r = 0; r < SEGS; r++) begin
+          assume (!(issue_drop[s] && issue_valid[r] && issue_tag[s] == issue_tag[r]));
+        end
+      end
+      assume (!(&issue_drop && issue_tag[0] == issue_tag[1]));
     end
   end
 

@@ -24,6 +24,7 @@ module ebl_dma_tags_chk
     input logic                             sent_valid,
     input logic [     TAG_W-1:0]            sent_tag,
     input logic [      SEGS-1:0]            issue_valid,
+    input logic [      SEGS-1:0]            issue_drop,
     input logic [      SEGS-1:0][TAG_W-1:0] issue_tag,
     input logic [      SEGS-1:0]            release_valid,
     input logic [      SEGS-1:0][TAG_W-1:0] release_tag,
@@ -44,10 +45,12 @@ module ebl_dma_tags_chk
 
     // transmit grants of internal reads, tags outstanding and not retired,
     // and tags whose granted read has not left
-    input logic [               1:0]            tx_gnt_valid,
-    input logic [               1:0][TAG_W-1:0] tx_gnt_tag,
-    input logic [NUM_TAGS+ITAGS-1:0]            tag_live,
-    input logic [NUM_TAGS+ITAGS-1:0]            tag_listed,
+    input logic [               1:0]             tx_gnt_valid,
+    input logic [               1:0][ TAG_W-1:0] tx_gnt_tag,
+    input logic [NUM_TAGS+ITAGS-1:0]             tag_live,
+    input logic [NUM_TAGS+ITAGS-1:0]             tag_listed,
+    input logic [NUM_TAGS+ITAGS-1:0][FUNC_W-1:0] tag_owner,
+    input logic [            NF-1:0]             quiesce,
 
     // counts
     input logic [    NF-1:0][ICNT_W-1:0] int_used,
@@ -222,6 +225,43 @@ module ebl_dma_tags_chk
     assert property (issue_valid[s] |-> issue_listed[s])
     else $error("internal read %0d accepted before its grant was reported", issue_tag[s]);
   end
+  // A granted internal read leaves the list when the controller takes it or
+  // the arbiter drops it at a link down. Either has ended every read of a
+  // function by the end of its reset.
+  for (genvar s = 0; s < SEGS; s++) begin : g_drop
+    a_drop_listed :
+    assert property (issue_drop[s] && int'(issue_tag[s]) >= NUM_TAGS |-> issue_listed[s])
+    else $error("internal read %0d dropped before its grant was reported", issue_tag[s]);
+  end
+
+  logic [NF-1:0] quiesce_q;
+  logic [NF-1:0] func_listed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiesce_q <= '0;
+    end else begin
+      quiesce_q <= quiesce;
+    end
+  end
+
+  always_comb begin
+    func_listed = '0;
+    for (int t = NUM_TAGS; t < TAGS; t++) begin
+      for (int f = 0; f < NF; f++) begin
+        if (tag_listed[t] && tag_owner[t] == FUNC_W'(f)) begin
+          func_listed[f] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar f = 0; f < NF; f++) begin : g_reset_end
+    a_reset_unlisted :
+    assert property (quiesce_q[f] && !quiesce[f] |-> !func_listed[f])
+    else $error("function %0d left its reset with a granted internal read still listed", f);
+  end
+
   a_retire_unlisted :
   assert property (retire_valid && int'(retire_tag) >= NUM_TAGS |-> !tag_listed[ti(retire_tag)])
   else $error("internal tag %0d retired while its read waits to leave", retire_tag);
@@ -261,6 +301,7 @@ bind ebl_dma_tags ebl_dma_tags_chk #(
     .sent_valid   (sent_valid),
     .sent_tag     (sent_tag),
     .issue_valid  (issue_valid),
+    .issue_drop   (issue_drop),
     .issue_tag    (issue_tag),
     .release_valid(release_valid),
     .release_tag  (release_tag),
@@ -280,6 +321,8 @@ bind ebl_dma_tags ebl_dma_tags_chk #(
     .tx_gnt_tag   (int_tx_gnt_tag),
     .tag_live     (live | pending),
     .tag_listed   (listed),
+    .tag_owner    (owner),
+    .quiesce      (quiesce),
     .int_used     (int_used),
     .free_count   (u_itags.free_count),
     .empty_funcs  (u_itags.empty_funcs)
