@@ -403,6 +403,7 @@ module ebl_dma_req
       .stale_valid   (stale_valid),
       .stale_tag     (stale_tag),
       .issue_valid   (tag_issue.valid),
+      .issue_drop    (tag_issue.drop),
       .issue_tag     (tag_issue.tag),
       .release_valid (rdctx.release_valid),
       .release_tag   (rdctx.release_tag),
