@@ -31,8 +31,9 @@ interface ebl_tx_src_if #(
   logic [  BEAT_W-1:0]               data;
   logic                              data_last;
 
-  // header accepted by the controller
+  // header accepted by the controller, or the TLP dropped at a link down
   logic [    SEGS-1:0]               done;
+  logic [    SEGS-1:0]               done_lost;
   logic [    SEGS-1:0][COOKIE_W-1:0] done_cookie;
 
   modport src(
@@ -55,6 +56,7 @@ interface ebl_tx_src_if #(
       output data,
       output data_last,
       input done,
+      input done_lost,
       input done_cookie
   );
 
@@ -78,6 +80,7 @@ interface ebl_tx_src_if #(
       input data,
       input data_last,
       output done,
+      output done_lost,
       output done_cookie
   );
 endinterface

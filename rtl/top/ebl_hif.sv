@@ -568,6 +568,7 @@ module ebl_hif
   ) u_tx_arb (
       .clk       (clk),
       .rst_n     (rst_n),
+      .link_up   (link_up),
       .func      (func.unit),
       .flr_ack   (flr_ack[ACK_TX]),
       .ctl       (ctl_tx.packer),

@@ -9,6 +9,7 @@ module ebl_tx_arb
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
+    input  logic                         link_up,
            ebl_func_if.unit              func,
     output logic                [NF-1:0] flr_ack,
            ebl_ctl_tx_if.packer          ctl,
@@ -145,6 +146,7 @@ module ebl_tx_arb
   logic                                             cpl_open;
   logic                                             cpl_taken;
   logic [                 SEGS-1:0]                 done_valid;
+  logic [                 SEGS-1:0]                 done_lost;
   logic [                 SEGS-1:0][     SRC_W-1:0] done_source;
   logic [                 SEGS-1:0][    FUNC_W-1:0] done_func;
   logic [                 SEGS-1:0][  COOKIE_W-1:0] done_cookie;
@@ -157,6 +159,11 @@ module ebl_tx_arb
   logic [                      5:0]                 weight_index;
   logic                                             weight_hit;
   logic [                   NF-1:0][INFLIGHT_W-1:0] inflight_q;
+
+  // functions whose TLPs granted before a link down are still in flight
+  logic [                   NF-1:0]                 stale_q;
+  logic [                   NF-1:0]                 stale_next;
+  logic                                             accept_stale;
 
   // ==========================================================================
   // Sources as arrays
@@ -305,6 +312,12 @@ module ebl_tx_arb
   assign src_ring.done_cookie = done_cookie;
   assign src_inv_wr.done_cookie = done_cookie;
   assign src_msix.done_cookie = done_cookie;
+  assign src_dma_rd.done_lost = done_lost;
+  assign src_dma_wr.done_lost = done_lost;
+  assign src_walk.done_lost = done_lost;
+  assign src_ring.done_lost = done_lost;
+  assign src_inv_wr.done_lost = done_lost;
+  assign src_msix.done_lost = done_lost;
 
   // the function is taken from the grant order, the line count from the length
   logic unused_source_fields;
@@ -552,10 +565,15 @@ module ebl_tx_arb
   );
 
   ebl_tx_beat #(
+      .NF   (NF),
       .SRC_W(SRC_W)
   ) u_beat (
       .clk          (clk),
       .rst_n        (rst_n),
+      .link_up      (link_up),
+      .link_down    (!func.link_up),
+      .stale        (stale_q),
+      .stale_next   (stale_next),
       .chunk_valid  (chunk_valid),
       .chunk_ready  (chunk_ready),
       .chunk_two    (chunk_two),
@@ -574,6 +592,7 @@ module ebl_tx_arb
       .cpl_taken    (cpl_taken),
       .ctl          (ctl),
       .done_valid   (done_valid),
+      .done_lost    (done_lost),
       .done_source  (done_source),
       .done_func    (done_func),
       .done_cookie  (done_cookie),
@@ -586,7 +605,8 @@ module ebl_tx_arb
       for (int s = 0; s < TX_SOURCES; s++) begin
         src_done[s][i] = done_valid[i] && done_source[i] == SRC_W'(s);
       end
-      tag_issue.valid[i] = done_valid[i] && done_read[i];
+      tag_issue.valid[i] = done_valid[i] && done_read[i] && !done_lost[i];
+      tag_issue.drop[i]  = done_valid[i] && done_read[i] && done_lost[i];
       tag_issue.tag[i]   = done_tag[i];
     end
   end
@@ -629,7 +649,7 @@ module ebl_tx_arb
       .pick_valid   (pick_valid),
       .pick_posted  (|(pick_source & SRC_POSTED)),
       .pick_size    (pick_size),
-      .accept_valid (accept),
+      .accept_valid (accept && !accept_stale),
       .accept_posted(accept_posted),
       .accept_size  (order_size),
       .accept_data  (accept_data),
@@ -638,6 +658,33 @@ module ebl_tx_arb
       .gate_two     (gate_two),
       .gate_one     (gate_one)
   );
+
+  // ==========================================================================
+  // Link down
+  // ==========================================================================
+
+  // A function is marked from the first cycle link_up is low until its reset
+  // has ended with the link up. The reset ends only when none of its TLPs is
+  // in flight, so every TLP found marked was granted before the link down.
+  assign stale_next = {NF{!link_up}} | (stale_q & func.quiesce);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_q <= '0;
+    end else begin
+      stale_q <= stale_next;
+    end
+  end
+
+  // Its reservation was cleared with the counters, so it gets no refund.
+  always_comb begin
+    accept_stale = 1'b0;
+    for (int f = 0; f < NF; f++) begin
+      if (order_func == FUNC_W'(f)) begin
+        accept_stale = stale_q[f];
+      end
+    end
+  end
 
   // ==========================================================================
   // Weight registers

@@ -12,6 +12,7 @@ module ebl_tx_arb_chk
     input logic rst_n,
 
     input logic                                 link_up,
+    input logic                                 link_port,
     input logic [FC_CLASSES-1:0][ FC_HDR_W-1:0] hdr_limit,
     input logic [FC_CLASSES-1:0][FC_DATA_W-1:0] data_limit,
     input logic [FC_CLASSES-1:0]                hdr_inf,
@@ -46,6 +47,13 @@ module ebl_tx_arb_chk
     input logic cpl_ready,
     input logic cpl_open,
 
+    input logic [SEGS-1:0]            done_valid,
+    input logic [SEGS-1:0]            done_read,
+    input logic [SEGS-1:0][TAG_W-1:0] done_tag,
+    input logic [SEGS-1:0]            issue_valid,
+    input logic [SEGS-1:0]            issue_drop,
+    input logic [SEGS-1:0][TAG_W-1:0] issue_tag,
+
     input logic [NF-1:0][19:0] deficit,
     input logic [NF-1:0]       backlog,
     input logic [NF-1:0]       posted_pass,
@@ -73,9 +81,10 @@ module ebl_tx_arb_chk
     end
   end
 
+  // a start waiting for tx_ready is withdrawn when the link goes down
   a_tx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tx_valid && !tx_ready |=> tx_valid && $stable(
+    tx_valid && !tx_ready |=> !link_port || tx_valid && $stable(
       tx_sop
   ) && $stable(
       tx_eop
@@ -87,6 +96,9 @@ module ebl_tx_arb_chk
 
   a_tx_reset :
   assert property (@(posedge clk) !rst_n |-> !tx_valid);
+
+  a_tx_no_start_down :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && (tx_sop != '0) |-> link_port);
 
   // segment 0 is always used, a TLP in progress continues without a gap
   a_tx_seg0_active :
@@ -159,8 +171,22 @@ module ebl_tx_arb_chk
   a_one_data_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(src_data_valid & src_data_ready));
 
+  // completions are taken and discarded while the link is down
   a_cpl_gate :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl_ready |-> cpl_open);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl_ready |-> cpl_open || !link_up);
+
+  // every read granted ends once, accepted by the controller or dropped,
+  // and its tag goes to the tag manager either way
+  for (genvar s = 0; s < SEGS; s++) begin : g_read_end
+    a_read_reported :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid[s] && done_read[s] |-> (issue_valid[s] ^ issue_drop[s]) && issue_tag[s] == done_tag[s]);
+
+    a_report_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid[s] || issue_drop[s] |-> done_valid[s] && done_read[s]);
+  end
 
   // from the first cycle of reset, whatever the state before it
   a_ready_reset :
@@ -277,6 +303,7 @@ bind ebl_tx_arb ebl_tx_arb_chk #(
     .clk           (clk),
     .rst_n         (rst_n),
     .link_up       (func.link_up),
+    .link_port     (link_up),
     .hdr_limit     (fc.hdr_limit),
     .data_limit    (fc.data_limit),
     .hdr_inf       (fc.hdr_inf),
@@ -306,6 +333,12 @@ bind ebl_tx_arb ebl_tx_arb_chk #(
     .cpl_valid     (cpl.valid),
     .cpl_ready     (cpl.ready),
     .cpl_open      (cpl_open),
+    .done_valid    (done_valid),
+    .done_read     (done_read),
+    .done_tag      (done_tag),
+    .issue_valid   (tag_issue.valid),
+    .issue_drop    (tag_issue.drop),
+    .issue_tag     (tag_issue.tag),
     .deficit       (deficit),
     .backlog       (backlog),
     .posted_pass   (posted_pass),

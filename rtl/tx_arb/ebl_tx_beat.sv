@@ -5,10 +5,17 @@
 module ebl_tx_beat
   import ebl_pkg::*;
 #(
+    parameter int NF    = 33,
     parameter int SRC_W = 3
 ) (
     input logic clk,
     input logic rst_n,
+
+    // link state, the port level and the registered copy
+    input logic          link_up,
+    input logic          link_down,
+    input logic [NF-1:0] stale,
+    input logic [NF-1:0] stale_next,
 
     // segments of request TLPs
     input  logic                chunk_valid,
@@ -34,6 +41,7 @@ module ebl_tx_beat
 
     // headers accepted by the controller
     output logic [SEGS-1:0]               done_valid,
+    output logic [SEGS-1:0]               done_lost,
     output logic [SEGS-1:0][   SRC_W-1:0] done_source,
     output logic [SEGS-1:0][  FUNC_W-1:0] done_func,
     output logic [SEGS-1:0][COOKIE_W-1:0] done_cookie,
@@ -93,6 +101,19 @@ module ebl_tx_beat
   segment_t [       SEGS-1:0] out_q;
   logic                       out_valid_q;
   logic     [       SEGS-1:0] out_active_q;
+
+  // starts dropped at a link down, and the rest of their TLPs
+  logic     [       SEGS-1:0] out_stale_q;
+  logic     [       SEGS-1:0] stale_load;
+  logic     [       SEGS-1:0] kill;
+  logic                       all_killed;
+  logic                       leave;
+  logic                       cut_q;
+  logic                       cut_now;
+  logic                       head_doomed;
+  logic                       start_next;
+  logic                       drop_second;
+  pick_e                      pick1_kept;
 
   // ==========================================================================
   // Segment queue
@@ -183,15 +204,17 @@ module ebl_tx_beat
     cpl_segment.data    = SEG_W'(cpl.data);
   end
 
-  assign cpl.ready = rst_n && !cpl_valid_q && cpl_open;
-  assign cpl_taken = cpl.valid && cpl.ready;
+  // While the link is down completions are taken and discarded, so none of
+  // them reaches the new link.
+  assign cpl.ready = rst_n && (link_down || (!cpl_valid_q && cpl_open));
+  assign cpl_taken = cpl.valid && cpl.ready && !link_down;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || link_down) begin
       cpl_valid_q <= 1'b0;
     end else if (cpl_taken) begin
       cpl_valid_q <= 1'b1;
-    end else if (out_load && (pick0 == PICK_CPL || pick1 == PICK_CPL)) begin
+    end else if (out_load && (pick0 == PICK_CPL || pick1_kept == PICK_CPL)) begin
       cpl_valid_q <= 1'b0;
     end
   end
@@ -235,13 +258,32 @@ module ebl_tx_beat
     end
   end
 
-  assign formed   = pick0 != PICK_NONE;
-  assign out_load = !out_valid_q || ctl.ready;
+  // A head segment that will be dropped is never followed by a start in
+  // segment 1, because segment 0 of a beat that is sent must be active.
+  always_comb begin
+    head_doomed = 1'b0;
+    for (int f = 0; f < NF; f++) begin
+      if (queue_q[0].func == FUNC_W'(f)) begin
+        head_doomed = stale[f];
+      end
+    end
+    if (!queue_q[0].sop) begin
+      head_doomed = cut_now;
+    end
+    start_next = (pick1 == PICK_CPL) || (pick1 == PICK_NEXT && queue_q[1].sop);
+  end
+
+  assign formed = pick0 != PICK_NONE;
+  assign out_load = !out_valid_q || ctl.ready || all_killed;
+
+  assign drop_second = (pick0 == PICK_HEAD) && head_doomed && start_next;
+  assign pick1_kept = drop_second ? PICK_NONE : pick1;
 
   always_comb begin
     pop_count = '0;
     if (out_load) begin
-      pop_count = 2'(pick0 == PICK_HEAD) + 2'(pick1 == PICK_HEAD) + 2'(pick1 == PICK_NEXT);
+      pop_count = 2'(pick0 == PICK_HEAD) + 2'(pick1_kept == PICK_HEAD) +
+          2'(pick1_kept == PICK_NEXT);
     end
   end
 
@@ -253,13 +295,13 @@ module ebl_tx_beat
       PICK_CPL:  out_next[0] = cpl_q;
       default:   out_next[0] = '0;
     endcase
-    case (pick1)
+    case (pick1_kept)
       PICK_HEAD: out_next[1] = queue_q[0];
       PICK_NEXT: out_next[1] = queue_q[1];
       PICK_CPL:  out_next[1] = cpl_q;
       default:   out_next[1] = '0;
     endcase
-    if (pick1 == PICK_HEAD || pick1 == PICK_NEXT) begin
+    if (pick1_kept == PICK_HEAD || pick1_kept == PICK_NEXT) begin
       open_next = !out_next[1].eop;
     end
   end
@@ -271,7 +313,7 @@ module ebl_tx_beat
       open_q       <= 1'b0;
     end else if (out_load) begin
       out_valid_q  <= formed;
-      out_active_q <= {pick1 != PICK_NONE, pick0 != PICK_NONE};
+      out_active_q <= {pick1_kept != PICK_NONE, pick0 != PICK_NONE};
       if (formed) begin
         open_q <= open_next;
       end
@@ -285,19 +327,74 @@ module ebl_tx_beat
   end
 
   // ==========================================================================
-  // Controller and cpl_header acceptance
+  // Starts dropped at a link down
   // ==========================================================================
 
-  assign ctl.valid = rst_n && out_valid_q;
+  // A start is dropped while link_up is low and, for a request, while its
+  // function is still in the reset of a link down, because it was granted
+  // before the link went down. The rest of a dropped TLP is dropped with it,
+  // and a TLP that has started is always finished.
+  always_comb begin
+    for (int s = 0; s < SEGS; s++) begin
+      segment_t seen;
+      seen = out_load ? out_next[s] : out_q[s];
+      stale_load[s] = !link_up;
+      for (int f = 0; f < NF; f++) begin
+        if (seen.request && seen.func == FUNC_W'(f)) begin
+          stale_load[s] = stale_next[f];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_stale_q <= '0;
+    end else begin
+      out_stale_q <= stale_load;
+    end
+  end
+
+  assign kill[0] = out_active_q[0] && (out_q[0].sop ? (!link_up || out_stale_q[0]) : cut_q);
+  assign kill[1] = out_active_q[1] && (out_q[1].sop ? (!link_up || out_stale_q[1]) : kill[0]);
+  assign all_killed = out_valid_q && kill[0] && (kill[1] || !out_active_q[1]);
+  assign leave = out_valid_q && (ctl.ready || all_killed);
+
+  // fate of the TLP left open behind the beat
+  always_comb begin
+    cut_now = cut_q;
+    if (out_valid_q) begin
+      if (out_active_q[1]) begin
+        cut_now = !out_q[1].eop && kill[1];
+      end else begin
+        cut_now = !out_q[0].eop && kill[0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cut_q <= 1'b0;
+    end else if (out_load) begin
+      cut_q <= cut_now;
+    end
+  end
+
+  // ==========================================================================
+  // Controller and header acceptance
+  // ==========================================================================
+
+  assign ctl.valid = rst_n && out_valid_q && !all_killed;
   assign ctl.data  = {out_q[1].data, out_q[0].data};
 
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
-      ctl.sop[s]     = out_active_q[s] && out_q[s].sop;
-      ctl.eop[s]     = out_active_q[s] && out_q[s].eop;
+      ctl.sop[s]     = out_active_q[s] && out_q[s].sop && !kill[s];
+      ctl.eop[s]     = out_active_q[s] && out_q[s].eop && !kill[s];
       ctl.last_dw[s] = out_q[s].last_dw;
       ctl.hdr[s]     = out_q[s].hdr;
-      done_valid[s]  = out_valid_q && ctl.ready && ctl.sop[s] && out_q[s].request;
+      done_valid[s]  = leave && out_active_q[s] && out_q[s].sop && out_q[s].request;
+      done_lost[s]   = kill[s];
       done_source[s] = out_q[s].source;
       done_func[s]   = out_q[s].func;
       done_cookie[s] = out_q[s].cookie;

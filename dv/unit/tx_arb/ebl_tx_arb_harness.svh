@@ -21,12 +21,19 @@
   ebl_tx_cpl_if cpl ();
   ebl_tag_issue_if tag_issue ();
   logic [NF-1:0] flr_ack;
+  logic          link_up;
+
+  // the block's copy of link_up is registered
+  always @(posedge clk) begin
+    func.link_up <= link_up;
+  end
 
   ebl_tx_arb #(
       .NF(NF)
   ) u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
+      .link_up   (link_up),
       .func      (func),
       .flr_ack   (flr_ack),
       .ctl       (ctl),
