@@ -50,6 +50,7 @@ module ebl_dma_wr
     output logic [  BEAT_W-1:0]               data,
     output logic                              data_last,
     input  logic [    SEGS-1:0]               done,
+    input  logic [    SEGS-1:0]               done_lost,
     input  logic [    SEGS-1:0][COOKIE_W-1:0] done_cookie,
 
     // write data buffer
@@ -542,10 +543,12 @@ module ebl_dma_wr
   logic                          b_reject_q;
   logic                          b_load;
 
+  // A write whose last memory write was dropped at a link down had all its
+  // memory writes dropped or cut off, so it is answered SLVERR.
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
       bq_push[s] = done_last[s];
-      bq_in[s]   = {done_ck[s].id, 1'b0};
+      bq_in[s]   = {done_ck[s].id, done_lost[s]};
     end
     bq_push[2] = slv_take;
     bq_in[2]   = {wid[fi(slv_func)], 1'b1};

@@ -181,6 +181,7 @@ module ebl_dma_wr_path
       .data        (tx_wr.data),
       .data_last   (tx_wr.data_last),
       .done        (tx_wr.done),
+      .done_lost   (tx_wr.done_lost),
       .done_cookie (tx_wr.done_cookie),
       .rd_en       (line_rd_en),
       .rd_line     (line_rd),
