@@ -42,9 +42,13 @@ module ebl_tx_arb_tb;
   request_t           expected         [logic        [63:0]];
   completion_t        cpl_expected     [         $];
   int                 sent_tlps;
+  int                 lost_tlps        [TX_SOURCES];
+  int                 down_ends;
   int                 two_start_beats;
   int                 next_cookie;
   int                 next_tag;
+  logic        [63:0] watch_addr;
+  bit                 watch_started;
 
   // ==========================================================================
   // Sources
@@ -310,6 +314,35 @@ module ebl_tx_arb_tb;
     sent_tlps++;
   endtask
 
+  // A dropped TLP ends without a header. A read also hands its tag back.
+  task automatic tlp_lost(input int source, input int seg);
+    logic [63:0] addr;
+    bit          found;
+    found = 1'b0;
+    foreach (expected[a]) begin
+      if (!found && expected[a].source == source && expected[a].cookie == srcs_done_cookie(
+              source, seg
+          )) begin
+        addr  = a;
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      fail($sformatf("source %0d dropped an unknown TLP", source));
+      return;
+    end
+    if (!expected[addr].write && (!tag_issue.drop[seg] || tag_issue.tag[seg] != expected[addr].tag))
+        begin
+      fail($sformatf("dropped read of tag %0d not reported to the tag manager", expected[addr].tag
+           ));
+    end
+    if (func.link_up && link_up && !func.quiesce[expected[addr].func]) begin
+      fail("TLP dropped while the link is up and its function is not in reset");
+    end
+    expected.delete(addr);
+    lost_tlps[source]++;
+  endtask
+
   function automatic logic srcs_done(input int source, input int seg);
     logic [TX_SOURCES-1:0][SEGS-1:0] done;
     done = {srcs[5].done, srcs[4].done, srcs[3].done, srcs[2].done, srcs[1].done, srcs[0].done};
@@ -346,10 +379,13 @@ module ebl_tx_arb_tb;
         end
       end
 
-      // every done and tag pulse belongs to a header in this beat
+      // every done and tag pulse belongs to a header in this beat, or to a
+      // TLP dropped at a link down
       for (int g = 0; g < TX_SOURCES; g++) begin
         for (int s = 0; s < SEGS; s++) begin
-          if (srcs_done(g, s)) begin
+          if (srcs_done(g, s) && srcs[0].done_lost[s]) begin
+            tlp_lost(g, s);
+          end else if (srcs_done(g, s)) begin
             if (!(ctl.valid && ctl.ready && ctl.sop[s])) begin
               fail($sformatf("done for source %0d without a header", g));
             end
@@ -360,6 +396,27 @@ module ebl_tx_arb_tb;
         if (tag_issue.valid[s] && !(ctl.valid && ctl.ready && ctl.sop[s] && !ctl.hdr[s][30])) begin
           fail("tag issue without a read header");
         end
+        if (tag_issue.drop[s] && !(srcs_done(
+                TXS_DMA_RD, s
+            ) || srcs_done(
+                TXS_WALK, s
+            ) || srcs_done(
+                TXS_RING, s
+            ))) begin
+          fail("tag drop without a dropped read");
+        end
+      end
+
+      // nothing starts and nothing is granted while the link is down
+      if (ctl.valid && ctl.ready && ctl.sop != '0 && !link_up) begin
+        fail("TLP started while link_up is low");
+      end
+      if ({srcs[5].gnt, srcs[4].gnt, srcs[3].gnt, srcs[2].gnt, srcs[1].gnt, srcs[0].gnt} != '0 &&
+          !func.link_up) begin
+        fail("grant while the link is down");
+      end
+      if (ctl.valid && ctl.ready && ctl.eop != '0 && !link_up) begin
+        down_ends++;
       end
 
       if (ctl.valid && ctl.ready) begin
@@ -375,6 +432,9 @@ module ebl_tx_arb_tb;
             rx_hdr  = ctl.hdr[s];
             rx_payload.delete();
             header_arrives(s, ctl.hdr[s]);
+            if (!ctl.eop[s] && ctl.hdr[s][95:66] == watch_addr[31:2]) begin
+              watch_started = 1'b1;
+            end
           end
           if (rx_open) begin
             if (rx_hdr[30]) begin
@@ -672,8 +732,14 @@ module ebl_tx_arb_tb;
     end
     sent_tlps       = 0;
     two_start_beats = 0;
-    func.link_up    = 1'b0;
-    func.quiesce    = '0;
+    down_ends       = 0;
+    watch_addr      = '1;
+    watch_started   = 1'b0;
+    for (int s = 0; s < TX_SOURCES; s++) begin
+      lost_tlps[s] = 0;
+    end
+    link_up      = 1'b0;
+    func.quiesce = '0;
     for (int f = 0; f < NF; f++) begin
       func.bme[f]  = 1'b1;
       func.mps[f]  = 3'(mps_code);
@@ -684,7 +750,7 @@ module ebl_tx_arb_tb;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
-    func.link_up = 1'b1;
+    link_up = 1'b1;
   endtask
 
   task automatic finish_phase(input string name);
@@ -1288,6 +1354,136 @@ module ebl_tx_arb_tb;
     end
   endtask
 
+  // Link down as the function manager presents it: every function quiesced
+  // from the cycle the registered link_up falls, until the arbiter has ended
+  // all of its TLPs. The controller loads the limits of the new link.
+  task automatic link_down_reset(input int new_hdr[FC_CLASSES], input int new_data[FC_CLASSES]);
+    int start;
+    link_up = 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    func.quiesce = '1;
+    for (int c = 0; c < FC_CLASSES; c++) begin
+      allocated_hdr[c]  = new_hdr[c];
+      allocated_data[c] = new_data[c];
+      consumed_hdr[c]   = 0;
+      consumed_data[c]  = 0;
+      in_use_hdr[c]     = 0;
+      in_use_data[c]    = 0;
+    end
+    returns.delete();
+    start = cycle;
+    while ((flr_ack != '1 || cpl_pending.size() != 0) && cycle - start < 2000) begin
+      @(posedge clk);
+    end
+    if (flr_ack != '1) begin
+      fail($sformatf("functions %b did not acknowledge the link-down reset", ~flr_ack));
+    end
+    if (cpl_pending.size() != 0) begin
+      fail("completions not taken while the link is down");
+    end
+    @(posedge clk);
+    func.quiesce = '0;
+
+    // completions ready before the link went down are never sent
+    cpl_expected.delete();
+    repeat (20) @(posedge clk);
+  endtask
+
+  // A TLP of every source is granted and waits for the controller when the
+  // link goes down. Each is dropped, and the requests that were ready before
+  // the link came up are granted from its first cycle, within the limits of
+  // the new link.
+  task automatic phase_link_down_prepared();
+    int total;
+    limit_hdr  = '{16, 16, 8};
+    limit_data = '{256, 0, 8};
+    inf_hdr    = '{0, 0, 0};
+    inf_data   = '{0, 1, 0};
+    start_phase("link down with TLPs of every source prepared", 1);
+    ready_percent = 0;
+    for (int s = 0; s < TX_SOURCES; s++) begin
+      for (int i = 0; i < 2; i++) begin
+        case (s)
+          TXS_DMA_RD: add_request(s, (s + i) % NF, 1'b0, fresh_addr(i == 1, 0), 32);
+          TXS_DMA_WR: add_request(s, (s + i) % NF, 1'b1, fresh_addr(i == 1, 5), 40);
+          TXS_WALK:   add_request(s, (s + i) % NF, 1'b0, fresh_addr(1'b0, 0), 2);
+          TXS_RING:   add_request(s, (s + i) % NF, 1'b0, fresh_addr(1'b1, 0), 4);
+          TXS_INV_WR: add_request(s, (s + i) % NF, 1'b1, fresh_addr(1'b0, 0), 4);
+          default:    add_request(s, (s + i) % NF, 1'b1, fresh_addr(1'b1, 0), 1);
+        endcase
+      end
+    end
+    add_completion(1'b1, 1);
+    add_completion(1'b0, 0);
+    repeat (300) @(posedge clk);
+    link_down_reset('{4, 3, 2}, '{40, 0, 2});
+    total = 0;
+    for (int s = 0; s < TX_SOURCES; s++) begin
+      total += lost_tlps[s];
+      if (lost_tlps[s] == 0) begin
+        fail($sformatf("no TLP of source %0d was dropped at the link down", s));
+      end
+    end
+    $display("  %0d TLPs dropped at the link down, %0d left to send", total, expected.size());
+
+    // ready before the link comes up, so the first grant can follow at once
+    for (int i = 0; i < 4; i++) begin
+      add_request(TXS_DMA_WR, i % NF, 1'b1, fresh_addr(1'b0, 0), 32);
+      add_request(TXS_DMA_RD, (i + 2) % NF, 1'b0, fresh_addr(1'b1, 0), 64);
+      add_request(TXS_MSIX, (i + 1) % NF, 1'b1, fresh_addr(1'b1, 0), 1);
+    end
+    ready_percent = 80;
+    repeat (3) @(posedge clk);
+    link_up = 1'b1;
+    repeat (2) @(posedge clk);
+    add_completion(1'b1, 2);
+    finish_phase("link down with TLPs of every source prepared");
+    if (peak_hdr[FC_NONPOSTED] > 3 || peak_data[FC_POSTED] > 40) begin
+      fail("the limits of the new link were exceeded");
+    end
+  endtask
+
+  // The link goes down right after the first beat of a two-beat write is
+  // taken. The write is finished while link_up is low, the TLPs behind it
+  // are dropped, and nothing starts until the link is up again.
+  task automatic phase_link_down_mid_tlp();
+    logic [63:0] addr;
+    limit_hdr  = '{32, 32, 8};
+    limit_data = '{1024, 0, 8};
+    inf_hdr    = '{0, 0, 0};
+    inf_data   = '{0, 1, 0};
+    start_phase("link down inside a TLP", 2);
+    ready_percent    = 100;
+    req_gap_percent  = 0;
+    data_gap_percent = 0;
+    addr = fresh_addr(1'b0, 0);
+    add_request(TXS_DMA_WR, 1, 1'b1, addr, 48);
+    watch_addr = addr;
+    for (int i = 0; i < 8; i++) begin
+      add_request(TXS_DMA_RD, i % NF, 1'b0, fresh_addr(1'b0, 0), 16);
+      add_request(TXS_DMA_WR, (i + 2) % NF, 1'b1, fresh_addr(1'b0, 0), 48);
+    end
+    while (!watch_started) begin
+      @(posedge clk);
+    end
+    link_up       = 1'b0;
+    ready_percent = 30;
+    repeat (10) @(posedge clk);
+    if (expected.exists(addr)) begin
+      fail("write cut by the link down was not finished");
+    end
+    if (down_ends == 0) begin
+      fail("no TLP ended while link_up was low");
+    end
+    $display("  %0d TLPs ended while link_up was low", down_ends);
+    link_down_reset('{32, 32, 8}, '{1024, 0, 8});
+    link_up = 1'b1;
+    finish_phase("link down inside a TLP");
+    req_gap_percent  = 30;
+    data_gap_percent = 20;
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1337,6 +1533,9 @@ module ebl_tx_arb_tb;
     phase_single_maximum("one maximum posted TLP beside sparse small writes", 3, 512);
     phase_single_maximum("one maximum posted TLP at the smallest weight", 0, 64);
     phase_large_reservations();
+    ready_percent = 80;
+    phase_link_down_prepared();
+    phase_link_down_mid_tlp();
 
     if (fails == 0) begin
       $display("EBL_TEST_PASS");
