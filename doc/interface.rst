@@ -805,7 +805,7 @@ Fault record           MWr     The record is lost and no interrupt is raised for
 WAIT status write      MWr     The status write is lost and the WAIT interrupt is not raised. The command ring work is dropped by the reset.
 Table-walk read        MRd     The internal tag is retired and quarantined (section 11). The walk is dropped by the function's reset.
 Command ring read      MRd     The internal tag is retired and quarantined (section 11). The ring work is dropped by the function's reset.
-MMIO completion        Cpl     A completion whose first beat was not taken while ``link_up`` was high is dropped, and so is every completion that is ready while ``link_up`` is low.
+MMIO completion        Cpl     A completion whose first beat was not taken while ``link_up`` was high is dropped, and so is every completion that is ready while ``link_up`` is low or in the cycle in which it rises.
 =====================  ======  =========================================================================
 
 A write of which every memory write was sent before ``link_up`` fell is
