@@ -336,11 +336,13 @@ module ebl_tx_beat
   // and a TLP that has started is always finished.
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
-      segment_t seen;
-      seen = out_load ? out_next[s] : out_q[s];
+      logic              seen_request;
+      logic [FUNC_W-1:0] seen_func;
+      seen_request  = out_load ? out_next[s].request : out_q[s].request;
+      seen_func     = out_load ? out_next[s].func : out_q[s].func;
       stale_load[s] = !link_up;
       for (int f = 0; f < NF; f++) begin
-        if (seen.request && seen.func == FUNC_W'(f)) begin
+        if (seen_request && seen_func == FUNC_W'(f)) begin
           stale_load[s] = stale_next[f];
         end
       end
