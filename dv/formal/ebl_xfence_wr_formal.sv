@@ -34,6 +34,7 @@ module ebl_xfence_wr_formal
     input logic                            req_ready,
     input logic                            data_ready,
     input logic [  SEGS-1:0]               done,
+    input logic [  SEGS-1:0]               done_lost,
     input logic [  SEGS-1:0][COOKIE_W-1:0] done_free,
 
     input logic                               rd_grant,
@@ -134,6 +135,7 @@ module ebl_xfence_wr_formal
       .data        (data),
       .data_last   (data_last),
       .done        (done),
+      .done_lost   (done_lost),
       .done_cookie (done_ck),
       .rd_en       (rd_en),
       .rd_line     (rd_line),
@@ -273,14 +275,22 @@ module ebl_xfence_wr_formal
   // Contracts of the neighbours
   // ==========================================================================
 
-  logic gnt_q;
+  logic              gnt_q;
+  logic [    NF-1:0] wr_idle_q;
+  logic              pick_q;
+  logic [FUNC_W-1:0] pick_func_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      gnt_q <= 1'b0;
+      gnt_q     <= 1'b0;
+      wr_idle_q <= '0;
+      pick_q    <= 1'b0;
     end else begin
-      gnt_q <= gnt;
+      gnt_q     <= gnt;
+      wr_idle_q <= wr_idle;
+      pick_q    <= pick_valid;
     end
+    pick_func_q <= pick_func;
   end
 
   always_comb begin
@@ -292,9 +302,11 @@ module ebl_xfence_wr_formal
 
   always_comb begin
     if (rst_n && started) begin
-      // descriptors: a write is picked for an idle function, and one whose
-      // translation hit is counted
-      assume (!pick_valid || (int'(pick_func) < NF && wr_idle[pick_func]));
+      // descriptors: a head is taken for a function that is idle in that
+      // cycle and reaches the engine in the next, which gets no other head
+      // of that function meanwhile, and one whose translation hit is counted
+      assume (!pick_valid || (int'(pick_func) < NF && wr_idle_q[pick_func] &&
+                              !(pick_q && pick_func_q == pick_func)));
       assume (!pick_valid || !pick_xdone || pick_xres[3:0] != 4'(FLT_NONE) || pick_counted);
       assume (!(w_pick && w_seen));
 

@@ -366,11 +366,19 @@ module ebl_dma_req_chk
           |-> u_fence.count[f][u_tags.epoch[u_tags.issue_tag[s][DTAG_W-1:0]]] != '0);
     end
 
-    // as assumed by dv/formal/ebl_xfence_wr_formal.sv
+    // The descriptor queue takes a write head while the engine is idle for
+    // its function, and the engine sees the pick one cycle later. A faulting
+    // pick of another function in between can bring the fault queue to its
+    // room limit, so idle is judged in the cycle of the take. The queue keeps
+    // a spare entry for that pick. The write fence proof assumes the same.
     a_wr_pick_idle :
-    assert property (u_wr_path.u_wr.pick_valid && u_wr_path.u_wr.pick_func == FUNC_W'(f)
-        |-> u_wr_path.u_wr.wr_idle[f]);
+    assert property (u_wr_path.u_wr.pick_valid && u_wr_path.u_wr.pick_func == FUNC_W'(f) |-> $past(
+        u_wr_path.u_wr.wr_idle[f]
+    ));
   end
+
+  a_wr_fault_room :
+  assert property (u_wr_path.u_wr.fault_push |-> u_wr_path.u_wr.fault_count < 3'd4);
 
   // A write whose translation hit is counted, and the controller takes the
   // memory writes of a function in the order they were requested, lane 0
