@@ -128,9 +128,16 @@ lines aligned to the address, the first line being the one that holds
 final line. The payload may be offered before, with or after its request. The
 packer rotates the payload into TLP order. ``done[i]`` pulses
 with the request's ``req_cookie`` when the TLP's header beat is accepted by the
-controller. The dones of a source come in the order of its requests, lane 0
-first within a cycle. For every memory read accepted by the controller,
-``ebl_tag_issue_if`` pulses its tag.
+controller, or with ``done_lost[i]`` set when the TLP is dropped at a link
+down. Every granted TLP ends exactly once in one of these ways. The dones of a
+source come in the order of its requests, lane 0 first within a cycle. For
+every memory read accepted by the controller, ``ebl_tag_issue_if`` pulses
+``valid`` with its tag, and for every memory read dropped it pulses ``drop``.
+
+A source keeps supplying the requests and payload of its grants while the
+link is down. The arbiter takes them in grant order and drops every TLP
+granted before the link went down that has not started on the transmit
+stream.
 
 MMIO completions bypass the round robin. The MMIO target offers one completion
 at a time with its full header and at most two payload DWs (DW 0 in
@@ -239,8 +246,9 @@ of each read that waits for its transmit grant and lowers its ready for that
 read from the next cycle, so no read is granted after the first cycle in
 which its tag shows due. Every transmit grant is reported two cycles after
 it, before the controller can accept the read. The manager lists the tag from
-the report until the controller accepts the read (``ebl_tag_issue_if``), and
-retires a listed tag only after that. It picks the retire of an internal tag
+the report until the controller accepts the read or the arbiter drops it at a
+link down (``ebl_tag_issue_if``), and retires a listed tag only after that. A
+dropped read's tag is retired and quarantined as at a function reset. It picks the retire of an internal tag
 no earlier than three cycles after the tag became pending, by which time a
 grant given before the user saw ``due`` has been reported. A read still
 waiting when its tag's answer arrives is withdrawn and never sent, and the
