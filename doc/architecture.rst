@@ -1034,6 +1034,24 @@ is formed only when every segment it needs is queued. An MMIO completion
 takes the first free start segment, ahead of queued requests at a TLP
 boundary, when the completion credit gate is open.
 
+At a link down the arbiter stops granting, because every function is in
+reset, and the packer keeps taking the requests and payload of the grants
+already given, so the pipeline drains. A function is marked stale from the
+first cycle ``link_up`` is low until its reset ends with the link up. The
+reset ends only when none of its TLPs is left between the pick and the link,
+so a start found marked was granted before the link down. The beat stage
+decides the fate of a TLP where its start segment is offered. A start is
+withdrawn while the ``link_up`` input is low or its function is marked, and
+the rest of the TLP is dropped with it, at one beat a cycle and without
+waiting for ``tx_ready``. A TLP whose start was taken is finished. A start
+that may be dropped in segment 0 is never followed by another start in
+segment 1, so a beat that is sent always uses segment 0. Each dropped start
+pulses ``done`` with ``done_lost`` to its source, and a dropped read also
+pulses ``drop`` to the tag manager. The accepted request of a marked
+function gets no credit refund, since its reservation went with the cleared
+counters. While the registered link is down, completions are taken from the
+MMIO target and discarded.
+
 The checker ``ebl_tx_arb_chk`` asserts that the transmit stream holds while
 refused and keeps the segment rules of the Eboli-HIF Unit Interfaces
 document, section 2.2, that grants go to ready functions with BME set and no
