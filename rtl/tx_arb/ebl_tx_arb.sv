@@ -573,7 +573,7 @@ module ebl_tx_arb
       .link_up      (link_up),
       .link_down    (!func.link_up),
       .stale        (stale_q),
-      .stale_next   (stale_next),
+      .stale_held   (stale_q & func.quiesce),
       .chunk_valid  (chunk_valid),
       .chunk_ready  (chunk_ready),
       .chunk_two    (chunk_two),
@@ -600,10 +600,14 @@ module ebl_tx_arb
       .done_tag     (done_tag)
   );
 
+  // A dropped read goes to the tag manager only. Its tag is retired as at a
+  // function reset, and the source learns of the drop from that answer,
+  // which a source that saw a done would not expect.
   always_comb begin
     for (int i = 0; i < SEGS; i++) begin
       for (int s = 0; s < TX_SOURCES; s++) begin
-        src_done[s][i] = done_valid[i] && done_source[i] == SRC_W'(s);
+        src_done[s][i] = done_valid[i] && done_source[i] == SRC_W'(s) &&
+            !(done_lost[i] && done_read[i]);
       end
       tag_issue.valid[i] = done_valid[i] && done_read[i] && !done_lost[i];
       tag_issue.drop[i]  = done_valid[i] && done_read[i] && done_lost[i];

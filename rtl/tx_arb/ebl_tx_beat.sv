@@ -15,7 +15,7 @@ module ebl_tx_beat
     input logic          link_up,
     input logic          link_down,
     input logic [NF-1:0] stale,
-    input logic [NF-1:0] stale_next,
+    input logic [NF-1:0] stale_held,
 
     // segments of request TLPs
     input  logic                chunk_valid,
@@ -105,6 +105,8 @@ module ebl_tx_beat
   // starts dropped at a link down, and the rest of their TLPs
   logic     [       SEGS-1:0] out_stale_q;
   logic     [       SEGS-1:0] stale_load;
+  logic     [       SEGS-1:0] queue_marked;
+  logic     [       SEGS-1:0] out_marked;
   logic     [       SEGS-1:0] kill;
   logic                       all_killed;
   logic                       leave;
@@ -334,19 +336,34 @@ module ebl_tx_beat
   // function is still in the reset of a link down, because it was granted
   // before the link went down. The rest of a dropped TLP is dropped with it,
   // and a TLP that has started is always finished.
-  always_comb begin
-    for (int s = 0; s < SEGS; s++) begin
-      logic              seen_request;
-      logic [FUNC_W-1:0] seen_func;
-      seen_request  = out_load ? out_next[s].request : out_q[s].request;
-      seen_func     = out_load ? out_next[s].func : out_q[s].func;
-      stale_load[s] = !link_up;
-      for (int f = 0; f < NF; f++) begin
-        if (seen_request && seen_func == FUNC_W'(f)) begin
-          stale_load[s] = stale_next[f];
-        end
+  // The marks are looked up from registers for every candidate, so that
+  // link_up and tx_ready only steer the last select.
+  function automatic logic marked(input segment_t seg);
+    logic found;
+    found = 1'b0;
+    for (int f = 0; f < NF; f++) begin
+      if (seg.request && seg.func == FUNC_W'(f)) begin
+        found = stale_held[f];
       end
     end
+    return found;
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < SEGS; k++) begin
+      queue_marked[k] = marked(queue_q[k]);
+      out_marked[k]   = marked(out_q[k]);
+    end
+    stale_load[0] = out_load ? (pick0 == PICK_HEAD && queue_marked[0]) : out_marked[0];
+    stale_load[1] = out_marked[1];
+    if (out_load) begin
+      case (pick1_kept)
+        PICK_HEAD: stale_load[1] = queue_marked[0];
+        PICK_NEXT: stale_load[1] = queue_marked[1];
+        default:   stale_load[1] = 1'b0;
+      endcase
+    end
+    stale_load = stale_load | {SEGS{!link_up}};
   end
 
   always_ff @(posedge clk) begin
