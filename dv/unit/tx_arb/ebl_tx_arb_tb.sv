@@ -314,34 +314,48 @@ module ebl_tx_arb_tb;
     sent_tlps++;
   endtask
 
-  // A dropped TLP ends without a header. A read also hands its tag back.
-  task automatic tlp_lost(input int source, input int seg);
-    logic [63:0] addr;
-    bit          found;
+  // A dropped write ends with a done marked lost. A dropped read ends on the
+  // tag manager's port alone, and its source sees no done.
+  function automatic void forget_lost(input logic [63:0] addr);
+    if (func.link_up && link_up && !func.quiesce[expected[addr].func]) begin
+      fail("TLP dropped while the link is up and its function is not in reset");
+    end
+    lost_tlps[expected[addr].source]++;
+    expected.delete(addr);
+  endfunction
+
+  function automatic void write_lost(input int source, input int seg);
+    bit found;
     found = 1'b0;
     foreach (expected[a]) begin
       if (!found && expected[a].source == source && expected[a].cookie == srcs_done_cookie(
               source, seg
           )) begin
-        addr  = a;
         found = 1'b1;
+        if (!expected[a].write) begin
+          fail($sformatf("source %0d saw a done for its dropped read", source));
+        end
+        forget_lost(a);
       end
     end
     if (!found) begin
       fail($sformatf("source %0d dropped an unknown TLP", source));
-      return;
     end
-    if (!expected[addr].write && (!tag_issue.drop[seg] || tag_issue.tag[seg] != expected[addr].tag))
-        begin
-      fail($sformatf("dropped read of tag %0d not reported to the tag manager", expected[addr].tag
-           ));
+  endfunction
+
+  function automatic void read_lost(input int seg);
+    bit found;
+    found = 1'b0;
+    foreach (expected[a]) begin
+      if (!found && !expected[a].write && expected[a].tag == tag_issue.tag[seg]) begin
+        found = 1'b1;
+        forget_lost(a);
+      end
     end
-    if (func.link_up && link_up && !func.quiesce[expected[addr].func]) begin
-      fail("TLP dropped while the link is up and its function is not in reset");
+    if (!found) begin
+      fail($sformatf("tag drop of %0d without a dropped read", tag_issue.tag[seg]));
     end
-    expected.delete(addr);
-    lost_tlps[source]++;
-  endtask
+  endfunction
 
   function automatic logic srcs_done(input int source, input int seg);
     logic [TX_SOURCES-1:0][SEGS-1:0] done;
@@ -384,7 +398,7 @@ module ebl_tx_arb_tb;
       for (int g = 0; g < TX_SOURCES; g++) begin
         for (int s = 0; s < SEGS; s++) begin
           if (srcs_done(g, s) && srcs[0].done_lost[s]) begin
-            tlp_lost(g, s);
+            write_lost(g, s);
           end else if (srcs_done(g, s)) begin
             if (!(ctl.valid && ctl.ready && ctl.sop[s])) begin
               fail($sformatf("done for source %0d without a header", g));
@@ -396,14 +410,8 @@ module ebl_tx_arb_tb;
         if (tag_issue.valid[s] && !(ctl.valid && ctl.ready && ctl.sop[s] && !ctl.hdr[s][30])) begin
           fail("tag issue without a read header");
         end
-        if (tag_issue.drop[s] && !(srcs_done(
-                TXS_DMA_RD, s
-            ) || srcs_done(
-                TXS_WALK, s
-            ) || srcs_done(
-                TXS_RING, s
-            ))) begin
-          fail("tag drop without a dropped read");
+        if (tag_issue.drop[s]) begin
+          read_lost(s);
         end
       end
 
