@@ -1045,9 +1045,10 @@ withdrawn while the ``link_up`` input is low or its function is marked, and
 the rest of the TLP is dropped with it, at one beat a cycle and without
 waiting for ``tx_ready``. A TLP whose start was taken is finished. A start
 that may be dropped in segment 0 is never followed by another start in
-segment 1, so a beat that is sent always uses segment 0. Each dropped start
-pulses ``done`` with ``done_lost`` to its source, and a dropped read also
-pulses ``drop`` to the tag manager. The accepted request of a marked
+segment 1, so a beat that is sent always uses segment 0. A dropped write
+pulses ``done`` with ``done_lost`` to its source. A dropped read pulses
+``drop`` to the tag manager instead, which retires its tag as at a function
+reset, so the source gets the answer it expects for a read that has left. The accepted request of a marked
 function gets no credit refund, since its reservation went with the cleared
 counters. While the registered link is down, completions are taken from the
 MMIO target and discarded.

@@ -791,9 +791,9 @@ dropped. It is never sent, also when ``link_up`` rises again before the TLP
 reaches the transmit stream, and the credits reserved for it are not counted
 against the limits of the new link. A TLP whose first beat was taken is
 finished (section 3.2) and counts as sent. What happens to a dropped TLP of
-each source is listed below. Every source sees each granted TLP end exactly
-once, either sent or dropped, and the function-level reset of the link down
-ends only after every TLP of the function granted before it has ended.
+each source is listed below. The function-level reset of the link down ends
+only after every TLP of the function granted before it has been sent or
+dropped.
 
 =====================  ======  =========================================================================
 Source                 TLP     Result of a dropped TLP

@@ -128,11 +128,12 @@ lines aligned to the address, the first line being the one that holds
 final line. The payload may be offered before, with or after its request. The
 packer rotates the payload into TLP order. ``done[i]`` pulses
 with the request's ``req_cookie`` when the TLP's header beat is accepted by the
-controller, or with ``done_lost[i]`` set when the TLP is dropped at a link
-down. Every granted TLP ends exactly once in one of these ways. The dones of a
-source come in the order of its requests, lane 0 first within a cycle. For
-every memory read accepted by the controller, ``ebl_tag_issue_if`` pulses
-``valid`` with its tag, and for every memory read dropped it pulses ``drop``.
+controller, or with ``done_lost[i]`` set when a write is dropped at a link
+down. The dones of a source come in the order of its requests, lane 0 first
+within a cycle. For every memory read accepted by the controller,
+``ebl_tag_issue_if`` pulses ``valid`` with its tag. A dropped read gets no
+done. Its tag is pulsed on ``drop`` instead, the tag manager retires it as at
+a function reset, and the source sees the drop as that tag's answer.
 
 A source keeps supplying the requests and payload of its grants while the
 link is down. The arbiter takes them in grant order and drops every TLP
