@@ -335,14 +335,14 @@ module ebl_tx_beat
   // A start is dropped while link_up is low and, for a request, while its
   // function is still in the reset of a link down, because it was granted
   // before the link went down. The rest of a dropped TLP is dropped with it,
-  // and a TLP that has started is always finished.
-  // The marks are looked up from registers for every candidate, so that
-  // link_up and tx_ready only steer the last select.
-  function automatic logic marked(input segment_t seg);
+  // and a TLP that has started is always finished. The marks are looked up
+  // from registers for every candidate, so that link_up and tx_ready only
+  // steer the last select.
+  function automatic logic marked(input logic request, input logic [FUNC_W-1:0] func);
     logic found;
     found = 1'b0;
     for (int f = 0; f < NF; f++) begin
-      if (seg.request && seg.func == FUNC_W'(f)) begin
+      if (request && func == FUNC_W'(f)) begin
         found = stale_held[f];
       end
     end
@@ -351,8 +351,8 @@ module ebl_tx_beat
 
   always_comb begin
     for (int k = 0; k < SEGS; k++) begin
-      queue_marked[k] = marked(queue_q[k]);
-      out_marked[k]   = marked(out_q[k]);
+      queue_marked[k] = marked(queue_q[k].request, queue_q[k].func);
+      out_marked[k]   = marked(out_q[k].request, out_q[k].func);
     end
     stale_load[0] = out_load ? (pick0 == PICK_HEAD && queue_marked[0]) : out_marked[0];
     stale_load[1] = out_marked[1];
