@@ -310,7 +310,7 @@ module ebl_tx_vectors_tb;
     cpl.hdr        = '0;
     cpl.has_data   = 1'b0;
     cpl.data       = '0;
-    func.link_up   = 1'b0;
+    link_up        = 1'b0;
     func.quiesce   = '0;
     for (int f = 0; f < NF; f++) begin
       func.bme[f]       = 1'b1;
@@ -334,7 +334,7 @@ module ebl_tx_vectors_tb;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
-    func.link_up = 1'b1;
+    link_up = 1'b1;
     repeat (10) @(posedge clk);
 
     sent = 0;
