@@ -48,36 +48,53 @@ module ebl_cpl_buf_icpl
   // Answers waiting, one entry per internal tag
   // ==========================================================================
 
-  logic             [ITAGS-1:0]             pend;
-  ebl_icpl_status_e [ITAGS-1:0]             pend_status;
-  logic             [ITAGS-1:0]             pend_silent;
-  logic             [ITAGS-1:0]             pend_quarantine;
-  logic             [ITAGS-1:0]             pend_dest;
-  logic             [ITAGS-1:0]             pend_lane;
-  logic             [ITAGS-1:0][FUNC_W-1:0] pend_func;
-  logic                                        pop_found;
-  logic             [  ITAG_W-1:0]             pop_idx;
+  logic             [ ITAGS-1:0]             pend;
+  logic             [ ITAGS-1:0]             pend_next;
+  ebl_icpl_status_e [ ITAGS-1:0]             pend_status;
+  logic             [ ITAGS-1:0]             pend_silent;
+  logic             [ ITAGS-1:0]             pend_quarantine;
+  logic             [ ITAGS-1:0]             pend_dest;
+  logic             [ ITAGS-1:0]             pend_lane;
+  logic             [ ITAGS-1:0][FUNC_W-1:0] pend_func;
+  logic                                      next_found;
+  logic             [ITAG_W-1:0]             next_idx;
+  logic             [ ITAGS-1:0]             pop_onehot;
+  logic                                      pop_found;
+  logic             [ITAG_W-1:0]             pop_idx;
+
+  // The lowest pending tag is found on the next state of pend and
+  // registered, so the pop leaves flops instead of a 128-bit search.
+  always_comb begin
+    pend_next = pend & ~pop_onehot;
+    for (int s = 0; s < DONE_SRCS; s++) begin
+      if (done[s] && done_internal[s]) begin
+        pend_next[done_itag[s]] = 1'b1;
+      end
+    end
+  end
 
   ebl_ffs2 #(
       .N(ITAGS)
   ) u_pop_ffs (
-      .vec  (pend),
-      .found(pop_found),
-      .idx  (pop_idx)
+      .vec  (pend_next),
+      .found(next_found),
+      .idx  (next_idx)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pend <= '0;
+      pend       <= '0;
+      pop_onehot <= '0;
+      pop_found  <= 1'b0;
+      pop_idx    <= '0;
     end else begin
-      if (pop_found) begin
-        pend[pop_idx] <= 1'b0;
+      pend       <= pend_next;
+      pop_onehot <= '0;
+      if (next_found) begin
+        pop_onehot[next_idx] <= 1'b1;
       end
-      for (int s = 0; s < DONE_SRCS; s++) begin
-        if (done[s] && done_internal[s]) begin
-          pend[done_itag[s]] <= 1'b1;
-        end
-      end
+      pop_found <= next_found;
+      pop_idx   <= next_idx;
     end
   end
 
