@@ -20,17 +20,16 @@ module ebl_sync_fifo #(
     output logic [COUNT_W-1:0] count
 );
 
-  logic [(1<<PTR_W)-1:0][WIDTH-1:0] entries;
-  logic [     PTR_W-1:0]            rd_ptr;
-  logic [     PTR_W-1:0]            wr_ptr;
-  logic                             do_push;
-  logic                             do_pop;
+  logic [DEPTH-1:0][WIDTH-1:0] entries;
+  logic [PTR_W-1:0]            rd_ptr;
+  logic [PTR_W-1:0]            wr_ptr;
+  logic                        do_push;
+  logic                        do_pop;
 
-  assign full     = (count == COUNT_W'(DEPTH));
-  assign empty    = (count == '0);
-  assign pop_data = entries[rd_ptr];
-  assign do_push  = push && !full;
-  assign do_pop   = pop && !empty;
+  assign full    = (count == COUNT_W'(DEPTH));
+  assign empty   = (count == '0);
+  assign do_push = push && !full;
+  assign do_pop  = pop && !empty;
 
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
     if (ptr == PTR_W'(DEPTH - 1)) begin
@@ -61,9 +60,32 @@ module ebl_sync_fifo #(
   end
 
   // storage
-  always_ff @(posedge clk) begin
-    if (do_push) begin
-      entries[wr_ptr] <= push_data;
+  // A depth that is not a power of two keeps exactly DEPTH entries, so its
+  // pointers select entries rather than index past the last one.
+  if (DEPTH == (1 << PTR_W)) begin : g_index
+    always_ff @(posedge clk) begin
+      if (do_push) begin
+        entries[wr_ptr] <= push_data;
+      end
+    end
+
+    assign pop_data = entries[rd_ptr];
+  end else begin : g_select
+    always_ff @(posedge clk) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (do_push && wr_ptr == PTR_W'(i)) begin
+          entries[i] <= push_data;
+        end
+      end
+    end
+
+    always_comb begin
+      pop_data = entries[0];
+      for (int i = 1; i < DEPTH; i++) begin
+        if (rd_ptr == PTR_W'(i)) begin
+          pop_data = entries[i];
+        end
+      end
     end
   end
 
