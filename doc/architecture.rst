@@ -661,11 +661,49 @@ burst expires at the same age.
 address and merges it with the tail of the previous piece, giving at most two
 blocks per lane and beat. The blocks go to the write queue of their bank.
 ``ebl_cpl_buf_bank`` has eight banks, each a single-port RAM of 512-bit rows,
-and an eight-entry write queue per bank and lane. The two blocks of a lane sit
+and a six-entry write queue per bank and lane. The two blocks of a lane sit
 in consecutive banks, so every queue takes at most one push a cycle. The lanes
-are refused while any queue holds more than three entries, because five more
+are refused while any queue holds more than one entry, because five more
 beats may be past the ready decision. The drain has priority on a bank port,
 and the two lanes alternate when both wait.
+
+The depth of the write queues follows from the load on the bank ports at the
+full link rate with completions in random order. The link carries 90.1 bytes
+of payload a cycle in 64-byte completions, which is 1.41 segments a cycle or
+0.70 on each lane. A 64-byte completion at an aligned address writes one
+block, and the drain reads every block back once, two a cycle from
+consecutive banks. In random order every block lies in any of the eight banks
+alike. The figures per bank are given below.
+
+=================================================  ===========================
+Quantity                                           Per cycle
+=================================================  ===========================
+Block writes of both lanes                         1.41 / 8 = 0.18
+Drain reads                                        1.41 / 8 = 0.18
+Port use                                           0.35 of one port
+Pushes into the queue of one lane (a)              0.70 / 8 = 0.088
+Chance that the drain takes the port               2 x 0.70 / 8 = 0.18
+Chance that a waiting entry is written (s)         0.78, after the drain and
+                                                   the other lane
+=================================================  ===========================
+
+A queue then behaves as a single-server queue with one arrival and one
+departure at most a cycle. Its occupancy falls by the ratio
+r = a(1 - s) / (s(1 - a)) = 0.027 for each further entry, so a queue is
+non-empty in about 2.7% of cycles and holds two or more entries in about
+0.07%. With the lanes accepted while every queue holds at most L entries, the
+queues need L + 5 entries. With L = 0 the sixteen queues refuse the lanes in
+about 40% of cycles, which leaves 1.2 segments a cycle, less than the link
+delivers. With L = 1 they refuse them in about 1.2% of cycles, so the lanes
+can still take 1.98 segments a cycle against the 1.41 of the link, and the
+controller delivers what was held back at the datapath rate of 2 segments.
+The queues therefore have six entries. An unaligned read adds at most one
+write for the tail of each completion, which the margin covers.
+
+A host that sends every completion into one bank is limited to one write a
+cycle, and the lanes are held while that bank's queues stay above one
+entry. Only the receive path is held, and a completion never waits for space
+in the buffer.
 
 Timeout events go to the error logger on a port of their own, one a cycle at
 most because the retire lane ends one tag a cycle, so a completion never
@@ -693,14 +731,17 @@ terminating completion.
 
 ``ebl_cpl_buf_icpl`` keeps one answer entry per internal tag and the 64-byte
 line of each in one RAM per lane. The lowest pending tag is answered first, to
-the walker or the invalidation unit by the tag's destination.
+the walker or the invalidation unit by the tag's destination. The search for
+it runs on the next state of the pending bits and is registered, so the pop,
+the line read and the release start from flops.
 
 The checker ``ebl_cpl_buf_chk`` asserts the following:
 
 * the lanes hold while refused, and R holds while refused
 * the lanes are refused only while a bank write queue is near full or the
   RAMs start up, never for error logging
-* no bank write queue and no R FIFO is pushed when full
+* no bank write queue and no R FIFO is pushed when full, and a bank write
+  queue does fill (cover)
 * a block is queued and written once per allocation, the two blocks of a
   piece lie in different banks, and the two blocks of a beat are read from
   different banks
@@ -1074,7 +1115,7 @@ Unit                    Queue                                     Depth
 ``ebl_dma_req``         Write payload jobs, payload lines         8, 2
 ``ebl_dma_req``         Write faults                              4
 ``ebl_dma_req``         B responses (flops array)                 256, three pushes a cycle
-``ebl_cpl_buf``         Bank write queues, per bank and lane      8 each, 16 queues
+``ebl_cpl_buf``         Bank write queues, per bank and lane      6 each, 16 queues
 ``ebl_cpl_buf``         Drain slots, chunks, R beats              4 each
 ``ebl_tlb``             Miss buffer (flops)                       16, 8 per function
 ``ebl_walker``          Transmit grants                           4

@@ -31,8 +31,9 @@ module ebl_cpl_buf
   localparam int ITAG_W = $clog2(ITAGS);
   localparam int BLK_NUM = RDBUF_BYTES / BLK_BYTES;
   localparam int BANKS = 8;
-  localparam int WQ_DEPTH = 8;
   localparam int WQ_INFLIGHT = 5;
+  // one entry to accept on, the rest for beats already past the decision
+  localparam int WQ_DEPTH = WQ_INFLIGHT + 1;
   localparam int DONE_SRCS = SEGS + 1;
   localparam int LIVE_TAG_W = $clog2(CTX_DEPTH + 1);
   localparam int LIVE_SLOT_W = $clog2(RD_SLOTS + 1);

@@ -8,7 +8,7 @@ module ebl_cpl_buf_bank
     parameter int RDBUF_BYTES = 131072,
     parameter int BLK_ID_W    = 11,
     parameter int BLK_NUM     = RDBUF_BYTES / BLK_BYTES,
-    parameter int WQ_DEPTH    = 8,
+    parameter int WQ_DEPTH    = 6,
     parameter int WQ_INFLIGHT = 5,
     parameter int BANKS       = 8,
     parameter int QUEUES      = BANKS * SEGS

@@ -128,6 +128,10 @@ module ebl_cpl_buf_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(r_fifo_push && r_fifo_full))
   else $error("push into a full R queue");
 
+  // the write queues are sized to fill only behind the beats in flight
+  write_queue_fills :
+  cover property (@(posedge clk) disable iff (!rst_n) |wq_full);
+
   // ==========================================================================
   // Blocks, written once per allocation
   // ==========================================================================

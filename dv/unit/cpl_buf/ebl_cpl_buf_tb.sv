@@ -1066,6 +1066,25 @@ module ebl_cpl_buf_tb
   end
 
   // ==========================================================================
+  // Bank write queue occupancy
+  // ==========================================================================
+
+  int wq_peak = 0;
+  int wq_full_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < 8; b++) begin
+        for (int l = 0; l < SEGS; l++) begin
+          if (int'(u_dut.u_bank.q_count[b][l]) > wq_peak)
+            wq_peak = int'(u_dut.u_bank.q_count[b][l]);
+        end
+      end
+      if (|u_dut.wq_full) wq_full_cycles++;
+    end
+  end
+
+  // ==========================================================================
   // Test sequence helpers
   // ==========================================================================
 
@@ -1686,6 +1705,8 @@ module ebl_cpl_buf_tb
     phase_drain_bound(3);
     phase_random(300, 60, "random with backpressure");
 
+    $display("bank write queues: peak %0d entries, full in %0d cycles", wq_peak, wq_full_cycles);
+    if (wq_full_cycles == 0) fail("no bank write queue filled");
     if (errors == 0) begin
       $display("EBL_TEST_PASS %0d bursts, %0d beats, %0d events, %0d internal answers",
                bursts_done, beats_seen, events_seen, icpl_seen);
