@@ -688,14 +688,15 @@ Chance that a waiting entry is written (s)         0.78, after the drain and
 =================================================  ===========================
 
 A queue then behaves as a single-server queue with one arrival and one
-departure at most a cycle. Its occupancy falls by the ratio
-r = a(1 - s) / (s(1 - a)) = 0.027 for each further entry, so a queue is
-non-empty in about 2.7% of cycles and holds two or more entries in about
-0.07%. With the lanes accepted while every queue holds at most L entries, the
-queues need L + 5 entries. With L = 0 the sixteen queues refuse the lanes in
-about 40% of cycles, which leaves 1.2 segments a cycle, less than the link
-delivers. With L = 1 they refuse them in about 1.2% of cycles, so the lanes
-can still take 1.98 segments a cycle against the 1.41 of the link, and the
+departure at most a cycle, and an entry waits at least one cycle. At the
+ready decision it is non-empty with a probability of about 0.11, and the
+probability falls by r = a(1 - s) / (s(1 - a)) = 0.027 for each further
+entry, so a queue holds two or more entries in about 0.3% of cycles. With
+the lanes accepted while every queue holds at most L entries, the queues
+need L + 5 entries. With L = 0 one of the sixteen queues is non-empty in
+about 85% of cycles, which leaves far less than the 1.41 segments a cycle of
+the link. With L = 1 the sixteen queues refuse the lanes in about 5% of
+cycles, so the lanes can still take 1.90 segments a cycle, and the
 controller delivers what was held back at the datapath rate of 2 segments.
 The queues therefore have six entries. An unaligned read adds at most one
 write for the tail of each completion, which the margin covers.
