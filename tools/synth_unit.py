@@ -34,6 +34,9 @@ ESTIMATE_ROW = re.compile(r"^\s+[-0-9.]+\s+[-0-9.]+\s+[-0-9.]+\s+\d+\s+(\S+) \((
 CHECK_END = re.compile(r"^Endpoint (\S+), slack ([-0-9.]+)$")
 CHECK_START = re.compile(r"^Startpoint (\S+), ")
 FANOUT_ROW = re.compile(r"^\s*(\d+)  (\S.*)$")
+# A register is a flip-flop or latch of the ASAP7 sequential library. The
+# instance names of the flat netlist keep the hierarchy, joined by dots.
+REGISTER_CELL = re.compile(r"^\s*((?:DFF|DHL|DLL|ASYNC_DFF)\S*)\s+(\\\S+|\S+)\s*\(")
 WIDE_NETS_SHOWN = 10
 CHECK_ROW = re.compile(r"^\s+[-0-9.]+\s+[-0-9.]+\s+[v^]\s.*\s(\S+)/(\S+) -> \S+ \((\S+)\) \S+$")
 
@@ -139,6 +142,35 @@ def parse_checks(text):
             raise ReportError(f"timing report: path to {path['end']} has no start point")
         path["depth"] = len(path["cells"])
     return paths
+
+
+def count_registers(path, expected):
+    """Registers of the flat netlist by first level of hierarchy."""
+    counts = {}
+    try:
+        with open(path) as handle:
+            for line in handle:
+                match = REGISTER_CELL.match(line)
+                if not match:
+                    continue
+                name = match.group(2).lstrip("\\")
+                block = name.split(".")[0] if "." in name else "(own registers)"
+                counts[block] = counts.get(block, 0) + 1
+    except OSError as error:
+        raise ReportError(f"cannot read {path}: {error}")
+    total = sum(counts.values())
+    if total != expected:
+        raise ReportError(f"netlist holds {total} registers, the log {expected}")
+    return counts
+
+
+def write_registers(path, top, counts):
+    lines = [f"Registers of {top} by block", ""]
+    for block in sorted(counts):
+        lines.append(f"{block:40s}  {counts[block]:8d}")
+    lines.append(f"{'total':40s}  {sum(counts.values()):8d}")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
 
 
 def parse_fanout(text):
@@ -271,6 +303,8 @@ def run_unit(args):
         estimate = parse_estimate(read_text(os.path.join(args.out, "estimate.txt")))
         checks = parse_checks(read_text(os.path.join(args.out, "timing.txt")))
         summary["wide_nets"] = parse_fanout(read_text(os.path.join(args.out, "fanout.txt")))
+        summary["registers_by_block"] = count_registers(
+            os.path.join(args.out, "netlist.v"), summary["registers"])
     except ReportError as error:
         print(f"FAIL synth {args.top}: {error}")
         return 1
@@ -284,6 +318,8 @@ def run_unit(args):
     summary["top"] = args.top
     summary["pass"] = summary["slack"] >= 0
     write_report(os.path.join(args.out, "report.txt"), args.top, summary)
+    write_registers(os.path.join(args.out, "registers.txt"), args.top,
+                    summary["registers_by_block"])
     with open(summary_path, "w") as handle:
         json.dump(summary, handle, indent=1)
 
