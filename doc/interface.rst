@@ -249,13 +249,20 @@ different IDs may return in any order.
 
 Up to eight window reads are tracked at a time, at most two per function. A
 read that timed out is no longer tracked, but its ID stays held, so a function
-never has more than two reads outstanding on the master. A window read leaves the non-posted queue as soon as it reaches its
-head and waits in its function's own queue of two entries until the function
-has a free read ID, a tracking slot is free and the window writes and doorbell
-forwards of the function issued before it have their B responses (section
-12). A function waiting there never holds back another function's requests.
-The completion of a window read is sent when its data returns, so
-completions of window reads of different IDs may leave in any order.
+never has more than two reads outstanding on the master.
+
+A window read leaves the non-posted queue as soon as it reaches its head and
+waits in its function's own queue of two entries until the function has a free
+read ID, a tracking slot is free and the earlier writes of its function have
+their B responses (section 12). The earlier writes are the window writes of
+the function taken from the posted queue before the read, and the forwards of
+the doorbells of the function that were written and not yet forwarded when
+the read arrived. The read may also wait for window writes and doorbell
+forwards of its function that were issued after it arrived and before those
+doorbells were forwarded. Posted requests are never held behind a window read,
+so a read waiting in its own queue holds back no request of its own function
+or of another. The completion of a window read is sent when its data returns,
+so completions of window reads of different IDs may leave in any order.
 
 A window read times out when it has no R response WIN_TIMEOUT cycles after it
 took its ID, which is a few cycles after it left the non-posted queue if an ID
@@ -267,10 +274,40 @@ the cycle of its timeout takes the response.
 
 A window read is answered CA at once, and logged as CA_SENT, when both read
 IDs of its function are held by reads that timed out or were dropped by a
-function reset, or when its function's own queue is full. Reads still waiting in the own queue when both IDs become held
+function reset, when its function's own queue is full, or when its function
+has given-up writes (below). Reads still waiting in the own queue when both IDs become held
 are answered CA in the same way. A function reset drops the function's queued
 reads and frees its tracking slots without completions, and its IDs in use
 stay held until their R responses arrive.
+
+At most 16 window writes and doorbell forwards of one function are without a
+B response. A further window write of the function waits at the head of the
+posted queue, and a further doorbell forward at the head of the forwarded
+doorbells, until one is answered or the writes time out.
+
+The writes of a function time out when the oldest of them has had no B
+response for WIN_TIMEOUT cycles, counted from its issue or from the function's
+previous B response, whichever is later. The timeout is counted in ticks of
+WIN_TIMEOUT/8 cycles, so it ends between WIN_TIMEOUT and 9/8 of WIN_TIMEOUT
+cycles after that point, and a write of WIN_TIMEOUT changes the tick from the
+write on. At the timeout every write of the function without a B response is
+given up, because their responses would follow the missing one on the same
+ID. One WIN_WR_TIMEOUT event is logged against the function, with a header of
+zeros, and every window read waiting in the function's own queue is answered
+CA and logged as CA_SENT.
+
+Until the B responses of all its given-up writes have arrived, the function's
+window writes are dropped and logged as WIN_WR_TIMEOUT with their headers, its
+doorbell forwards are dropped without an event, and its window reads are
+answered CA at once. These late B responses are dropped without an event.
+Once the last one has arrived, the function's writes and reads are served as
+usual again. A function reset waits for the B responses of the function's
+writes that have not been given up, so it ends within the write timeout even
+when the GPU unit does not answer. Given-up writes stay counted through the
+reset, so the function's window writes after the reset are dropped until
+their late responses arrive. A function whose writes are not answered holds
+back the posted requests of other functions only while it has 16 writes
+without a B response, and for no longer than the write timeout.
 
 3.6 Behaviour in reset
 ----------------------
@@ -369,7 +406,7 @@ Offset               Name            Access   Reset             Fields and side 
 ===================  ==============  =======  ================  =============================================
 0x800                CPL_TIMEOUT     RW       0x0001_0000       Completion timeout T in cycles, [2:0] read as 0
 0x804                GLOBAL_STATUS   RO       \-                [0] link up, [1] a function reset is in progress, [2] MMIO master busy
-0x808                WIN_TIMEOUT     RW       0x0001_0000       Window read timeout in cycles (section 3.5), [2:0] read as 0
+0x808                WIN_TIMEOUT     RW       0x0001_0000       Window read and write timeout in cycles (section 3.5), [2:0] read as 0
 0x900 + 4*f          DRR_WEIGHT      RW       512               [15:0] quantum of function *f* in bytes, 64 to 65535
 0xA00 + 4*f          TAG_QUOTA       RW       NUM_TAGS/4        [9:0] DMA tags function *f* may hold, 32 to NUM_TAGS
 0xB00 + 4*f          BLK_QUOTA       RW       BLK_NUM/4         [11:0] 64-byte buffer blocks, 64 to BLK_NUM
@@ -806,6 +843,7 @@ Code  Name                 Event
 10    CPL_UNEXPECT         Unexpected completion
 11    CPL_BAD              Completion with a wrong byte count, lower address or length, an overlap, or a malformed payload
 12    CPL_CRS              Completion with CRS status
+13    WIN_WR_TIMEOUT       Window write or doorbell forward without B response by its timeout, or window write dropped after one
 ====  ===================  ===================================================
 
 10.2 Actions
@@ -828,6 +866,11 @@ Window read answered SLVERR or DECERR           Cpl CA, CA_SENT                 
 Window read without R response by its timeout   Cpl CA, CA_SENT, late response dropped unlogged         Target function
 Window read with both IDs held or queue full    Cpl CA at once, CA_SENT                                 Target function
 Window write answered SLVERR or DECERR          Not logged, the write is complete at the link           \-
+Window writes without B response by timeout     Given up, WIN_WR_TIMEOUT, own-queue reads Cpl CA        Target function
+Window write with given-up writes outstanding   Dropped, WIN_WR_TIMEOUT                                 Target function
+Doorbell forward with given-up writes           Dropped without logging                                 \-
+Window read with given-up writes outstanding    Cpl CA at once, CA_SENT                                 Target function
+Late B response of a given-up write             Dropped without logging                                 \-
 IO, configuration, locked or atomic request     Cpl UR, UR_REQUEST                                      Target function
 Vendor-defined type 1 message                   Dropped without logging                                 \-
 Other message                                   Dropped, UR_REQUEST                                     Target function
@@ -994,12 +1037,12 @@ The block keeps these orders.
 * Non-posted host requests are taken in arrival order and never pass an
   earlier posted request. A window read's completion is sent when its data
   returns, so later non-posted requests may complete before it.
-* A window read is issued only after the window writes and doorbells that its
-  function wrote before it have been forwarded and answered with B. While a
-  function has a window read waiting in its own queue and a window write or
-  doorbell forward without B, later posted requests of that function are
-  held. A posted request may pass a window read that waits for an ID or its
-  data, and the read may then return either value.
+* A window read is issued only after the window writes that its function
+  wrote before it, and the forwards of the function's doorbells written before
+  it, have been answered with B. Posted requests are never held behind a
+  window read. A posted request that arrives after a window read may pass it,
+  and the read may then return either value. A read whose earlier writes were
+  given up at their timeout is answered CA.
 
 12.2 Requests that meet
 -----------------------
@@ -1022,7 +1065,8 @@ Two interrupt requests of one pending vector           One message, after the wr
 CPL_TIMEOUT write with requests outstanding            Stamps are kept, the new tick period applies from the write
 Late completion of a quarantined tag                   Dropped as unexpected, logged, nothing retired
 Late R response of a timed-out window read             Dropped without an event, its ID is free again
-Window write while a read waits for an ID or data      The read may return the old or the new value
+Late B response of a given-up window write             Dropped without an event, writes served again after the last
+Window write after a read of its function              The read may return the old or the new value
 Completion for a tag retired in the same cycle         The retirement wins and the completion is unexpected
 FLR of one function while another is active            The other function keeps its fairness bound
 =====================================================  ============================================================================================================
