@@ -2,6 +2,7 @@ rx_parser/ebl_rx_parser_chk.sv
 func_mgr/ebl_func_mgr_chk.sv
 mmio/ebl_mmio_chk.sv
 mmio/ebl_mmio_win_chk.sv
+mmio/ebl_mmio_axi_chk.sv
 msix/ebl_msix_chk.sv
 err_log/ebl_err_log_chk.sv
 dma_req/ebl_dma_req_chk.sv

@@ -103,7 +103,6 @@ module ebl_mmio
   // window reads, handed to their function's own queue
   logic                                           win_push;
   logic            [        NF-1:0]               win_refuse;
-  logic            [        NF-1:0]               win_hold;
   logic            [        NF-1:0]               win_live;
   logic                                           win_busy;
   logic                                           win_out_valid;
@@ -119,8 +118,8 @@ module ebl_mmio
   logic                                           win_out_failed;
   logic                                           win_out_quiesced;
   logic                                           win_first;
-  logic                                           head_held;
   logic                                           head_refused;
+  logic                                           head_wr_failed;
 
   state_e                                         state;
   logic                                           go_reg;
@@ -146,8 +145,15 @@ module ebl_mmio
   logic            [      DB_W-1:0]               db_index;
   logic            [          31:0]               db_value;
   logic            [        NF-1:0]               live_any;
-  logic            [        NF-1:0]               writes_open;
-  logic            [        NF-1:0][WR_OUT_W-1:0] wr_out;
+  logic            [        NF-1:0]               marked_any;
+  logic            [        NF-1:0][WR_OUT_W-1:0] wr_wait;
+  logic            [        NF-1:0]               wr_done;
+  logic            [        NF-1:0]               wr_give_up;
+  logic            [        NF-1:0]               wr_failed;
+  logic            [        NF-1:0]               wr_open;
+  logic                                           evt_valid;
+  logic            [    FUNC_W-1:0]               evt_func;
+  logic                                           evt_take;
 
   // register access of the current DW
   logic            [REG_ADDR_W-1:0]               part_addr;
@@ -210,7 +216,7 @@ module ebl_mmio
 
     case (state)
       ST_HEAD: begin
-        if (head_valid && !head_held && !win_first) begin
+        if (head_valid && !win_first) begin
           if (head_quiesced && (head.region != REGION_NONE)) begin
             // queued before the function reset, dropped without a trace
             queue_pop = 1'b1;
@@ -263,14 +269,19 @@ module ebl_mmio
               go_db     = head.two_dw;
             end
           end else if (head.region == REGION_WINDOW) begin
-            if (!head_read) begin
+            if (!head_read && head_wr_failed) begin
+              // the function's given-up writes still wait for their B
+              queue_pop = 1'b1;
+              err_load  = 1'b1;
+              err_code  = ERR_WIN_WR_TIMEOUT;
+            end else if (!head_read) begin
               win_write = 1'b1;
               queue_pop = win_write_taken;
             end else if (!head_refused) begin
               win_push  = 1'b1;
               queue_pop = 1'b1;
             end else if (cpl_free) begin
-              // both read IDs held or the function's own queue full
+              // both read IDs held, the own queue full or writes given up
               queue_pop  = 1'b1;
               cpl_load   = 1'b1;
               cpl_status = CPL_CA;
@@ -319,18 +330,8 @@ module ebl_mmio
   // Window reads
   // ==========================================================================
 
-  // A function's later posted requests are held while a read of it waits for
-  // its earlier writes and doorbells, so that a stream of them cannot keep the
-  // read waiting.
-  assign head_held = !head_from_np && ({1'b0, head_view} < FUNC_LIMIT)
-                     && win_hold[head_view[FIDX_W-1:0]];
-  assign head_refused = ({1'b0, head_view} < FUNC_LIMIT) && win_refuse[head_view[FIDX_W-1:0]];
-
-  always_comb begin
-    for (int f = 0; f < NF; f++) begin
-      writes_open[f] = (wr_out[f] != '0) || live_any[f];
-    end
-  end
+  assign head_refused   = ({1'b0, head_view} < FUNC_LIMIT) && win_refuse[head_view[FIDX_W-1:0]];
+  assign head_wr_failed = ({1'b0, head_view} < FUNC_LIMIT) && wr_failed[head_view[FIDX_W-1:0]];
 
   logic                 ar_valid;
   logic                 ar_ready;
@@ -365,7 +366,8 @@ module ebl_mmio
   assign win_load  = win_take && !win_out_quiesced;
 
   ebl_mmio_win #(
-      .NF(NF)
+      .NF      (NF),
+      .WR_OUT_W(WR_OUT_W)
   ) u_win (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -378,8 +380,11 @@ module ebl_mmio
       .push_first_be(head.first_be),
       .push_last_be (head.last_be),
       .refuse       (win_refuse),
-      .hold         (win_hold),
-      .writes_open  (writes_open),
+      .wr_wait      (wr_wait),
+      .wr_done      (wr_done),
+      .wr_give_up   (wr_give_up),
+      .wr_failed    (wr_failed),
+      .marked_any   (marked_any),
       .timeout      (win_timeout_act),
       .ar_valid     (ar_valid),
       .ar_ready     (ar_ready),
@@ -574,6 +579,9 @@ module ebl_mmio
       .win_last_be   (win_out_last_be),
       .win_data      (win_out_data),
       .win_failed    (win_out_failed),
+      .evt_valid     (evt_valid),
+      .evt_func      (evt_func),
+      .evt_take      (evt_take),
       .cpl           (cpl),
       .err           (err),
       .cpl_free      (cpl_free),
@@ -605,6 +613,9 @@ module ebl_mmio
       .store_index (db_index),
       .store_value (db_value),
       .live_any    (live_any),
+      .mark_valid  (win_push),
+      .mark_func   (head.func),
+      .marked_any  (marked_any),
       .commit_valid(db_commit),
       .commit_func (db_commit_func),
       .fwd_valid   (fwd_valid),
@@ -645,7 +656,15 @@ module ebl_mmio
       .r_id          (r_id),
       .r_data        (r_data),
       .r_resp        (r_resp),
-      .wr_out        (wr_out),
+      .timeout       (win_timeout_act),
+      .wr_wait       (wr_wait),
+      .wr_done       (wr_done),
+      .wr_give_up    (wr_give_up),
+      .wr_failed     (wr_failed),
+      .wr_open       (wr_open),
+      .evt_valid     (evt_valid),
+      .evt_func      (evt_func),
+      .evt_take      (evt_take),
       .busy          (axi_busy)
   );
 
@@ -669,7 +688,7 @@ module ebl_mmio
       flr_ack <= '0;
     end else begin
       for (int f = 0; f < NF; f++) begin
-        flr_ack[f] <= func.quiesce[f] && !queued[f] && (wr_out[f] == '0)
+        flr_ack[f] <= func.quiesce[f] && !queued[f] && !wr_open[f]
                       && !live_any[f] && !(cpl_busy && (cpl_func == FUNC_W'(f)))
                       && !win_live[f];
       end

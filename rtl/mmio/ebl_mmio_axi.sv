@@ -42,47 +42,85 @@ module ebl_mmio_axi
     output logic [MM_DATA_W-1:0] r_data,
     output logic [          1:0] r_resp,
 
-    // writes committed and not yet answered, per function
-    output logic [NF-1:0][WR_OUT_W-1:0] wr_out,
-    output logic                        busy
+    // window and write timeout in cycles, at least WIN_TIMEOUT_MIN
+    input logic [31:0] timeout,
+
+    // writes of each function: counted for a read's wait, finished, given up
+    output logic [NF-1:0][WR_OUT_W-1:0] wr_wait,
+    output logic [NF-1:0]               wr_done,
+    output logic [NF-1:0]               wr_give_up,
+    output logic [NF-1:0]               wr_failed,
+    output logic [NF-1:0]               wr_open,
+
+    // write timeout events towards the error stage
+    output logic              evt_valid,
+    output logic [FUNC_W-1:0] evt_func,
+    input  logic              evt_take,
+
+    output logic busy
 );
 
   // ==========================================================================
   // Sizes
   // ==========================================================================
 
-  localparam int WR_CAP = 16;
-  localparam int ISSUED_W = $clog2(WR_CAP + 1);
   localparam int CHAN_DEPTH = 2;
   localparam int CHAN_CNT_W = $clog2(CHAN_DEPTH + 1);
   localparam int AW_W = MM_ID_W + MM_ADDR_W + 3;
   localparam int W_W = MM_DATA_W + MM_STRB_W;
+  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
+  localparam int AGE_W = 4;
+  localparam logic [AGE_W-1:0] AGE_LIMIT = 4'd9;
+  localparam int TICK_W = 29;
   localparam logic [2:0] SIZE_4B = 3'd2;
   localparam logic [2:0] SIZE_8B = 3'd3;
+  localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
+
+  function automatic logic [FIDX_W-1:0] fidx(input logic [FUNC_W-1:0] fn);
+    return ({1'b0, fn} < FUNC_LIMIT) ? fn[FIDX_W-1:0] : '0;
+  endfunction
 
   // ==========================================================================
   // Write source selection
   // ==========================================================================
 
-  logic                 issue_ok;
-  logic                 prefer_db;
-  logic                 aw_full;
-  logic                 w_full;
-  logic                 aw_empty;
-  logic                 w_empty;
-  logic [ ISSUED_W-1:0] issued;
-  logic                 issue;
-  logic [  MM_ID_W-1:0] issue_id;
-  logic [MM_ADDR_W-1:0] issue_addr;
-  logic [          2:0] issue_size;
-  logic [MM_DATA_W-1:0] issue_data;
-  logic [MM_STRB_W-1:0] issue_strb;
-  logic                 b_taken;
+  // pend: doorbells counted at their take and not yet issued
+  // live: issued and waiting for B
+  // late: given up at a timeout, B still to come
+  logic [       NF-1:0][WR_OUT_W-1:0] pend;
+  logic [       NF-1:0][WR_OUT_W-1:0] live;
+  logic [       NF-1:0][WR_OUT_W-1:0] late;
+  logic [       NF-1:0]               room;
 
-  assign issue_ok  = !aw_full && !w_full && (int'(issued) < WR_CAP);
-  assign win_taken = win_valid && issue_ok && (!db_valid || !prefer_db);
-  assign db_ready  = db_valid && issue_ok && (!win_valid || prefer_db);
-  assign issue     = win_taken || db_ready;
+  logic                               issue_ok;
+  logic                               prefer_db;
+  logic                               aw_full;
+  logic                               w_full;
+  logic                               aw_empty;
+  logic                               w_empty;
+  logic                               win_can;
+  logic                               db_can;
+  logic                               db_drop;
+  logic                               db_issue;
+  logic                               issue;
+  logic [  MM_ID_W-1:0]               issue_id;
+  logic [MM_ADDR_W-1:0]               issue_addr;
+  logic [          2:0]               issue_size;
+  logic [MM_DATA_W-1:0]               issue_data;
+  logic [MM_STRB_W-1:0]               issue_strb;
+  logic                               b_taken;
+
+  // A doorbell of a function with given-up writes is dropped without a
+  // channel slot, since its B would be mistaken for a late one.
+  assign issue_ok  = !aw_full && !w_full;
+  assign db_drop   = wr_failed[fidx(db_func)];
+  assign win_can   = win_valid && issue_ok && room[fidx(win_func)];
+  assign db_can    = db_valid && (db_drop || (issue_ok && room[fidx(db_func)]));
+
+  assign win_taken = win_can && (!db_can || !prefer_db);
+  assign db_ready  = db_can && (!win_can || prefer_db);
+  assign db_issue  = db_ready && !db_drop;
+  assign issue     = win_taken || db_issue;
 
   always_comb begin
     // Writes and doorbells of a function share ID {f, 0}, so its B
@@ -106,7 +144,7 @@ module ebl_mmio_axi
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prefer_db <= 1'b0;
-    end else if (issue) begin
+    end else if (win_taken || db_ready) begin
       prefer_db <= win_taken;
     end
   end
@@ -158,21 +196,142 @@ module ebl_mmio_axi
   assign b_taken     = axi.bvalid;
 
   // ==========================================================================
-  // Outstanding writes
+  // Write timeout tick
   // ==========================================================================
+
+  // one tick every WIN_TIMEOUT/8 cycles
+  logic [TICK_W-1:0] tick_count;
+  logic              tick;
+
+  assign tick = tick_count == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      issued <= '0;
-      wr_out <= '0;
+      tick_count <= '0;
+    end else if (tick) begin
+      tick_count <= timeout[31:3] - 1'b1;
     end else begin
-      issued <= issued + ISSUED_W'(issue) - ISSUED_W'(b_taken);
-      for (int f = 0; f < NF; f++) begin
-        wr_out[f] <= wr_out[f]
-                     + WR_OUT_W'(win_taken && (win_func == FUNC_W'(f)))
-                     + WR_OUT_W'(db_commit && (db_commit_func == FUNC_W'(f)))
-                     - WR_OUT_W'(b_taken && (axi.bid[MM_ID_W-1:1] == FUNC_W'(f)));
+      tick_count <= tick_count - 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Outstanding writes per function
+  // ==========================================================================
+
+  // The age counts ticks since the oldest live write was issued or the
+  // previous B of the function arrived. At nine ticks every live write is
+  // given up, because their B responses follow the missing one on the ID.
+  logic [NF-1:0][   AGE_W-1:0] age;
+  logic [NF-1:0]               due;
+  logic [NF-1:0]               b_hit;
+  logic [NF-1:0]               b_late;
+  logic [NF-1:0]               b_live;
+  logic [NF-1:0]               win_add;
+  logic [NF-1:0]               db_add;
+  logic [NF-1:0]               db_gone;
+  logic [NF-1:0]               commit_add;
+  logic [NF-1:0][WR_OUT_W-1:0] live_next;
+  logic [NF-1:0][WR_OUT_W-1:0] pend_next;
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      b_hit[f]      = b_taken && (axi.bid[MM_ID_W-1:1] == FUNC_W'(f));
+      b_late[f]     = b_hit[f] && (late[f] != '0);
+      b_live[f]     = b_hit[f] && (late[f] == '0) && (live[f] != '0);
+      win_add[f]    = win_taken && (win_func == FUNC_W'(f));
+      db_add[f]     = db_issue && (db_func == FUNC_W'(f));
+      db_gone[f]    = db_ready && db_drop && (db_func == FUNC_W'(f));
+      commit_add[f] = db_commit && (db_commit_func == FUNC_W'(f));
+      due[f]        = (age[f] == AGE_LIMIT) && (live[f] != '0);
+      wr_give_up[f] = due[f] && !b_hit[f];
+      room[f]       = (int'(live[f]) < WIN_WR_LIMIT) && !due[f];
+      wr_done[f]    = b_live[f] || db_gone[f];
+
+      if (wr_give_up[f]) begin
+        live_next[f] = '0;
+      end else begin
+        live_next[f] = live[f] + WR_OUT_W'(win_add[f]) + WR_OUT_W'(db_add[f])
+                       - WR_OUT_W'(b_live[f]);
       end
+      pend_next[f] = pend[f] + WR_OUT_W'(commit_add[f]) - WR_OUT_W'(db_add[f])
+                     - WR_OUT_W'(db_gone[f]);
+      wr_wait[f] = live_next[f] + pend_next[f];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend      <= '0;
+      live      <= '0;
+      late      <= '0;
+      age       <= '0;
+      wr_failed <= '0;
+      wr_open   <= '0;
+    end else begin
+      for (int f = 0; f < NF; f++) begin
+        logic [WR_OUT_W-1:0] late_next;
+        late_next = late[f] + (wr_give_up[f] ? live[f] : '0) - WR_OUT_W'(b_late[f]);
+        pend[f]      <= pend_next[f];
+        live[f]      <= live_next[f];
+        late[f]      <= late_next;
+        wr_failed[f] <= late_next != '0;
+        wr_open[f]   <= (live_next[f] != '0) || (pend_next[f] != '0);
+        if ((live[f] == '0) || b_live[f] || wr_give_up[f]) begin
+          age[f] <= '0;
+        end else if (tick && (age[f] != AGE_LIMIT)) begin
+          age[f] <= age[f] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Timeout events
+  // ==========================================================================
+
+  // One event waits per function, and a round robin moves them to a
+  // register that the error stage takes when it has no other event.
+  logic [    NF-1:0] evt_pend;
+  logic [    NF-1:0] evt_gnt;
+  logic              evt_found;
+  logic [FIDX_W-1:0] evt_idx;
+  logic              evt_load;
+
+  ebl_rr_arb #(
+      .N    (NF),
+      .IDX_W(FIDX_W)
+  ) u_evt_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (evt_pend),
+      .advance  (evt_load),
+      .gnt      (evt_gnt),
+      .gnt_valid(evt_found),
+      .gnt_idx  (evt_idx)
+  );
+
+  assign evt_load = evt_found && (!evt_valid || evt_take);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt_pend  <= '0;
+      evt_valid <= 1'b0;
+    end else begin
+      for (int f = 0; f < NF; f++) begin
+        evt_pend[f] <= (evt_pend[f] && !(evt_load && (evt_idx == FIDX_W'(f)))) || wr_give_up[f];
+      end
+      if (evt_load) begin
+        evt_valid <= 1'b1;
+      end else if (evt_take) begin
+        evt_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (evt_load) begin
+      evt_func <= FUNC_W'(evt_idx);
     end
   end
 
@@ -191,9 +350,9 @@ module ebl_mmio_axi
   assign r_id        = axi.rid;
   assign r_data      = axi.rdata;
   assign r_resp      = axi.rresp;
-  assign busy        = issued != '0;
+  assign busy        = (pend != '0) || (live != '0) || (late != '0) || !aw_empty || !w_empty;
 
   logic unused_axi;
-  assign unused_axi = ^{axi.bresp, axi.bid[0], axi.rlast, aw_count, w_count};
+  assign unused_axi = ^{axi.bresp, axi.bid[0], axi.rlast, aw_count, w_count, evt_gnt, timeout[2:0]};
 
 endmodule

@@ -8,35 +8,47 @@ module ebl_mmio_chk
     parameter int NF       = 33,
     parameter int WR_OUT_W = 6
 ) (
-    input logic                                                                       clk,
-    input logic                                                                       rst_n,
-    input logic         [                                       NF-1:0]               quiesce,
-    input logic         [                                       NF-1:0]               flr_ack,
-    input logic                                                                       hreq_ready,
-    input logic                                                                       np_ready,
-    input logic                                                                       cpl_valid,
-    input logic                                                                       cpl_ready,
-    input ebl_cpl_hdr_t                                                               cpl_hdr,
-    input logic                                                                       err_valid,
-    input logic         [                                          4:0]               err_code,
-    input logic         [                                          7:0]               bus_req_valid,
-    input logic                                                                       awvalid,
-    input logic                                                                       awready,
-    input logic         [                                MM_ADDR_W-1:0]               awaddr,
-    input logic         [                                  MM_ID_W-1:0]               awid,
-    input logic                                                                       wvalid,
-    input logic                                                                       wready,
-    input logic         [                                MM_STRB_W-1:0]               wstrb,
-    input logic                                                                       arvalid,
-    input logic                                                                       arready,
-    input logic                                                                       bready,
-    input logic                                                                       rready,
-    input logic         [                                MM_ADDR_W-1:0]               araddr,
-    input logic         [                                  MM_ID_W-1:0]               arid,
-    input logic         [                                       NF-1:0][WR_OUT_W-1:0] wr_out,
-    input logic         [                                       NF-1:0]               live_any,
-    input logic                                                                       db_push,
-    input logic         [$clog2((1 << $clog2(NF * DOORBELLS)) + 1)-1:0]               db_count
+    input logic clk,
+    input logic rst_n,
+    input logic [NF-1:0] quiesce,
+    input logic [NF-1:0] flr_ack,
+    input logic hreq_ready,
+    input logic np_ready,
+    input logic cpl_valid,
+    input logic cpl_ready,
+    input ebl_cpl_hdr_t cpl_hdr,
+    input logic err_valid,
+    input logic [4:0] err_code,
+    input logic [7:0] bus_req_valid,
+    input logic awvalid,
+    input logic awready,
+    input logic [MM_ADDR_W-1:0] awaddr,
+    input logic [MM_ID_W-1:0] awid,
+    input logic wvalid,
+    input logic wready,
+    input logic [MM_STRB_W-1:0] wstrb,
+    input logic arvalid,
+    input logic arready,
+    input logic bready,
+    input logic rready,
+    input logic [MM_ADDR_W-1:0] araddr,
+    input logic [MM_ID_W-1:0] arid,
+    input logic [NF-1:0][WR_OUT_W-1:0] wr_wait,
+    input logic at_head,
+    input logic head_valid,
+    input logic head_from_np,
+    input logic win_first,
+    input logic queue_pop,
+    input logic go_db,
+    input logic go_reg,
+    input logic win_write,
+    input logic head_window,
+    input logic head_wr_failed,
+    input logic err_load,
+    input logic [4:0] err_load_code,
+    input logic [NF-1:0] live_any,
+    input logic db_push,
+    input logic [$clog2((1 << $clog2(NF * DOORBELLS)) + 1)-1:0] db_count
 );
 
   // ==========================================================================
@@ -96,8 +108,25 @@ module ebl_mmio_chk
     assert property (@(posedge clk) disable iff (!rst_n) quiesce[f] |=> !live_any[f]);
   end
 
+  // ==========================================================================
+  // Posted requests and failed writes
+  // ==========================================================================
+
+  // A posted request at the head always moves on, except a window write that
+  // waits for the AXI master, so no read of any function holds it.
+  a_posted_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    at_head && head_valid && !head_from_np && !win_first
+    |-> queue_pop || go_db || go_reg || win_write);
+
+  // a window write of a function with given-up writes is dropped and logged
+  a_failed_write_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    at_head && head_valid && !head_from_np && !win_first && head_window && head_wr_failed
+    |-> queue_pop && !win_write && err_load && (err_load_code == 5'(ERR_WIN_WR_TIMEOUT)));
+
   logic unused;
-  assign unused = ^{db_push, wr_out};
+  assign unused = ^{db_push, wr_wait};
 
 endmodule
 
@@ -105,33 +134,46 @@ bind ebl_mmio ebl_mmio_chk #(
     .NF      (NF),
     .WR_OUT_W(WR_OUT_W)
 ) u_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .quiesce      (func.quiesce),
-    .flr_ack      (flr_ack),
-    .hreq_ready   (hreq.ready),
-    .np_ready     (hreq.np_ready),
-    .cpl_valid    (cpl.valid),
-    .cpl_ready    (cpl.ready),
-    .cpl_hdr      (cpl.hdr),
-    .err_valid    (err.valid),
-    .err_code     (err.code),
+    .clk(clk),
+    .rst_n(rst_n),
+    .quiesce(func.quiesce),
+    .flr_ack(flr_ack),
+    .hreq_ready(hreq.ready),
+    .np_ready(hreq.np_ready),
+    .cpl_valid(cpl.valid),
+    .cpl_ready(cpl.ready),
+    .cpl_hdr(cpl.hdr),
+    .err_valid(err.valid),
+    .err_code(err.code),
     .bus_req_valid(req_valid_q),
-    .awvalid      (axi.awvalid),
-    .awready      (axi.awready),
-    .awaddr       (axi.awaddr),
-    .awid         (axi.awid),
-    .wvalid       (axi.wvalid),
-    .wready       (axi.wready),
-    .wstrb        (axi.wstrb),
-    .arvalid      (axi.arvalid),
-    .arready      (axi.arready),
-    .bready       (axi.bready),
-    .rready       (axi.rready),
-    .araddr       (axi.araddr),
-    .arid         (axi.arid),
-    .wr_out       (wr_out),
-    .live_any     (live_any),
-    .db_push      (u_db.push),
-    .db_count     (u_db.count)
+    .awvalid(axi.awvalid),
+    .awready(axi.awready),
+    .awaddr(axi.awaddr),
+    .awid(axi.awid),
+    .wvalid(axi.wvalid),
+    .wready(axi.wready),
+    .wstrb(axi.wstrb),
+    .arvalid(axi.arvalid),
+    .arready(axi.arready),
+    .bready(axi.bready),
+    .rready(axi.rready),
+    .araddr(axi.araddr),
+    .arid(axi.arid),
+    .wr_wait(wr_wait),
+    .at_head(at_head),
+    .head_valid(head_valid),
+    .head_from_np(head_from_np),
+    .win_first(win_first),
+    .queue_pop(queue_pop),
+    .go_db(go_db),
+    .go_reg(go_reg),
+    .win_write(win_write),
+    .head_window  ((head.region == REGION_WINDOW) && !head_quiesced && !head.oversize
+                   && !head.poisoned && !head_be_zero && (head.kind == HREQ_MWR)),
+    .head_wr_failed(head_wr_failed),
+    .err_load(err_load),
+    .err_load_code(err_code),
+    .live_any(live_any),
+    .db_push(u_db.push),
+    .db_count(u_db.count)
 );

@@ -32,6 +32,11 @@ module ebl_mmio_cpl
     input logic [MM_DATA_W-1:0] win_data,
     input logic                 win_failed,
 
+    // write timeout event, taken when no other event is sent
+    input  logic              evt_valid,
+    input  logic [FUNC_W-1:0] evt_func,
+    output logic              evt_take,
+
            ebl_tx_cpl_if.src              cpl,
            ebl_err_ev_if.src              err,
     output logic                          cpl_free,
@@ -199,19 +204,26 @@ module ebl_mmio_cpl
   // Error events
   // ==========================================================================
 
+  assign evt_take = evt_valid && !src_err;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err.valid <= 1'b0;
     end else begin
-      err.valid <= src_err;
+      err.valid <= src_err || evt_take;
     end
   end
 
+  // a write timeout has no request of its own, so its header is zero
   always_ff @(posedge clk) begin
     if (src_err) begin
       err.func <= src.func;
       err.code <= src_code;
       err.hdr  <= src.raw;
+    end else if (evt_take) begin
+      err.func <= evt_func;
+      err.code <= ERR_WIN_WR_TIMEOUT;
+      err.hdr  <= '0;
     end
   end
 

@@ -20,6 +20,11 @@ module ebl_mmio_db
     // functions with a doorbell not yet forwarded
     output logic [NF-1:0] live_any,
 
+    // a window read marks the function's live doorbells, which it waits for
+    input  logic              mark_valid,
+    input  logic [FUNC_W-1:0] mark_func,
+    output logic [    NF-1:0] marked_any,
+
     // a doorbell taken for forwarding, counted as an outstanding write
     output logic              commit_valid,
     output logic [FUNC_W-1:0] commit_func,
@@ -58,8 +63,10 @@ module ebl_mmio_db
 
   // live: the stored value still has to be forwarded
   // queued: the doorbell has an entry in the index queue
+  // marked: live when a window read arrived and not taken since
   logic [    NF-1:0][DOORBELLS-1:0] live;
   logic [    NF-1:0][DOORBELLS-1:0] queued;
+  logic [    NF-1:0][DOORBELLS-1:0] marked;
 
   logic                             take_valid;
   logic [FUNC_W-1:0]                take_func;
@@ -80,19 +87,25 @@ module ebl_mmio_db
                              || (take_valid && (take_func == store_func)
                                  && (take_index == store_index)));
 
+  // A doorbell taken in the cycle of the mark is not marked, because its
+  // forward is already counted as a write of the function.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live   <= '0;
       queued <= '0;
+      marked <= '0;
     end else begin
       for (int f = 0; f < NF; f++) begin
         for (int i = 0; i < DOORBELLS; i++) begin
           logic hit_take;
           logic hit_store;
+          logic hit_mark;
           hit_take  = take_valid && (take_func == FUNC_W'(f)) && (take_index == DB_W'(i));
           hit_store = store_ok && (store_func == FUNC_W'(f)) && (store_index == DB_W'(i));
+          hit_mark  = mark_valid && (mark_func == FUNC_W'(f)) && live[f][i];
           queued[f][i] <= (queued[f][i] && !hit_take) || (hit_store && push);
           live[f][i]   <= ((live[f][i] && !hit_take) || hit_store) && !quiesce[f];
+          marked[f][i] <= (marked[f][i] || hit_mark) && !hit_take && !quiesce[f];
         end
       end
     end
@@ -100,7 +113,8 @@ module ebl_mmio_db
 
   always_comb begin
     for (int f = 0; f < NF; f++) begin
-      live_any[f] = |live[f];
+      live_any[f]   = |live[f];
+      marked_any[f] = |marked[f];
     end
   end
 

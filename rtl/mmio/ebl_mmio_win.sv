@@ -5,7 +5,8 @@
 module ebl_mmio_win
   import ebl_pkg::*;
 #(
-    parameter int NF = 33
+    parameter int NF       = 33,
+    parameter int WR_OUT_W = 6
 ) (
     input logic          clk,
     input logic          rst_n,
@@ -20,10 +21,13 @@ module ebl_mmio_win
     input  logic [       3:0] push_first_be,
     input  logic [       3:0] push_last_be,
     output logic [    NF-1:0] refuse,
-    output logic [    NF-1:0] hold,
 
-    // writes and doorbells of each function still to be answered
-    input logic [NF-1:0] writes_open,
+    // writes of each function, from the AXI master and the doorbells
+    input logic [NF-1:0][WR_OUT_W-1:0] wr_wait,
+    input logic [NF-1:0]               wr_done,
+    input logic [NF-1:0]               wr_give_up,
+    input logic [NF-1:0]               wr_failed,
+    input logic [NF-1:0]               marked_any,
 
     // window timeout in cycles, at least WIN_TIMEOUT_MIN
     input logic [31:0] timeout,
@@ -101,13 +105,13 @@ module ebl_mmio_win
   logic [NF-1:0]                own_wr;
   logic [NF-1:0][          1:0] id_busy;
   logic [NF-1:0][          1:0] id_held;
-  logic [NF-1:0]                fence_q;
+  logic [NF-1:0]                head_ready;
+  logic [NF-1:0]                head_fail;
   logic [NF-1:0]                eligible_q;
 
   always_comb begin
     for (int f = 0; f < NF; f++) begin
-      refuse[f] = (own_count[f] == OWN_CNT_W'(OWN_DEPTH)) || (&id_held[f]);
-      hold[f]   = (own_count[f] != '0) && fence_q[f];
+      refuse[f] = (own_count[f] == OWN_CNT_W'(OWN_DEPTH)) || (&id_held[f]) || wr_failed[f];
     end
   end
 
@@ -115,13 +119,12 @@ module ebl_mmio_win
   // pick until the state it changed is seen again.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fence_q    <= '0;
       eligible_q <= '0;
     end else begin
-      fence_q <= writes_open;
       for (int f = 0; f < NF; f++) begin
         eligible_q[f] <= (own_count[f] != '0) && !quiesce[f]
-                         && ((&id_held[f]) || (!fence_q[f] && !(&(id_busy[f] | id_held[f]))));
+                         && ((&id_held[f]) || head_fail[f]
+                             || (head_ready[f] && !(&(id_busy[f] | id_held[f]))));
       end
     end
   end
@@ -161,6 +164,54 @@ module ebl_mmio_win
     end
   end
 
+  // ==========================================================================
+  // Write fence of each queued read
+  // ==========================================================================
+
+  // An entry first waits until the doorbells marked at its arrival are
+  // taken, then counts down the function's writes counted at that moment.
+  // A timeout of the function's writes fails every entry.
+  logic [NF-1:0][OWN_DEPTH-1:0]               ent_mark;
+  logic [NF-1:0][OWN_DEPTH-1:0][WR_OUT_W-1:0] ent_count;
+  logic [NF-1:0][OWN_DEPTH-1:0]               ent_fail;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ent_mark  <= '0;
+      ent_count <= '0;
+      ent_fail  <= '0;
+    end else begin
+      for (int f = 0; f < NF; f++) begin
+        for (int e = 0; e < OWN_DEPTH; e++) begin
+          if (quiesce[f]) begin
+            ent_mark[f][e]  <= 1'b0;
+            ent_count[f][e] <= '0;
+            ent_fail[f][e]  <= 1'b0;
+          end else if (push_ok && (push_view == FIDX_W'(f)) && (own_wr[f] == 1'(e))) begin
+            ent_mark[f][e]  <= 1'b1;
+            ent_count[f][e] <= '0;
+            ent_fail[f][e]  <= wr_give_up[f];
+          end else begin
+            ent_fail[f][e] <= ent_fail[f][e] || wr_give_up[f];
+            if (ent_mark[f][e] && !marked_any[f]) begin
+              ent_mark[f][e]  <= 1'b0;
+              ent_count[f][e] <= wr_wait[f];
+            end else if (!ent_mark[f][e] && (ent_count[f][e] != '0) && wr_done[f]) begin
+              ent_count[f][e] <= ent_count[f][e] - 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      head_ready[f] = !ent_mark[f][own_rd[f]] && (ent_count[f][own_rd[f]] == '0);
+      head_fail[f]  = ent_fail[f][own_rd[f]];
+    end
+  end
+
   logic               take_valid;
   logic [ FIDX_W-1:0] take_func;
   logic [ENTRY_W-1:0] entry_rdata;
@@ -179,7 +230,7 @@ module ebl_mmio_win
   );
 
   // ==========================================================================
-  // Pick: a function with a waiting read and a free ID, or both IDs held
+  // Pick: a function with a ready read and a free ID, or a read to refuse
   // ==========================================================================
 
   logic                  pick_busy;
@@ -231,8 +282,8 @@ module ebl_mmio_win
   );
 
   // The picked function's state is read again here, because it may have
-  // changed since eligibility was registered. An ID freed since then must
-  // still wait for the function's writes.
+  // changed since eligibility was registered. A read that was ready stays
+  // ready, but its writes may have timed out since.
   logic [1:0] take_busy;
   logic [1:0] take_held;
   logic       take_reject;
@@ -242,10 +293,10 @@ module ebl_mmio_win
   assign take_func = pick_func_q;
   assign take_busy = id_busy[take_func];
   assign take_held = id_held[take_func];
-  assign take_reject = &take_held;
+  assign take_reject = (&take_held) || head_fail[take_func];
   assign take_id = take_busy[0] || take_held[0];
   assign take_valid  = pick_q && slot_found && (own_count[take_func] != '0) && !quiesce[take_func]
-                       && (take_reject || (!(&(take_busy | take_held)) && !fence_q[take_func]));
+                       && (take_reject || (!(&(take_busy | take_held)) && head_ready[take_func]));
   assign take_issue = take_valid && !take_reject;
 
   logic                    fill_q;

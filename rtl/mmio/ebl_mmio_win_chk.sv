@@ -8,37 +8,46 @@ module ebl_mmio_win_chk
     parameter int NF        = 33,
     parameter int SLOTS     = 8,
     parameter int OWN_DEPTH = 2,
-    parameter int FIDX_W    = 6
+    parameter int FIDX_W    = 6,
+    parameter int WR_OUT_W  = 6
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic [       NF-1:0]         quiesce,
-    input logic [       NF-1:0][   1:0] id_busy,
-    input logic [       NF-1:0][   1:0] id_held,
-    input logic [       NF-1:0][   1:0] own_count,
-    input logic [       NF-1:0]         refuse,
-    input logic [       NF-1:0]         fence,
-    input logic                         push_ok,
-    input logic [   FIDX_W-1:0]         push_view,
-    input logic                         take_valid,
-    input logic                         take_issue,
-    input logic [   FIDX_W-1:0]         take_func,
-    input logic                         take_id,
-    input logic [    SLOTS-1:0][   1:0] slot_state,
-    input logic [    SLOTS-1:0]         slot_has_id,
-    input logic [    SLOTS-1:0][NF-1:0] slot_owner,
-    input logic                         r_q,
-    input logic [  MM_ID_W-1:0]         r_id_q,
-    input logic                         ar_push,
-    input logic                         ar_full,
-    input logic                         ar_valid,
-    input logic                         ar_ready,
-    input logic [  MM_ID_W-1:0]         ar_id,
-    input logic [MM_ADDR_W-1:0]         ar_addr,
-    input logic                         out_valid,
-    input logic                         out_take,
-    input logic [    HDR_W-1:0]         out_raw,
-    input logic [MM_DATA_W-1:0]         out_data
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic [       NF-1:0]                              quiesce,
+    input logic [       NF-1:0][          1:0]               id_busy,
+    input logic [       NF-1:0][          1:0]               id_held,
+    input logic [       NF-1:0][          1:0]               own_count,
+    input logic [       NF-1:0]                              refuse,
+    input logic [       NF-1:0]                              head_ready,
+    input logic [       NF-1:0]                              head_fail,
+    input logic [       NF-1:0]                              own_rd,
+    input logic [       NF-1:0][OWN_DEPTH-1:0]               ent_mark,
+    input logic [       NF-1:0][OWN_DEPTH-1:0][WR_OUT_W-1:0] ent_count,
+    input logic [       NF-1:0][OWN_DEPTH-1:0]               ent_fail,
+    input logic [       NF-1:0][ WR_OUT_W-1:0]               wr_wait,
+    input logic [       NF-1:0]                              wr_give_up,
+    input logic [       NF-1:0]                              wr_failed,
+    input logic                                              push_ok,
+    input logic [   FIDX_W-1:0]                              push_view,
+    input logic                                              take_valid,
+    input logic                                              take_issue,
+    input logic [   FIDX_W-1:0]                              take_func,
+    input logic                                              take_id,
+    input logic [    SLOTS-1:0][          1:0]               slot_state,
+    input logic [    SLOTS-1:0]                              slot_has_id,
+    input logic [    SLOTS-1:0][       NF-1:0]               slot_owner,
+    input logic                                              r_q,
+    input logic [  MM_ID_W-1:0]                              r_id_q,
+    input logic                                              ar_push,
+    input logic                                              ar_full,
+    input logic                                              ar_valid,
+    input logic                                              ar_ready,
+    input logic [  MM_ID_W-1:0]                              ar_id,
+    input logic [MM_ADDR_W-1:0]                              ar_addr,
+    input logic                                              out_valid,
+    input logic                                              out_take,
+    input logic [    HDR_W-1:0]                              out_raw,
+    input logic [MM_DATA_W-1:0]                              out_data
 );
 
   localparam logic [1:0] STATE_FILL = 2'd1;
@@ -95,6 +104,26 @@ module ebl_mmio_win_chk
 
     a_quiesce_flush :
     assert property (@(posedge clk) disable iff (!rst_n) quiesce[f] |=> own_count[f] == '0);
+
+    // A queued read never waits for more writes than its function still has
+    // open, so every wait ends with their B responses or their timeout.
+    for (genvar e = 0; e < OWN_DEPTH; e++) begin : g_entry
+      logic present;
+      assign present = (int'(own_count[f]) == OWN_DEPTH)
+                       || ((own_count[f] != '0) && (own_rd[f] == 1'(e)));
+
+      a_wait_bounded :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          rst_n
+      ) && present && !ent_mark[f][e] && !ent_fail[f][e] |-> ent_count[f][e] <= $past(
+          wr_wait[f]
+      ));
+
+      // a timeout of the function's writes fails every queued read
+      a_give_up_fails :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        wr_give_up[f] && present && !quiesce[f] |=> ent_fail[f][e]);
+    end
   end
 
   // an ID is never taken while busy or held
@@ -104,7 +133,17 @@ module ebl_mmio_win_chk
 
   // a read leaves only after its function's earlier writes and doorbells
   a_read_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) take_issue |-> !fence[take_func]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_issue |-> head_ready[take_func] && !head_fail[take_func]);
+
+  // a read behind given-up writes is answered without an AR
+  a_failed_read_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_valid && head_fail[take_func] |-> !take_issue);
+
+  // no read is queued for a function with given-up writes
+  a_push_not_failed :
+  assert property (@(posedge clk) disable iff (!rst_n) push_ok |-> !wr_failed[push_view]);
 
   a_take_queued :
   assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> own_count[take_func] != '0);
@@ -142,7 +181,8 @@ bind ebl_mmio_win ebl_mmio_win_chk #(
     .NF       (NF),
     .SLOTS    (SLOTS),
     .OWN_DEPTH(OWN_DEPTH),
-    .FIDX_W   (FIDX_W)
+    .FIDX_W   (FIDX_W),
+    .WR_OUT_W (WR_OUT_W)
 ) u_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -151,7 +191,15 @@ bind ebl_mmio_win ebl_mmio_win_chk #(
     .id_held    (id_held),
     .own_count  (own_count),
     .refuse     (refuse),
-    .fence      (fence_q),
+    .head_ready (head_ready),
+    .head_fail  (head_fail),
+    .own_rd     (own_rd),
+    .ent_mark   (ent_mark),
+    .ent_count  (ent_count),
+    .ent_fail   (ent_fail),
+    .wr_wait    (wr_wait),
+    .wr_give_up (wr_give_up),
+    .wr_failed  (wr_failed),
     .push_ok    (push_ok),
     .push_view  (push_view),
     .take_valid (take_valid),

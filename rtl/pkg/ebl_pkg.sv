@@ -201,6 +201,9 @@ package ebl_pkg;
   localparam logic [31:0] WIN_TIMEOUT_RESET = 32'h0001_0000;
   localparam logic [31:0] WIN_TIMEOUT_MIN = 32'h0000_0400;
 
+  // window writes and doorbell forwards of one function without B
+  localparam int WIN_WR_LIMIT = 16;
+
   // ==========================================================================
   // Function BAR decode
   // ==========================================================================
@@ -355,22 +358,23 @@ package ebl_pkg;
   // ==========================================================================
 
   typedef enum logic [4:0] {
-    ERR_NONE         = 5'd0,
-    ERR_MALFORMED    = 5'd1,
-    ERR_UR_REQUEST   = 5'd2,
-    ERR_UNMAPPED_WR  = 5'd3,
-    ERR_CA_SENT      = 5'd4,
-    ERR_POISONED_REQ = 5'd5,
-    ERR_CPL_UR       = 5'd6,
-    ERR_CPL_CA       = 5'd7,
-    ERR_CPL_POISONED = 5'd8,
-    ERR_CPL_TIMEOUT  = 5'd9,
-    ERR_CPL_UNEXPECT = 5'd10,
-    ERR_CPL_BAD      = 5'd11,
-    ERR_CPL_CRS      = 5'd12
+    ERR_NONE           = 5'd0,
+    ERR_MALFORMED      = 5'd1,
+    ERR_UR_REQUEST     = 5'd2,
+    ERR_UNMAPPED_WR    = 5'd3,
+    ERR_CA_SENT        = 5'd4,
+    ERR_POISONED_REQ   = 5'd5,
+    ERR_CPL_UR         = 5'd6,
+    ERR_CPL_CA         = 5'd7,
+    ERR_CPL_POISONED   = 5'd8,
+    ERR_CPL_TIMEOUT    = 5'd9,
+    ERR_CPL_UNEXPECT   = 5'd10,
+    ERR_CPL_BAD        = 5'd11,
+    ERR_CPL_CRS        = 5'd12,
+    ERR_WIN_WR_TIMEOUT = 5'd13
   } ebl_err_code_e;
 
-  localparam int ERR_CODES = 13;
+  localparam int ERR_CODES = 14;
 
   // ==========================================================================
   // Translation tables
