@@ -245,19 +245,19 @@ dispatcher or the window reads, the dispatcher first, and the error event
 register.
 
 A window read leaves the non-posted queue in one cycle. If both read IDs of
-its function are held or the function's own queue is full, the dispatcher
-answers it CA at once. Otherwise it is pushed into ``ebl_mmio_win``, which
+its function are held, the function's own queue is full or the function has
+given-up writes, the dispatcher answers it CA at once. Otherwise it is pushed into ``ebl_mmio_win``, which
 holds the function's own queue of two entries in a 1R1W RAM addressed by
 function and entry, with the counts and ring indices in flops. Each function
 has two read IDs, each free, busy while a tracking slot uses it, or held after
 its read timed out or its function was reset. A function is eligible when
-its own queue is not empty and either both IDs are held or an ID is free and
-none of its window writes and doorbells is outstanding. Eligibility is
+the entry at the head of its own queue is ready and an ID is free, or when
+both IDs are held or the entry has failed. Eligibility is
 registered. A round robin over the functions picks one, the next cycle reads
 the picked function's state again, takes a free slot and an ID and reads the
 queue entry, and the cycle after that fills the slot and pushes the AR into
-an eight-entry FIFO. A function with both IDs held gets a slot without an ID,
-which is finished at once as failed. One pick is made every three cycles.
+an eight-entry FIFO. A function with both IDs held, or a failed entry, gets a slot without an
+ID, which is finished at once as failed. One pick is made every three cycles.
 
 The eight tracking slots are flops with the states ``SLOT_FREE``,
 ``SLOT_FILL``, ``SLOT_WAIT`` and ``SLOT_DONE``. The R channel is always ready
@@ -271,14 +271,41 @@ function's own queue and frees its slots without completions, and the IDs of
 its unanswered reads are held. Finished slots are moved in turn into an
 output register that feeds the completion stage.
 
-While a function has a read in its own queue and a window write or doorbell
-without B, its later posted requests are held at the head of the posted
-queue, so that a stream of them cannot keep the read waiting.
+Each own-queue entry carries its write fence in flops: a mark flag, a count
+and a fail flag. When a read is pushed, ``ebl_mmio_db`` marks the function's
+live doorbells, and the entry waits until none of the function's doorbells is
+marked. A marked doorbell is unmarked when it is taken for forwarding, which
+is also when its forward is counted as a write of the function. The entry
+then loads the function's count of open writes, issued and not answered or
+taken and not yet issued, and counts it down with each of the function's
+writes that finishes. Because B responses of one function return in issue
+order, the writes counted are exactly the ones issued before, together with
+those issued while the marked doorbells waited. The entry is ready when the
+mark is clear and the count is zero. Posted requests are never held for a
+read, so a stream of them cannot stall the posted queue, and it cannot keep a
+read waiting either, because the count is loaded once.
 
 ``ebl_mmio_axi`` issues window writes and forwarded doorbells on AW and W
 through FIFOs of two entries, alternating between the two sources when both
-wait. All writes of a function use ID ``{f, 0}``. At most 16 writes are
-without a B response, and a count per function feeds the window reads' wait.
+wait. All writes of a function use ID ``{f, 0}``. Three counts per function
+track the writes. ``pend`` holds doorbells taken and not yet issued, ``live``
+writes issued and waiting for B, and ``late`` writes given up at a timeout.
+A B response of the function answers a late write first, since late writes
+are older. A function issues at most ``WIN_WR_LIMIT`` (16) live writes, and a
+further write of it waits at its source.
+
+A tick every WIN_TIMEOUT/8 cycles drives a four-bit age per function, which is
+cleared while the function has no live write and at each B of a live write.
+At nine ticks every live write is moved to ``late`` and the function's entries
+in the window read queue are failed. Nothing of the function is issued while
+``late`` is not zero, because its B would be taken for a late one. Window
+writes are then dropped by the dispatcher with a WIN_WR_TIMEOUT event,
+doorbells are dropped at the head of the forwarded doorbells without using a
+channel slot, and window reads are refused. A timeout sets one pending event
+flag per function. A round robin moves a flag into an event register, and
+``ebl_mmio_cpl`` sends it when neither the dispatcher nor the window reads
+has an event in that cycle. A function reset waits for ``pend`` and ``live``
+but not for ``late``.
 ``ebl_mmio_db`` stores each doorbell value in a 1R1W RAM and keeps a ``live``
 and a ``queued`` bit per doorbell in flops. A doorbell is queued in the index
 queue at most once, so a burst of writes to one doorbell is forwarded as its
@@ -290,12 +317,22 @@ The checker ``ebl_mmio_chk`` asserts that the ports are not ready in reset,
 that the completion and AXI channels hold while refused, that one register bus
 is used at a time, that no event carries ``ERR_NONE``, that the doorbell queue
 holds at most ``NF * 16`` entries, that the acknowledge follows quiesce, and
-that a quiesced function keeps no live doorbell. The checker
+that a quiesced function keeps no live doorbell. It also asserts that a
+posted request at the head always moves on unless it is a window write waiting
+for the master, and that a window write of a function with given-up writes is
+dropped with its event. The checker ``ebl_mmio_axi_chk`` asserts that a
+window write waits only for the channels, the doorbell turn or its own
+function's limit, that nothing is issued for a function with given-up writes,
+that every B belongs to a live or late write, that the live and late counts
+stay within the limit, and that a function whose age reaches nine ticks with
+live writes gives them up and queues its event. The checker
 ``ebl_mmio_win_chk`` asserts that the busy IDs are exactly the slots that
 track a read, so at most eight reads are tracked and at most two per
 function, that no ID is both busy and held, that an ID is taken only when it
 is neither, that a read is issued only when its function's writes and
-doorbells were closed, that a function's own queue holds at most two entries
+doorbells were answered and none of them timed out, that a queued read never
+waits for more writes than its function has open, that a timeout fails every
+queued read of the function, that a function's own queue holds at most two entries
 and is flushed by a reset, that a refused function is not pushed, that every
 R response has a busy or held ID, that the AR FIFO is never pushed full, and
 that the AR channel and the output register hold while refused.
