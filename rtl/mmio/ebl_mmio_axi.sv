@@ -199,19 +199,27 @@ module ebl_mmio_axi
   // Write timeout tick
   // ==========================================================================
 
-  // one tick every WIN_TIMEOUT/8 cycles
+  // One tick every WIN_TIMEOUT/8 cycles. A new timeout value restarts the
+  // period at once, so that a long reset value is not waited out first.
   logic [TICK_W-1:0] tick_count;
+  logic [      31:0] timeout_q;
   logic              tick;
+  logic              restart;
 
-  assign tick = tick_count == '0;
+  assign tick    = tick_count == '0;
+  assign restart = timeout != timeout_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tick_count <= '0;
-    end else if (tick) begin
-      tick_count <= timeout[31:3] - 1'b1;
+      timeout_q  <= '0;
     end else begin
-      tick_count <= tick_count - 1'b1;
+      timeout_q <= timeout;
+      if (tick || restart) begin
+        tick_count <= timeout[31:3] - 1'b1;
+      end else begin
+        tick_count <= tick_count - 1'b1;
+      end
     end
   end
 
@@ -353,6 +361,6 @@ module ebl_mmio_axi
   assign busy        = (pend != '0) || (live != '0) || (late != '0) || !aw_empty || !w_empty;
 
   logic unused_axi;
-  assign unused_axi = ^{axi.bresp, axi.bid[0], axi.rlast, aw_count, w_count, evt_gnt, timeout[2:0]};
+  assign unused_axi = ^{axi.bresp, axi.bid[0], axi.rlast, aw_count, w_count, evt_gnt};
 
 endmodule
