@@ -264,7 +264,9 @@ module ebl_mmio_axi
       end
       pend_next[f] = pend[f] + WR_OUT_W'(commit_add[f]) - WR_OUT_W'(db_add[f])
                      - WR_OUT_W'(db_gone[f]);
-      wr_wait[f] = live_next[f] + pend_next[f];
+      // Writes issued in this cycle come after any read that loads the
+      // count now, so only finishes need to be seen this early.
+      wr_wait[f] = live[f] + pend[f] - WR_OUT_W'(wr_done[f]);
     end
   end
 
