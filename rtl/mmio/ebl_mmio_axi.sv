@@ -101,6 +101,7 @@ module ebl_mmio_axi
   logic                               win_can;
   logic                               db_can;
   logic                               db_drop;
+  logic                               db_gone_any;
   logic                               db_issue;
   logic                               issue;
   logic [  MM_ID_W-1:0]               issue_id;
@@ -111,21 +112,24 @@ module ebl_mmio_axi
   logic                               b_taken;
 
   // A doorbell of a function with given-up writes is dropped without a
-  // channel slot, since its B would be mistaken for a late one.
-  assign issue_ok  = !aw_full && !w_full;
-  assign db_drop   = wr_failed[fidx(db_func)];
-  assign win_can   = win_valid && issue_ok && room[fidx(win_func)];
-  assign db_can    = db_valid && (db_drop || (issue_ok && room[fidx(db_func)]));
+  // channel slot, since its B would be mistaken for a late one. The drop
+  // does not wait for the window write, which keeps the dispatcher off the
+  // path into the read fence.
+  assign issue_ok    = !aw_full && !w_full;
+  assign db_drop     = wr_failed[fidx(db_func)];
+  assign db_gone_any = db_valid && db_drop;
+  assign win_can     = win_valid && issue_ok && room[fidx(win_func)];
+  assign db_can      = db_valid && !db_drop && issue_ok && room[fidx(db_func)];
 
-  assign win_taken = win_can && (!db_can || !prefer_db);
-  assign db_ready  = db_can && (!win_can || prefer_db);
-  assign db_issue  = db_ready && !db_drop;
-  assign issue     = win_taken || db_issue;
+  assign win_taken   = win_can && (!db_can || !prefer_db);
+  assign db_issue    = db_can && (!win_can || prefer_db);
+  assign db_ready    = db_issue || db_gone_any;
+  assign issue       = win_taken || db_issue;
 
   always_comb begin
     // Writes and doorbells of a function share ID {f, 0}, so its B
     // responses return in issue order.
-    if (db_ready) begin
+    if (db_issue) begin
       issue_id   = {db_func, 1'b0};
       issue_addr = MM_DOORBELL_BASE | MM_ADDR_W'({db_index, 2'b00});
       issue_size = SIZE_4B;
@@ -144,7 +148,7 @@ module ebl_mmio_axi
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prefer_db <= 1'b0;
-    end else if (win_taken || db_ready) begin
+    end else if (issue) begin
       prefer_db <= win_taken;
     end
   end
@@ -249,7 +253,7 @@ module ebl_mmio_axi
       b_live[f]     = b_hit[f] && (late[f] == '0) && (live[f] != '0);
       win_add[f]    = win_taken && (win_func == FUNC_W'(f));
       db_add[f]     = db_issue && (db_func == FUNC_W'(f));
-      db_gone[f]    = db_ready && db_drop && (db_func == FUNC_W'(f));
+      db_gone[f]    = db_gone_any && (db_func == FUNC_W'(f));
       commit_add[f] = db_commit && (db_commit_func == FUNC_W'(f));
       due[f]        = (age[f] == AGE_LIMIT) && (live[f] != '0);
       wr_give_up[f] = due[f] && !b_hit[f];
@@ -277,7 +281,6 @@ module ebl_mmio_axi
       late      <= '0;
       age       <= '0;
       wr_failed <= '0;
-      wr_open   <= '0;
     end else begin
       for (int f = 0; f < NF; f++) begin
         logic [WR_OUT_W-1:0] late_next;
@@ -286,13 +289,18 @@ module ebl_mmio_axi
         live[f]      <= live_next[f];
         late[f]      <= late_next;
         wr_failed[f] <= late_next != '0;
-        wr_open[f]   <= (live_next[f] != '0) || (pend_next[f] != '0);
         if ((live[f] == '0) || b_live[f] || wr_give_up[f]) begin
           age[f] <= '0;
         end else if (tick && (age[f] != AGE_LIMIT)) begin
           age[f] <= age[f] + 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      wr_open[f] = (live[f] != '0) || (pend[f] != '0);
     end
   end
 
