@@ -329,7 +329,7 @@ module ebl_mmio_axi
       .gnt_idx  (evt_idx)
   );
 
-  assign evt_load = evt_found && (!evt_valid || evt_take);
+  assign evt_load = evt_found && !evt_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
