@@ -288,9 +288,9 @@ doorbells, until one is answered or the writes time out.
 The writes of a function time out when the oldest of them has had no B
 response for WIN_TIMEOUT cycles, counted from its issue or from the function's
 previous B response, whichever is later. The timeout is counted in ticks of
-WIN_TIMEOUT/8 cycles, so it ends between WIN_TIMEOUT and 9/8 of WIN_TIMEOUT
-cycles after that point, and a write of WIN_TIMEOUT changes the tick from the
-write on. At the timeout every write of the function without a B response is
+WIN_TIMEOUT/8 cycles, so it ends 2 to WIN_TIMEOUT/8 + 1 cycles after
+WIN_TIMEOUT cycles from that point. A write of WIN_TIMEOUT restarts the tick
+at once with the new period, and ticks already counted are kept. At the timeout every write of the function without a B response is
 given up, because their responses would follow the missing one on the same
 ID. One WIN_WR_TIMEOUT event is logged against the function, with a header of
 zeros, and every window read waiting in the function's own queue is answered
