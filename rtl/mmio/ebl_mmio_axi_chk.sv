@@ -97,7 +97,7 @@ module ebl_mmio_axi_chk
   end
 
   logic unused;
-  assign unused = ^{prefer_db, pend, bid[0]};
+  assign unused = ^{prefer_db, pend, bid[0], win_func, db_func};
 
 endmodule
 
