@@ -33,7 +33,24 @@ module ebl_mmio_chk
     input logic                                                                       rready,
     input logic         [                                MM_ADDR_W-1:0]               araddr,
     input logic         [                                  MM_ID_W-1:0]               arid,
-    input logic         [                                       NF-1:0][WR_OUT_W-1:0] wr_out,
+    input logic         [                                       NF-1:0][WR_OUT_W-1:0] wr_wait,
+    input logic                                                                       at_head,
+    input logic                                                                       head_valid,
+    input logic                                                                       head_from_np,
+    input logic                                                                       win_first,
+    input logic                                                                       queue_pop,
+    input logic                                                                       go_db,
+    input logic                                                                       go_reg,
+    input logic                                                                       win_write,
+    input logic         [                                          1:0]               head_kind,
+    input logic         [                                          2:0]               head_region,
+    input logic                                                                       head_oversize,
+    input logic                                                                       head_poisoned,
+    input logic                                                                       head_quiesced,
+    input logic                                                                       head_be_zero,
+    input logic                                                                       head_failed,
+    input logic                                                                       err_load,
+    input logic         [                                          4:0]               err_load_code,
     input logic         [                                       NF-1:0]               live_any,
     input logic                                                                       db_push,
     input logic         [$clog2((1 << $clog2(NF * DOORBELLS)) + 1)-1:0]               db_count
@@ -96,8 +113,29 @@ module ebl_mmio_chk
     assert property (@(posedge clk) disable iff (!rst_n) quiesce[f] |=> !live_any[f]);
   end
 
+  // ==========================================================================
+  // Posted requests and failed writes
+  // ==========================================================================
+
+  // A posted request at the head always moves on, except a window write that
+  // waits for the AXI master, so no read of any function holds it.
+  a_posted_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    at_head && head_valid && !head_from_np && !win_first
+    |-> queue_pop || go_db || go_reg || win_write);
+
+  // a window write of a function with given-up writes is dropped and logged
+  logic head_window;
+  assign head_window = (head_kind == 2'(HREQ_MWR)) && (head_region == 3'(REGION_WINDOW))
+                       && !head_quiesced && !head_oversize && !head_poisoned && !head_be_zero;
+
+  a_failed_write_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    at_head && head_valid && !head_from_np && !win_first && head_window && head_failed
+    |-> queue_pop && !win_write && err_load && (err_load_code == 5'(ERR_WIN_WR_TIMEOUT)));
+
   logic unused;
-  assign unused = ^{db_push, wr_out};
+  assign unused = ^{db_push, wr_wait};
 
 endmodule
 
@@ -130,7 +168,24 @@ bind ebl_mmio ebl_mmio_chk #(
     .rready       (axi.rready),
     .araddr       (axi.araddr),
     .arid         (axi.arid),
-    .wr_out       (wr_out),
+    .wr_wait      (wr_wait),
+    .at_head      (at_head),
+    .head_valid   (head_valid),
+    .head_from_np (head_from_np),
+    .win_first    (win_first),
+    .queue_pop    (queue_pop),
+    .go_db        (go_db),
+    .go_reg       (go_reg),
+    .win_write    (win_write),
+    .head_kind    (head.kind),
+    .head_region  (head.region),
+    .head_oversize(head.oversize),
+    .head_poisoned(head.poisoned),
+    .head_quiesced(head_quiesced),
+    .head_be_zero (head_be_zero),
+    .head_failed  (head_wr_failed),
+    .err_load     (err_load),
+    .err_load_code(err_code),
     .live_any     (live_any),
     .db_push      (u_db.push),
     .db_count     (u_db.count)
