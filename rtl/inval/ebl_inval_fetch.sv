@@ -172,6 +172,7 @@ module ebl_inval_fetch
   logic                            pick_valid;
   logic           [    FIDX_W-1:0] pick_idx;
   logic                            req_abort;
+  logic                            req_held;
   logic                            req_taken;
   logic           [     IDX_W-1:0] req_count;
   logic           [     IDX_W-1:0] req_head;
@@ -198,6 +199,7 @@ module ebl_inval_fetch
   );
 
   assign req_abort = bit_of(abort, FUNC_W'(req_func));
+  assign req_held = bit_of(itag.func_full, FUNC_W'(req_func));
   assign req_taken = (req_state == TAGREQ_WAIT) && itag.gnt;
   assign req_head = index_of(cmd_head, FUNC_W'(req_func));
   assign req_count = (index_of(
@@ -210,6 +212,12 @@ module ebl_inval_fetch
   // request is withdrawn, no new one is made for GNT_LATENCY cycles, so a
   // late grant is seen as stale and given back, never paired with the next
   // request.
+  //
+  // A function at its cap, or held off by the pool reservation, gives up its
+  // turn so that the ring reads of other functions go ahead. It is picked
+  // again once it may take a tag. The next request is raised no earlier than
+  // GNT_LATENCY cycles after this one was last raised, so no quiet time is
+  // kept for it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_state <= TAGREQ_IDLE;
@@ -228,10 +236,10 @@ module ebl_inval_fetch
             req_state <= TAGREQ_SELECT;
           end
         end
-        TAGREQ_SELECT: req_state <= req_abort ? TAGREQ_IDLE : TAGREQ_ADD;
-        TAGREQ_ADD:    req_state <= req_abort ? TAGREQ_IDLE : TAGREQ_WAIT;
+        TAGREQ_SELECT: req_state <= (req_abort || req_held) ? TAGREQ_IDLE : TAGREQ_ADD;
+        TAGREQ_ADD:    req_state <= (req_abort || req_held) ? TAGREQ_IDLE : TAGREQ_WAIT;
         default: begin
-          if (itag.gnt || req_abort) begin
+          if (itag.gnt || req_abort || req_held) begin
             req_state <= TAGREQ_IDLE;
           end
         end
@@ -253,9 +261,7 @@ module ebl_inval_fetch
     end
   end
 
-  assign itag.req_valid = (req_state == TAGREQ_WAIT) && !bit_of(
-      itag.func_full, FUNC_W'(req_func)
-  ) && !req_abort;
+  assign itag.req_valid = (req_state == TAGREQ_WAIT) && !req_held && !req_abort;
   assign itag.req_func = FUNC_W'(req_func);
   assign itag.req_prefetch = 1'b0;
   assign itag.req_addr = {req_addr, BLK_SHIFT'(0)};

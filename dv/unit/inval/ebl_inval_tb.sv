@@ -70,6 +70,7 @@ module ebl_inval_tb;
   int            lookup_pct = 10;  // DMA lookups per function per cycle
   int            hold_max = 60;  // cycles a translated request stays in flight
   logic [NF-1:0] force_full = '0;
+  logic          take_hold = 1'b0;  // the manager takes no tag
   logic [  63:0] bad_line = '1;  // command line whose read fails
 
   // ==========================================================================
@@ -170,7 +171,7 @@ module ebl_inval_tb;
     gnt_pipe <= {gnt_pipe[0], 1'b0};
     take_tag[1] <= take_tag[0];
     take_func[1] <= take_func[0];
-    if (rst_n && itag.req_valid && gnt_en && !take_busy && free_idx >= 0) begin
+    if (rst_n && itag.req_valid && gnt_en && !take_hold && !take_busy && free_idx >= 0) begin
       `CHECK(!itag.func_full[itag.req_func], "request while func_full")
       tag_busy[free_idx] <= 1;
       tag_func_of[free_idx] = itag.req_func;

@@ -278,6 +278,62 @@
     wait_empty(3, 300);
   endtask
 
+  // cycles from a ring kick until the function's line read leaves
+  task automatic read_latency(int f, output int took);
+    int mrd0;
+    int t0;
+    mrd0 = mrd_count[f];
+    put_cmd(f, mk_inv(CMD_INV_PASID, 20'h44));
+    put_cmd(f, mk_wait(f, 80, 0, 0));
+    t0 = cycle;
+    ring_kick(f);
+    while (mrd_count[f] == mrd0 && cycle - t0 < 2000) @(posedge clk);
+    took = cycle - t0;
+  endtask
+
+  // One function is held off the tag pool after its ring read was picked.
+  // Another function's ring read must leave at the latency it has alone.
+  task automatic test_held_off_func();
+    localparam int HELD = 0;
+    localparam int OTHER = 2;
+    int alone;
+    int beside;
+    int mrd0;
+    int t0;
+    $display("[%0d] ring read beside a function held off the tag pool", cycle);
+    busy_pct = 0;
+    ring_setup(HELD, 4);
+    read_latency(OTHER, alone);
+    wait_empty(OTHER, 400);
+
+    // the held function's read is picked and waits for its tag
+    take_hold = 1'b1;
+    mrd0 = mrd_count[HELD];
+    put_cmd(HELD, mk_inv(CMD_INV_PASID, 20'h45));
+    ring_kick(HELD);
+    t0 = cycle;
+    while (!(dut.u_fetch.req_state == 3 && dut.u_fetch.req_func == HELD) && cycle - t0 < 400)
+      @(posedge clk);
+    `CHECK(dut.u_fetch.req_state == 3, "the held function's read never asked for a tag")
+    @(negedge clk);
+    force_full[HELD] = 1'b1;
+    take_hold = 1'b0;
+
+    read_latency(OTHER, beside);
+    $display("[%0d] ring read after %0d cycles alone, %0d beside the held function", cycle, alone,
+             beside);
+    `CHECK(beside <= alone, $sformatf("ring read after %0d cycles beside the held function, %0d alone",
+                                      beside, alone))
+    wait_empty(OTHER, 400);
+    `CHECK(mrd_count[HELD] == mrd0, "ring read of the held function left")
+
+    force_full[HELD] = 1'b0;
+    wait_empty(HELD, 400);
+    check_head(HELD);
+    check_head(OTHER);
+    busy_pct = 30;
+  endtask
+
   task automatic do_flr(int f);
     int t0 = cycle;
     @(negedge clk);
@@ -456,6 +512,7 @@
       test_faults();
       test_bme();
       test_func_full();
+      test_held_off_func();
       test_flr();
       test_unsent_timeout();
     end else begin
