@@ -877,7 +877,10 @@ the addressed function's fields before the response mux. ``ebl_inval_fetch``
 reads the line of each function's head command on an internal tag, chosen
 round robin over functions, into a line RAM of one 64-byte row per function.
 After a request is withdrawn no new one is made for four cycles, so a late
-grant is seen as stale and given back. Read requests wait in a four-entry
+grant is seen as stale and given back. A function that reaches its cap or is
+held off by the pool reservation gives up its turn at once, and the next
+function is picked without that wait, because its request is raised no
+earlier than four cycles after the last one. Read requests wait in a four-entry
 send queue. A line read whose tag the pool shows due, by its deadline while
 non-posted credits are held or by a reset, is no longer offered from the
 next cycle, and one whose tag is answered from the cycle the answer is
