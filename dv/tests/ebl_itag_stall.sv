@@ -289,16 +289,24 @@ module ebl_test;
 
   // The same sweep for the walker. Each try walks a page of a new 2 MB
   // region, so its leaf-line read is the one held, and its request must
-  // fault without the read being sent.
+  // fault without the read being sent. One try issues its request a few
+  // cycles before a tick, so that the request is answered a tick before the
+  // deadline of its table read.
   task automatic test_walk_grant_window();
     localparam int TRIES = 24;
     localparam int SLOTS = 12;
+    localparam int EARLY_TRY = 12;
+    // cycles left in the tick when the early try's request is issued
+    localparam int EARLY_LEAD = 6;
     ebl_axi_req req;
     ebl_axi_req cold;
     int         tag;
+    int         early;
+    longint     begun;
     longint     due;
     longint     answered;
 
+    early = 0;
     tb_top.drv.map_page(fa, PASID, va_of(0), phys, PAGE_4K);
     for (int t = 0; t < TRIES; t++)
       tb_top.drv.map_page(fa, PASID, va_of(512 * (t + 1)), phys + 64'h1_0000, PAGE_4K);
@@ -309,6 +317,8 @@ module ebl_test;
 
     for (int delay = TRIES - 1; delay >= 0; delay--) begin
       expect_event(fa, ERR_CPL_TIMEOUT);
+      if (delay == EARLY_TRY)
+        while (tb_top.dut.u_dma_req.u_regs.divider != EARLY_LEAD) @(posedge tb_top.clk);
       table_read_fails[fa] = 1;
       cold = tb_top.dma.read(1, va_of(512 * (delay + 1)), 0, fa, PASID);
       while (!cold.accepted) @(posedge tb_top.clk);
@@ -327,8 +337,23 @@ module ebl_test;
         fail($sformatf("try %0d: no table read waits with a tag", delay));
         return;
       end
-      while (!tb_top.dut.u_dma_req.u_tags.pending[tag] && !cold.done) @(posedge tb_top.clk);
+
+      // The request's deadline counts from its acceptance and the read's from
+      // its tag's take. When a tick boundary falls between the two, the
+      // request is answered SLVERR a tick before the read's deadline, and the
+      // read may still leave until then, so the sweep waits for the tag.
+      begun = cycle;
+      while (!tb_top.dut.u_dma_req.u_tags.pending[tag] && cycle - begun < 2 * timeout_cycles)
+        @(posedge tb_top.clk);
+      if (!tb_top.dut.u_dma_req.u_tags.pending[tag]) begin
+        fail($sformatf("try %0d: tag %0d of the held table read never fell due", delay, tag));
+        return;
+      end
       due = cycle;
+      if (cold.done) early++;
+      if (delay == EARLY_TRY && !cold.done)
+        fail($sformatf("try %0d: the request was not answered before its table read fell due",
+                       delay));
 
       // one credit comes back
       repeat (delay) @(posedge tb_top.clk);
@@ -361,8 +386,8 @@ module ebl_test;
       end
       held_from = tx_log.size();
     end
-    note($sformatf("%0d tries, the timeout answer came %0d cycles after the tag fell due", TRIES,
-                   answered - due));
+    note($sformatf({"%0d tries, the timeout answer came %0d cycles after the tag fell due, ",
+                    "%0d requests were answered before it"}, TRIES, answered - due, early));
   endtask
 
   initial begin
