@@ -963,7 +963,11 @@ The eight ticks of a table or ring read count from the allocation of its tag,
 whether or not the read has been sent. A read still waiting for non-posted
 credits at its deadline is never sent. Its walk faults with READ_ERR, or its
 ring stops with a read error, and CPL_TIMEOUT is logged against its
-function.
+function. A DMA request that waits for a walk keeps its own deadline, eight
+ticks after its acceptance, which can pass before the deadline of the walk's
+table read (one tick before it when a tick begins between the acceptance and
+the allocation of the read's tag). The request is then answered SLVERR, the
+walk goes on, and its read can still be sent until the read's own deadline.
 
 A walk made stale by an invalidation keeps its tag until the tag's
 terminating completion arrives. The line is then discarded and the tag is
