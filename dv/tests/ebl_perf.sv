@@ -23,13 +23,15 @@ module ebl_test;
   localparam int TLP_OVERHEAD = 20;
 
   localparam int     OPEN_LIMIT   = 400;
+  localparam int     READ_BYTES   = 512;
   localparam real    TARGET       = 0.90;
   localparam real    KEEP_TARGET  = 0.95;
   localparam longint RETIRE_SLACK = 1000;
 
-  string case_name;
-  bit    full;
-  int    nfuncs;
+  string       case_name;
+  bit          full;
+  int          nfuncs;
+  bit   [31:0] cpl_timeout;
 
   typedef ebl_axi_req req_q[$];
 
@@ -117,6 +119,46 @@ module ebl_test;
     end
     tb_top.dma.wait_idle();
   endtask
+
+  // One engine per function, each with its own share of the open reads, so
+  // that a function held up by its own errors never holds back the issue of
+  // another's reads in the testbench.
+  task automatic run_streams(string workload, int count, int funcs_used, ref req_q reqs);
+    req_q   issued[MAX_FUNCS];
+    longint bytes0[MAX_FUNCS];
+    int     limit;
+    int     finished;
+    reqs.delete();
+    limit    = OPEN_LIMIT / funcs_used;
+    finished = 0;
+    for (int f = 0; f < funcs_used; f++) bytes0[f] = tb_top.dma.read_bytes_func[f];
+    for (int f = 0; f < funcs_used; f++) begin
+      fork
+        automatic int func = f;
+        begin
+          int total;
+          total = count / funcs_used + (func < count % funcs_used ? 1 : 0);
+          for (int k = 0; k < total; k++) begin
+            while (k - int'((tb_top.dma.read_bytes_func[func] - bytes0[func]) / READ_BYTES) >= limit)
+              @(posedge tb_top.clk);
+            issued[func].push_back(tb_top.dma.read(func * 64 + k % 64,
+                                                   stream_addr(workload, func, k), 3, func,
+                                                   PASID));
+          end
+          finished++;
+        end
+      join_none
+    end
+    wait (finished == funcs_used);
+    tb_top.dma.wait_idle();
+    for (int f = 0; f < funcs_used; f++) reqs = {reqs, issued[f]};
+  endtask
+
+  function automatic req_q of_func(req_q reqs, int func);
+    req_q picked;
+    foreach (reqs[i]) if (reqs[i].func == func) picked.push_back(reqs[i]);
+    return picked;
+  endfunction
 
   function automatic bit all_okay(req_q reqs);
     foreach (reqs[i])
@@ -352,7 +394,6 @@ module ebl_test;
     real    clean[MAX_FUNCS];
     real    dirty[MAX_FUNCS];
     longint start;
-    longint bytes0[MAX_FUNCS];
     longint bound;
     longint worst;
     int     reads;
@@ -362,6 +403,7 @@ module ebl_test;
       return;
     end
     reads = full ? 100000 : 6000;
+    void'($value$plusargs("reads=%d", reads));
     // Every read of a pass has its own address, so that the model can tell
     // which request an injected error belongs to.
     map_streams(addr_t'(reads / nfuncs) * 512 + 4096);
@@ -371,7 +413,6 @@ module ebl_test;
     latency_max     = 1600;
     link_rate_milli = 0;
     for (int pass = 0; pass < 2; pass++) begin
-      for (int f = 0; f < nfuncs; f++) bytes0[f] = tb_top.dma.read_bytes_func[f];
       start = cycle;
       if (pass == 1) begin
         for (int kind = 0; kind < INJ_KINDS; kind++) last_injected[kind] = injected[kind];
@@ -381,13 +422,13 @@ module ebl_test;
         inject_kinds = '{kind_order[0]};
         tracking = 1;
       end
-      run_reads("sequential", reads, nfuncs, reqs);
+      run_streams("sequential", reads, nfuncs, reqs);
       note($sformatf("pass %0d: %0d reads in %0d cycles", pass, reads, cycle - start));
       for (int f = 0; f < nfuncs; f++) begin
-        real span;
-        span = real'(tb_top.dma.last_done_func[f] - start);
-        if (pass == 0) clean[f] = real'(tb_top.dma.read_bytes_func[f] - bytes0[f]) / span;
-        else dirty[f] = real'(tb_top.dma.read_bytes_func[f] - bytes0[f]) / span;
+        if (pass == 0) clean[f] = stream_rate(of_func(reqs, f));
+        else dirty[f] = stream_rate(of_func(reqs, f));
+        note($sformatf("pass %0d function %0d: %.1f B/cycle", pass, f,
+                       pass == 0 ? clean[f] : dirty[f]));
       end
     end
     inject_rate = 0;
@@ -445,7 +486,10 @@ module ebl_test;
     if (!$value$plusargs("case=%s", case_name)) case_name = "perf_read_bw";
     full = $test$plusargs("full");
     tb_top.test_name = full ? {case_name, "_full"} : case_name;
-    tb_top.start(ROUND_TRIP, ROUND_TRIP, 32'h0000_8000);
+
+    cpl_timeout = 32'h0000_8000;
+    void'($value$plusargs("cpl_timeout=%d", cpl_timeout));
+    tb_top.start(ROUND_TRIP, ROUND_TRIP, cpl_timeout);
     nfuncs = tb_top.NF < 4 ? tb_top.NF : 4;
     tb_top.ctl.set_all_sizes(256, 512);
     tb_top.ctl.set_credits(FC_NONPOSTED, 128, 0, 1);
