@@ -154,11 +154,40 @@ module ebl_test;
     for (int f = 0; f < funcs_used; f++) reqs = {reqs, issued[f]};
   endtask
 
-  function automatic req_q of_func(req_q reqs, int func);
-    req_q picked;
-    foreach (reqs[i]) if (reqs[i].func == func) picked.push_back(reqs[i]);
-    return picked;
-  endfunction
+  // Bytes per cycle of each function while every function has data under
+  // way, from the latest first response to the earliest last one. A function
+  // that finishes early hands its share of the R channel to the others, so a
+  // rate over each function's own span would depend on the others' finish.
+  task automatic shared_rates(req_q reqs, int funcs_used, output real rates[MAX_FUNCS]);
+    longint first[MAX_FUNCS];
+    longint last[MAX_FUNCS];
+    longint bytes[MAX_FUNCS];
+    longint opened;
+    longint closed;
+    for (int f = 0; f < funcs_used; f++) begin
+      first[f] = -1;
+      last[f]  = -1;
+      bytes[f] = 0;
+    end
+    foreach (reqs[i]) begin
+      int f;
+      f = reqs[i].func;
+      if (first[f] < 0 || reqs[i].done_cycle < first[f]) first[f] = reqs[i].done_cycle;
+      if (reqs[i].done_cycle > last[f]) last[f] = reqs[i].done_cycle;
+    end
+    opened = first[0];
+    closed = last[0];
+    for (int f = 1; f < funcs_used; f++) begin
+      if (first[f] > opened) opened = first[f];
+      if (last[f] < closed) closed = last[f];
+    end
+    foreach (reqs[i])
+      if (reqs[i].done_cycle > opened && reqs[i].done_cycle <= closed)
+        bytes[reqs[i].func] += reqs[i].bytes();
+    for (int f = 0; f < funcs_used; f++)
+      rates[f] = closed > opened ? real'(bytes[f]) / real'(closed - opened) : 0.0;
+    note($sformatf("every function under way from cycle %0d to %0d", opened, closed));
+  endtask
 
   function automatic bit all_okay(req_q reqs);
     foreach (reqs[i])
@@ -424,12 +453,11 @@ module ebl_test;
       end
       run_streams("sequential", reads, nfuncs, reqs);
       note($sformatf("pass %0d: %0d reads in %0d cycles", pass, reads, cycle - start));
-      for (int f = 0; f < nfuncs; f++) begin
-        if (pass == 0) clean[f] = stream_rate(of_func(reqs, f));
-        else dirty[f] = stream_rate(of_func(reqs, f));
+      if (pass == 0) shared_rates(reqs, nfuncs, clean);
+      else shared_rates(reqs, nfuncs, dirty);
+      for (int f = 0; f < nfuncs; f++)
         note($sformatf("pass %0d function %0d: %.1f B/cycle", pass, f,
                        pass == 0 ? clean[f] : dirty[f]));
-      end
     end
     inject_rate = 0;
     inject_func = -1;
