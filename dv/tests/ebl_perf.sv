@@ -515,7 +515,10 @@ module ebl_test;
     full = $test$plusargs("full");
     tb_top.test_name = full ? {case_name, "_full"} : case_name;
 
-    cpl_timeout = 32'h0000_8000;
+    // The error case at the CI size runs with T = 16,384 cycles, so that a
+    // completion timeout lands in mid-traffic inside its measured pass. A
+    // shorter T would expire reads that wait for the cold walks at the start.
+    cpl_timeout = case_name == "perf_err_inject" && !full ? 32'h0000_4000 : 32'h0000_8000;
     void'($value$plusargs("cpl_timeout=%d", cpl_timeout));
     tb_top.start(ROUND_TRIP, ROUND_TRIP, cpl_timeout);
     nfuncs = tb_top.NF < 4 ? tb_top.NF : 4;
