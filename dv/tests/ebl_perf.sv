@@ -139,8 +139,12 @@ module ebl_test;
           int total;
           total = count / funcs_used + (func < count % funcs_used ? 1 : 0);
           for (int k = 0; k < total; k++) begin
-            while (k - int'((tb_top.dma.read_bytes_func[func] - bytes0[func]) / READ_BYTES) >= limit)
+            longint done;
+            done = (tb_top.dma.read_bytes_func[func] - bytes0[func]) / READ_BYTES;
+            while (k - int'(done) >= limit) begin
               @(posedge tb_top.clk);
+              done = (tb_top.dma.read_bytes_func[func] - bytes0[func]) / READ_BYTES;
+            end
             issued[func].push_back(tb_top.dma.read(func * 64 + k % 64,
                                                    stream_addr(workload, func, k), 3, func,
                                                    PASID));
