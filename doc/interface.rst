@@ -773,14 +773,20 @@ function-level reset and ``flr_done`` pulses for each.
 A reset on ``rst_n`` alone returns every register and every queue to its
 reset value and answers nothing that was in flight. Completions for reads
 issued before the reset can still arrive. Every tag is therefore quarantined
-after every reset, the first one included, for seventeen ticks (section 11), no DMA, table or ring read is
-issued meanwhile, ``s_axi_arready``, ``s_axi_awready``, ``dma_rd_avail`` and
-``dma_wr_avail`` stay low, and such a completion is dropped as unexpected and
-logged. The tick counts from reset with the reset value of CPL_TIMEOUT and
-restarts when CPL_TIMEOUT is written, so the quarantine ends 17/8 of the
-timeout after the last write (139,264 cycles with the reset value). Software
-must program CPL_TIMEOUT after the reset with a value at least as large as
-the one in use before it.
+after every reset, the first one included, for seventeen quarantine ticks
+(section 11). No DMA, table or ring read is issued meanwhile,
+``s_axi_arready``, ``s_axi_awready``, ``dma_rd_avail`` and ``dma_wr_avail``
+stay low, and such a completion is dropped as unexpected and logged. The
+quarantine ticks run from reset with the reset value of CPL_TIMEOUT, and a
+write of CPL_TIMEOUT during the reset quarantine restarts its count. Because
+a lower value reaches the quarantine tick only seventeen quarantine ticks
+after the write (section 11), a write never shortens the reset quarantine.
+It ends 139,264 cycles after the reset when CPL_TIMEOUT is not written, and
+otherwise 17/8 of the quarantine timeout Q after the last write, where Q is
+at least the reset value. The value in use before ``rst_n`` is lost with the
+register. Software that had programmed a timeout above the reset value must
+write it again within 139,264 cycles of the reset, which extends the
+quarantine to 17/8 of that value.
 
 10 Errors
 =========
@@ -875,24 +881,43 @@ Events of a function in reset reach the port but leave its status untouched.
 11 Deadlines, timeout and quarantine
 ====================================
 
-A free-running tick divides the completion timeout T (CPL_TIMEOUT) by eight.
-Every accepted AXI request is stamped with the tick count at acceptance, and
-every tag with its issue tick. A DMA read tag times out eight ticks after its
-request's acceptance, so its request gets SLVERR between 7T/8 and T after
-acceptance. A request still queued at the head of its function when it is
-eight ticks old is answered SLVERR then. Every accepted read gets its last R
-beat within T plus the drain bound D of section 11.1, and every accepted write
-its B response within T plus 1,000 cycles. A table or ring read times out
-eight ticks after its issue.
+A free-running deadline tick divides the completion timeout T (CPL_TIMEOUT) by
+eight. Every accepted AXI request is stamped with the tick count at
+acceptance, and every tag with its issue tick. A DMA read tag times out eight
+ticks after its request's acceptance, so its request gets SLVERR between 7T/8
+and T after acceptance. A request still queued at the head of its function
+when it is eight ticks old is answered SLVERR then. Every accepted read gets
+its last R beat within T plus the drain bound D of section 11.1, and every
+accepted write its B response within T plus 1,000 cycles. A table or ring read
+times out eight ticks after its issue.
+
+Quarantine is timed by a second tick, which divides the quarantine timeout
+Q by eight. Q follows CPL_TIMEOUT, but it is never lowered while a tag issued
+under a larger value can still be quarantined. A write of CPL_TIMEOUT sets Q
+to the larger of Q and the new value at once, and Q takes the value of
+CPL_TIMEOUT seventeen quarantine ticks after the last write. Both dividers
+restart on every write of CPL_TIMEOUT, so the two ticks coincide while Q
+equals T. Every tag is stamped with the quarantine tick count at its issue.
 
 A tag retired before its terminating completion has arrived (timeout, a bad
-completion, FLR, link down or ``rst_n``) is quarantined until seventeen ticks
-after its issue, which is at least 2T. The terminating completion is the one
-that completes the request's byte count or carries UR or CA status. A tag
-retired after its terminating completion, including one retired by a bad
-completion that was terminating, is not quarantined. A completion for a
-quarantined tag is unexpected. The link partner must never return a
-completion more than 2T after the request was issued.
+completion, FLR, link down or ``rst_n``) is quarantined until seventeen
+quarantine ticks after its issue. Q stays at or above the T in force at the
+issue for that whole time, so the quarantine lasts at least 2T of that value
+whatever is written later (section 9 gives the case of ``rst_n``). The
+terminating completion is the one that completes the request's byte count or
+carries UR or CA status. A tag retired after its terminating completion,
+including one retired by a bad completion that was terminating, is not
+quarantined. A completion for a quarantined tag is unexpected. The link
+partner must never return a completion more than 2T after the request was
+issued, where T is the value in force at the issue.
+
+A write that lowers CPL_TIMEOUT while reads are outstanding, with or without
+a reset, shortens their deadlines as the deadline tick speeds up from the
+write. Their quarantine still counts in ticks of the old value. For example,
+after a function-level reset that retires a read issued with T = 0x10000,
+followed by a write of T = 0x400, the tag stays quarantined until at least
+131,072 cycles after its issue, and a completion for it that arrives before
+then is dropped as unexpected and logged.
 
 11.1 Drain bound
 ----------------
@@ -941,9 +966,9 @@ burst sent ahead of the read adds at most 33 cycles to D.
 
 Internal tags quarantined by a function reset stay counted against the
 function's own cap until their quarantine ends. They all leave quarantine
-within seventeen ticks of ``flr_done``, well inside the 100 ms that software
-waits after a function-level reset, and the function's table reads are
-issued again from then on.
+within seventeen quarantine ticks of ``flr_done``, well inside the 100 ms
+that software waits after a function-level reset, and the function's table
+reads are issued again from then on.
 
 11.3 Internal tags
 ------------------
