@@ -13,6 +13,7 @@ module ebl_dma_tags
     input logic rst_n,
 
     input logic [TICK_CNT_W-1:0] tick_count,
+    input logic [TICK_CNT_W-1:0] quar_count,
     input logic                  reset_quar,
     input logic [        NF-1:0] quiesce,
 
@@ -121,6 +122,7 @@ module ebl_dma_tags
   logic        [    TAGS-1:0][    FUNC_W-1:0] owner;
   logic        [NUM_TAGS-1:0][TICK_CNT_W-1:0] accept_stamp;
   logic        [    TAGS-1:0][TICK_CNT_W-1:0] issue_stamp;
+  logic        [   ITAGS-1:0][TICK_CNT_W-1:0] int_stamp;
   logic        [NUM_TAGS-1:0]                 epoch;
   logic        [NUM_TAGS-1:0][           3:0] nblocks;
 
@@ -329,15 +331,17 @@ module ebl_dma_tags
   // The age compares are registered per tag, so the tick count reaches no
   // further than these flops. A deadline is seen one cycle after its tick,
   // and a compare against a stamp written in the same cycle is discarded.
+  // Issue stamps count quarantine ticks, and internal deadlines have stamps
+  // of their own on the deadline tick.
   for (genvar t = 0; t < TAGS; t++) begin : g_deadline
     logic [TICK_CNT_W-1:0] since;
     logic [TICK_CNT_W-1:0] since_issue;
 
-    assign since_issue = age(tick_count, issue_stamp[t]);
+    assign since_issue = age(quar_count, issue_stamp[t]);
     if (t < NUM_TAGS) begin : g_dma
       assign since = age(tick_count, accept_stamp[t]);
     end else begin : g_int
-      assign since = since_issue;
+      assign since = age(tick_count, int_stamp[t-NUM_TAGS]);
     end
 
     always_ff @(posedge clk) begin
@@ -499,14 +503,14 @@ module ebl_dma_tags
       // hand-off and issue stamps
       if (sent_valid) begin
         listed[ti(sent_tag)]      <= 1'b0;
-        issue_stamp[ti(sent_tag)] <= tick_count;
+        issue_stamp[ti(sent_tag)] <= quar_count;
         if (state[ti(sent_tag)] == TS_RSV) begin
           state[ti(sent_tag)] <= TS_SENT;
         end
       end
       for (int s = 0; s < SEGS; s++) begin
         if (issue_valid[s] && state[ti(issue_tag[s])] != TS_FREE) begin
-          issue_stamp[ti(issue_tag[s])] <= tick_count;
+          issue_stamp[ti(issue_tag[s])] <= quar_count;
         end
       end
 
@@ -546,7 +550,7 @@ module ebl_dma_tags
         pending[ti(alloc_tag)]              <= 1'b0;
         owner[ti(alloc_tag)]                <= alloc_func;
         accept_stamp[alloc_tag[DTAG_W-1:0]] <= alloc_stamp;
-        issue_stamp[ti(alloc_tag)]          <= tick_count;
+        issue_stamp[ti(alloc_tag)]          <= quar_count;
         epoch[alloc_tag[DTAG_W-1:0]]        <= alloc_epoch;
         nblocks[alloc_tag[DTAG_W-1:0]]      <= alloc_blocks;
       end
@@ -557,7 +561,16 @@ module ebl_dma_tags
         pending[ti(int_tag)]     <= 1'b0;
         dropped[ti(int_tag)]     <= 1'b0;
         owner[ti(int_tag)]       <= int_take_func;
-        issue_stamp[ti(int_tag)] <= tick_count;
+        issue_stamp[ti(int_tag)] <= quar_count;
+      end
+    end
+  end
+
+  // internal deadline stamps, written with the issue stamps
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < ITAGS; i++) begin
+      if (issue_write[NUM_TAGS+i]) begin
+        int_stamp[i] <= tick_count;
       end
     end
   end
