@@ -1,5 +1,5 @@
 // ============================================================================
-// ebl_dma_regs.sv : DMA registers, quotas and deadline tick
+// ebl_dma_regs.sv : DMA registers, quotas, deadline and quarantine ticks
 // ============================================================================
 
 module ebl_dma_regs
@@ -34,8 +34,9 @@ module ebl_dma_regs
     output logic [NF-1:0][      8:0] wline_quota,
     output logic                     quota_write,
 
-    // deadline tick
+    // deadline and quarantine ticks
     output logic [TICK_CNT_W-1:0] tick_count,
+    output logic [TICK_CNT_W-1:0] quar_count,
     output logic                  reset_quar
 );
 
@@ -68,7 +69,7 @@ module ebl_dma_regs
 
   localparam int PERIOD_W = 29;
 
-  logic tick;
+  logic quar_tick;
   localparam int QCOUNT_W = 5;
 
   typedef enum logic [2:0] {
@@ -223,17 +224,14 @@ module ebl_dma_regs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       divider    <= CPL_TIMEOUT_RESET[31:3] - 1'b1;
-      tick       <= 1'b0;
       tick_count <= '0;
     end else begin
-      tick <= 1'b0;
       if (restart) begin
         divider <= '1;
       end else if (divider == '1) begin
         divider <= period - 1'b1;
       end else if (divider == '0) begin
         divider    <= period - 1'b1;
-        tick       <= 1'b1;
         tick_count <= tick_count + 1'b1;
       end else begin
         divider <= divider - 1'b1;
@@ -242,11 +240,61 @@ module ebl_dma_regs
   end
 
   // ==========================================================================
+  // Quarantine tick
+  // ==========================================================================
+
+  // The quarantine period follows a raised timeout at once but keeps its
+  // value for 17 of its own ticks after a write that lowers the timeout, so
+  // a tag issued under the old value is never timed with the shorter one.
+  logic [PERIOD_W-1:0] quar_period;
+  logic [PERIOD_W-1:0] quar_divider;
+  logic [PERIOD_W-1:0] period_next;
+  logic [QCOUNT_W-1:0] hold_ticks;
+  logic                hold;
+
+  assign period_next = PERIOD_W'(((new_value < CPL_TIMEOUT_MIN) ? CPL_TIMEOUT_MIN : new_value) >> 3);
+  assign hold        = (hold_ticks < QCOUNT_W'(QUAR_TICKS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quar_period  <= CPL_TIMEOUT_RESET[31:3];
+      quar_divider <= CPL_TIMEOUT_RESET[31:3] - 1'b1;
+      quar_tick    <= 1'b0;
+      quar_count   <= '0;
+      hold_ticks   <= QCOUNT_W'(QUAR_TICKS);
+    end else begin
+      quar_tick <= 1'b0;
+      if (restart) begin
+        quar_divider <= '1;
+      end else if (quar_divider == '1) begin
+        quar_divider <= quar_period - 1'b1;
+      end else if (quar_divider == '0) begin
+        quar_divider <= quar_period - 1'b1;
+        quar_tick    <= 1'b1;
+        quar_count   <= quar_count + 1'b1;
+      end else begin
+        quar_divider <= quar_divider - 1'b1;
+      end
+
+      if (restart) begin
+        hold_ticks <= '0;
+        if (period_next > quar_period) begin
+          quar_period <= period_next;
+        end
+      end else if (quar_tick && hold) begin
+        hold_ticks <= hold_ticks + 1'b1;
+      end else if (!hold) begin
+        quar_period <= period;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Reset quarantine
   // ==========================================================================
 
-  // A timeout write restarts the count with the divider, so the quarantine
-  // always runs 17 ticks of the value last written.
+  // A timeout write restarts the count with the divider. The quarantine
+  // period cannot drop inside the count, so a write only lengthens it.
   logic [QCOUNT_W-1:0] quar_ticks;
 
   always_ff @(posedge clk) begin
@@ -254,7 +302,7 @@ module ebl_dma_regs
       quar_ticks <= '0;
     end else if (restart && reset_quar) begin
       quar_ticks <= '0;
-    end else if (tick && reset_quar) begin
+    end else if (quar_tick && reset_quar) begin
       quar_ticks <= quar_ticks + 1'b1;
     end
   end

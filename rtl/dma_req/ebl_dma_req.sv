@@ -51,6 +51,7 @@ module ebl_dma_req
   logic [        NF-1:0][      8:0] wline_quota;
   logic                             quota_write;
   logic [TICK_CNT_W-1:0]            tick_count;
+  logic [TICK_CNT_W-1:0]            quar_count;
   logic                             reset_quar;
 
   ebl_dma_regs #(
@@ -77,6 +78,7 @@ module ebl_dma_req
       .wline_quota(wline_quota),
       .quota_write(quota_write),
       .tick_count (tick_count),
+      .quar_count (quar_count),
       .reset_quar (reset_quar)
   );
 
@@ -381,6 +383,7 @@ module ebl_dma_req
       .clk           (clk),
       .rst_n         (rst_n),
       .tick_count    (tick_count),
+      .quar_count    (quar_count),
       .reset_quar    (reset_quar),
       .quiesce       (func.quiesce),
       .rsv_commit    (rsv_commit),
