@@ -16,7 +16,8 @@ module ebl_dma_tags_chk
     input logic rst_n,
 
     // tag lifecycle
-    input logic [TICK_CNT_W-1:0]            tick_count,
+    input logic [TICK_CNT_W-1:0]            quar_count,
+    input logic [              31:0]        cpl_timeout,
     input logic                             reset_quar,
     input logic                             alloc_valid,
     input logic [     TAG_W-1:0]            alloc_tag,
@@ -100,8 +101,8 @@ module ebl_dma_tags_chk
   // ==========================================================================
 
   // A tag is outstanding from its allocation to its release, and one
-  // released with quarantine stays closed until QUAR_TICKS ticks after its
-  // last issue. The ticks are counted here without wrapping.
+  // released with quarantine stays closed until QUAR_TICKS quarantine ticks
+  // after its last issue. The ticks are counted here without wrapping.
   localparam int TAGS = NUM_TAGS + ITAGS;
   localparam int RETIRE_LATENCY = 3;
   localparam int TIDX_W = $clog2(TAGS);
@@ -147,11 +148,11 @@ module ebl_dma_tags_chk
       shadow_out  <= '0;
       shadow_quar <= '0;
       tick_total  <= 0;
-      tick_last   <= tick_count;
+      tick_last   <= quar_count;
       lane_valid  <= '0;
     end else begin
-      tick_last <= tick_count;
-      if (tick_count != tick_last) begin
+      tick_last <= quar_count;
+      if (quar_count != tick_last) begin
         tick_total <= tick_total + 1;
       end
       lane_valid <= {lane_valid[RETIRE_LATENCY-2:0], retire_valid};
@@ -244,6 +245,66 @@ module ebl_dma_tags_chk
   assert property (32'(free_count) <= ITAGS)
   else $error("free internal tag count above the pool");
 
+  // ==========================================================================
+  // Quarantine against the timeout at issue
+  // ==========================================================================
+
+  // A tag released with quarantine is handed out again no sooner than twice
+  // the completion timeout in force at its last issue, even when the timeout
+  // is lowered meanwhile. The reset quarantine holds for twice the reset
+  // value at least. The timeout register is read from the requester.
+  longint cycle;
+  longint issue_cycle [TAGS];
+  longint issue_limit [TAGS];
+  logic   alloc_long;
+  logic   take_long;
+
+  function automatic logic quar_long(input logic [TAG_W-1:0] tag);
+    if (int'(tag) >= TAGS || !shadow_quar[ti(tag)]) begin
+      return 1'b1;
+    end
+    return cycle - issue_cycle[ti(tag)] >= issue_limit[ti(tag)];
+  endfunction
+
+  assign alloc_long = quar_long(alloc_tag);
+  assign take_long  = quar_long(take_tag);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (sent_valid && int'(sent_tag) < TAGS) begin
+        issue_cycle[ti(sent_tag)] <= cycle;
+        issue_limit[ti(sent_tag)] <= 2 * longint'(cpl_timeout);
+      end
+      for (int s = 0; s < SEGS; s++) begin
+        if (issue_valid[s] && int'(issue_tag[s]) < TAGS) begin
+          issue_cycle[ti(issue_tag[s])] <= cycle;
+          issue_limit[ti(issue_tag[s])] <= 2 * longint'(cpl_timeout);
+        end
+      end
+      if (alloc_valid && int'(alloc_tag) < TAGS) begin
+        issue_cycle[ti(alloc_tag)] <= cycle;
+        issue_limit[ti(alloc_tag)] <= 2 * longint'(cpl_timeout);
+      end
+      if (take && int'(take_tag) < TAGS) begin
+        issue_cycle[ti(take_tag)] <= cycle;
+        issue_limit[ti(take_tag)] <= 2 * longint'(cpl_timeout);
+      end
+    end
+  end
+
+  a_quar_timeout_dma :
+  assert property (alloc_valid |-> alloc_long)
+  else $error("DMA tag %0d reused under twice the timeout of its issue", alloc_tag);
+  a_quar_timeout_int :
+  assert property (take |-> take_long)
+  else $error("internal tag %0d reused under twice the timeout of its issue", take_tag);
+  a_reset_quar_timeout :
+  assert property (cycle < 2 * longint'(CPL_TIMEOUT_RESET) |-> reset_quar)
+  else $error("reset quarantine ended under twice the reset timeout");
+
 endmodule
 
 bind ebl_dma_tags ebl_dma_tags_chk #(
@@ -253,7 +314,8 @@ bind ebl_dma_tags ebl_dma_tags_chk #(
 ) u_tags_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .tick_count   (tick_count),
+    .quar_count   (quar_count),
+    .cpl_timeout  (u_regs.timeout),
     .reset_quar   (reset_quar),
     .alloc_valid  (alloc_valid),
     .alloc_tag    (alloc_tag),
