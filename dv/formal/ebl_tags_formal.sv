@@ -36,7 +36,7 @@ module ebl_tags_formal
     if (rst_n && started) begin
       assume (int_req_valid == '0 && int_drop_valid == '0 && quiesce == '0);
       assume (!flush_valid && issue_valid == '0 && !release_valid[1]);
-      assume (tick_step && rsv_tags == 6'd1 && alloc_stamp == tick_count);
+      assume (tick_step && quar_step && rsv_tags == 6'd1 && alloc_stamp == tick_count);
       assume (rsv_func == '0 && alloc_func == '0 && rsv_blocks == '0 && alloc_blocks == '0);
       assume (!alloc_epoch && sent_tag == '0 && release_tag[0] == '0 && release_quar[0]);
     end

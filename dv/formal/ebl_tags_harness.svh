@@ -12,6 +12,7 @@
     input logic rst_n,
 
     input logic          tick_step,
+    input logic          quar_step,
     input logic [NF-1:0] quiesce,
 
     input logic              rsv_commit,
@@ -76,20 +77,25 @@
   end
 
   // ==========================================================================
-  // Tick and reset quarantine
+  // Ticks and reset quarantine
   // ==========================================================================
 
+  // The quarantine tick steps apart from the deadline tick, as it does
+  // after a write that lowers the timeout.
   logic [TICK_CNT_W-1:0] tick_count;
+  logic [TICK_CNT_W-1:0] quar_count;
   logic [     AGE_W-1:0] reset_age;
   logic                  reset_quar;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tick_count <= '0;
+      quar_count <= '0;
       reset_age  <= '0;
     end else begin
       tick_count <= tick_count + TICK_CNT_W'(tick_step);
-      if (tick_step && reset_age < AGE_W'(QUAR_TICKS)) begin
+      quar_count <= quar_count + TICK_CNT_W'(quar_step);
+      if (quar_step && reset_age < AGE_W'(QUAR_TICKS)) begin
         reset_age <= reset_age + 1'b1;
       end
     end
@@ -136,6 +142,7 @@
       .clk             (clk),
       .rst_n           (rst_n),
       .tick_count      (tick_count),
+      .quar_count      (quar_count),
       .reset_quar      (reset_quar),
       .quiesce         (quiesce),
       .rsv_commit      (rsv_commit),
@@ -198,7 +205,7 @@
 
   // out: allocated and not yet released by the buffer
   // quar: released with quarantine and not allocated since
-  // age: ticks since the last issue, held at QUAR_TICKS
+  // age: quarantine ticks since the last issue, held at QUAR_TICKS
   logic [TAGS-1:0]            out;
   logic [TAGS-1:0]            quar;
   logic [TAGS-1:0]            listed;
@@ -263,8 +270,8 @@
     end else begin
       for (int t = 0; t < TAGS; t++) begin
         if (issued[t]) begin
-          age[t] <= AGE_W'(tick_step);
-        end else if (tick_step && age[t] < AGE_W'(QUAR_TICKS)) begin
+          age[t] <= AGE_W'(quar_step);
+        end else if (quar_step && age[t] < AGE_W'(QUAR_TICKS)) begin
           age[t] <= age[t] + 1'b1;
         end
         if (taken[t]) begin
@@ -419,7 +426,7 @@
       busy = (dut.state[t] == TS_RSV || dut.state[t] == TS_SENT);
       h_out[t] = (out[t] == busy) && (t < NUM_TAGS || dut.state[t] != TS_RSV);
       h_stamp[t] = dut.state[t] == TS_FREE || age[t] >= AGE_W'(QUAR_TICKS) ||
-          TICK_CNT_W'(tick_count - dut.issue_stamp[t]) == TICK_CNT_W'(age[t]);
+          TICK_CNT_W'(quar_count - dut.issue_stamp[t]) == TICK_CNT_W'(age[t]);
       h_aged[t] = dut.state[t] == TS_FREE || !dut.quar_aged[t] || age[t] >= AGE_W'(QUAR_TICKS);
       h_pending[t] = busy || !dut.pending[t];
       h_listed[t] = (listed[t] == dut.listed[t]) && (!listed[t] || dut.state[t] != TS_FREE);

@@ -191,7 +191,8 @@ module ebl_xfence_rdt_formal
       assume (rst_n);
     end
     if (rst_n && started) begin
-      assume (tick_step && int_req_valid == '0 && int_drop_valid == '0 && quiesce == '0);
+      assume (tick_step && quar_step && int_req_valid == '0 && int_drop_valid == '0 &&
+              quiesce == '0);
     end
   end
 `endif
