@@ -215,8 +215,20 @@ module ebl_dma_desc_tb
     $finish;
   end
 
+  // The watchdog covers the cases and starts when the reset quarantine ends,
+  // which runs 17/8 of the reset timeout whatever is written after reset.
+  localparam int QUAR_LIMIT = 3 * int'(CPL_TIMEOUT_RESET);
+
   initial begin
-    #(2 * WATCHDOG);
+    wait (rst_n === 1'b1);
+    while (u_dut.reset_quar !== 1'b0 && cycle < QUAR_LIMIT) begin
+      @(posedge clk);
+    end
+    if (u_dut.reset_quar !== 1'b0) begin
+      $display("EBL_TEST_FAIL reset quarantine still active (cycle %0d)", cycle);
+      $finish;
+    end
+    repeat (WATCHDOG) @(posedge clk);
     $display("EBL_TEST_FAIL watchdog (cycle %0d)", cycle);
     $finish;
   end

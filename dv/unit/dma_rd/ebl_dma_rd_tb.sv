@@ -154,8 +154,8 @@ module ebl_dma_rd_tb
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // short timeout so the reset quarantine ends soon, and quotas for one
-    // function that cover the whole pool
+    // short timeout, which leaves the reset quarantine as it is, and quotas
+    // for one function that cover the whole pool
     reg_write(REG_CPL_TIMEOUT, TIMEOUT_CYCLES);
     reg_write(REG_TAG_QUOTA, 32'(NUM_TAGS));
     reg_write(REG_BLK_QUOTA, 32'(BLK_NUM));
