@@ -36,6 +36,7 @@ module ebl_dma_regs
 
     // deadline and quarantine ticks
     output logic [TICK_CNT_W-1:0] tick_count,
+    output logic                  tick_step,
     output logic [TICK_CNT_W-1:0] quar_count,
     output logic                  reset_quar
 );
@@ -213,7 +214,8 @@ module ebl_dma_regs
   // ==========================================================================
 
   // The divider restarts on every write of the timeout, so the tick period
-  // always matches the value last programmed.
+  // always matches the value last programmed. The step is high in the cycle
+  // after the count moved.
   logic [PERIOD_W-1:0] period;
   logic [PERIOD_W-1:0] divider;
   logic                restart;
@@ -224,14 +226,17 @@ module ebl_dma_regs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       divider    <= CPL_TIMEOUT_RESET[31:3] - 1'b1;
+      tick_step  <= 1'b0;
       tick_count <= '0;
     end else begin
+      tick_step <= 1'b0;
       if (restart) begin
         divider <= '1;
       end else if (divider == '1) begin
         divider <= period - 1'b1;
       end else if (divider == '0) begin
         divider    <= period - 1'b1;
+        tick_step  <= 1'b1;
         tick_count <= tick_count + 1'b1;
       end else begin
         divider <= divider - 1'b1;

@@ -51,6 +51,7 @@ module ebl_dma_req
   logic [        NF-1:0][      8:0] wline_quota;
   logic                             quota_write;
   logic [TICK_CNT_W-1:0]            tick_count;
+  logic                             tick_step;
   logic [TICK_CNT_W-1:0]            quar_count;
   logic                             reset_quar;
 
@@ -78,6 +79,7 @@ module ebl_dma_req
       .wline_quota(wline_quota),
       .quota_write(quota_write),
       .tick_count (tick_count),
+      .tick_step  (tick_step),
       .quar_count (quar_count),
       .reset_quar (reset_quar)
   );
@@ -589,6 +591,7 @@ module ebl_dma_req
       .quiesce        (func.quiesce),
       .mps            (func.mps),
       .tick_count     (tick_count),
+      .tick_step      (tick_step),
       .wvalid         (axi.wvalid),
       .wready         (axi.wready),
       .wdata          (axi.wdata),

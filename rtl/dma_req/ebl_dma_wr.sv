@@ -17,6 +17,7 @@ module ebl_dma_wr
     input logic [        NF-1:0]      quiesce,
     input logic [        NF-1:0][2:0] mps,
     input logic [TICK_CNT_W-1:0]      tick_count,
+    input logic                       tick_step,
 
     // picked write head
     input  logic                  pick_valid,
@@ -272,7 +273,6 @@ module ebl_dma_wr
       done_last[s] = done[s] && done_ck[s].last;
     end
     for (int f = 0; f < NF; f++) begin
-      late[f] = ((tick_count - stamp[f]) >= TICK_CNT_W'(TIMEOUT_TICKS));
       abort[f]    = (mode[f] == WM_SEND) && (!bme[f] || quiesce[f] || late[f])
                  && !(gnt && gnt_func == FUNC_W'(f)) && !(g1_valid && g1_func == FUNC_W'(f));
       slv_cand[f] = (mode[f] == WM_SLVERR) && (mwr_out[f] == '0);
@@ -282,6 +282,28 @@ module ebl_dma_wr
       wr_busy[f] = (mode[f] != WM_IDLE) || (mwr_out[f] != '0);
     end
   end
+
+  // Deadline flags are computed a cycle ahead for the count as it is and as
+  // it will be after a tick, and the tick step picks one. The tick count
+  // then reaches no ready or grant in the same cycle.
+  logic [NF-1:0] late_held;
+  logic [NF-1:0] late_stepped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_held    <= '0;
+      late_stepped <= '0;
+    end else begin
+      for (int f = 0; f < NF; f++) begin
+        logic [TICK_CNT_W-1:0] stamp_next;
+        stamp_next = (pick_valid && pick_func == FUNC_W'(f)) ? pick_stamp : stamp[f];
+        late_held[f] <= ((tick_count - stamp_next) >= TICK_CNT_W'(TIMEOUT_TICKS));
+        late_stepped[f] <= ((tick_count + 1'b1 - stamp_next) >= TICK_CNT_W'(TIMEOUT_TICKS));
+      end
+    end
+  end
+
+  assign late = tick_step ? late_stepped : late_held;
 
   ebl_ffs2 #(
       .N    (NF),

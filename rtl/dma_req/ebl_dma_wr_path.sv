@@ -17,6 +17,7 @@ module ebl_dma_wr_path
     input logic [        NF-1:0]      quiesce,
     input logic [        NF-1:0][2:0] mps,
     input logic [TICK_CNT_W-1:0]      tick_count,
+    input logic                       tick_step,
 
     // W and B channels
     input  logic                  wvalid,
@@ -152,6 +153,7 @@ module ebl_dma_wr_path
       .quiesce     (quiesce),
       .mps         (mps),
       .tick_count  (tick_count),
+      .tick_step   (tick_step),
       .pick_valid  (pick_valid),
       .pick_func   (pick_func),
       .pick_err    (pick_err),
