@@ -17,6 +17,7 @@ module ebl_xfence_wr_formal
     input logic [        NF-1:0]      quiesce,
     input logic [        NF-1:0][2:0] mps,
     input logic [TICK_CNT_W-1:0]      tick_count,
+    input logic                       tick_step,
 
     input logic                  pick_valid,
     input logic [    FUNC_W-1:0] pick_func,
@@ -105,6 +106,7 @@ module ebl_xfence_wr_formal
       .quiesce     (quiesce),
       .mps         (mps),
       .tick_count  (tick_count),
+      .tick_step   (tick_step),
       .pick_valid  (pick_valid),
       .pick_func   (pick_func),
       .pick_err    (pick_err),
