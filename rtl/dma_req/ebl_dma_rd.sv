@@ -18,6 +18,7 @@ module ebl_dma_rd
     input logic [        NF-1:0]            quiesce,
     input logic [        NF-1:0][      2:0] mrrs,
     input logic [TICK_CNT_W-1:0]            tick_count,
+    input logic                             tick_step,
     input logic [        NF-1:0][TAG_W-1:0] tag_quota,
     input logic [        NF-1:0][     12:0] blk_quota,
 
@@ -259,6 +260,42 @@ module ebl_dma_rd
   end
 
   // ==========================================================================
+  // Deadlines
+  // ==========================================================================
+
+  // Every entry's deadline is computed a cycle ahead from the stamp it will
+  // hold, for the tick count as it is and as it will be after a tick, and the
+  // tick step picks one. The tick count then reaches no reservation or queue
+  // pop in the same cycle.
+  logic [IQ_DEPTH-1:0] late_held;
+  logic [IQ_DEPTH-1:0] late_stepped;
+  logic [IQ_DEPTH-1:0] late;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_held    <= '0;
+      late_stepped <= '0;
+    end else begin
+      logic [           1:0] kept;
+      logic [TICK_CNT_W-1:0] stamp_next;
+      kept = iq_count - 2'(iq_pop);
+      for (int i = 0; i < IQ_DEPTH; i++) begin
+        if (in_push && 2'(i) == kept) begin
+          stamp_next = in_head.stamp;
+        end else if (iq_pop) begin
+          stamp_next = iq_pad[i+1].stamp;
+        end else begin
+          stamp_next = iq[i].stamp;
+        end
+        late_held[i] <= ((tick_count - stamp_next) >= TICK_CNT_W'(TIMEOUT_TICKS));
+        late_stepped[i] <= ((tick_count + 1'b1 - stamp_next) >= TICK_CNT_W'(TIMEOUT_TICKS));
+      end
+    end
+  end
+
+  assign late = tick_step ? late_stepped : late_held;
+
+  // ==========================================================================
   // Quota headroom
   // ==========================================================================
 
@@ -314,10 +351,8 @@ module ebl_dma_rd
   logic       to_err;
 
   function automatic logic head_bad(input logic err, input logic xdone, input ebl_fault_e fault,
-                                    input logic [TICK_CNT_W-1:0] stamp, input logic [FUNC_W-1:0] f);
-    return err || !xdone || fault != FLT_NONE
-        || ((tick_count - stamp) >= TICK_CNT_W'(TIMEOUT_TICKS))
-        || fbit(quiesce, f) || !fbit(bme, f);
+                                    input logic expired, input logic [FUNC_W-1:0] f);
+    return err || !xdone || fault != FLT_NONE || expired || fbit(quiesce, f) || !fbit(bme, f);
   endfunction
 
   // bad heads queued behind a head that waits for space
@@ -327,14 +362,14 @@ module ebl_dma_rd
     behind_bad = 1'b0;
     for (int i = 1; i < IQ_DEPTH; i++) begin
       if (32'(iq_count) > i && iq_live[i] && head_bad(
-              iq[i].err, iq[i].xdone, iq[i].fault, iq[i].stamp, iq[i].func
+              iq[i].err, iq[i].xdone, iq[i].fault, late[i], iq[i].func
           )) begin
         behind_bad = 1'b1;
       end
     end
   end
 
-  assign bad = head_bad(head.err, head.xdone, head.fault, head.stamp, head.func);
+  assign bad = head_bad(head.err, head.xdone, head.fault, late[0], head.func);
   assign same = prev_commit && (prev_func == head.func);
   assign tag_need = 7'(head.chunks) + (same ? 7'(prev_chunks) : 7'd0);
   assign blk_need = 8'(head.blocks) + (same ? 8'(prev_blocks) : 8'd0);

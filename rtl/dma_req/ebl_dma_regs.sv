@@ -251,6 +251,7 @@ module ebl_dma_regs
   // The quarantine period follows a raised timeout at once but keeps its
   // value for 17 of its own ticks after a write that lowers the timeout, so
   // a tag issued under the old value is never timed with the shorter one.
+  // The tick under way when the hold ends restarts with the new period.
   logic [PERIOD_W-1:0] quar_period;
   logic [PERIOD_W-1:0] quar_divider;
   logic [PERIOD_W-1:0] period_next;
@@ -271,6 +272,8 @@ module ebl_dma_regs
       quar_tick <= 1'b0;
       if (restart) begin
         quar_divider <= '1;
+      end else if (!hold && quar_period != period) begin
+        quar_divider <= period - 1'b1;
       end else if (quar_divider == '1) begin
         quar_divider <= quar_period - 1'b1;
       end else if (quar_divider == '0) begin

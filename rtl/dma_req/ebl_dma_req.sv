@@ -486,6 +486,7 @@ module ebl_dma_req
       .quiesce         (func.quiesce),
       .mrrs            (func.mrrs),
       .tick_count      (tick_count),
+      .tick_step       (tick_step),
       .tag_quota       (tag_quota),
       .blk_quota       (blk_quota),
       .pick_valid      (rd_pick_valid),
