@@ -18,6 +18,7 @@ module ebl_xfence_rd_formal
     input logic [        NF-1:0]            quiesce,
     input logic [        NF-1:0][      2:0] mrrs,
     input logic [TICK_CNT_W-1:0]            tick_count,
+    input logic                             tick_step,
     input logic [        NF-1:0][TAG_W-1:0] tag_quota,
     input logic [        NF-1:0][     12:0] blk_quota,
 
@@ -115,6 +116,7 @@ module ebl_xfence_rd_formal
       .quiesce         (quiesce),
       .mrrs            (mrrs),
       .tick_count      (tick_count),
+      .tick_step       (tick_step),
       .tag_quota       (tag_quota),
       .blk_quota       (blk_quota),
       .pick_valid      (pick_valid),
