@@ -558,8 +558,8 @@ module tb_top;
   endtask
 
   // After rst_n every tag is quarantined, so the AXI address channels stay
-  // closed. The quarantine is 17 ticks of whatever timeout the driver
-  // programs now.
+  // closed. The quarantine runs 17 ticks of the reset timeout at least, and a
+  // lower timeout programmed now does not shorten it.
   task automatic start(int latency_low = 20, int latency_high = 120, bit [31:0] timeout = 0);
     latency_min = latency_low;
     latency_max = latency_high;
@@ -567,8 +567,8 @@ module tb_top;
     reset_block();
     note($sformatf("reset done, ready after %0d cycles", init_cycles));
     if (timeout != 0) begin
-      // Start with the shortest timeout so the reset quarantine is short,
-      // then raise it as software may once no tag is held.
+      // Start with the shortest timeout, which must leave the reset
+      // quarantine as it is, then raise it as software may once no tag is held.
       set_timeout(CPL_TIMEOUT_MIN);
       wait_quarantine();
       if (timeout != CPL_TIMEOUT_MIN) drv.reg_write(0, REG_CPL_TIMEOUT, timeout);
@@ -582,6 +582,16 @@ module tb_top;
 
   longint quarantine_seen_cycle;
   longint timeout_write_cycle = -1;
+
+  // The reset quarantine counts on the largest timeout since the reset, the
+  // reset value included, because a lower value reaches the quarantine tick
+  // only when the quarantine ends.
+  longint reset_quar_timeout = CPL_TIMEOUT_RESET;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_quar_timeout = CPL_TIMEOUT_RESET;
+    else if (timeout_cycles > reset_quar_timeout) reset_quar_timeout = timeout_cycles;
+  end
 
   // The register takes the write some cycles after it is queued, so the
   // quarantine can only end later than 17 ticks from the queueing cycle.
@@ -602,7 +612,7 @@ module tb_top;
       drv.reg_read(0, REG_DMA_STATUS, data);
       if (!data[DMA_STATUS_QUARANTINE]) break;
       quarantine_seen_cycle = asked;
-      if (cycle - begun > 3 * timeout_cycles + 20000) begin
+      if (cycle - begun > 3 * reset_quar_timeout + 20000) begin
         fail("reset quarantine still active after three timeouts");
         return;
       end
@@ -615,11 +625,12 @@ module tb_top;
     check_quarantine_end();
   endtask
 
-  // quarantine ends 17 ticks after the last CPL_TIMEOUT write since reset
+  // quarantine ends 17 quarantine ticks after the last CPL_TIMEOUT write
+  // since reset
   function automatic void check_quarantine_end();
     longint tick;
     longint from;
-    tick = timeout_cycles / TIMEOUT_TICKS;
+    tick = reset_quar_timeout / TIMEOUT_TICKS;
     from = timeout_write_cycle > reset_end_cycle ? timeout_write_cycle : reset_end_cycle;
     if (addr_ready_cycle < 0) return;
     if (addr_ready_cycle - from < QUAR_TICKS * tick)
