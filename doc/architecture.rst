@@ -378,7 +378,7 @@ The submodules of the requester are listed below.
 =====================  ===========================================================================
 Submodule              Function
 =====================  ===========================================================================
-``ebl_dma_regs``       DMA_STATUS, CPL_TIMEOUT and quota registers, deadline tick, reset quarantine
+``ebl_dma_regs``       DMA_STATUS, CPL_TIMEOUT and quota registers, deadline and quarantine ticks, reset quarantine
 ``ebl_dma_front``      AR and AW skid buffers, checks, ID ownership, slot and line reservation
 ``ebl_dma_xsched``     Untranslated list per function, lookup pipeline to the TLB, cancels
 ``ebl_dma_desc``       Descriptor pool, read and write queue per function, head pick
@@ -400,8 +400,8 @@ checked against the rules of the Eboli-HIF Host Interface Specification,
 section 7.1, and accepted with a descriptor taken in the same cycle. The
 descriptor enters its function's queue one cycle later. An ID is owned by one
 function at a time through a count and a function per ID. Until the reset
-quarantine of ``ebl_dma_regs`` has run for 17 ticks after ``rst_n``, no
-address is accepted.
+quarantine of ``ebl_dma_regs`` has run for 17 quarantine ticks after
+``rst_n``, no address is accepted.
 
 **Descriptors.** The 256 descriptors are allocated from a bitmap in flops by
 find-first and freed one a cycle. Each function has a read queue and a write
@@ -447,7 +447,12 @@ count, block count and first chunk are worked out from the MRRS of that cycle
 and written into a three-entry head queue. The pick is allowed while the
 queue and the pick in flight leave a free entry, which needs registered state
 only. The oldest entry is checked in one stage. A bad read (error, fault,
-reset, BME clear or deadline) moves to the error register and pops. Its fault
+reset, BME clear or deadline) moves to the error register and pops. The
+deadline flag of every entry is registered a cycle ahead from the stamp the
+entry will hold, once for the tick count as it is and once for the count
+after a tick, and the tick step of ``ebl_dma_regs`` picks one. The check
+sees the same deadline as a compare with the tick count would, but the
+tick count reaches no reservation or queue pop in the same cycle. Its fault
 record is sent first and its slot is then armed SLVERR. With the error
 register busy, a bad read is sent back to its queue instead, so it never
 holds a good head of another function. A read over its function's tag or
@@ -492,13 +497,20 @@ cycles.
 ``NUM_TAGS`` and up), where P is ``int_pool(NF)`` of ``ebl_pkg``, 64 with 0
 VFs and 128 otherwise. P is the ``ITAGS`` parameter of ``ebl_dma_tags``, so a
 proof can build the pool smaller. Each tag has a state (``TS_FREE``, ``TS_RSV``,
-``TS_SENT``, ``TS_QUAR``), an owner and stamps in flops. The tick of
-``ebl_dma_regs`` is CPL_TIMEOUT divided by eight, and the divider restarts on
-every write of the timeout. A DMA tag times out eight ticks after its
+``TS_SENT``, ``TS_QUAR``), an owner and stamps in flops. The deadline tick
+of ``ebl_dma_regs`` is CPL_TIMEOUT divided by eight, and the divider restarts
+on every write of the timeout. A DMA tag times out eight ticks after its
 request's acceptance and an internal tag eight ticks after its issue. The age
 compares are registered per tag, with a compare against a stamp written in
 the same cycle discarded, so the tick count drives only these flops and a
-deadline is seen one cycle after its tick. Retires are picked from the
+deadline is seen one cycle after its tick. The issue stamps count a second
+tick, the quarantine tick, whose period register follows a raised timeout at
+once and a lowered one only 17 quarantine ticks after the last write, when
+the tick under way restarts with the new period. Internal tags keep a second
+stamp of the deadline tick for their deadlines. The quarantine of a tag
+therefore never counts in ticks shorter than those of the timeout its read
+was issued under, and the cost is one 6-bit stamp per internal tag and one
+period register. Retires are picked from the
 pending flags one a cycle by find-first, leave on the retire lane and take
 effect in the buffer three cycles later. A tag whose retire is pending or on
 its way is held out of the free pool when it is released, until the retire
@@ -513,7 +525,7 @@ already granted when the notice arrives is sent, and the tag is retired
 after it. A marked tag behind its list head is dropped once the entries
 ahead of it are gone. Reads of a function join its list in acceptance order,
 so those entries fall due no later than it does. A released tag that was retired before its
-terminating completion stays in ``TS_QUAR`` until 17 ticks after its issue.
+terminating completion stays in ``TS_QUAR`` until 17 quarantine ticks after its issue.
 Every tag leaves ``TS_QUAR`` only in a cycle where no retire for it is on the
 lane, so the quarantine never relies on the tick being slower than the lane.
 A tag leaving quarantine is counted free one cycle after its state changes.
@@ -565,7 +577,10 @@ are allocated from a bitmap by find-first. ``ebl_dma_wr`` activates one write
 per function, splits it on MPS boundaries, issues memory writes in grant
 order through a four-entry request FIFO, and feeds the payload lines through
 an eight-entry job FIFO and a two-entry line FIFO. A write cut off by BME, a
-reset or its deadline drains its remaining lines. B responses are kept in one
+reset or its deadline drains its remaining lines. Its deadline flag is
+registered a cycle ahead in the same way as those of the read head queue, so
+the tick count does not reach the write source's ready, the transmit grant
+or the read issue lists behind it in one cycle. B responses are kept in one
 256-entry queue in flops in the order writes finish. Writes of one function
 finish in acceptance order and an ID belongs to one function at a time, so
 this single queue keeps the order per ID. Write faults wait in a four-entry
@@ -618,7 +633,7 @@ The checker ``ebl_dma_tags_chk`` asserts the following:
 
 * an internal tag is taken only from the free pool, never while live,
   quarantined or on the retire lane
-* no tag is handed out while outstanding, within 17 ticks of its last issue
+* no tag is handed out while outstanding, within 17 quarantine ticks of its last issue
   after a release with quarantine, in the reset quarantine, or while a retire
   for it is on its way to the buffer, by a shadow of every tag kept from the
   unit's ports
@@ -631,6 +646,9 @@ The checker ``ebl_dma_tags_chk`` asserts the following:
   after the read has left
 * the free internal tags never fall below the number of functions that hold
   none, and never exceed the pool
+* a tag released with quarantine is handed out no sooner than twice the
+  completion timeout in force at its last issue, and the reset quarantine
+  lasts at least twice the reset value of the timeout
 
 3.7 Completion reassembly buffer
 --------------------------------
