@@ -351,9 +351,20 @@ module ebl_dma_rd
   logic       to_err;
 
   function automatic logic head_bad(input logic err, input logic xdone, input ebl_fault_e fault,
-                                    input logic expired, input logic [FUNC_W-1:0] f);
-    return err || !xdone || fault != FLT_NONE || expired || fbit(quiesce, f) || !fbit(bme, f);
+                                    input logic expired, input logic in_reset, input logic master);
+    return err || !xdone || fault != FLT_NONE || expired || in_reset || !master;
   endfunction
+
+  // function state of every entry, passed to the check as arguments
+  logic [IQ_DEPTH-1:0] entry_reset;
+  logic [IQ_DEPTH-1:0] entry_master;
+
+  always_comb begin
+    for (int i = 0; i < IQ_DEPTH; i++) begin
+      entry_reset[i]  = fbit(quiesce, iq[i].func);
+      entry_master[i] = fbit(bme, iq[i].func);
+    end
+  end
 
   // bad heads queued behind a head that waits for space
   logic behind_bad;
@@ -362,14 +373,14 @@ module ebl_dma_rd
     behind_bad = 1'b0;
     for (int i = 1; i < IQ_DEPTH; i++) begin
       if (32'(iq_count) > i && iq_live[i] && head_bad(
-              iq[i].err, iq[i].xdone, iq[i].fault, late[i], iq[i].func
+              iq[i].err, iq[i].xdone, iq[i].fault, late[i], entry_reset[i], entry_master[i]
           )) begin
         behind_bad = 1'b1;
       end
     end
   end
 
-  assign bad = head_bad(head.err, head.xdone, head.fault, late[0], head.func);
+  assign bad = head_bad(head.err, head.xdone, head.fault, late[0], entry_reset[0], entry_master[0]);
   assign same = prev_commit && (prev_func == head.func);
   assign tag_need = 7'(head.chunks) + (same ? 7'(prev_chunks) : 7'd0);
   assign blk_need = 8'(head.blocks) + (same ? 8'(prev_blocks) : 8'd0);
