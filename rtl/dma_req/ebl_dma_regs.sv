@@ -259,7 +259,7 @@ module ebl_dma_regs
   logic                hold;
 
   assign period_next = PERIOD_W'(((new_value < CPL_TIMEOUT_MIN) ? CPL_TIMEOUT_MIN : new_value) >> 3);
-  assign hold        = (hold_ticks < QCOUNT_W'(QUAR_TICKS));
+  assign hold = (hold_ticks < QCOUNT_W'(QUAR_TICKS));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
