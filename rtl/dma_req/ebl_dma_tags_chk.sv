@@ -17,7 +17,7 @@ module ebl_dma_tags_chk
 
     // tag lifecycle
     input logic [TICK_CNT_W-1:0]            quar_count,
-    input logic [              31:0]        cpl_timeout,
+    input logic [          31:0]            cpl_timeout,
     input logic                             reset_quar,
     input logic                             alloc_valid,
     input logic [     TAG_W-1:0]            alloc_tag,
@@ -254,8 +254,8 @@ module ebl_dma_tags_chk
   // is lowered meanwhile. The reset quarantine holds for twice the reset
   // value at least. The timeout register is read from the requester.
   longint cycle;
-  longint issue_cycle [TAGS];
-  longint issue_limit [TAGS];
+  longint issue_cycle[TAGS];
+  longint issue_limit[TAGS];
   logic   alloc_long;
   logic   take_long;
 
