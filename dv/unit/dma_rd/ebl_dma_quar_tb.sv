@@ -117,11 +117,11 @@ module ebl_dma_quar_tb
   // ==========================================================================
 
   // Nothing completes here, so every read times out and is cut short.
-  longint issue_at[$];
-  int     issued = 0;
-  int     retired = 0;
+  longint             issue_at     [$];
+  int                 issued = 0;
+  int                 retired = 0;
   logic   [TAG_W-1:0] release_queue[$];
-  longint release_due[$];
+  longint             release_due  [$];
 
   always @(posedge clk) begin
     if (rst_n && tx_rd.req_valid && tx_rd.req_ready) begin
@@ -236,12 +236,14 @@ module ebl_dma_quar_tb
     written = cycle;
     offer_read(taken);
     if (taken - written < QUAR_TICKS * RESET_TICK) begin
-      fail($sformatf("read accepted %0d cycles after the timeout write, under 17 reset ticks",
-                     taken - written));
+      fail($sformatf(
+           "read accepted %0d cycles after the timeout write, under 17 reset ticks", taken - written
+           ));
     end
     if (taken - written > (QUAR_TICKS + 1) * RESET_TICK + SLACK) begin
-      fail($sformatf("read accepted %0d cycles after the timeout write, over 18 reset ticks",
-                     taken - written));
+      fail($sformatf(
+           "read accepted %0d cycles after the timeout write, over 18 reset ticks", taken - written
+           ));
     end
 
     // a read issued under the low timeout leaves quarantine within its own
@@ -251,8 +253,8 @@ module ebl_dma_quar_tb
     wait_retired(1, cycle + LOW_TIMEOUT + SLACK);
     wait_tags_free(freed, first_issue + (QUAR_TICKS + 2) * LOW_TICK + SLACK);
     if (freed >= 0 && freed - first_issue < 2 * LOW_TIMEOUT) begin
-      fail($sformatf("tag freed %0d cycles after issue, under twice the timeout",
-                     freed - first_issue));
+      fail($sformatf(
+           "tag freed %0d cycles after issue, under twice the timeout", freed - first_issue));
     end
 
     // reads issued under a high timeout, which is lowered while they wait
@@ -276,8 +278,10 @@ module ebl_dma_quar_tb
     // their quarantine still lasts twice the high timeout
     wait_tags_free(freed, last_issue + (QUAR_TICKS + 2) * HIGH_TICK + SLACK);
     if (freed >= 0 && freed - first_issue < 2 * HIGH_TIMEOUT) begin
-      fail($sformatf("tags freed %0d cycles after issue, under twice the timeout of their issue",
-                     freed - first_issue));
+      fail($sformatf(
+           "tags freed %0d cycles after issue, under twice the timeout of their issue",
+           freed - first_issue
+           ));
     end
     if (freed >= 0 && freed - lowered < QUAR_TICKS * LOW_TICK) begin
       fail("tags freed within 17 ticks of the lowered timeout");
