@@ -891,13 +891,15 @@ its last R beat within T plus the drain bound D of section 11.1, and every
 accepted write its B response within T plus 1,000 cycles. A table or ring read
 times out eight ticks after its issue.
 
-Quarantine is timed by a second tick, which divides the quarantine timeout
-Q by eight. Q follows CPL_TIMEOUT, but it is never lowered while a tag issued
+Quarantine is timed by a second tick, which divides the quarantine timeout Q
+by eight. Q follows CPL_TIMEOUT, but it is never lowered while a tag issued
 under a larger value can still be quarantined. A write of CPL_TIMEOUT sets Q
 to the larger of Q and the new value at once, and Q takes the value of
 CPL_TIMEOUT seventeen quarantine ticks after the last write. Both dividers
-restart on every write of CPL_TIMEOUT, so the two ticks coincide while Q
-equals T. Every tag is stamped with the quarantine tick count at its issue.
+restart on every write of CPL_TIMEOUT, and the quarantine divider also
+restarts when Q is lowered, so the two ticks can differ in phase once a lower
+value has been written. Every tag is stamped with the quarantine tick count at
+its issue.
 
 A tag retired before its terminating completion has arrived (timeout, a bad
 completion, FLR, link down or ``rst_n``) is quarantined until seventeen
