@@ -51,6 +51,8 @@ module ebl_dma_req
   logic [        NF-1:0][      8:0] wline_quota;
   logic                             quota_write;
   logic [TICK_CNT_W-1:0]            tick_count;
+  logic                             tick_step;
+  logic [TICK_CNT_W-1:0]            quar_count;
   logic                             reset_quar;
 
   ebl_dma_regs #(
@@ -77,6 +79,8 @@ module ebl_dma_req
       .wline_quota(wline_quota),
       .quota_write(quota_write),
       .tick_count (tick_count),
+      .tick_step  (tick_step),
+      .quar_count (quar_count),
       .reset_quar (reset_quar)
   );
 
@@ -381,6 +385,7 @@ module ebl_dma_req
       .clk           (clk),
       .rst_n         (rst_n),
       .tick_count    (tick_count),
+      .quar_count    (quar_count),
       .reset_quar    (reset_quar),
       .quiesce       (func.quiesce),
       .rsv_commit    (rsv_commit),
@@ -482,6 +487,7 @@ module ebl_dma_req
       .quiesce         (func.quiesce),
       .mrrs            (func.mrrs),
       .tick_count      (tick_count),
+      .tick_step       (tick_step),
       .tag_quota       (tag_quota),
       .blk_quota       (blk_quota),
       .pick_valid      (rd_pick_valid),
@@ -587,6 +593,7 @@ module ebl_dma_req
       .quiesce        (func.quiesce),
       .mps            (func.mps),
       .tick_count     (tick_count),
+      .tick_step      (tick_step),
       .wvalid         (axi.wvalid),
       .wready         (axi.wready),
       .wdata          (axi.wdata),
