@@ -1266,21 +1266,66 @@ package ebl_ref_pkg;
     return func * VECTORS + vector;
   endfunction
 
-  function automatic void take_irq(int func, int vector);
+  // A request the block raises itself after a TLP of its own passes that
+  // TLP as after, and only the writes accepted by then are ahead of it.
+  function automatic void take_irq(int func, int vector, ebl_tlp after = null);
     ebl_irq_wait item = new();
     item.func    = func;
     item.vector  = vector;
     item.cycle   = cycle;
     item.tx_mark = tx_seq;
     item.writes  = writes_before(func, null);
+    if (after != null) begin
+      item.tx_mark = after.seq + 1;
+      for (int i = 0; i < item.writes.size(); i++)
+        if (item.writes[i].accept_cycle > after.stamp) begin
+          item.writes.delete(i);
+          i--;
+        end
+    end
     irq_wanted[irq_key(func, vector)].push_back(item);
     if ($test$plusargs("trace_irq"))
       note($sformatf("interrupt f%0d v%0d taken behind %0d writes", func, vector, item.writes.size()));
   endfunction
 
-  // a message the block raises itself (WAIT, fault ring)
+  // a message the block raises itself (fault ring)
   function automatic void expect_msi(int func, int vector);
     msi_extra[irq_key(func, vector)]++;
+  endfunction
+
+  // WAIT commands of a function in ring order, each with its status value and
+  // the vector it raises, -1 for none
+  typedef struct {
+    bit [31:0] value;
+    int        vector;
+  } ebl_wait_irq_t;
+
+  ebl_wait_irq_t wait_irqs[MAX_FUNCS][$];
+  addr_t         wait_status_addr[MAX_FUNCS];
+
+  function automatic void expect_wait(int func, addr_t status, bit [31:0] value, int vector);
+    ebl_wait_irq_t item;
+    item.value  = value;
+    item.vector = vector;
+    wait_status_addr[func] = status;
+    wait_irqs[func].push_back(item);
+  endfunction
+
+  // The interrupt of a WAIT is an ordinary request taken when the controller
+  // accepts its status write, so it may share a message with other requests
+  // of a vector that is still pending. WAITs ahead of the one written were
+  // dropped with their ring.
+  function automatic void take_wait_status(ebl_tlp tlp);
+    int func;
+    func = rid_func(tlp.requester);
+    if (func < 0 || func >= MAX_FUNCS || wait_status_addr[func] == 0) return;
+    if ({tlp.addr[63:2], 2'b00} != wait_status_addr[func] || tlp.payload.size() == 0) return;
+    for (int i = 0; i < wait_irqs[func].size(); i++) begin
+      if (wait_irqs[func][i].value != tlp.payload[0]) continue;
+      if (wait_irqs[func][i].vector >= 0) take_irq(func, wait_irqs[func][i].vector, tlp);
+      for (int j = 0; j <= i; j++) void'(wait_irqs[func].pop_front());
+      return;
+    end
   endfunction
 
   // a request that a message may have served is settled as served by it
@@ -1497,6 +1542,7 @@ package ebl_ref_pkg;
       fault_head[f]         = 0;
       fault_queued[f]       = 0;
       faults_wanted[f].delete();
+      wait_irqs[f].delete();
       forget_irqs(f);
       if (f == 0 && func < 0) timeout_cycles = CPL_TIMEOUT_RESET;
     end

@@ -407,7 +407,7 @@ module ebl_drv_bfm
       add_write_region(wait_status[func], 4096, $sformatf("wait status f%0d", func));
     end
     host.write32(wait_status[func], 32'h0);
-    if (irq) expect_msi(func, vector);
+    expect_wait(func, wait_status[func], value, irq ? vector : -1);
     cmd_push(func, make_cmd(CMD_WAIT, 0, wait_status[func], value, irq, vector));
   endtask
 

@@ -337,9 +337,10 @@ module ebl_rc_bfm
       take_msi(tlp);
     end else if (base >= RING_BASE && base < RING_END) begin
       ring_log.push_back(tlp);
-      void'(take_fault_record(tlp));
+      if (!take_fault_record(tlp)) take_wait_status(tlp);
     end else if (in_region(base, 4 * tlp.len_dw(), region)) begin
       ring_log.push_back(tlp);
+      take_wait_status(tlp);
     end else begin
       dma_writes++;
       check_dma_mwr(tlp, func);
