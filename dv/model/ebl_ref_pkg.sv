@@ -455,6 +455,13 @@ package ebl_ref_pkg;
   // AXI requests of the engines
   // ==========================================================================
 
+  // what a link down decided for a request that was live when it fell
+  typedef enum int {
+    FATE_NONE,
+    FATE_LOST,
+    FATE_SENT
+  } ebl_link_fate_e;
+
   class ebl_axi_req;
     bit            write;
     int            id;
@@ -495,6 +502,9 @@ package ebl_ref_pkg;
     int            sent_at_offer;
     longint        offer_edge;
     longint        w_done_edge;
+    int            mrd_bytes;
+    ebl_link_fate_e link_fate;
+    int            sent_at_fall;
 
     function addr_t beat_addr(int beat);
       if (beat == 0) return addr;
@@ -537,6 +547,11 @@ package ebl_ref_pkg;
   longint timeout_cycles = CPL_TIMEOUT_RESET;
   longint drain_bound = 1000;
   bit     link_down;
+
+  // A link down resets every function. A request taken before the function's
+  // flr_done, or in its cycle, is answered SLVERR.
+  bit     link_reset_open[MAX_FUNCS];
+  longint link_reset_done[MAX_FUNCS];
   bit     func_resetting[MAX_FUNCS];
   bit     func_bme[MAX_FUNCS];
   int     func_mps[MAX_FUNCS];
@@ -607,9 +622,9 @@ package ebl_ref_pkg;
     end else if (req.func >= num_funcs) begin
       req.exp_error = 1;
       req.why = "function";
-    end else if (link_down) begin
+    end else if (link_reset_open[req.func] || link_reset_done[req.func] == cycle) begin
       req.exp_error = 1;
-      req.why = "link down";
+      req.why = "link-down reset";
     end else if (func_resetting[req.func]) begin
       req.exp_error = 1;
       req.why = "function in reset";
@@ -636,6 +651,8 @@ package ebl_ref_pkg;
     req.sent_at_offer = 0;
     req.offer_edge    = -1;
     req.w_done_edge   = -1;
+    req.mrd_bytes     = 0;
+    req.link_fate     = FATE_NONE;
     if (!req.write) begin
       req.exp_data.delete();
       if (!req.exp_error) begin
@@ -775,6 +792,17 @@ package ebl_ref_pkg;
   function automatic void check_write(ebl_axi_req req);
     bit [1:0] resp;
     resp = req.resp.size() ? req.resp[0] : 2'bxx;
+    if (req.link_fate == FATE_LOST) begin
+      if (resp != AXI_SLVERR)
+        fail($sformatf("%s: BRESP %0d, expected SLVERR (%0d of %0d bytes sent before link down)",
+                       req.sprint(), resp, req.sent_at_fall, req.total_bytes));
+      release_write_bytes(req);
+      retire(req);
+      return;
+    end
+    if (req.link_fate == FATE_SENT && resp != AXI_OKAY)
+      fail($sformatf("%s: BRESP %0d, expected OKAY (every memory write sent before link down)",
+                     req.sprint(), resp));
     if (req.exp_error) begin
       if (resp != AXI_SLVERR)
         fail($sformatf("%s: BRESP %0d, expected SLVERR (%s)", req.sprint(), resp, req.why));
@@ -806,6 +834,10 @@ package ebl_ref_pkg;
     int          func;
     addr_t       base;
     ebl_byte_map map;
+    if (tlp.is_mrd()) begin
+      take_mrd_header(tlp);
+      return;
+    end
     if (!tlp.is_mwr()) return;
     func = rid_func(tlp.requester);
     if (func < 0 || func >= MAX_FUNCS || wr_map[func] == null) return;
@@ -817,6 +849,54 @@ package ebl_ref_pkg;
       req = by_serial[map.owner[base + i]];
       req.sent_bytes++;
       req.last_header_edge = clock_edges;
+    end
+  endfunction
+
+  // An MRd counts as sent at the same edge. Its bytes are credited to the
+  // live read of its function that holds them.
+  function automatic void take_mrd_header(ebl_tlp tlp);
+    int    func;
+    addr_t first;
+    addr_t other;
+    int    bytes;
+    func  = rid_func(tlp.requester);
+    first = tlp.first_byte();
+    other = alias_of(first);
+    bytes = tlp.req_bytes();
+    foreach (live[i]) begin
+      ebl_axi_req req;
+      req = live[i];
+      if (req.write || req.func != func || req.exp_error) continue;
+      if (first >= req.xlate.pa && first + bytes <= req.xlate.pa + req.bytes() ||
+          other >= req.xlate.pa && other + bytes <= req.xlate.pa + req.bytes() ||
+          req.has_alt && first >= req.alt_pa && first + bytes <= req.alt_pa + req.bytes()) begin
+        req.mrd_bytes += bytes;
+        return;
+      end
+    end
+  endfunction
+
+  // The link falls before the next edge. A write whose memory writes have all
+  // been taken counts as sent and is answered OKAY, any other is answered
+  // SLVERR. A read that has not sent all its memory reads answers every beat
+  // still to come SLVERR. Then every function goes through its reset.
+  function automatic void link_fell();
+    foreach (live[i]) begin
+      ebl_axi_req req;
+      req = live[i];
+      if (req.exp_error) continue;
+      if (req.write) begin
+        if (req.total_bytes == 0) continue;
+        req.link_fate    = req.sent_bytes == req.total_bytes ? FATE_SENT : FATE_LOST;
+        req.sent_at_fall = req.sent_bytes;
+      end else if (req.mrd_bytes < req.bytes()) begin
+        req.link_fate = FATE_LOST;
+        for (int beat = req.resp.size(); beat <= req.len; beat++) req.must_error[beat] = 1'b1;
+      end
+    end
+    for (int f = 0; f < MAX_FUNCS; f++) begin
+      link_reset_open[f] = f < num_funcs;
+      link_reset_done[f] = -1;
     end
   endfunction
 

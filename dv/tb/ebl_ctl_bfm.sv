@@ -103,6 +103,12 @@ module ebl_ctl_bfm
     num_vfs   = NF - 1;
     link_down = !link;
     for (int f = 0; f < NF; f++) begin
+      // a link-down reset leaves the function's registers at reset
+      if (link_reset_open[f] && flr_done[f]) begin
+        link_reset_open[f] = 0;
+        link_reset_done[f] = cycle;
+        reset_registers(f);
+      end
       if (func_bme[f] && !bme[f]) bme_off_cycle[f] = cycle;
       func_bme[f]  = bme[f];
       func_mps[f]  = int'(size_code_bytes(mps_code[f]));
@@ -160,6 +166,7 @@ module ebl_ctl_bfm
   // the same way in either order of this model and the DMA masters.
   task automatic set_link(bit value);
     @(negedge clk);
+    if (link && !value) link_fell();
     link      = value;
     link_down = !value;
   endtask
