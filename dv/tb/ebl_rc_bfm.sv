@@ -16,6 +16,9 @@ module ebl_rc_bfm
 
   localparam bit [15:0] COMPLETER = 16'h0000;
 
+  // PASID_BASE is 0 after reset, so a walk then reads a table at address 0
+  localparam addr_t RESET_TABLE_END = 64'h1000;
+
   // ==========================================================================
   // Scheduled completions
   // ==========================================================================
@@ -169,7 +172,7 @@ module ebl_rc_bfm
     first = request.first_byte();
     bytes = request.req_bytes();
     is_dma = 0;
-    if (first >= TABLE_BASE && first < TABLE_END) begin
+    if ((first >= TABLE_BASE && first < TABLE_END) || first < RESET_TABLE_END) begin
       table_reads++;
       if (func >= 0 && func < MAX_FUNCS) begin
         table_reads_func[func]++;
