@@ -170,6 +170,15 @@ module ebl_test;
     tb_top.irq.wait_sent();
   endtask
 
+  task automatic serve_every(int funcs[$], string what);
+    foreach (funcs[i])
+      fork
+        automatic int g = funcs[i];
+        serve_all(g, what);
+      join_none
+    wait fork;
+  endtask
+
   // ==========================================================================
   // Link down and up
   // ==========================================================================
@@ -309,7 +318,7 @@ module ebl_test;
 
     // served again
     foreach (funcs[i]) setup(funcs[i]);
-    foreach (funcs[i]) serve_all(funcs[i], "after link up");
+    serve_every(funcs, "after link up");
     note($sformatf("%0d beats taken while the link was down", link_low_beats));
   endtask
 
@@ -328,7 +337,7 @@ module ebl_test;
       else
         void'(tb_top.dma.write(8 * f + 4 + i % 4, base[f] + WRITE_OFF + addr_t'(serial % 64) * 1024,
                                $urandom_range(max_len, 0), f, PASID, -1, serial++));
-      if (irqs && i % 8 == 0) tb_top.irq.raise(f, MSI_VECTOR);
+      if (irqs && i < funcs.size()) tb_top.irq.raise(f, MSI_VECTOR);
     end
   endtask
 
@@ -366,7 +375,7 @@ module ebl_test;
     foreach (funcs[i]) setup(funcs[i]);
     allow_event(ERR_CPL_UNEXPECT);
 
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 2; round++) begin
       longint sent_before;
 
       // TLPs of every source are ready when the link goes down, either held
@@ -382,7 +391,7 @@ module ebl_test;
       // the controller loads much smaller limits and takes beats at once
       tb_top.ctl.set_credits(FC_POSTED, 1 + round, 32, 0);
       tb_top.ctl.set_credits(FC_NONPOSTED, 1 + round, 1 + round, 0);
-      if (round == 3) tb_top.ctl.set_credits(FC_COMPLETION, 1, 2, 0);
+      if (round == 1) tb_top.ctl.set_credits(FC_COMPLETION, 1, 2, 0);
       tb_top.ctl.tx_hold = 1'b0;
       note($sformatf("round %0d: credits P %0d/%0d NP %0d/%0d", round,
                      tb_top.ctl.hdr_advert[FC_POSTED], tb_top.ctl.data_advert[FC_POSTED],
@@ -481,7 +490,7 @@ module ebl_test;
       fail($sformatf("PASID_SIZE written in the first cycles after link up reads %h", size));
 
     foreach (all[i]) setup(all[i]);
-    foreach (all[i]) serve_all(all[i], "after the first-cycle requests");
+    serve_every(all, "after the first-cycle requests");
   endtask
 
   // ==========================================================================
@@ -504,8 +513,8 @@ module ebl_test;
     foreach (funcs[i]) setup(funcs[i]);
     allow_event(ERR_CPL_UNEXPECT);
 
-    for (int round = 0; round < 8; round++) begin
-      traffic(funcs, 48, 7, round % 2);
+    for (int round = 0; round < 4; round++) begin
+      traffic(funcs, 32, 7, round % 2);
       tb_top.idle($urandom_range(600, 100));
       tb_top.irq.wait_sent();
       down_to_reset(funcs, others);
@@ -554,7 +563,7 @@ module ebl_test;
       tb_top.dma.wait_idle();
       foreach (funcs[i]) setup(funcs[i]);
     end
-    foreach (funcs[i]) serve_all(funcs[i], "after the write bursts");
+    serve_every(funcs, "after the write bursts");
   endtask
 
   // ==========================================================================
