@@ -230,10 +230,14 @@ module ebl_test;
     foreach (funcs[i]) setup(funcs[i]);
     allow_event(ERR_CPL_UNEXPECT);
 
-    // translations of the held read and write are cached first
+    // translations of the held read and write and of the fillers are cached
+    // first, so that no filler waits for a walk
     warm.push_back(tb_top.dma.read(8 * F_READ, base[F_READ] + 64'h100, 0, F_READ, PASID));
     warm.push_back(tb_top.dma.write(8 * F_WRITE, base[F_WRITE] + WRITE_OFF, 0, F_WRITE, PASID,
                                     -1, 1));
+    warm.push_back(tb_top.dma.read(8 * F_FILL_NP, base[F_FILL_NP], 0, F_FILL_NP, PASID));
+    warm.push_back(tb_top.dma.write(8 * F_FILL, base[F_FILL] + WRITE_OFF + 64'hF00, 0, F_FILL,
+                                    PASID, -1, 3));
     foreach (warm[i]) tb_top.dma.wait_done(warm[i]);
     tb_top.idle(300);
 
@@ -252,7 +256,9 @@ module ebl_test;
       for (int i = 0; i < 5000 && !(credits_out(FC_POSTED) && credits_out(FC_NONPOSTED)); i++)
         @(posedge tb_top.clk);
       for (int c = 0; c < 2; c++)
-        if (!credits_out(c)) fail($sformatf("testbench: header credits of class %0d not used up", c));
+        if (!credits_out(c))
+          fail($sformatf("testbench: header credits of class %0d not used up (limit %0d used %0d)",
+                         c, tb_top.ctl.hdr_limit[c], tb_top.ctl.hdr_used[c]));
     end else begin
       tb_top.ctl.tx_hold = 1'b1;
       tb_top.idle(50);
