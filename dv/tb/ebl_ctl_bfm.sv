@@ -454,6 +454,21 @@ module ebl_ctl_bfm
     end
   endfunction
 
+  // A beat that starts a TLP is offered only while the link is up. The first
+  // such beat of each link-down period fails.
+  longint link_down_starts;
+
+  always @(posedge clk) begin
+    if (!rst_n || link) begin
+      link_down_starts = 0;
+    end else if (tx_valid && |tx_sop) begin
+      if (link_down_starts == 0)
+        fail($sformatf("TLP start offered while link_up is low (sop %b ready %b)", tx_sop,
+                       tx_ready));
+      link_down_starts++;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       if (tx_valid) fail("tx_valid high in reset");

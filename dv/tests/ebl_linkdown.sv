@@ -66,7 +66,6 @@ module ebl_test;
 
   // a TLP of the transmit stream has started and not ended
   bit     tx_open;
-  longint link_low_starts;
   longint link_low_beats;
   bit     link_was_up = 1'b1;
 
@@ -76,15 +75,6 @@ module ebl_test;
     end else begin
       if (!link_was_up && tb_top.link_up && tx_open)
         fail("a TLP started before the link went down is still open when it comes up");
-      if (tb_top.tx_valid && !tb_top.link_up && |tb_top.tx_sop) begin
-        if (link_low_starts == 0)
-          fail($sformatf("TLP start offered while link_up is low (sop %b eop %b ready %b)",
-                         tb_top.tx_sop, tb_top.tx_eop, tb_top.tx_ready));
-        link_low_starts++;
-      end
-      if (!link_was_up && tb_top.link_up && link_low_starts > 1)
-        note($sformatf("%0d cycles offered a TLP start while the link was down", link_low_starts));
-      if (tb_top.link_up) link_low_starts = 0;
       if (tb_top.tx_valid && tb_top.tx_ready) begin
         if (!tb_top.link_up) link_low_beats++;
         for (int s = 0; s < SEGS; s++) begin
@@ -96,7 +86,7 @@ module ebl_test;
     end
   end
 
-  // TLPs sent from index first of the log on, of func, in [lo, hi)
+  // TLPs of func to [lo, hi) with a sequence number of first or later
   function automatic int tlps_to(longint first, int func, addr_t lo, addr_t hi, bit write);
     int count;
     count = 0;
