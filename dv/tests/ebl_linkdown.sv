@@ -145,8 +145,8 @@ module ebl_test;
 
   // interrupt, fault record, WAIT and DMA of one function after the link is back
   task automatic serve_all(int f, string what);
-    longint took;
-    bit [31:0] value;
+    longint     took;
+    bit [31:0]  value;
     ebl_axi_req bad;
     serve_check(f, what);
     tb_top.irq.raise(f, MSI_VECTOR);
@@ -173,8 +173,8 @@ module ebl_test;
   // Link down and up
   // ==========================================================================
 
-  // everything the model knows of the functions returns to reset
-  // Global registers keep their values, so the model resets each function.
+  // The model resets each function alone, because the global registers keep
+  // their values.
   task automatic link_down();
     allow_errors(-1);
     drop_events_of(-1);
@@ -199,7 +199,7 @@ module ebl_test;
   endfunction
 
   // ==========================================================================
-  // (a) every source holds a TLP at link down
+  // Every source holds a TLP at link down
   // ==========================================================================
 
   // The controller holds the TLPs either with tx_ready low or by returning no
@@ -319,7 +319,7 @@ module ebl_test;
   endtask
 
   // ==========================================================================
-  // (b) a link down that loads smaller credit limits while TLPs are ready
+  // Smaller credit limits loaded at a link down while TLPs are ready
   // ==========================================================================
 
   // reads anywhere in the window, writes each in a 1 KB slot of its own
@@ -408,7 +408,7 @@ module ebl_test;
   endtask
 
   // ==========================================================================
-  // (c) requests in the first cycle after the link comes up
+  // Requests in the first cycle after the link comes up
   // ==========================================================================
 
   // Requests queued while the link is down are offered from the edge before
