@@ -92,9 +92,8 @@ module ebl_test;
       held = tb_top.dma.read(3, spot(vf, 50), 3, vf, PASID);
       while (inject_next.size() != 0) @(posedge tb_top.clk);
       inject_func = -1;
-      allow_errors(vf);
       unexpect_event(vf, ERR_CPL_TIMEOUT);
-      tb_top.ctl.flr(vf, took);
+      tb_top.ctl.flr(vf, took, 200000, 1);
       note($sformatf("FLR of function %0d took %0d cycles", vf, took));
       while (!held.done) @(posedge tb_top.clk);
       if (held.resp.size() != 0 && held.resp[0] != AXI_SLVERR)
