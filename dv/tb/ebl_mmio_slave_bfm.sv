@@ -70,11 +70,13 @@ module ebl_mmio_slave_bfm
   longint    b_due[$];
   longint    r_due[$];
   int        r_sel = -1;
+  int        b_sel = -1;
 
   // extra read latency per register, or never answered until released
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
   longint    read_delay[bit [31:0]];
   bit        read_hang[bit [31:0]];
+  bit        write_hang[bit [31:0]];
 
   function automatic bit [31:0] key_of(int func, bit [MM_ADDR_W-1:0] addr);
     return {8'(func), 7'h0, addr[MM_ADDR_W-1:3], 3'b000};
@@ -106,6 +108,7 @@ module ebl_mmio_slave_bfm
     b_due.delete();
     r_due.delete();
     r_sel = -1;
+    b_sel = -1;
   endfunction
 
   function automatic void set_read_delay(int func, bit [MM_ADDR_W-1:0] addr, longint delay);
@@ -127,6 +130,36 @@ module ebl_mmio_slave_bfm
     count = 0;
     foreach (r_due[i]) if (r_due[i] == NEVER) count++;
     return count;
+  endfunction
+
+  // writes to this register get no B response until released
+  function automatic void set_write_hang(int func, bit [MM_ADDR_W-1:0] addr, bit hang);
+    write_hang[key_of(func, addr)] = hang;
+  endfunction
+
+  // answer the hung writes of func (every function for -1) after delay cycles
+  function automatic void release_hung_writes(int func, longint delay = 0);
+    foreach (b_pending[i])
+      if (b_due[i] == NEVER && (func < 0 || b_pending[i].func == func)) b_due[i] = cycle + delay;
+  endfunction
+
+  function automatic int hung_write_count();
+    int count;
+    count = 0;
+    foreach (b_due[i]) if (b_due[i] == NEVER) count++;
+    return count;
+  endfunction
+
+  // The oldest write without an older write of its ID before it. A hung
+  // write holds back only the later writes of its own ID.
+  function automatic int pick_write();
+    foreach (b_pending[i]) begin
+      bit blocked;
+      blocked = 0;
+      for (int j = 0; j < i; j++) if (b_pending[j].id == b_pending[i].id) blocked = 1;
+      if (!blocked && b_due[i] != NEVER) return i;
+    end
+    return -1;
   endfunction
 
   // the oldest read that is due and has no older read of its ID before it
@@ -189,17 +222,24 @@ module ebl_mmio_slave_bfm
         item.b_cycle   = -1;
         write_log.push_back(item);
         b_pending.push_back(item);
-        b_due.push_back(cycle + $urandom_range(mm_latency_max, mm_latency_min));
+        if (write_hang.exists(key) && write_hang[key]) b_due.push_back(NEVER);
+        else b_due.push_back(cycle + $urandom_range(mm_latency_max, mm_latency_min));
       end
       if (bvalid && bready) begin
-        write_log[b_pending[0].log_index].b_cycle = cycle;
-        void'(b_pending.pop_front());
-        void'(b_due.pop_front());
+        write_log[b_pending[b_sel].log_index].b_cycle = cycle;
+        b_pending.delete(b_sel);
+        b_due.delete(b_sel);
+        b_sel = -1;
       end
-      bvalid <= b_pending.size() != 0 && b_due[0] <= cycle;
-      if (b_pending.size() != 0) begin
-        bid   <= MM_ID_W'(b_pending[0].id);
-        bresp <= b_pending[0].resp;
+      if (b_sel < 0) begin
+        int index;
+        index = pick_write();
+        if (index >= 0 && b_due[index] <= cycle) b_sel = index;
+      end
+      bvalid <= b_sel >= 0;
+      if (b_sel >= 0) begin
+        bid   <= MM_ID_W'(b_pending[b_sel].id);
+        bresp <= b_pending[b_sel].resp;
       end
     end
     awready <= $urandom_range(99, 0) < mm_ready_pct;
@@ -257,7 +297,8 @@ module ebl_mmio_slave_bfm
   end
 
   function automatic int open_count();
-    return aw_wait.size() + w_wait.size() + b_pending.size() + r_pending.size() - hung_count();
+    return aw_wait.size() + w_wait.size() + b_pending.size() + r_pending.size() - hung_count() -
+        hung_write_count();
   endfunction
 
 endmodule
