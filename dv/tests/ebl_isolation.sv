@@ -1,0 +1,491 @@
+// ============================================================================
+// ebl_isolation.sv : one function stalled, the others unaffected
+// ============================================================================
+
+module ebl_test;
+
+  import ebl_pkg::*;
+  import ebl_ref_pkg::*;
+  import ebl_tb_pkg::*;
+
+  localparam int        PASID       = 3;
+  localparam addr_t     WINDOW      = 64'h10_0000;
+  localparam addr_t     VA          = 64'h0000_4000_0000_0000;
+  localparam bit [31:0] TIMEOUT     = 32'h0000_2000;
+  localparam bit [31:0] LOW_TIMEOUT = 32'h0000_0400;
+  localparam int        FEED_OPEN   = 12;
+
+  // window registers and doorbells
+  localparam int        WIN_BASE       = 16'h2000;
+  localparam int        DOORBELL_ADDR  = 32'h0001_0000;
+  localparam bit [31:0] WIN_TIMEOUT_SET = 32'h0000_1000;
+  localparam int        WIN_WR_TIMEOUT_CODE = 13;
+  localparam longint    POSTED_LIMIT   = 20000;
+
+  // Cycles from the window timeout to the CA completion at the controller,
+  // for the own-queue answer and the transmit path.
+  localparam longint    CPL_PATH = 200;
+
+  // command ring of the observing function
+  localparam int        RING_ENTRIES = 64;
+  localparam int        RING_ROUNDS  = 16;
+  localparam bit [31:0] STATUS_BASE  = 32'h5A5A_0000;
+
+  string  case_name;
+  int     fa;
+  int     fb;
+  addr_t  base[MAX_FUNCS];
+  addr_t  phys;
+
+  // Kept at module level because Verilator copies a task local that forked
+  // threads only read into each thread as it forks.
+  bit     stop_feed[MAX_FUNCS];
+  bit     feed_done[MAX_FUNCS];
+  bit     stuck_done;
+  int     stuck_status;
+  bit     [31:0] stuck_data;
+  longint stuck_end;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic bit all_resp(ebl_axi_req req, bit [1:0] want);
+    if (req.resp.size() == 0) return 0;
+    foreach (req.resp[i]) if (req.resp[i] != want) return 0;
+    return 1;
+  endfunction
+
+  // the bound on a latency beside the stalled function
+  function automatic longint usual_bound(longint alone);
+    return alone + alone / 2 + 50;
+  endfunction
+
+  task automatic identity(int f);
+    tb_top.drv.pasid_table[f] = 0;
+    tb_top.drv.roots.delete(tb_top.drv.root_key(f, PASID));
+    tb_top.drv.setup_identity(f, PASID, base[f], WINDOW);
+  endtask
+
+  // reads of f over its window, FEED_OPEN at a time, until stopped
+  task automatic feed(int f);
+    ebl_axi_req open[$];
+    int         count;
+    count = 0;
+    feed_done[f] = 0;
+    while (!stop_feed[f]) begin
+      while (open.size() != 0 && open[0].done) void'(open.pop_front());
+      if (open.size() < FEED_OPEN) begin
+        open.push_back(tb_top.dma.read(count % 16, base[f] + addr_t'(count % 256) * 4096 +
+                                       addr_t'($urandom_range(3, 0)) * 128,
+                                       $urandom_range(3, 0), f, PASID));
+        count++;
+      end else begin
+        @(posedge tb_top.clk);
+      end
+    end
+    foreach (open[i]) tb_top.dma.wait_done(open[i]);
+    note($sformatf("function %0d fed %0d reads", f, count));
+    feed_done[f] = 1;
+  endtask
+
+  task automatic start_feed(int f);
+    stop_feed[f] = 0;
+    feed_done[f] = 0;
+    fork
+      feed(f);
+    join_none
+  endtask
+
+  task automatic stop_feeding(int f);
+    stop_feed[f] = 1;
+    while (!feed_done[f]) @(posedge tb_top.clk);
+  endtask
+
+  // ==========================================================================
+  // Quarantine kept after the driver lowers the timeout
+  // ==========================================================================
+
+  // A read of fb, issued under TIMEOUT, is retired by a reset of fb while fa
+  // reads. The driver then lowers the timeout to LOW_TIMEOUT, and both
+  // functions read over every tag while the completion of the retired read
+  // is on its way. It arrives 2 TIMEOUT - 200 cycles after the issue, far
+  // past 2 LOW_TIMEOUT. The tag must not be issued again before it arrives,
+  // the completion is dropped and logged as unexpected, and every other read
+  // ends OKAY with its own data.
+  task automatic test_quarantine_low_timeout();
+    ebl_axi_req held;
+    longint     took;
+    longint     issued;
+    longint     arrival;
+    int         tag;
+    int         found;
+    int         early;
+    int         later;
+
+    identity(fa);
+    identity(fb);
+    tb_top.drv.sync(fb);
+    start_feed(fa);
+    tb_top.idle(500);
+
+    late_cycles = 2 * TIMEOUT - 200;
+    inject_func = fb;
+    inject_next.push_back(INJ_LATE);
+    held = tb_top.dma.read(3, base[fb] + 64'h8_0000, 3, fb, PASID);
+    while (inject_next.size() != 0) @(posedge tb_top.clk);
+    inject_func = -1;
+    found = -1;
+    for (int i = tx_log.size() - 1; i >= 0 && found < 0; i--)
+      if (tx_log[i].is_mrd() && tx_log[i].addr >= base[fb] && tx_log[i].addr < base[fb] + WINDOW)
+        found = i;
+    if (found < 0) begin
+      fail("no memory read of the held request in the transmit log");
+      stop_feeding(fa);
+      return;
+    end
+    tag     = int'(tx_log[found].tag);
+    issued  = tx_log[found].stamp;
+    arrival = issued + late_cycles;
+    note($sformatf("read of function %0d on tag %0d issued at %0d, completion due at %0d", fb, tag,
+                   issued, arrival));
+
+    // reset of fb in mid-traffic
+    unexpect_event(fb, ERR_CPL_TIMEOUT);
+    tb_top.idle(200);
+    tb_top.drv.forget_function(fb);
+    tb_top.ctl.flr(fb, took, 200000, 1);
+    note($sformatf("FLR of function %0d took %0d cycles", fb, took));
+    tb_top.dma.wait_done(held);
+    if (!all_resp(held, AXI_SLVERR)) fail("read retired by the function reset not answered SLVERR");
+
+    // the driver lowers the timeout, and both functions read on
+    tb_top.drv.reg_write(0, REG_CPL_TIMEOUT, LOW_TIMEOUT);
+    tb_top.drv.sync(0);
+    identity(fb);
+    tb_top.drv.sync(fb);
+    start_feed(fb);
+    while (cycle < arrival + 1000) @(posedge tb_top.clk);
+    stop_feeding(fa);
+    stop_feeding(fb);
+    tb_top.dma.wait_idle();
+
+    // the tag stays out of use until its completion has arrived
+    early = 0;
+    later = 0;
+    foreach (tx_log[i]) begin
+      if (!tx_log[i].is_mrd() || int'(tx_log[i].tag) != tag || tx_log[i].stamp <= issued) continue;
+      if (tx_log[i].stamp < arrival) begin
+        early++;
+        if (early == 1)
+          fail($sformatf("tag %0d issued again %0d cycles after the retired read, before its completion at %0d",
+                         tag, tx_log[i].stamp - issued, late_cycles));
+      end else begin
+        later++;
+      end
+    end
+    note($sformatf("tag %0d issued %0d times before the late completion and %0d times after", tag,
+                   early, later));
+    if (count_events(fb, ERR_CPL_UNEXPECT) == 0)
+      fail("late completion of the quarantined tag not logged as unexpected");
+  endtask
+
+  // ==========================================================================
+  // Window write never answered
+  // ==========================================================================
+
+  // cycles until the GPU unit takes a posted write of f with the value
+  task automatic posted(int f, int bar, int offset, int target, bit [31:0] value,
+                        output longint took);
+    longint begun;
+    int     from;
+    begun = cycle;
+    from  = tb_top.gpu.write_log.size();
+    took  = -1;
+    tb_top.drv.mmio_write(f, bar, offset, value);
+    while (took < 0 && cycle - begun < POSTED_LIMIT) begin
+      for (int i = from; i < tb_top.gpu.write_log.size(); i++) begin
+        bit [63:0] data;
+        data = tb_top.gpu.write_log[i].data;
+        if (tb_top.gpu.write_log[i].func == f && int'(tb_top.gpu.write_log[i].addr) == target &&
+            data[32 * ((target >> 2) % 2) +: 32] == value)
+          took = tb_top.gpu.write_log[i].cycle - begun;
+      end
+      from = tb_top.gpu.write_log.size();
+      if (took < 0) @(posedge tb_top.clk);
+    end
+    if (took < 0)
+      fail($sformatf("write of function %0d to %h not forwarded within %0d cycles", f, target,
+                     POSTED_LIMIT));
+  endtask
+
+  task automatic window_read(int f, int offset, output int status, output bit [31:0] data,
+                             output longint took);
+    longint begun;
+    begun = cycle;
+    tb_top.drv.mmio_read(f, 0, offset, data, status);
+    took = cycle - begun;
+  endtask
+
+  // Rounds of a doorbell, a window write and a window read of what was
+  // written, each waited for. The worst latency of each kind is returned.
+  task automatic window_rounds(int f, int rounds, int salt, output longint worst[3]);
+    worst = '{0, 0, 0};
+    for (int i = 0; i < rounds; i++) begin
+      longint    took;
+      int        status;
+      bit [31:0] data;
+      bit [31:0] value;
+      int        offset;
+
+      value = {8'(salt), 8'(f), 16'(i)};
+      posted(f, 2, 4 * (i % 16), DOORBELL_ADDR + 4 * (i % 16), value, took);
+      if (took > worst[0]) worst[0] = took;
+
+      offset = WIN_BASE + 16'h100 + 4 * (i % 64);
+      posted(f, 0, offset, offset, ~value, took);
+      if (took > worst[1]) worst[1] = took;
+
+      window_read(f, offset, status, data, took);
+      if (status != CPL_SC || data != ~value)
+        fail($sformatf("window read %h of function %0d answered status %0d data %h, expected %h",
+                       offset, f, status, data, ~value));
+      if (took > worst[2]) worst[2] = took;
+    end
+  endtask
+
+  task automatic stuck_read(int offset);
+    longint took;
+    stuck_done = 0;
+    window_read(fa, offset, stuck_status, stuck_data, took);
+    stuck_end  = cycle;
+    stuck_done = 1;
+  endtask
+
+  // The GPU unit never answers a window write of fa, and fa then reads its
+  // window. fb's doorbells, window writes and window reads keep their
+  // latency without fa (bound: 1.5 times the worst alone plus 50 cycles).
+  // fa's posted writes are not held behind its read. At the write timeout
+  // fa's writes are given up with one WIN_WR_TIMEOUT event of zero header,
+  // and its read gets CA with CA_SENT. Until the late B responses arrive,
+  // fa's window writes are dropped and logged, its doorbells dropped and its
+  // reads answered CA at once. After them fa is served again.
+  task automatic test_win_write_hung();
+    localparam int HUNG  = WIN_BASE + 16'h040;
+    localparam int QUEUED = WIN_BASE + 16'h048;
+    string     kinds[3];
+    longint    alone[3];
+    longint    beside[3];
+    longint    own[3];
+    longint    hung_issue;
+    longint    took;
+    longint    limit;
+    int        from;
+    int        status;
+    bit [31:0] data;
+    ebl_tlp    dropped;
+
+    kinds = '{"doorbell", "window write", "window read"};
+    tb_top.drv.reg_write(0, REG_WIN_TIMEOUT, WIN_TIMEOUT_SET);
+    tb_top.drv.sync(0);
+    window_rounds(fa, 4, 1, own);
+    window_rounds(fb, 16, 2, alone);
+
+    // the write of fa that gets no B response, then a read behind it
+    tb_top.gpu.set_write_hang(fa, HUNG, 1);
+    from = tb_top.gpu.write_log.size();
+    tb_top.drv.mmio_write(fa, 0, HUNG, 32'hDEAD_0001);
+    hung_issue = -1;
+    for (int c = 0; c < POSTED_LIMIT && hung_issue < 0; c++) begin
+      @(posedge tb_top.clk);
+      for (int i = from; i < tb_top.gpu.write_log.size(); i++)
+        if (tb_top.gpu.write_log[i].func == fa && int'(tb_top.gpu.write_log[i].addr) == HUNG)
+          hung_issue = tb_top.gpu.write_log[i].cycle;
+    end
+    if (hung_issue < 0) begin
+      fail("the window write of the stalled function never reached the GPU unit");
+      tb_top.gpu.set_write_hang(fa, HUNG, 0);
+      return;
+    end
+    expect_event_hdr(fa, WIN_WR_TIMEOUT_CODE, '0);
+    expect_event(fa, ERR_CA_SENT);
+    fork
+      stuck_read(QUEUED);
+    join_none
+    tb_top.idle(20);
+
+    // a later doorbell of fa is not held behind its read
+    posted(fa, 2, 4 * 15, DOORBELL_ADDR + 4 * 15, 32'hDEAD_0002, took);
+    $display("EBL_MEASURE win_hung_own_doorbell %0d cycles, %0d without the stall", took, own[0]);
+    if (took > usual_bound(own[0]))
+      fail($sformatf("doorbell of function %0d took %0d cycles behind its read, %0d before", fa,
+                     took, own[0]));
+
+    // the other function keeps its latency
+    window_rounds(fb, 16, 3, beside);
+    if (cycle >= hung_issue + WIN_TIMEOUT_SET)
+      fail("the other function's rounds outlasted the write timeout, so they were not measured beside the stall");
+    foreach (kinds[k]) begin
+      $display("EBL_MEASURE win_hung_f%0d_%s %0d cycles beside the stall, %0d alone, bound %0d", fb,
+               kinds[k], beside[k], alone[k], usual_bound(alone[k]));
+      if (beside[k] > usual_bound(alone[k]))
+        fail($sformatf("%s of function %0d took up to %0d cycles beside the stall, %0d alone",
+                       kinds[k], fb, beside[k], alone[k]));
+    end
+    if (stuck_done) fail("window read answered while an earlier write of its function had no B");
+
+    // the write timeout gives up the writes and answers the read CA
+    limit = hung_issue + WIN_TIMEOUT_SET * 9 / 8 + CPL_PATH;
+    while (!stuck_done && cycle < limit + POSTED_LIMIT) @(posedge tb_top.clk);
+    if (!stuck_done) begin
+      fail("the read behind the unanswered write never completed");
+      tb_top.gpu.set_write_hang(fa, HUNG, 0);
+      tb_top.gpu.release_hung_writes(fa, 10);
+      return;
+    end
+    $display("EBL_MEASURE win_wr_timeout_read_ca %0d cycles after the write, timeout %0d",
+             stuck_end - hung_issue, WIN_TIMEOUT_SET);
+    if (stuck_status != CPL_CA)
+      fail($sformatf("read behind the unanswered write answered status %0d", stuck_status));
+    if (stuck_end < hung_issue + WIN_TIMEOUT_SET || stuck_end > limit)
+      fail($sformatf("read behind the unanswered write answered %0d cycles after the write, timeout %0d",
+                     stuck_end - hung_issue, WIN_TIMEOUT_SET));
+
+    // given-up writes outstanding: writes dropped and logged, doorbells
+    // dropped, reads answered CA at once
+    from = tb_top.gpu.write_log.size();
+    dropped = tb_top.drv.host_request(1'b1, fa, 0, WIN_BASE + 16'h050, 4);
+    dropped.first_be = 4'hF;
+    dropped.payload.push_back(32'hDEAD_0003);
+    expect_event_hdr(fa, WIN_WR_TIMEOUT_CODE, dropped.pack());
+    tb_top.drv.send(dropped);
+    tb_top.drv.mmio_write(fa, 2, 0, 32'hDEAD_0004);
+    expect_event(fa, ERR_CA_SENT);
+    window_read(fa, WIN_BASE + 16'h058, status, data, took);
+    $display("EBL_MEASURE win_given_up_read_ca %0d cycles", took);
+    if (status != CPL_CA || took > usual_bound(alone[2]))
+      fail($sformatf("read with given-up writes answered status %0d after %0d cycles", status, took));
+    tb_top.idle(500);
+    for (int i = from; i < tb_top.gpu.write_log.size(); i++)
+      if (tb_top.gpu.write_log[i].func == fa)
+        fail($sformatf("write of function %0d to %h forwarded while its writes were given up", fa,
+                       tb_top.gpu.write_log[i].addr));
+
+    // the late B responses are dropped, then fa is served again
+    tb_top.gpu.set_write_hang(fa, HUNG, 0);
+    tb_top.gpu.release_hung_writes(fa, 20);
+    tb_top.idle(500);
+    if (tb_top.gpu.b_pending.size() != 0) fail("late B responses not taken by the block");
+    window_rounds(fa, 4, 4, beside);
+    foreach (kinds[k])
+      if (beside[k] > usual_bound(own[k]))
+        fail($sformatf("%s of function %0d took %0d cycles after the late responses, %0d before",
+                       kinds[k], fa, beside[k], own[k]));
+  endtask
+
+  // ==========================================================================
+  // Ring reads beside a function at its internal tag cap
+  // ==========================================================================
+
+  // cycles from each WAIT's tail write to its status, the worst of rounds
+  task automatic ring_latency(int f, int rounds, int salt, output longint worst);
+    worst = 0;
+    for (int i = 0; i < rounds; i++) begin
+      longint    took;
+      bit [31:0] value;
+      value = STATUS_BASE | (salt << 8) | i;
+      tb_top.drv.cmd_wait(f, value);
+      tb_top.drv.wait_status_is(f, value, took, 20 * timeout_cycles);
+      if (took > worst) worst = took;
+    end
+  endtask
+
+  // four walks of fa on PASIDs of their own lines, with their table reads held
+  task automatic held_walks(int round);
+    longint reads;
+    reads = tb_top.rc.table_reads_func[fa];
+    tb_top.drv.setup_pasid_table(fa, 128);
+    for (int i = 0; i < 4; i++) begin
+      int pasid;
+      pasid = 8 * (4 * round + i) + 1;
+      void'(tb_top.drv.add_pasid(fa, pasid));
+      tb_top.drv.map_page(fa, pasid, VA + addr_t'(i) * 64'h40_0000, phys + addr_t'(i) * 4096,
+                          PAGE_4K);
+    end
+    tb_top.drv.sync(fa);
+    tb_top.rc.hold_tables[fa] = 1;
+    for (int i = 0; i < 4; i++) begin
+      ebl_axi_req req;
+      req = tb_top.dma.read(i, VA + addr_t'(i) * 64'h40_0000, 0, fa, 8 * (4 * round + i) + 1);
+      req.may_error = 1;
+    end
+    for (int c = 0; c < 20000 && tb_top.rc.table_reads_func[fa] < reads + 4; c++)
+      @(posedge tb_top.clk);
+    if (tb_top.rc.table_reads_func[fa] < reads + 4)
+      fail($sformatf("round %0d: %0d table reads of function %0d held, 4 wanted", round,
+                     tb_top.rc.table_reads_func[fa] - reads, fa));
+  endtask
+
+  // fa fills its internal tags: four walks whose table reads the host never
+  // answers are retired by a reset of fa and stay quarantined, and four more
+  // are held the same way. fb's command ring is read meanwhile, and its WAIT
+  // commands complete within 1.5 times their worst latency with fa idle
+  // plus 50 cycles.
+  task automatic test_ring_beside_itags();
+    longint alone;
+    longint beside;
+    longint took;
+
+    allow_event(ERR_CPL_UNEXPECT);
+    allow_event_of(fa, ERR_CPL_TIMEOUT);
+    tb_top.drv.reg_write(0, REG_CPL_TIMEOUT, 32'h0000_8000);
+    tb_top.drv.sync(0);
+    tb_top.drv.cmd_ring_setup(fb, RING_ENTRIES);
+    tb_top.drv.sync(fb);
+    ring_latency(fb, RING_ROUNDS, 1, alone);
+
+    held_walks(0);
+    tb_top.drv.forget_function(fa);
+    tb_top.ctl.flr(fa, took, 200000, 1);
+    held_walks(1);
+    note($sformatf("function %0d has %0d table reads unanswered", fa,
+                   tb_top.rc.table_reads_func[fa]));
+
+    ring_latency(fb, RING_ROUNDS, 2, beside);
+    $display("EBL_MEASURE ring_wait_f%0d %0d cycles beside a function at its tag cap, %0d alone, bound %0d",
+             fb, beside, alone, usual_bound(alone));
+    if (beside > usual_bound(alone))
+      fail($sformatf("WAIT of function %0d took up to %0d cycles beside function %0d's held walks, %0d alone",
+                     fb, beside, fa, alone));
+
+    // the host answers, and fa's walks end
+    tb_top.rc.hold_tables[fa] = 0;
+    tb_top.rc.release_held(20);
+    tb_top.dma.wait_idle();
+  endtask
+
+  // ==========================================================================
+  // Run one case
+  // ==========================================================================
+
+  initial begin
+    if (!$value$plusargs("case=%s", case_name)) case_name = "test_quarantine_low_timeout";
+    tb_top.test_name = case_name;
+    tb_top.start(100, 300, TIMEOUT);
+    fa   = tb_top.NF > 1 ? 1 : 0;
+    fb   = tb_top.NF > 2 ? 2 : 0;
+    phys = tb_top.drv.alloc_data(64'h10_0000, 64'h20_0000);
+    base[fa] = tb_top.drv.alloc_data(WINDOW);
+    base[fb] = tb_top.drv.alloc_data(WINDOW);
+    if (fa == fb) fail($sformatf("%s needs two VFs", case_name));
+
+    case (case_name)
+      "test_quarantine_low_timeout": test_quarantine_low_timeout();
+      "test_win_write_hung":         test_win_write_hung();
+      "test_ring_beside_itags":      test_ring_beside_itags();
+      default: fail($sformatf("no case %s", case_name));
+    endcase
+    tb_top.finish_test();
+  end
+
+endmodule
