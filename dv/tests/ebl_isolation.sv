@@ -428,13 +428,16 @@ module ebl_test;
 
   // fa fills its internal tags: four walks whose table reads the host never
   // answers are retired by a reset of fa and stay quarantined, and four more
-  // are held the same way. fb's command ring is read meanwhile, and its WAIT
+  // are held the same way. A WAIT of fa then needs a command line that fa
+  // cannot take a tag for. fb's command ring is read meanwhile, and its WAIT
   // commands complete within 1.5 times their worst latency with fa idle
-  // plus 50 cycles.
+  // plus 50 cycles. fa's WAIT completes once its walks end.
   task automatic test_ring_beside_itags();
+    localparam bit [31:0] HELD_STATUS = STATUS_BASE | 32'h0000_F000;
     longint alone;
     longint beside;
     longint took;
+    int     line_reads;
 
     allow_event(ERR_CPL_UNEXPECT);
     allow_event_of(fa, ERR_CPL_TIMEOUT);
@@ -448,8 +451,17 @@ module ebl_test;
     tb_top.drv.forget_function(fa);
     tb_top.ctl.flr(fa, took, 200000, 1);
     held_walks(1);
-    note($sformatf("function %0d has %0d table reads unanswered", fa,
-                   tb_top.rc.table_reads_func[fa]));
+    tb_top.drv.cmd_ring_setup(fa, RING_ENTRIES);
+    tb_top.drv.cmd_wait(fa, HELD_STATUS);
+    tb_top.drv.sync(fa);
+    tb_top.idle(500);
+    line_reads = 0;
+    foreach (tx_log[i])
+      if (tx_log[i].is_mrd() && tx_log[i].addr >= tb_top.drv.cmd_base[fa] &&
+          tx_log[i].addr < tb_top.drv.cmd_base[fa] + RING_ENTRIES * CMD_BYTES)
+        line_reads++;
+    note($sformatf("function %0d sent %0d table reads and read its command line %0d times",
+                   fa, tb_top.rc.table_reads_func[fa], line_reads));
 
     ring_latency(fb, RING_ROUNDS, 2, beside);
     $display("EBL_MEASURE ring_wait_f%0d %0d cycles beside a function at its tag cap, %0d alone, bound %0d",
@@ -458,10 +470,13 @@ module ebl_test;
       fail($sformatf("WAIT of function %0d took up to %0d cycles beside function %0d's held walks, %0d alone",
                      fb, beside, fa, alone));
 
-    // the host answers, and fa's walks end
+    // the host answers, fa's walks end and its WAIT completes
     tb_top.rc.hold_tables[fa] = 0;
     tb_top.rc.release_held(20);
     tb_top.dma.wait_idle();
+    tb_top.drv.wait_status_is(fa, HELD_STATUS, took, 20 * timeout_cycles);
+    note($sformatf("WAIT of function %0d completed %0d cycles after its walks were let go", fa,
+                   took));
   endtask
 
   // ==========================================================================
