@@ -123,6 +123,10 @@ module ebl_test;
     int         early;
     int         later;
 
+    // Walks of five table reads and the data read must end well inside
+    // 7/8 of the lowered timeout, so the host answers fast.
+    latency_min = 20;
+    latency_max = 80;
     identity(fa);
     identity(fb);
     tb_top.drv.sync(fb);
@@ -240,16 +244,20 @@ module ebl_test;
 
       value = {8'(salt), 8'(f), 16'(i)};
       posted(f, 2, 4 * (i % 16), DOORBELL_ADDR + 4 * (i % 16), value, took);
+      if (took < 0) return;
       if (took > worst[0]) worst[0] = took;
 
       offset = WIN_BASE + 16'h100 + 4 * (i % 64);
       posted(f, 0, offset, offset, ~value, took);
+      if (took < 0) return;
       if (took > worst[1]) worst[1] = took;
 
       window_read(f, offset, status, data, took);
-      if (status != CPL_SC || data != ~value)
+      if (status != CPL_SC || data != ~value) begin
         fail($sformatf("window read %h of function %0d answered status %0d data %h, expected %h",
                        offset, f, status, data, ~value));
+        return;
+      end
       if (took > worst[2]) worst[2] = took;
     end
   endtask
