@@ -997,6 +997,9 @@ package ebl_ref_pkg;
   // Error events
   // ==========================================================================
 
+  // window writes given up at their timeout, or dropped after it
+  localparam int EVENT_WIN_WR_TIMEOUT = 13;
+
   typedef struct {
     int         func;
     int         code;

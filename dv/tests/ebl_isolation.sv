@@ -19,7 +19,6 @@ module ebl_test;
   localparam int        WIN_BASE       = 16'h2000;
   localparam int        DOORBELL_ADDR  = 32'h0001_0000;
   localparam bit [31:0] WIN_TIMEOUT_SET = 32'h0000_1000;
-  localparam int        WIN_WR_TIMEOUT_CODE = 13;
   localparam longint    POSTED_LIMIT   = 20000;
 
   // Cycles from the window timeout to the CA completion at the controller,
@@ -315,7 +314,7 @@ module ebl_test;
       tb_top.gpu.set_write_hang(fa, HUNG, 0);
       return;
     end
-    expect_event_hdr(fa, WIN_WR_TIMEOUT_CODE, '0);
+    expect_event_hdr(fa, EVENT_WIN_WR_TIMEOUT, '0);
     expect_event(fa, ERR_CA_SENT);
     fork
       stuck_read(QUEUED);
@@ -365,7 +364,7 @@ module ebl_test;
     dropped = tb_top.drv.host_request(1'b1, fa, 0, WIN_BASE + 16'h050, 4);
     dropped.first_be = 4'hF;
     dropped.payload.push_back(32'hDEAD_0003);
-    expect_event_hdr(fa, WIN_WR_TIMEOUT_CODE, dropped.pack());
+    expect_event_hdr(fa, EVENT_WIN_WR_TIMEOUT, dropped.pack());
     tb_top.drv.send(dropped);
     tb_top.drv.mmio_write(fa, 2, 0, 32'hDEAD_0004);
     expect_event(fa, ERR_CA_SENT);
