@@ -16,10 +16,10 @@ module ebl_test;
   localparam int        FEED_OPEN   = 12;
 
   // window registers and doorbells
-  localparam int        WIN_BASE       = 16'h2000;
-  localparam int        DOORBELL_ADDR  = 32'h0001_0000;
+  localparam int        WIN_BASE        = 16'h2000;
+  localparam int        DOORBELL_ADDR   = 32'h0001_0000;
   localparam bit [31:0] WIN_TIMEOUT_SET = 32'h0000_1000;
-  localparam longint    POSTED_LIMIT   = 20000;
+  localparam longint    POSTED_LIMIT    = 20000;
 
   // Cycles from the window timeout to the CA completion at the controller,
   // for the own-queue answer and the transmit path.
@@ -30,20 +30,20 @@ module ebl_test;
   localparam int        RING_ROUNDS  = 16;
   localparam bit [31:0] STATUS_BASE  = 32'h5A5A_0000;
 
-  string  case_name;
-  int     fa;
-  int     fb;
-  addr_t  base[MAX_FUNCS];
-  addr_t  phys;
+  string     case_name;
+  int        fa;
+  int        fb;
+  addr_t     base[MAX_FUNCS];
+  addr_t     phys;
 
   // Kept at module level because Verilator copies a task local that forked
   // threads only read into each thread as it forks.
-  bit     stop_feed[MAX_FUNCS];
-  bit     feed_done[MAX_FUNCS];
-  bit     stuck_done;
-  int     stuck_status;
-  bit     [31:0] stuck_data;
-  longint stuck_end;
+  bit        stop_feed[MAX_FUNCS];
+  bit        feed_done[MAX_FUNCS];
+  bit        stuck_done;
+  int        stuck_status;
+  bit [31:0] stuck_data;
+  longint    stuck_end;
 
   // ==========================================================================
   // Helpers
@@ -278,7 +278,7 @@ module ebl_test;
   // fa's window writes are dropped and logged, its doorbells dropped and its
   // reads answered CA at once. After them fa is served again.
   task automatic test_win_write_hung();
-    localparam int HUNG  = WIN_BASE + 16'h040;
+    localparam int HUNG   = WIN_BASE + 16'h040;
     localparam int QUEUED = WIN_BASE + 16'h048;
     string     kinds[3];
     longint    alone[3];
