@@ -21,10 +21,6 @@ module ebl_test;
   localparam bit [31:0] WIN_TIMEOUT_SET = 32'h0000_1000;
   localparam longint    POSTED_LIMIT    = 20000;
 
-  // Cycles from the window timeout to the CA completion at the controller,
-  // for the own-queue answer and the transmit path.
-  localparam longint    CPL_PATH = 200;
-
   // command ring of the observing function
   localparam int        RING_ENTRIES = 64;
   localparam int        RING_ROUNDS  = 16;
@@ -342,7 +338,7 @@ module ebl_test;
     if (stuck_done) fail("window read answered while an earlier write of its function had no B");
 
     // the write timeout gives up the writes and answers the read CA
-    limit = hung_issue + WIN_TIMEOUT_SET * 9 / 8 + CPL_PATH;
+    limit = hung_issue + WIN_TIMEOUT_SET * 9 / 8 + own[2] + 100;
     while (!stuck_done && cycle < limit + POSTED_LIMIT) @(posedge tb_top.clk);
     if (!stuck_done) begin
       fail("the read behind the unanswered write never completed");
