@@ -482,6 +482,110 @@ module ebl_test;
                    took));
   endtask
 
+  // internal pool of this build, from the specification
+  function automatic int pool_size();
+    return (2 * tb_top.NF > 64) ? (1 << $clog2(2 * tb_top.NF)) : 64;
+  endfunction
+
+  // Two walks on each function of a group, on PASIDs of their own lines,
+  // with table reads the host answers only after the timeout. The group is
+  // then reset, so that the tags stay quarantined.
+  task automatic pile_group(int first, int last, int round);
+    for (int f = first; f <= last; f++) begin
+      tb_top.drv.setup_pasid_table(f, 128);
+      for (int i = 0; i < 2; i++) begin
+        int pasid;
+        pasid = 8 * (2 * round + i) + 1;
+        void'(tb_top.drv.add_pasid(f, pasid));
+        tb_top.drv.map_page(f, pasid, VA + addr_t'(i) * 64'h40_0000, phys + addr_t'(i) * 4096,
+                            PAGE_4K);
+      end
+    end
+    for (int f = first; f <= last; f++) begin
+      tb_top.drv.sync(f);
+      tb_top.rc.table_delay[f] = int'(3 * timeout_cycles / 2);
+      for (int i = 0; i < 2; i++) begin
+        ebl_axi_req req;
+        req = tb_top.dma.read((4 * f + i) % 256, VA + addr_t'(i) * 64'h40_0000, 0, f,
+                              8 * (2 * round + i) + 1);
+        req.may_error = 1;
+      end
+    end
+    tb_top.idle(1000);
+    for (int f = first; f <= last; f++) tb_top.drv.forget_function(f);
+    for (int f = first; f <= last; f++) begin
+      automatic int func = f;
+      fork
+        begin
+          longint took;
+          tb_top.ctl.flr(func, took, 200000, 1);
+        end
+      join_none
+    end
+    wait fork;
+  endtask
+
+  // POOL / 8 + 1 functions pile quarantined tags until each is at its cap
+  // or held off by the reservation, and each then has a WAIT whose command
+  // line needs a tag. A function that holds none keeps its ring latency
+  // (bound: 1.5 times its worst with the others idle plus 50 cycles).
+  task automatic test_ring_beside_reserve();
+    int     faulty;
+    int     observer;
+    longint alone;
+    longint beside;
+    int     line_reads;
+
+    faulty   = pool_size() / INT_TAG_CAP + 1;
+    observer = faulty + 1;
+    if (observer >= tb_top.NF) begin
+      fail($sformatf("%0d functions needed, the build has %0d", observer + 1, tb_top.NF));
+      return;
+    end
+    allow_event(ERR_CPL_UNEXPECT);
+    allow_event(ERR_CPL_TIMEOUT);
+
+    // a longer timeout keeps the first round in quarantine until the last
+    tb_top.drv.reg_write(0, REG_CPL_TIMEOUT, 32'h0000_8000);
+    tb_top.drv.sync(0);
+    tb_top.drv.cmd_ring_setup(observer, RING_ENTRIES);
+    tb_top.drv.sync(observer);
+    ring_latency(observer, RING_ROUNDS, 1, alone);
+
+    for (int round = 0; round < INT_TAG_CAP / 2 + 1; round++)
+      for (int first = 1; first <= faulty; first += 4)
+        pile_group(first, first + 3 < faulty ? first + 3 : faulty, round);
+
+    // every piling function asks for a command line
+    for (int f = 1; f <= faulty; f++) begin
+      tb_top.drv.cmd_ring_setup(f, RING_ENTRIES);
+      tb_top.drv.cmd_wait(f, STATUS_BASE | 32'h0000_E000 | f);
+    end
+    for (int f = 1; f <= faulty; f++) tb_top.drv.sync(f);
+    tb_top.idle(500);
+    line_reads = 0;
+    foreach (tx_log[i])
+      for (int f = 1; f <= faulty; f++)
+        if (tx_log[i].is_mrd() && tx_log[i].addr >= tb_top.drv.cmd_base[f] &&
+            tx_log[i].addr < tb_top.drv.cmd_base[f] + RING_ENTRIES * CMD_BYTES)
+          line_reads++;
+    note($sformatf("%0d piling functions read %0d command lines", faulty, line_reads));
+
+    ring_latency(observer, RING_ROUNDS, 2, beside);
+    $display("EBL_MEASURE ring_wait_f%0d %0d cycles beside a full pool, %0d alone, bound %0d",
+             observer, beside, alone, usual_bound(alone));
+    if (beside > usual_bound(alone))
+      fail($sformatf("WAIT of function %0d took up to %0d cycles beside a full pool, %0d alone",
+                     observer, beside, alone));
+
+    // the piling rings are switched off, which drops their WAITs
+    for (int f = 1; f <= faulty; f++) begin
+      tb_top.drv.reg_write(f, REG_CMD_CTRL, 32'h0);
+      tb_top.rc.table_delay[f] = 0;
+    end
+    tb_top.dma.wait_idle();
+  endtask
+
   // ==========================================================================
   // Run one case
   // ==========================================================================
@@ -501,6 +605,7 @@ module ebl_test;
       "test_quarantine_low_timeout": test_quarantine_low_timeout();
       "test_win_write_hung":         test_win_write_hung();
       "test_ring_beside_itags":      test_ring_beside_itags();
+      "test_ring_beside_reserve":    test_ring_beside_reserve();
       default: fail($sformatf("no case %s", case_name));
     endcase
     tb_top.finish_test();
