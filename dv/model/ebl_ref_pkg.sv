@@ -1506,6 +1506,39 @@ package ebl_ref_pkg;
   endfunction
 
   // ==========================================================================
+  // Quarantine timeout
+  // ==========================================================================
+
+  // The quarantine timeout Q rises with a CPL_TIMEOUT write at once and
+  // takes a lower value only seventeen quarantine ticks after the last write.
+  longint quarantine_q    = CPL_TIMEOUT_RESET;
+  longint quarantine_next = CPL_TIMEOUT_RESET;
+  longint quarantine_drop = -1;
+
+  function automatic longint quarantine_timeout();
+    if (quarantine_drop >= 0 && cycle >= quarantine_drop) begin
+      quarantine_q    = quarantine_next;
+      quarantine_drop = -1;
+    end
+    return quarantine_q;
+  endfunction
+
+  function automatic void quarantine_write(longint value);
+    longint q;
+    q = quarantine_timeout();
+    if (value > q) q = value;
+    quarantine_q    = q;
+    quarantine_next = value;
+    quarantine_drop = cycle + QUAR_TICKS * (q / TIMEOUT_TICKS);
+  endfunction
+
+  function automatic void quarantine_reset();
+    quarantine_q    = CPL_TIMEOUT_RESET;
+    quarantine_next = CPL_TIMEOUT_RESET;
+    quarantine_drop = -1;
+  endfunction
+
+  // ==========================================================================
   // End of run
   // ==========================================================================
 

@@ -155,7 +155,12 @@ module ebl_drv_bfm
       REG_PASID_BASE_LO: pasid_base[func] = {pasid_base[func][63:32], data};
       REG_PASID_BASE_HI: pasid_base[func] = {data, pasid_base[func][31:0]};
       REG_PASID_SIZE:    pasid_size[func] = int'(data[4:0]);
-      REG_CPL_TIMEOUT:   if (func == 0) timeout_cycles = timeout_value(data);
+      REG_CPL_TIMEOUT: begin
+        if (func == 0) begin
+          timeout_cycles = timeout_value(data);
+          quarantine_write(timeout_cycles);
+        end
+      end
       default: ;
     endcase
   endfunction

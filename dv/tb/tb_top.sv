@@ -487,6 +487,7 @@ module tb_top;
   // ==========================================================================
 
   longint reset_end_cycle;
+  longint reset_quarantine_q = CPL_TIMEOUT_RESET;
   longint addr_ready_cycle = -1;
 
   always @(posedge clk) begin
@@ -526,6 +527,8 @@ module tb_top;
     rst_n = 1'b1;
     start = cycle;
     reset_end_cycle = cycle;
+    reset_quarantine_q = CPL_TIMEOUT_RESET;
+    quarantine_reset();
     if (!wait_ready) return;
     while (!rx_ready) begin
       @(posedge clk);
@@ -555,11 +558,13 @@ module tb_top;
     repeat (cycles - 1) @(negedge clk);
     rst_n = 1'b1;
     reset_end_cycle = cycle;
+    reset_quarantine_q = CPL_TIMEOUT_RESET;
+    quarantine_reset();
   endtask
 
   // After rst_n every tag is quarantined, so the AXI address channels stay
-  // closed. The quarantine is 17 ticks of whatever timeout the driver
-  // programs now.
+  // closed. No write shortens the quarantine below 17 ticks of the reset
+  // timeout, so the timeout of the test is written once, at the start.
   task automatic start(int latency_low = 20, int latency_high = 120, bit [31:0] timeout = 0);
     latency_min = latency_low;
     latency_max = latency_high;
@@ -567,11 +572,8 @@ module tb_top;
     reset_block();
     note($sformatf("reset done, ready after %0d cycles", init_cycles));
     if (timeout != 0) begin
-      // Start with the shortest timeout so the reset quarantine is short,
-      // then raise it as software may once no tag is held.
-      set_timeout(CPL_TIMEOUT_MIN);
+      set_timeout(timeout);
       wait_quarantine();
-      if (timeout != CPL_TIMEOUT_MIN) drv.reg_write(0, REG_CPL_TIMEOUT, timeout);
       drv.sync(0);
       late_cycles = 3 * timeout_cycles / 2;
     end
@@ -588,6 +590,7 @@ module tb_top;
   task automatic set_timeout(bit [31:0] timeout);
     drv.reg_write(0, REG_CPL_TIMEOUT, timeout);
     timeout_write_cycle = cycle;
+    reset_quarantine_q = quarantine_timeout();
   endtask
 
   // polls DMA_STATUS until the reset quarantine has ended
@@ -602,8 +605,8 @@ module tb_top;
       drv.reg_read(0, REG_DMA_STATUS, data);
       if (!data[DMA_STATUS_QUARANTINE]) break;
       quarantine_seen_cycle = asked;
-      if (cycle - begun > 3 * timeout_cycles + 20000) begin
-        fail("reset quarantine still active after three timeouts");
+      if (cycle - begun > 3 * reset_quarantine_q + 20000) begin
+        fail("reset quarantine still active after three quarantine timeouts");
         return;
       end
       idle(200);
@@ -615,11 +618,13 @@ module tb_top;
     check_quarantine_end();
   endtask
 
-  // quarantine ends 17 ticks after the last CPL_TIMEOUT write since reset
+  // The quarantine ends 17 ticks after the reset or the last CPL_TIMEOUT
+  // write since, in ticks of the largest of the reset value and the values
+  // written since.
   function automatic void check_quarantine_end();
     longint tick;
     longint from;
-    tick = timeout_cycles / TIMEOUT_TICKS;
+    tick = reset_quarantine_q / TIMEOUT_TICKS;
     from = timeout_write_cycle > reset_end_cycle ? timeout_write_cycle : reset_end_cycle;
     if (addr_ready_cycle < 0) return;
     if (addr_ready_cycle - from < QUAR_TICKS * tick)
