@@ -308,3 +308,106 @@ below with the fix now in the design.
        function in credit has work. Each pick is charged its reservation in
        the next cycle and refunded what the TLP did not use.
      - ``test_fairness_weights``, ``tx_arb_credit``
+
+6 Faults found before the first release
+=======================================
+
+The faults below were found by the long random runs, by a reading of the
+delivered design, by the error-injection target and by a test that stopped
+under Verilator only. Each is listed with the case that shows it, the fix now
+in the design or the testbench, and the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - No.
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - C1
+     - High
+     - MSI-X, MRd and MWr TLPs wait for ``tx_ready`` when the link goes
+       down, and the limits loaded at link up are smaller. The packer starts
+       them while ``link_up`` is low, they are judged against the new
+       limits, and a DMA write whose memory write was never sent could be
+       answered OKAY. A granted internal read that is never sent keeps its
+       tag listed for ever.
+     - No TLP starts while ``link_up`` is low, and a started TLP is
+       finished. A TLP granted before the link down and not started is
+       dropped and reported to its source. A DMA write that lost a memory
+       write is answered SLVERR, and a dropped internal read leaves the
+       list and has its tag retired through quarantine.
+     - ``test_link_held_ready``, ``test_link_held_credits``,
+       ``test_link_new_credits``, ``test_link_first_cycle``,
+       ``tx_arb_credit``, proof ``ebl_tags``
+   * - C2
+     - High
+     - A read is issued with CPL_TIMEOUT at 0x10000 and retired by a
+       function reset, then 0x400 is written. The tag is issued again
+       about 2,200 cycles later, and a late completion within 2T of the
+       first issue writes another request's buffer. A write of 0x400 just
+       after ``rst_n`` also ended the reset quarantine early.
+     - Quarantine runs on a tick of its own, whose period follows a raised
+       timeout at once and a lowered one only 17 of its ticks after the
+       last write. Tag issue is stamped with that tick, and the reset
+       quarantine counts it too.
+     - ``test_quarantine_low_timeout``, ``dma_quar_lowered``, proof
+       ``ebl_tags``
+   * - C3
+     - High
+     - A GPU unit never answers a window write of function A while a window
+       read of A is queued. The read holds the head of the shared posted
+       queue, and the doorbells and window writes of every function stop.
+     - A window read waits only for the earlier writes and doorbells of its
+       own function. Writes without a B response for 8 to 9 ticks of
+       WIN_TIMEOUT/8 are given up with a WIN_WR_TIMEOUT event, and the reads
+       behind them are answered CA.
+     - ``test_win_write_hung``
+   * - C4
+     - Medium
+     - WIN_TIMEOUT is lowered to 0x1000 and a window write is then never
+       answered. Its timeout waits out one period of the old value, 8,725
+       cycles in all.
+     - A write of WIN_TIMEOUT restarts its tick.
+     - ``test_win_write_hung``
+   * - C5
+     - Medium
+     - One function is at its internal-tag cap or held off by the pool
+       reservation and keeps the ring-read selection. The ring reads of
+       every other function wait until a pool tag is freed, up to 17 ticks.
+     - The selection passes over a function that may not take a tag.
+     - ``inval_unit`` (case ``test_held_off_func``),
+       ``test_ring_beside_itags``, ``test_ring_beside_reserve``
+   * - C6
+     - Low
+     - ``test_walk_grant_window`` stops under Verilator: a table read leaves
+       13 cycles after the DMA request behind it was answered SLVERR. The
+       case took that answer as the table read's deadline, which falls up to
+       a tick later, and returned the credit while the read was still
+       valid. The read left within its own deadline. No design fault.
+     - The case waits for the tag itself to fall due, and one try is placed
+       6 cycles before a tick so that this order is always exercised.
+     - ``test_walk_grant_window``
+   * - C7
+     - Low
+     - ``a_wr_pick_idle`` fires once under Verilator in ``ebl_resets``. The
+       descriptor queue judges the write engine idle in the cycle it takes a
+       head, and another function's faulting pick in that cycle can raise the
+       fault queue to two, so the pick finds it at its limit. The queue holds
+       four and cannot overflow. No design fault.
+     - The assertion checks idle in the cycle the head was taken, a new
+       assertion checks room in the fault queue, and the write fence proof
+       assumes the same.
+     - ``test_link_wr_pick``, ``ebl_resets``, proof ``ebl_xfence_wr``
+   * - C8
+     - Low
+     - The error-injection case issued the reads of all four functions from
+       one loop under one limit of open reads, so the function slowed by its
+       own errors held back the issue of the others in the testbench, and
+       every function's figure followed it. No design fault.
+     - One read engine per function, rates over the window in which every
+       function runs, and a CI size with T = 16,384 cycles so that
+       timeouts land within the measured pass.
+     - ``perf_err_inject``, ``perf_err_inject_full``
