@@ -857,16 +857,16 @@ after every reset, the first one included, for seventeen quarantine ticks
 (section 11). No DMA, table or ring read is issued meanwhile,
 ``s_axi_arready``, ``s_axi_awready``, ``dma_rd_avail`` and ``dma_wr_avail``
 stay low, and such a completion is dropped as unexpected and logged. The
-quarantine ticks run from reset with the reset value of CPL_TIMEOUT, and a
-write of CPL_TIMEOUT during the reset quarantine restarts its count. Because
-a lower value reaches the quarantine tick only seventeen quarantine ticks
-after the write (section 11), a write never shortens the reset quarantine.
-It ends 139,264 cycles after the reset when CPL_TIMEOUT is not written, and
-otherwise 17/8 of the quarantine timeout Q after the last write, where Q is
-at least the reset value. The value in use before ``rst_n`` is lost with the
-register. Software that had programmed a timeout above the reset value must
-write it again within 139,264 cycles of the reset, which extends the
-quarantine to 17/8 of that value.
+block keeps no timeout across ``rst_n``, so the reset quarantine is timed with
+the value that software programs. The quarantine ticks run from reset with the
+reset value of CPL_TIMEOUT, and a write of CPL_TIMEOUT during the reset
+quarantine sets Q (section 11) to the written value at once, lower or higher,
+and restarts the count. The reset quarantine therefore ends 17/8 of the last
+value written after the reset, counted from that write, or 139,264 cycles
+after the reset when CPL_TIMEOUT is not written. Software must program CPL_TIMEOUT after the reset
+with a value at least as large as the one in use before it. No read is issued
+during the reset quarantine, so the held lowering of Q in section 11 applies
+from its end on.
 
 10 Errors
 =========
@@ -981,7 +981,8 @@ Quarantine is timed by a second tick, which divides the quarantine timeout Q
 by eight. Q follows CPL_TIMEOUT, but it is never lowered while a tag issued
 under a larger value can still be quarantined. A write of CPL_TIMEOUT sets Q
 to the larger of Q and the new value at once, and Q takes the value of
-CPL_TIMEOUT seventeen quarantine ticks after the last write. Both dividers
+CPL_TIMEOUT seventeen quarantine ticks after the last write. During the reset
+quarantine a write sets Q to the new value at once (section 9). Both dividers
 restart on every write of CPL_TIMEOUT, and the quarantine divider also
 restarts when Q is lowered, so the two ticks can differ in phase once a lower
 value has been written. Every tag is stamped with the quarantine tick count at

@@ -1637,9 +1637,11 @@ package ebl_ref_pkg;
 
   // The quarantine timeout Q rises with a CPL_TIMEOUT write at once and
   // takes a lower value only seventeen quarantine ticks after the last write.
-  longint quarantine_q    = CPL_TIMEOUT_RESET;
-  longint quarantine_next = CPL_TIMEOUT_RESET;
-  longint quarantine_drop = -1;
+  // During the reset quarantine a write sets Q at once and restarts it.
+  longint quarantine_q         = CPL_TIMEOUT_RESET;
+  longint quarantine_next      = CPL_TIMEOUT_RESET;
+  longint quarantine_drop      = -1;
+  longint quarantine_reset_end = QUAR_TICKS * (CPL_TIMEOUT_RESET / TIMEOUT_TICKS);
 
   function automatic longint quarantine_timeout();
     if (quarantine_drop >= 0 && cycle >= quarantine_drop) begin
@@ -1651,6 +1653,13 @@ package ebl_ref_pkg;
 
   function automatic void quarantine_write(longint value);
     longint q;
+    if (cycle < quarantine_reset_end) begin
+      quarantine_q         = value;
+      quarantine_next      = value;
+      quarantine_drop      = -1;
+      quarantine_reset_end = cycle + QUAR_TICKS * (value / TIMEOUT_TICKS);
+      return;
+    end
     q = quarantine_timeout();
     if (value > q) q = value;
     quarantine_q    = q;
@@ -1659,9 +1668,10 @@ package ebl_ref_pkg;
   endfunction
 
   function automatic void quarantine_reset();
-    quarantine_q    = CPL_TIMEOUT_RESET;
-    quarantine_next = CPL_TIMEOUT_RESET;
-    quarantine_drop = -1;
+    quarantine_q         = CPL_TIMEOUT_RESET;
+    quarantine_next      = CPL_TIMEOUT_RESET;
+    quarantine_drop      = -1;
+    quarantine_reset_end = cycle + QUAR_TICKS * (CPL_TIMEOUT_RESET / TIMEOUT_TICKS);
   endfunction
 
   // ==========================================================================

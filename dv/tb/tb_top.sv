@@ -563,8 +563,7 @@ module tb_top;
   endtask
 
   // After rst_n every tag is quarantined, so the AXI address channels stay
-  // closed. No write shortens the quarantine below 17 ticks of the reset
-  // timeout, so the timeout of the test is written once, at the start.
+  // closed. The quarantine runs 17 ticks of the timeout written during it.
   task automatic start(int latency_low = 20, int latency_high = 120, bit [31:0] timeout = 0);
     latency_min = latency_low;
     latency_max = latency_high;
@@ -572,8 +571,11 @@ module tb_top;
     reset_block();
     note($sformatf("reset done, ready after %0d cycles", init_cycles));
     if (timeout != 0) begin
-      set_timeout(timeout);
+      // Start with the shortest timeout so the reset quarantine is short,
+      // then raise it as software may once no tag is held.
+      set_timeout(CPL_TIMEOUT_MIN);
       wait_quarantine();
+      if (timeout != CPL_TIMEOUT_MIN) drv.reg_write(0, REG_CPL_TIMEOUT, timeout);
       drv.sync(0);
       late_cycles = 3 * timeout_cycles / 2;
     end
@@ -619,8 +621,7 @@ module tb_top;
   endtask
 
   // The quarantine ends 17 ticks after the reset or the last CPL_TIMEOUT
-  // write since, in ticks of the largest of the reset value and the values
-  // written since.
+  // write since, in ticks of the value last written.
   function automatic void check_quarantine_end();
     longint tick;
     longint from;

@@ -252,6 +252,8 @@ module ebl_dma_regs
   // value for 17 of its own ticks after a write that lowers the timeout, so
   // a tag issued under the old value is never timed with the shorter one.
   // The tick under way when the hold ends restarts with the new period.
+  // During the reset quarantine no read has been issued since the reset, so
+  // a write there sets the period at once, lower or higher.
   logic [PERIOD_W-1:0] quar_period;
   logic [PERIOD_W-1:0] quar_divider;
   logic [PERIOD_W-1:0] period_next;
@@ -284,7 +286,9 @@ module ebl_dma_regs
         quar_divider <= quar_divider - 1'b1;
       end
 
-      if (restart) begin
+      if (restart && reset_quar) begin
+        quar_period <= period_next;
+      end else if (restart) begin
         hold_ticks <= '0;
         if (period_next > quar_period) begin
           quar_period <= period_next;
@@ -301,8 +305,8 @@ module ebl_dma_regs
   // Reset quarantine
   // ==========================================================================
 
-  // A timeout write restarts the count with the divider. The quarantine
-  // period cannot drop inside the count, so a write only lengthens it.
+  // A timeout write restarts the count with the divider, in ticks of the
+  // written value.
   logic [QCOUNT_W-1:0] quar_ticks;
 
   always_ff @(posedge clk) begin

@@ -291,8 +291,9 @@ module ebl_dma_tags_chk
 
   // A tag released with quarantine is handed out again no sooner than twice
   // the completion timeout in force at its last issue, even when the timeout
-  // is lowered meanwhile. The reset quarantine holds for twice the reset
-  // value at least. The timeout register is read from the requester.
+  // is lowered meanwhile. The reset quarantine holds for twice the timeout
+  // last written during it, or the reset value. The timeout register is read
+  // from the requester.
   longint cycle;
   longint issue_cycle[TAGS];
   longint issue_limit[TAGS];
@@ -341,9 +342,22 @@ module ebl_dma_tags_chk
   a_quar_timeout_int :
   assert property (take |-> take_long)
   else $error("internal tag %0d reused under twice the timeout of its issue", take_tag);
+  logic [31:0] reset_timeout;
+  longint      reset_from;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_timeout <= CPL_TIMEOUT_RESET;
+      reset_from    <= 0;
+    end else if (reset_quar && cpl_timeout != reset_timeout) begin
+      reset_timeout <= cpl_timeout;
+      reset_from    <= cycle;
+    end
+  end
+
   a_reset_quar_timeout :
-  assert property (cycle < 2 * longint'(CPL_TIMEOUT_RESET) |-> reset_quar)
-  else $error("reset quarantine ended under twice the reset timeout");
+  assert property (cycle - reset_from < 2 * longint'(reset_timeout) |-> reset_quar)
+  else $error("reset quarantine ended under twice the timeout written during it");
 
 endmodule
 

@@ -15,7 +15,6 @@ module ebl_dma_quar_tb
   localparam int BLK_ID_W = $clog2(BLK_NUM);
   localparam int XLATE_DELAY = 2;
 
-  localparam int RESET_TICK = int'(CPL_TIMEOUT_RESET) / TIMEOUT_TICKS;
   localparam int LOW_TIMEOUT = 32'h400;
   localparam int HIGH_TIMEOUT = 32'h4000;
   localparam int LOW_TICK = LOW_TIMEOUT / TIMEOUT_TICKS;
@@ -231,19 +230,18 @@ module ebl_dma_quar_tb
     @(posedge clk);
     reset_end = cycle;
 
-    // reset quarantine: a lower timeout written at once must not shorten it
+    // reset quarantine: no read was issued since the reset, so it runs on the
+    // timeout that software writes during it
     reg_write(REG_CPL_TIMEOUT, LOW_TIMEOUT);
     written = cycle;
     offer_read(taken);
-    if (taken - written < QUAR_TICKS * RESET_TICK) begin
+    if (taken - written < QUAR_TICKS * LOW_TICK) begin
       fail($sformatf(
-           "read accepted %0d cycles after the timeout write, under 17 reset ticks", taken - written
-           ));
+           "read accepted %0d cycles after the timeout write, under 17 ticks", taken - written));
     end
-    if (taken - written > (QUAR_TICKS + 1) * RESET_TICK + SLACK) begin
+    if (taken - written > (QUAR_TICKS + 1) * LOW_TICK + SLACK) begin
       fail($sformatf(
-           "read accepted %0d cycles after the timeout write, over 18 reset ticks", taken - written
-           ));
+           "read accepted %0d cycles after the timeout write, over 18 ticks", taken - written));
     end
 
     // a read issued under the low timeout leaves quarantine within its own
