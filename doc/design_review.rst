@@ -347,12 +347,12 @@ in the design or the testbench, and the test that covers it.
      - A read is issued with CPL_TIMEOUT at 0x10000 and retired by a
        function reset, then 0x400 is written. The tag is issued again
        about 2,200 cycles later, and a late completion within 2T of the
-       first issue writes another request's buffer. A write of 0x400 just
-       after ``rst_n`` also ended the reset quarantine early.
+       first issue writes another request's buffer.
      - Quarantine runs on a tick of its own, whose period follows a raised
        timeout at once and a lowered one only 17 of its ticks after the
-       last write. Tag issue is stamped with that tick, and the reset
-       quarantine counts it too.
+       last write. Tag issue is stamped with that tick. The reset
+       quarantine, during which no read is issued, runs on the value
+       written during it.
      - ``test_quarantine_low_timeout``, ``dma_quar_lowered``, proof
        ``ebl_tags``
    * - C3
