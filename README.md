@@ -31,15 +31,16 @@ is SystemVerilog in `rtl/`, the testbench in `dv/`, the documents in `doc/`.
 - PF and VF BAR decode, per-function register copies, function-level reset
   that quiesces, drains and retires one function's work.
 - MMIO target with an AXI4 master, read-after-write and read-after-doorbell
-  ordering, doorbell coalescing, and up to eight window reads in flight on two
-  read IDs per function with a window timeout.
+  ordering held per function, doorbell coalescing, up to eight window reads
+  in flight on two read IDs per function with a window timeout, and a write
+  timeout that gives up a function's unanswered window writes.
 - Error logging that never stalls receive: every error is logged or counted
   as lost in its function's status.
 - MSI-X tables and pending bits per function, gated behind earlier DMA writes.
 - DMA requester with per-function queues, a pipelined read engine that
   reserves, tags and writes the context of one 512-byte chunk a cycle, eight
   per-bank block free lists, MRRS and MPS splitting, completion timeout and
-  tag quarantine.
+  tag quarantine on a tick of its own that a lowered timeout never shortens.
 - Internal tag pool for table and ring reads sized from the function count,
   eight tags per function with one kept from prefetches, and a reservation
   that keeps a tag for every function that holds none.
@@ -52,7 +53,8 @@ is SystemVerilog in `rtl/`, the testbench in `dv/`, the documents in `doc/`.
 - Per-function command rings with INV_PASID, INV_RANGE, INV_FUNC and a WAIT
   fence, and fault rings with MSI-X notification.
 - Credit-gated transmit arbiter with deficit-weighted round robin across
-  functions.
+  functions. No TLP starts while the link is down, and a TLP granted before
+  a link down is dropped and answered to its source.
 
 ## Build parameters
 
