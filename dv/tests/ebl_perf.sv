@@ -445,7 +445,19 @@ module ebl_test;
     latency_min     = 200;
     latency_max     = 1600;
     link_rate_milli = 0;
+    for (int f = 0; f < nfuncs; f++) tb_top.drv.cmd_ring_setup(f, 16);
     for (int pass = 0; pass < 2; pass++) begin
+      // Both passes start from invalidated translations, so that the first
+      // does not leave the second a TLB and walker state of its own.
+      for (int f = 0; f < nfuncs; f++) begin
+        tb_top.drv.inv_func(f);
+        tb_top.drv.cmd_wait(f, 32'h0F1E_0000 + 32'(pass * MAX_FUNCS + f));
+      end
+      for (int f = 0; f < nfuncs; f++) begin
+        longint took;
+        tb_top.drv.wait_status_is(f, 32'h0F1E_0000 + 32'(pass * MAX_FUNCS + f), took,
+                                  4 * timeout_cycles);
+      end
       start = cycle;
       if (pass == 1) begin
         for (int kind = 0; kind < INJ_KINDS; kind++) last_injected[kind] = injected[kind];
