@@ -490,6 +490,7 @@ package ebl_ref_pkg;
     string         why;
     bit            may_error;
     bit            must_error[$];
+    bit            might_error[$];
     bit [1023:0]   exp_data[$];
     addr_t         alt_pa;
     bit            has_alt;
@@ -771,6 +772,7 @@ package ebl_ref_pkg;
                          beat, resp));
         continue;
       end
+      if (beat < req.might_error.size() && req.might_error[beat] && resp == AXI_SLVERR) continue;
       if (resp != AXI_OKAY) begin
         if (!req.may_error)
           fail($sformatf("%s beat %0d: RRESP %0d, expected OKAY", req.sprint(), beat, resp));
@@ -1243,24 +1245,39 @@ package ebl_ref_pkg;
     return mark_error_at(func, pa, bytes, code);
   endfunction
 
+  // Several live reads of one function can cover the chunk, and the TLP
+  // does not tell which of them it belongs to. Each of them may then answer
+  // SLVERR on the beats of the chunk, and none of them must.
   function automatic bit mark_error_at(int func, addr_t pa, int bytes, int code);
+    ebl_axi_req owners[$];
     foreach (live[i]) begin
       ebl_axi_req req;
-      addr_t      first;
       req = live[i];
       if (req.write || req.func != func || req.exp_error) continue;
       if (pa < req.xlate.pa || pa + bytes > req.xlate.pa + req.bytes()) continue;
+      owners.push_back(req);
+    end
+    foreach (owners[i]) begin
+      ebl_axi_req req;
+      req = owners[i];
       for (int beat = 0; beat <= req.len; beat++) begin
         addr_t lo;
         addr_t hi;
         lo = req.xlate.pa + (req.beat_addr(beat) - req.addr);
         hi = req.xlate.pa + (((req.beat_addr(beat) & ~addr_t'(127)) + 128) - req.addr);
-        if (lo < pa + bytes && hi > pa) req.must_error[beat] = 1'b1;
+        if (lo < pa + bytes && hi > pa) begin
+          if (owners.size() == 1) begin
+            req.must_error[beat] = 1'b1;
+          end else begin
+            while (req.might_error.size() <= beat) req.might_error.push_back(1'b0);
+            req.might_error[beat] = 1'b1;
+          end
+        end
       end
-      if (code != ERR_NONE) expect_event(func, code);
-      return 1;
     end
-    return 0;
+    if (owners.size() == 0) return 0;
+    if (code != ERR_NONE) expect_event(func, code);
+    return 1;
   endfunction
 
   // a reset or FLR may end the live requests of func with SLVERR

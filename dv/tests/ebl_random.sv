@@ -288,8 +288,9 @@ module ebl_test;
     if (req.exp_error) return;
     unexplained = 0;
     foreach (req.resp[beat])
-      if (req.resp[beat] != AXI_OKAY &&
-          (req.write || beat >= req.must_error.size() || !req.must_error[beat]))
+      if (req.resp[beat] != AXI_OKAY && (req.write ||
+          ((beat >= req.must_error.size() || !req.must_error[beat]) &&
+           (beat >= req.might_error.size() || !req.might_error[beat]))))
         unexplained = 1;
     strict_answers++;
     if (!unexplained) return;
