@@ -99,16 +99,17 @@ The team tools and the step each runs are described in `tools/README.rst`.
 build for ASAP7 at the slow corner. `make pnr` is the release step and runs
 outside CI. The block has 1.5 million cells at the default build, so it is
 laid out unit by unit at a reduced build (3 VFs, 32 TLB entries, 128 tags and
-a 32 KB buffer), from one flow configuration and one SDC. The layout build,
-the units and the reasons are given in `syn/README.rst`, and the results in
-`doc/verification.rst`. Its steps were run one by one. The transmit
-arbiter, the completion buffer (530,000 cells after layout), the
-invalidation unit and the walker were laid out from the delivered RTL, and
-the seven units that have not changed since from an earlier run. Eleven
-units pass layout and their proofs. After two runs the DMA requester,
-laid out from its RTL before its last change, meets timing but leaves 2,058
-router violations beside its register files. The synthesized netlist of the
-whole block passes its gate-level test.
+a 32 KB buffer), from one flow configuration and one SDC. One call of
+`make pnr` lays out the units side by side, the largest first, and records
+the commit it ran on. The layout build, the units and the reasons are given
+in `syn/README.rst`, and the results in `doc/verification.rst`.
+
+`make pnr` has not been run on the present RTL. The layout results in
+`doc/verification.rst` come from earlier RTL, run step by step: eleven units
+passed layout and their proofs, and the DMA requester left router
+violations beside its register files, which are now kept away from the core
+edge. The whole block misses the clock by 68 ps in synthesis, on a path
+inside the DMA requester's descriptor store.
 
 ## Documents
 
@@ -124,29 +125,27 @@ whole block passes its gate-level test.
 
 ## Measured results
 
-These figures were measured on the delivered design, each with the make
+These figures were measured on the present design, each with the make
 target named. The block is not yet releasable: the rows whose figure misses
-its target are listed, with the rest of what is missing, in
-`doc/known_issues.rst`. CI size is the length that `make test` runs, full
-size the length that `make perf-full` runs.
+its target, or that were not run on the present RTL, are listed with the
+rest of what is missing in `doc/known_issues.rst`. CI size is the length
+that `make test` runs, full size the length that `make perf-full` runs.
 
 | Figure                                   | Target    | Measured                          | Make target   |
 |------------------------------------------|-----------|-----------------------------------|---------------|
-| Read bandwidth, 512-byte reads, 1.5 us   | 90%       | 96.2% of the link payload (CI size) | `make test` |
+| Read bandwidth, 512-byte reads, 1.5 us   | 90%       | 94.8% of the link payload (CI size) | `make test` |
 | TLB-hit baseline of the TLB-miss stream  | 90%       | 100.6% of the link payload (CI size) | `make test` |
 | Sequential TLB-miss stream               | 90%       | 96.8% of the TLB-hit baseline (CI size) | `make test` |
-| Page per read (stress case, not a target)| 90%       | 68.4% of the link payload (CI size) | `make test` |
-| Injected errors retired and logged       | T + 1,000 cycles | slowest 30,516 of 33,768 cycles, 15 errors (CI size) | `make test` |
-| Other functions under 1-in-500 errors    | over 95%  | 106.3% to 110.3% (CI size)        | `make test`   |
-| Read bandwidth, full size                | 90%       | 99.4% of the link payload         | `make perf-full` |
-| Sequential TLB-miss stream, full size    | 90%       | 99.0% of the TLB-hit baseline     | `make perf-full` |
-| Page per read, full size                 | 90%       | 67.4% of the link payload         | `make perf-full` |
-| 100,000-read error injection             | T + 1,000 cycles, over 95% | 226 errors, slowest 31,172 of 33,768 cycles; others kept only 87.6% to 87.7% | `make perf-full` |
-| Slow-corner slack at 533 MHz             | 0 ps      | every unit meets it; the whole block -233 ps | `make synth` |
-| Layout at 533 MHz, both corners, proved  | 12 units  | 11 units pass; `ebl_dma_req` fails routing after two runs, best -79 ps with 433 router violations | `make pnr` |
-| Line and branch coverage                 | 90% each  | 98.8% of lines and 95.9% of branches; 51 of 51 cover points, 2 of 93 runs stop under Verilator (listed) | `make coverage` |
-| Formal proofs                            | tags, blocks, fence | 11 of 11 proofs pass, unbounded | `make formal` |
-| Tests                                    | all pass  | 92 pass, 1 known issue            | `make test`   |
-| Mutants                                  | all caught| 23 killed, 5 proved equal, 2 waived | `make mutants` |
+| Page per read (stress case, not a target)| 90%       | 68.6% of the link payload (CI size) | `make test` |
+| Injected errors retired and logged       | T + 1,000 cycles | slowest 15,355 of 17,384 cycles, 12 errors (CI size) | `make test` |
+| Other functions under 1-in-500 errors    | over 95%  | 99.3% to 101.6% (CI size)         | `make test`   |
+| Full-size runs                           | as above  | not run on the present RTL        | `make perf-full` |
+| Long random runs, seeds 101 to 108       | all pass  | 8 of 8 pass                       | `make random-long` |
+| Slow-corner slack at 533 MHz             | 0 ps      | the whole block -68 ps; every changed unit alone meets it | `make synth` |
+| Layout at 533 MHz, both corners, proved  | 12 units  | not run on the present RTL        | `make pnr`    |
+| Line and branch coverage                 | 90% each  | COV_README | `make coverage` |
+| Formal proofs                            | tags, blocks, fence | FORMAL_README | `make formal` |
+| Tests                                    | all pass  | TEST_README | `make test`   |
+| Mutants                                  | all caught| MUT_README | `make mutants` |
 
 `doc/verification.rst` says what was run and what was not.
