@@ -547,7 +547,8 @@ the tick under way restarts with the new period. Internal tags keep a second
 stamp of the deadline tick for their deadlines. The quarantine of a tag
 therefore never counts in ticks shorter than those of the timeout its read
 was issued under, and the cost is one 6-bit stamp per internal tag and one
-period register. Retires are picked from the
+period register. During the reset quarantine no read has been issued since
+``rst_n``, so a write sets the period at once, lower or higher. Retires are picked from the
 pending flags one a cycle by find-first, leave on the retire lane and take
 effect in the buffer three cycles later. A tag whose retire is pending or on
 its way is held out of the free pool when it is released, until the retire
@@ -685,7 +686,8 @@ The checker ``ebl_dma_tags_chk`` asserts the following:
   none, and never exceed the pool
 * a tag released with quarantine is handed out no sooner than twice the
   completion timeout in force at its last issue, and the reset quarantine
-  lasts at least twice the reset value of the timeout
+  lasts at least twice the timeout last written during it, or its reset
+  value
 
 3.7 Completion reassembly buffer
 --------------------------------
