@@ -120,18 +120,24 @@ module ebl_test;
     tb_top.dma.wait_idle();
   endtask
 
+  // The engines share their counts through module variables, because a
+  // forked process gets its own copy of a task's locals under Verilator.
+  req_q   engine_issued[MAX_FUNCS];
+  longint engine_bytes0[MAX_FUNCS];
+  int     engines_done;
+
   // One engine per function, each with its own share of the open reads, so
   // that a function held up by its own errors never holds back the issue of
   // another's reads in the testbench.
   task automatic run_streams(string workload, int count, int funcs_used, ref req_q reqs);
-    req_q   issued[MAX_FUNCS];
-    longint bytes0[MAX_FUNCS];
-    int     limit;
-    int     finished;
+    int limit;
     reqs.delete();
-    limit    = OPEN_LIMIT / funcs_used;
-    finished = 0;
-    for (int f = 0; f < funcs_used; f++) bytes0[f] = tb_top.dma.read_bytes_func[f];
+    limit        = OPEN_LIMIT / funcs_used;
+    engines_done = 0;
+    for (int f = 0; f < funcs_used; f++) begin
+      engine_issued[f].delete();
+      engine_bytes0[f] = tb_top.dma.read_bytes_func[f];
+    end
     for (int f = 0; f < funcs_used; f++) begin
       fork
         automatic int func = f;
@@ -140,22 +146,22 @@ module ebl_test;
           total = count / funcs_used + (func < count % funcs_used ? 1 : 0);
           for (int k = 0; k < total; k++) begin
             longint done;
-            done = (tb_top.dma.read_bytes_func[func] - bytes0[func]) / READ_BYTES;
+            done = (tb_top.dma.read_bytes_func[func] - engine_bytes0[func]) / READ_BYTES;
             while (k - int'(done) >= limit) begin
               @(posedge tb_top.clk);
-              done = (tb_top.dma.read_bytes_func[func] - bytes0[func]) / READ_BYTES;
+              done = (tb_top.dma.read_bytes_func[func] - engine_bytes0[func]) / READ_BYTES;
             end
-            issued[func].push_back(tb_top.dma.read(func * 64 + k % 64,
-                                                   stream_addr(workload, func, k), 3, func,
-                                                   PASID));
+            engine_issued[func].push_back(tb_top.dma.read(func * 64 + k % 64,
+                                                          stream_addr(workload, func, k), 3,
+                                                          func, PASID));
           end
-          finished++;
+          engines_done++;
         end
       join_none
     end
-    wait (finished == funcs_used);
+    while (engines_done != funcs_used) @(posedge tb_top.clk);
     tb_top.dma.wait_idle();
-    for (int f = 0; f < funcs_used; f++) reqs = {reqs, issued[f]};
+    for (int f = 0; f < funcs_used; f++) reqs = {reqs, engine_issued[f]};
   endtask
 
   // Bytes per cycle of each function while every function has data under
