@@ -89,7 +89,22 @@ Layout of every unit                12 units     11 pass on earlier RTL, DMA req
 4 Sign-off steps not complete
 =============================
 
-The sign-off steps below have not been run on the present RTL.
+The sign-off steps below have not been run on the present RTL, or not
+completely.
+
+* ``make coverage`` has no figures for the present design. In the one run of
+  ``make ci`` every top-level run of the default build but the earliest
+  stopped under Verilator on a null handle in the error-injection case's
+  read engines, and two exclusion lines no longer stood on their
+  ``default`` arms. Both are mended, and a run of three tests with the
+  mended case reached the end of each, ``test_walk_grant_window`` included,
+  but the whole step has not been run again.
+* ``make ci`` was run once, on the integrated design before the mends named
+  in the Eboli-HIF Verification Report, section 2, and printed 139 passed
+  and 15 failed. Five tests stopped at the 300 s wall-clock limit while
+  ``make random-long`` ran beside it. They passed when run again alone, and
+  now have the 900 s limit of the link-down cases. It has not been run
+  again on the final commit.
 
 * ``make pnr`` has not been run on the present RTL, in one call or by steps.
   The layout rows of the Eboli-HIF Verification Report, section 10, come
