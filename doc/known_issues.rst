@@ -42,7 +42,9 @@ Test                        Reason
                             translations, keeps 99.3% to 101.6% (``perf_err_inject``).
 ==========================  ================================================================
 
-RANDOM_LONG_PLACEHOLDER
+``make random-long``, which runs outside CI, was run on seeds 101 to 108 of
+the random test on the present RTL, and every seed passes (Eboli-HIF
+Verification Report, section 3).
 
 3 Missed targets
 ================
