@@ -94,13 +94,19 @@ Layout of every unit                12 units     11 pass on earlier RTL, DMA req
 The sign-off steps below have not been run on the present RTL, or not
 completely.
 
-* ``make coverage`` has no figures for the present design. In the one run of
-  ``make ci`` every top-level run of the default build but the earliest
-  stopped under Verilator on a null handle in the error-injection case's
-  read engines, and two exclusion lines no longer stood on their
-  ``default`` arms. Both are mended, and a run of three tests with the
-  mended case reached the end of each, ``test_walk_grant_window`` included,
-  but the whole step has not been run again.
+* ``make coverage`` was run again after the mends below, on its own, and
+  reached 98.9% of lines and 96.2% of branches with all 51 cover points.
+  Two runs stop under Verilator and are listed in ``dv/cover/known.txt``.
+  ``dma_quar_lowered`` reaches its 400,000-cycle watchdog, though it passes
+  in the simulator in 28 s. ``test_fairness_weights`` fails its share check
+  under Verilator: with reads and writes mixed, the function of weight 2048
+  moved 53.9% of the DMA bytes, 94.4% of its 57.1% share against the 95%
+  the case requires. It passes in the simulator, and it passed under
+  Verilator on the earlier design, so this is a regression whose cause has
+  not been found. In the one run of ``make ci`` every top-level run of the
+  default build but the earliest stopped under Verilator on a null handle
+  in the error-injection case's read engines, and two exclusion lines no
+  longer stood on their ``default`` arms. Both are mended.
 * ``make ci`` was run once, on the integrated design before the mends named
   in the Eboli-HIF Verification Report, section 2, and printed 139 passed
   and 15 failed. Five tests stopped at the 300 s wall-clock limit while

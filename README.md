@@ -143,7 +143,7 @@ that `make test` runs, full size the length that `make perf-full` runs.
 | Long random runs, seeds 101 to 108       | all pass  | 8 of 8 pass                       | `make random-long` |
 | Slow-corner slack at 533 MHz             | 0 ps      | the whole block -68 ps; the changed units synthesized alone meet it | `make synth` |
 | Layout at 533 MHz, both corners, proved  | 12 units  | not run on the present RTL        | `make pnr`    |
-| Line and branch coverage                 | 90% each  | not measured on the present design (see `doc/known_issues.rst`) | `make coverage` |
+| Line and branch coverage                 | 90% each  | 98.9% of lines, 96.2% of branches, 51 of 51 cover points; 2 of 103 runs stop under Verilator (listed) | `make coverage` |
 | Formal proofs                            | tags, blocks, fence | 11 of 11 proofs pass, unbounded | `make formal` |
 | Tests                                    | all pass  | 102 of 103 pass, 1 known issue (5 of them passed only when run again with a longer wall-clock limit) | `make test`   |
 | Mutants                                  | all caught| 30 rows: 23 killed, 5 proved equal, 2 waived | `make mutants` |
