@@ -128,11 +128,13 @@ module ebl_dma_regs
   // ==========================================================================
 
   logic [31:0] timeout;
+  logic [31:0] timeout_next;
   logic [31:0] old_value;
   logic [31:0] new_value;
   logic        do_write;
 
-  assign req_ready = 1'b1;
+  assign req_ready    = 1'b1;
+  assign timeout_next = (new_value < CPL_TIMEOUT_MIN) ? CPL_TIMEOUT_MIN : {new_value[31:3], 3'b000};
   assign do_write  = req_valid && req_write;
 
   always_comb begin
@@ -171,7 +173,7 @@ module ebl_dma_regs
       if (do_write) begin
         unique case (sel)
           SEL_TIMEOUT: begin
-            timeout <= (new_value < CPL_TIMEOUT_MIN) ? CPL_TIMEOUT_MIN : {new_value[31:3], 3'b000};
+            timeout <= timeout_next;
           end
           SEL_TAG: begin
             tag_quota[fi(index)] <= TAG_W'(clamp(32'(new_value[9:0]), TAG_MIN, TAG_MAX));
@@ -260,7 +262,7 @@ module ebl_dma_regs
   logic [QCOUNT_W-1:0] hold_ticks;
   logic                hold;
 
-  assign period_next = PERIOD_W'(((new_value < CPL_TIMEOUT_MIN) ? CPL_TIMEOUT_MIN : new_value) >> 3);
+  assign period_next = timeout_next[31:3];
   assign hold = (hold_ticks < QCOUNT_W'(QUAR_TICKS));
 
   always_ff @(posedge clk) begin
