@@ -15,9 +15,9 @@ MMIO target. The target answers from the block's own registers, forwards the
 GPU register window on a 64-bit AXI4 master, or coalesces doorbells. Engine DMA
 enters on a 1,024-bit AXI4 slave with a 48-bit virtual address and a 20-bit
 PASID. The address is translated through a per-function PASID table and a
-four-level page table in host memory, the request is split into TLPs and sent
-to the controller, and read completions are reassembled out of order before
-the data is returned in order per AXI ID. Translation faults are written to a
+four-level page table in host memory. The request is then split into TLPs for
+the controller, and read completions are reassembled out of order before the
+data is returned in order per AXI ID. Translation faults are written to a
 fault ring in host memory. Software invalidates cached translations through a
 per-function command ring, and a WAIT command reports when no TLP can use an
 invalidated translation any longer. MSI-X messages signal fault records, WAIT
@@ -35,7 +35,7 @@ is not supported.
 =================  ===========  ==================  =========================================
 Parameter          Default      Legal values        Meaning
 =================  ===========  ==================  =========================================
-``NUM_VFS``        32           0 to 63             Number of VFs; functions are 0 to NUM_VFS
+``NUM_VFS``        32           0 to 63             Number of VFs (functions 0 to NUM_VFS)
 ``TLB_ENTRIES``    64           32, 64, 128         TLB entries
 ``NUM_TAGS``       512          128, 512            DMA read tags
 ``RDBUF_BYTES``    131072       32768, 131072       Reassembly buffer size in bytes
@@ -103,12 +103,18 @@ segment's header field with byte 0 of the DW in bits ``[31:24]``. Payload DW
 the lowest address is in bits ``[7:0]`` of the DW. When ``rx_np_ready`` is low
 the controller starts no further non-posted request. Up to four non-posted
 requests that were already committed can still arrive and are accepted
-without lowering ``rx_ready``. ``rx_ready`` is low during reset and while the
-RAMs are initialized, while posted requests cannot drain because the MMIO
-master's write channel or a register bus holds them back, and while a bank
-write queue of the reassembly buffer is full. Non-posted requests, read data
-and error logging never lower it, so the GPU fabric must accept MMIO writes
-without waiting for DMA read data.
+without lowering ``rx_ready``.
+
+``rx_ready`` is low in the following cases:
+
+* during reset and while the RAMs are initialized
+* while posted requests cannot drain because the MMIO master's write channel
+  or a register bus holds them back
+* while a bank write queue of the reassembly buffer is full
+
+Non-posted requests, read data and error logging never lower ``rx_ready``.
+The GPU fabric must therefore accept MMIO writes without waiting for DMA read
+data.
 
 3.2 Controller transmit and credit limits
 -----------------------------------------
@@ -148,23 +154,24 @@ When fewer than two fit but one does, one TLP is sent and the class is blocked
 until its credits have been charged, so a receiver that advertises room for a
 single maximum TLP is still served.
 
-No TLP starts while ``link_up`` is low. A beat in which a segment starts a
-TLP is offered only in a cycle in which ``link_up`` is high. When ``link_up``
-is low in a cycle in which such a beat waits for ``tx_ready``, the start is
-withdrawn in that cycle: ``tx_valid`` falls when segment 0 starts a TLP, and
-``tx_sop[1]`` and ``tx_eop[1]`` clear when segment 0 continues a TLP that has
-already started. This is the only case in which a beat changes before it is
-taken. A TLP whose first beat has been taken is always finished. Its remaining
-beats follow whatever the level of ``link_up``, and the controller must take
-them and discard them while the link is down. The controller presents the
-credit limits of the new link no later than the cycle in which ``link_up``
-rises.
+No TLP starts while ``link_up`` is low. A beat in which a segment starts a TLP
+is offered only in a cycle in which ``link_up`` is high. When ``link_up`` is
+low in a cycle in which such a beat waits for ``tx_ready``, the start is
+withdrawn in that cycle. If segment 0 starts a TLP, ``tx_valid`` falls. If
+segment 0 continues a TLP that has already started, ``tx_sop[1]`` and
+``tx_eop[1]`` clear. This is the only case in which a beat changes before it
+is taken. A TLP whose first beat has been taken is always finished. Its
+remaining beats follow whatever the level of ``link_up``, and the controller
+must take them and discard them while the link is down. The controller
+presents the credit limits of the new link no later than the cycle in which
+``link_up`` rises.
 
 3.3 Function state, function reset and errors
 ---------------------------------------------
 
 Per-function fields are packed function-major, so function *f* of ``cfg_mps``
-is ``cfg_mps[3*f +: 3]``. ``NF`` is ``NUM_VFS + 1``.
+is ``cfg_mps[3*f +: 3]``. ``NF`` is ``NUM_VFS + 1``. The function state and
+error ports are listed below.
 
 ===================  =======  ======  ==============================================
 Port                 Width    Dir     Description
@@ -211,15 +218,14 @@ Port                   Width  Dir     Description
 ``AxUSER`` carries ``{function[5:0], PASID[19:0]}``. Bursts are INCR with
 ``AxSIZE`` 7 (128 bytes a beat) and 1 to 32 beats that stay inside one 4 KB
 page. ``dma_rd_avail[f]`` is low when function *f* could not accept a maximum
-read burst (no descriptor within its quota or no read slot), and
-``dma_wr_avail[f]`` when it could not accept a maximum write burst (no
+read burst (no descriptor within its quota or no read slot).
+``dma_wr_avail[f]`` is low when it could not accept a maximum write burst (no
 descriptor, no write slot, or fewer than 32 free write lines within its
-quota). A request that arrives anyway waits at the port. The AR or AW handshake is
-the acceptance, and the request is stamped in that cycle. In a cycle where a
-request of *f* is on the channel, ``dma_rd_avail[f]`` or ``dma_wr_avail[f]``
-is low unless *f* has room for two more maximum bursts. An AR or AW whose ID
-has outstanding transactions of another function also waits at the port until
-those have been answered.
+quota). A request that arrives anyway waits at the port. The AR or AW
+handshake is the acceptance, and the request is stamped in that cycle. In a
+cycle where a request of *f* is on the channel, ``dma_rd_avail[f]`` or
+``dma_wr_avail[f]`` is low unless *f* has room for two more maximum bursts.
+The conditions for acceptance are given in section 7.1.
 
 3.5 MMIO master and interrupt request
 -------------------------------------
@@ -250,12 +256,11 @@ Port                   Width  Dir     Description
 with *f* in bits 6:1 and the ID index *i* in bit 0. Window writes and
 forwarded doorbells use ``AWID`` ``{f, 0}``, so the B responses of one
 function return in issue order. Window reads use ``ARID`` ``{f, 0}`` and
-``{f, 1}``, each for at most one read at a time, so a function has at most two
-window reads outstanding. Addresses 0x02000 to 0x0FFFF are the GPU register
-window. ``AxADDR`` is the BAR0 offset of the
-request, ``AxSIZE`` is 2 for one DW and 3 for two, and data and ``WSTRB``
-sit in the byte lanes that the address selects, as AXI4 places them. Address 0x10000 plus
-``4*i`` is doorbell *i*. ``AxLEN`` is always 0 and the AXI burst type INCR is
+``{f, 1}``, each for at most one read at a time. For a window access
+``AxADDR`` is the BAR0 offset of the request (section 4.1). ``AxSIZE`` is 2
+for one DW and 3 for two, and data and ``WSTRB`` sit in the byte lanes that
+the address selects, as AXI4 places them. Address 0x10000 plus ``4*i`` is
+doorbell *i*. ``AxLEN`` is always 0 and the AXI burst type INCR is
 implied. ``bready`` and ``rready`` are high outside reset. R responses of
 different IDs may return in any order.
 
@@ -263,10 +268,10 @@ Up to eight window reads are tracked at a time, at most two per function. A
 read that timed out is no longer tracked, but its ID stays held, so a function
 never has more than two reads outstanding on the master.
 
-A window read leaves the non-posted queue as soon as it reaches its head and
-waits in its function's own queue of two entries until the function has a free
-read ID, a tracking slot is free and the earlier writes of its function have
-their B responses (section 12). The earlier writes are the window writes of
+A window read leaves the non-posted queue as soon as it reaches its head. It
+then waits in its function's own queue of two entries until the function has
+a free read ID, a tracking slot is free and the earlier writes of its
+function have their B responses. The earlier writes are the window writes of
 the function taken from the posted queue before the read, and the forwards of
 the doorbells of the function that were written and not yet forwarded when
 the read arrived. The read may also wait for window writes and doorbell
@@ -280,14 +285,19 @@ A window read times out when it has no R response WIN_TIMEOUT cycles after it
 took its ID, which is a few cycles after it left the non-posted queue if an ID
 and a slot were free. A write of WIN_TIMEOUT applies to reads that take their
 ID after it. A read that times out is answered with a CA completion, logged as
-CA_SENT, and frees its tracking slot. Its ID stays held until the late R response arrives,
-which is then dropped without an event. A read whose R response arrives in
-the cycle of its timeout takes the response.
+CA_SENT, and frees its tracking slot. Its ID stays held until the late R
+response arrives, which is then dropped without an event. A read whose R
+response arrives in the cycle of its timeout takes the response.
 
-A window read is answered CA at once, and logged as CA_SENT, when both read
-IDs of its function are held by reads that timed out or were dropped by a
-function reset, when its function's own queue is full, or when its function
-has given-up writes (below). Reads still waiting in the own queue when both IDs become held
+A window read is answered CA at once, and logged as CA_SENT, in the
+following cases:
+
+* both read IDs of its function are held by reads that timed out or were
+  dropped by a function reset
+* its function's own queue is full
+* its function has given-up writes (below)
+
+Reads still waiting in the own queue when both IDs become held
 are answered CA in the same way. A function reset drops the function's queued
 reads and frees its tracking slots without completions, and its IDs in use
 stay held until their R responses arrive.
@@ -302,24 +312,25 @@ response for WIN_TIMEOUT cycles, counted from its issue or from the function's
 previous B response, whichever is later. The timeout is counted in ticks of
 WIN_TIMEOUT/8 cycles, so it ends 2 to WIN_TIMEOUT/8 + 1 cycles after
 WIN_TIMEOUT cycles from that point. A write of WIN_TIMEOUT restarts the tick
-at once with the new period, and ticks already counted are kept. At the timeout every write of the function without a B response is
-given up, because their responses would follow the missing one on the same
-ID. One WIN_WR_TIMEOUT event is logged against the function, with a header of
-zeros, and every window read waiting in the function's own queue is answered
-CA and logged as CA_SENT.
+at once with the new period, and ticks already counted are kept. At the
+timeout every write of the function without a B response is given up, because
+their responses would follow the missing one on the same ID. One
+WIN_WR_TIMEOUT event is logged against the function, with a header of zeros,
+and every window read waiting in the function's own queue is answered CA and
+logged as CA_SENT.
 
 Until the B responses of all its given-up writes have arrived, the function's
-window writes are dropped and logged as WIN_WR_TIMEOUT with their headers, its
+window writes are dropped and logged as WIN_WR_TIMEOUT with their headers. Its
 doorbell forwards are dropped without an event, and its window reads are
-answered CA at once. These late B responses are dropped without an event.
-Once the last one has arrived, the function's writes and reads are served as
-usual again. A function reset waits for the B responses of the function's
-writes that have not been given up, so it ends within the write timeout even
-when the GPU unit does not answer. Given-up writes stay counted through the
-reset, so the function's window writes after the reset are dropped until
-their late responses arrive. A function whose writes are not answered holds
-back the posted requests of other functions only while it has 16 writes
-without a B response, and for no longer than the write timeout.
+answered CA at once. These late B responses are dropped without an event. Once
+the last one has arrived, the function's writes and reads are served as usual
+again. A function reset waits for the B responses of the function's writes
+that have not been given up, so it ends within the write timeout even when the
+GPU unit does not answer. Given-up writes stay counted through the reset, so
+the function's window writes after the reset are dropped until their late
+responses arrive. A function whose writes are not answered holds back the
+posted requests of other functions only while it has 16 writes without a B
+response, and for no longer than the write timeout.
 
 3.6 Behaviour in reset
 ----------------------
@@ -354,9 +365,9 @@ BAR    Offset               Target
 2      0x000 to 0x03F       Doorbells 0 to 15, 32 bits each
 =====  ===================  ==============================================
 
-BAR0 is 64 KB and BAR2 4 KB, so the offset is the address modulo the BAR
-size. Every other offset, every other BAR, and every function above
-``NUM_VFS`` is unmapped. A function reaches only its own registers, table, window and
+BAR0 is 64 KB and BAR2 4 KB, so the offset is the address modulo the BAR size.
+Every other offset, every other BAR, and every function above ``NUM_VFS`` is
+unmapped. A function reaches only its own registers, table, window and
 doorbells. A memory read of an unmapped offset is answered with a UR
 completion and a write to one is dropped, both logged (section 10).
 
@@ -426,23 +437,23 @@ Offset               Name            Access   Reset             Fields and side 
 0xD00 + 4*f          WLINE_QUOTA     RW       64                [8:0] 128-byte write lines, 32 to 256
 ===================  ==============  =======  ================  =============================================
 
-A quota or weight is clamped to its range when written and reads back
-clamped. The clamp applies to the field after the byte enables are applied,
-so reserved bits never reach it. PASID_SIZE, CMD_SIZE and FLT_SIZE read back
-the value written and act as their clamped value. Registers of a function
-above ``NUM_VFS`` in the global ranges are unmapped.
-CPL_TIMEOUT and WIN_TIMEOUT values below 0x400 act as 0x400. A write of CPL_TIMEOUT restarts
-the tick divider (section 11). The global registers are reset by ``rst_n``
-only, not by a function-level reset of the PF.
+A quota or weight is clamped to its range when written and reads back clamped.
+The clamp applies to the field after the byte enables are applied, so reserved
+bits never reach it. PASID_SIZE, CMD_SIZE and FLT_SIZE read back the value
+written and act as their clamped value. Registers of a function above
+``NUM_VFS`` in the global ranges are unmapped. CPL_TIMEOUT and WIN_TIMEOUT
+values below 0x400 act as 0x400. A write of CPL_TIMEOUT restarts the tick
+divider (section 11). The global registers are reset by ``rst_n`` only, not by
+a function-level reset of the PF.
 
 4.4 MSI-X table and pending bits
 --------------------------------
 
-Vector *v* of a function occupies BAR0 offset ``0x1000 + 16*v`` as in the
-PCIe MSI-X table format: message address low (bits 1:0 read as 0), message
-address high, message data and vector control (bit 0 is the mask, set by
-reset). The pending-bit array at 0x1800 holds bit *v* for vector *v* and is
-read-only.
+Vector *v* of a function occupies BAR0 offset ``0x1000 + 16*v`` in the PCIe
+MSI-X table format. Its four DWs are the message address low (bits 1:0 read as
+0), the message address high, the message data and the vector control, whose
+bit 0 is the mask and is set by reset. The pending-bit array at 0x1800 holds
+bit *v* for vector *v* and is read-only.
 
 A vector is pending from an interrupt request until its message is granted
 the transmit path, which is before the message leaves the block. A request
@@ -454,10 +465,10 @@ message of its own, even when the earlier message has not yet left.
 
 Doorbell *i* of a function is the 32-bit register at BAR2 offset ``4*i``. A
 write stores the value and marks the doorbell dirty. Each dirty doorbell is
-forwarded once, as a 4-byte AXI write of its latest value to MMIO address
-``0x10000 + 4*i`` with the function *f* in ``AWUSER`` and ``AWID`` ``{f, 0}``,
-and is clean again when the forwarding starts. Writes that arrive before the forwarding starts are
-merged into it, so the GPU sees the last value written. A doorbell write must
+forwarded once on the MMIO master, as a 4-byte write of its latest value with
+the address, user and ID bits of section 3.5. The doorbell is clean again
+when the forwarding starts. Writes that arrive before then are merged into
+the forward, so the GPU sees the last value written. A doorbell write must
 enable all four bytes. A doorbell write with some but not all bytes enabled is
 dropped and logged as UNMAPPED_WR. A doorbell read returns 0.
 
@@ -520,11 +531,15 @@ In a PASID-table entry bits 11:1 are reserved as well. In a table pointer
 and the SIZE64K bit are reserved, and in a 64 KB leaf address bits 15:12. A
 set reserved bit is a fault.
 
-The checks are made in this order: BME, the PASID range, the PASID-table
-entry (V, then reserved bits), and for each table entry V, the reserved bits
-common to every entry, a leaf at level 4 or 3 or a table pointer at level 1
-(LEVEL), then the reserved bits of the entry's kind. Permission is checked
-last, against the access.
+The checks are made in the order below.
+
+1. BME.
+2. The PASID range.
+3. The PASID-table entry, V and then the reserved bits.
+4. For each table entry, V, the reserved bits common to every entry, a leaf
+   at level 4 or 3 or a table pointer at level 1 (LEVEL), and then the
+   reserved bits of the entry's kind.
+5. Permission, against the access.
 
 5.3 Translation faults
 ----------------------
@@ -559,7 +574,8 @@ the accesses to its own page.
 ------------
 
 A command is 16 bytes. The block fetches commands in aligned 64-byte lines,
-four commands a line, and executes the commands of one function in order.
+four commands a line, and executes the commands of one function in order. The
+command fields are given below.
 
 =====  ========  ================================================================
 DW     Bits      Field
@@ -590,13 +606,22 @@ follows.
 
 Fields that a command does not use are ignored. DW0 bits 7:5 are reserved
 in every command, and for INV_RANGE also DW1 bits 31:6 and address bits
-63:48. An unknown opcode, a set reserved bit, a misaligned range or address
-(INV_RANGE address bits 11:0 set, order above 36, or a first page not aligned
-to the range, WAIT address bits 1:0 set), or a failed command-line read stops
-the ring with CMD_STATUS error set and the kind in bits 3:1 (1 opcode, 2
-reserved bit, 3 read error, 4 range), checked in that order. CMD_HEAD then
-points at the failing command. Clearing the error resumes the ring at
-CMD_HEAD and reads the command line again. Writes of CMD_BASE, CMD_SIZE or
+63:48. A command error stops the ring with the CMD_STATUS error bit set and the
+error kind in bits 3:1. The kinds are listed below in the order in which they
+are checked. CMD_HEAD then points at the failing command.
+
+====  ============  =============================================================
+Kind  Name          Cause
+====  ============  =============================================================
+1     Opcode        Unknown opcode
+2     Reserved bit  A reserved bit is set
+3     Read error    The command-line read failed
+4     Range         INV_RANGE address bits 11:0 set, order above 36 or a first
+                    page not aligned to the range, or WAIT address bits 1:0 set
+====  ============  =============================================================
+
+Clearing the error resumes the ring at CMD_HEAD and reads the command line
+again. Writes of CMD_BASE, CMD_SIZE or
 CMD_CTRL also discard a fetched line, and software changes BASE and SIZE only
 while the ring is disabled. Disabling a ring returns CMD_HEAD to 0 and drops
 its queued and parked work. CMD_TAIL and FLT_HEAD writes are masked to the
@@ -608,7 +633,7 @@ executes.
 
 Each function has a current epoch bit. A DMA request takes the epoch of the
 cycle in which its translation was looked up, or in which a walk result was
-delivered to it, and is counted under that epoch until its last TLP has been
+delivered to it. It is counted under that epoch until its last TLP has been
 accepted by the controller or it has been answered. An invalidation of a
 function removes its entries and flips its epoch in the same cycle, and may
 start only when no request of the function is counted under the epoch it
@@ -642,7 +667,8 @@ and a fifth is dropped with overflow set, so one function's faults never
 stall another's. A fault is reported once per faulted request, when a read
 reaches its queue head or when a write is picked. Records of a function in
 reset are discarded. A WAIT status write and a fault record of one function
-that are ready together may leave in either order.
+that are ready together may leave in either order. The record format is
+given below, and other bits are zero.
 
 =====  ========  ==========================================
 DW     Bits      Field
@@ -654,18 +680,20 @@ DW     Bits      Field
 2, 3   47:0      Virtual address of the access (AxADDR)
 =====  ========  ==========================================
 
-Other bits are zero.
-
 7 DMA
 =====
 
 7.1 Acceptance and checks
 -------------------------
 
-An AR or AW is accepted when its function has a free descriptor within
-DESC_QUOTA, a read or write slot is free, for AW the write lines of the whole
-burst are reserved within WLINE_QUOTA, and its ID has no outstanding
-transaction of another function. Each accepted request is answered exactly
+An AR or AW is accepted when all of the following hold:
+
+* its function has a free descriptor within DESC_QUOTA
+* a read or write slot is free
+* for AW, the write lines of the whole burst are reserved within WLINE_QUOTA
+* its ID has no outstanding transaction of another function
+
+Otherwise the request waits at the port. Each accepted request is answered
 once. The requests below are answered SLVERR without any TLP, in their turn in
 the function's queue.
 
@@ -691,7 +719,7 @@ and the last ends at its last byte. Memory reads carry the function's
 requester ID, TC 0 and the no-snoop attribute from the leaf. A read is sent
 only after its tag and its buffer space have been reserved, and the
 completions are accepted at any time and in any order. The data beats of a
-burst are returned on R without interleaving, in acceptance order per ID.
+burst are returned on R without interleaving, in the order of section 12.1.
 Each beat is OKAY or SLVERR by the state of the memory read that supplied it.
 
 7.3 Writes
@@ -699,9 +727,7 @@ Each beat is OKAY or SLVERR by the state of the memory read that supplied it.
 
 W beats arrive in AW order. A write is split into memory writes of at most MPS
 bytes that never cross an MPS-aligned boundary, with byte enables from the
-first and last beat's strobes. The B response is sent after the last memory
-write of the burst has been accepted by the controller, in acceptance order
-per ID.
+first and last beat's strobes. The B response is sent as given in section 12.1.
 
 7.4 Link sharing
 ----------------
@@ -733,8 +759,8 @@ function *f* sent in it satisfy
     ``|B_f - n * w_f| <= 2 * w_f + 28 * M``
 
 where ``w_f`` is the weight of *f*. The share of *f* in the bytes of these
-functions is therefore at least ``(n * w_f - e_f) / (n * W + E)``, with
-``e_f = 2 * w_f + 28 * M``, where ``W`` is the sum of their weights and ``E``
+functions is therefore at least ``(n * w_f - e_f) / (n * W + E)``. Here
+``e_f = 2 * w_f + 28 * M``, ``W`` is the sum of their weights and ``E`` is
 the sum of their ``e_f``. The share tends to ``w_f / W`` as the window grows,
 and verification checks the shares of saturating functions against it.
 
@@ -762,16 +788,23 @@ Cpl                UR, CA or CRS status for those reads
 
 A 4DW header with an address below 4 GB is malformed. A completion may carry
 up to 512 bytes and must end at the end of the request or at a 64-byte
-aligned address. The receive checks follow the base specification's rules for
-malformed TLPs: an unknown format or type, a length that does not match the
-payload or exceeds the function's MPS, a memory request that crosses 4 KB,
-illegal byte enables, a digest, address translation bits, a processing hint
-outside a memory request, address bits 1:0 set, IO and configuration
-requests other than one DW with TC 0, illegal AtomicOp operand lengths, and
-for completions a TC other than 0, a reserved status, a CplD without
-successful status or a Cpl with it. Requests of any TC are accepted, because
-the controller maps every TC to VC0. The controller's ``rx_func`` is ignored
-for completions.
+aligned address. Requests of any TC are accepted, because the controller
+maps every TC to VC0. The controller's ``rx_func`` is ignored for
+completions.
+
+The receive checks follow the base specification's rules for malformed TLPs.
+A TLP is malformed when it has any of the following:
+
+* an unknown format or type
+* a length that does not match the payload or exceeds the function's MPS
+* a memory request that crosses 4 KB
+* illegal byte enables, a digest or address translation bits
+* a processing hint outside a memory request
+* address bits 1:0 set
+* an IO or configuration request other than one DW with TC 0
+* an illegal AtomicOp operand length
+* for a completion, a TC other than 0, a reserved status, a CplD without
+  successful status or a Cpl with it
 
 8.2 Sent
 --------
@@ -791,12 +824,17 @@ CplD               1 or 2 DW      \-                      MMIO read data
 Cpl                0              \-                      UR or CA status
 =================  =============  ======================  ===========================================
 
-Tags are 10 bits. DMA reads use tags 0 to ``NUM_TAGS-1`` and table and ring
-reads ``NUM_TAGS`` to ``NUM_TAGS+63``. A completion for a host read carries
-the completer ID of the target function (the PF's for a function above
-``NUM_VFS``), the request's requester ID, tag, TC and attributes, the byte
-count of the bytes enabled, and the lower address bits 6:0 of the first
-enabled byte. A UR completion of a request other than a memory read carries a
+Tags are 10 bits. DMA reads use tags 0 to ``NUM_TAGS-1``, and table and ring
+reads use the internal tags of section 11.3. A completion for a host read
+carries the following:
+
+* the completer ID of the target function, or the PF's for a function above
+  ``NUM_VFS``
+* the request's requester ID, tag, TC and attributes
+* the byte count of the bytes enabled
+* the lower address bits 6:0 of the first enabled byte
+
+A UR completion of a request other than a memory read carries a
 byte count of 4 and a lower address of 0.
 
 9 Function reset, BME and link down
@@ -809,8 +847,10 @@ work and queued fault records are dropped. Its cached translations,
 contexts, upper-level entries and leaf lines, doorbells, pending interrupts,
 error status and registers return to their reset values. Host requests to
 *f* during the reset are answered UR. ``flr_done[f]`` pulses when all of this
-is done, and requests of *f* are accepted again from the next cycle. No other function's state or traffic is touched. The fairness bound is this:
-while one function resets, faults, floods doorbells or stops answering, every
+is done, and requests of *f* are accepted again from the next cycle. No
+other function's state or traffic is touched.
+
+While one function resets, faults, floods doorbells or stops answering, every
 other function keeps at least 95% of the throughput it has when that function
 is idle.
 
@@ -819,18 +859,17 @@ answered SLVERR, walks that need a table read fault with BME, and interrupts
 stay pending. When ``link_up`` falls, every function goes through a
 function-level reset and ``flr_done`` pulses for each.
 
-A TLP is granted to a function only while ``link_up`` is high and the
-function is not in reset, so from the cycle after ``link_up`` falls no TLP is
-granted until the function's ``flr_done`` has pulsed and ``link_up`` is high
+A TLP is granted to a function only while ``link_up`` is high and the function
+is not in reset. From the cycle after ``link_up`` falls, no TLP of the
+function is granted until its ``flr_done`` has pulsed and ``link_up`` is high
 again. A TLP that was granted before ``link_up`` fell, and whose first beat
 had not been taken by the controller in a cycle with ``link_up`` high, is
 dropped. It is never sent, also when ``link_up`` rises again before the TLP
 reaches the transmit stream, and the credits reserved for it are not counted
 against the limits of the new link. A TLP whose first beat was taken is
-finished (section 3.2) and counts as sent. What happens to a dropped TLP of
-each source is listed below. The function-level reset of the link down ends
-only after every TLP of the function granted before it has been sent or
-dropped.
+finished (section 3.2) and counts as sent. The function-level reset of the
+link down ends only after every TLP of the function granted before it has been
+sent or dropped. What happens to a dropped TLP of each source is listed below.
 
 =====================  ======  =========================================================================
 Source                 TLP     Result of a dropped TLP
@@ -846,27 +885,27 @@ MMIO completion        Cpl     A completion whose first beat was not taken while
 =====================  ======  =========================================================================
 
 A write of which every memory write was sent before ``link_up`` fell is
-answered OKAY. The credits-consumed
-counters are zero while ``link_up`` is low, and TLPs granted after it rises
-are judged against the limits presented from that cycle on.
+answered OKAY. The credits-consumed counters are zero while ``link_up`` is
+low, and TLPs granted after it rises are judged against the limits presented
+from that cycle on.
 
-A reset on ``rst_n`` alone returns every register and every queue to its
-reset value and answers nothing that was in flight. Completions for reads
-issued before the reset can still arrive. Every tag is therefore quarantined
-after every reset, the first one included, for seventeen quarantine ticks
-(section 11). No DMA, table or ring read is issued meanwhile,
-``s_axi_arready``, ``s_axi_awready``, ``dma_rd_avail`` and ``dma_wr_avail``
-stay low, and such a completion is dropped as unexpected and logged. The
-block keeps no timeout across ``rst_n``, so the reset quarantine is timed with
-the value that software programs. The quarantine ticks run from reset with the
-reset value of CPL_TIMEOUT, and a write of CPL_TIMEOUT during the reset
-quarantine sets Q (section 11) to the written value at once, lower or higher,
-and restarts the count. The reset quarantine therefore ends 17/8 of the last
-value written after the reset, counted from that write, or 139,264 cycles
-after the reset when CPL_TIMEOUT is not written. Software must program CPL_TIMEOUT after the reset
-with a value at least as large as the one in use before it. No read is issued
-during the reset quarantine, so the held lowering of Q in section 11 applies
-from its end on.
+A reset on ``rst_n`` alone returns every register and every queue to its reset
+value and answers nothing that was in flight. Completions for reads issued
+before the reset can still arrive. Every tag is therefore quarantined after
+every reset, the first one included, for seventeen quarantine ticks (section
+11). No DMA, table or ring read is issued meanwhile, ``s_axi_arready``,
+``s_axi_awready``, ``dma_rd_avail`` and ``dma_wr_avail`` stay low, and such a
+completion is dropped as unexpected and logged. The block keeps no timeout
+across ``rst_n``, so the reset quarantine is timed with the value that
+software programs. The quarantine ticks run from reset with the reset value of
+CPL_TIMEOUT, and a write of CPL_TIMEOUT during the reset quarantine sets Q
+(section 11) to the written value at once, lower or higher, and restarts the
+count. The reset quarantine therefore ends 17/8 of the last value written
+after the reset, counted from that write, or 139,264 cycles after the reset
+when CPL_TIMEOUT is not written. Software must program CPL_TIMEOUT after the
+reset with a value at least as large as the one in use before it. No read is
+issued during the reset quarantine, so the held lowering of Q in section 11
+applies from its end on.
 
 10 Errors
 =========
@@ -938,12 +977,15 @@ A tag is outstanding from its issue until its terminating completion arrives
 or it is retired. A completion is unexpected when its tag is not outstanding,
 is quarantined, or its requester ID is not the RID of the tag's function, so
 a duplicate of a read's last completion is unexpected and leaves the read
-OKAY. A completion is bad
-when its byte count does not match the bytes still outstanding for it, its
-lower address is not the request address plus its offset modulo 128, its
-length does not match its byte count and position, it covers a block already
-received, or it ends other than at the end of the request or a 64-byte
-aligned address. A bad or errored completion retires only its own read, and
+OKAY. A completion is bad in any of the following cases:
+
+* its byte count does not match the bytes still outstanding for it
+* its lower address is not the request address plus its offset modulo 128
+* its length does not match its byte count and position
+* it covers a block already received
+* it ends other than at the end of the request or a 64-byte aligned address
+
+A bad or errored completion retires only its own read, and
 data of a retired read is never written to another read's buffer. A read of a
 table walk or command line that ends in error faults the walk (READ_ERR) or
 stops the ring (read error).
@@ -1002,20 +1044,20 @@ issued, where T is the value in force at the issue.
 
 A write that lowers CPL_TIMEOUT while reads are outstanding, with or without
 a reset, shortens their deadlines as the deadline tick speeds up from the
-write. Their quarantine still counts in ticks of the old value. For example,
-after a function-level reset that retires a read issued with T = 0x10000,
-followed by a write of T = 0x400, the tag stays quarantined until at least
-131,072 cycles after its issue, and a completion for it that arrives before
-then is dropped as unexpected and logged.
+write. Their quarantine still counts in ticks of the old value. For example, a
+function-level reset retires a read issued with T = 0x10000, and T = 0x400
+is written afterwards. The tag stays quarantined until at least 131,072
+cycles after its issue, and a completion for it that arrives before then is
+dropped as unexpected and logged.
 
 11.1 Drain bound
 ----------------
 
-The drain bound D is the longest time from a read's deadline (eight ticks
-after its acceptance) to its last R beat, provided the engine accepts R in
-every cycle. It is the sum of the terms below, where P is the internal tag
-pool (section 11.3), B = ``RDBUF_BYTES``/64 is the number of buffer blocks
-and S = 256 is the number of read slots, so D = ``NUM_TAGS`` + P + B + 3S + 32.
+The drain bound D is the longest time from a read's deadline (section 11) to
+its last R beat, provided the engine accepts R in every cycle. P is the
+internal tag pool (section 11.3), B = ``RDBUF_BYTES``/64 is the number of
+buffer blocks and S = 256 is the number of read slots. D is the sum of the
+terms below, ``NUM_TAGS`` + P + B + 3S + 32.
 
 ==========  ==================================  ==========================================================
 Term        Cycles                              Cause
@@ -1046,9 +1088,9 @@ Default, 63 VFs, 32 or 128 TLB entries     128        3,488
 128 tags, 32 KB buffer                     128        1,568
 =========================================  =========  ==============
 
-A burst answered SLVERR whole at its function's queue head, without any tag
-(section 7.1), holds no block but takes one cycle per beat, so each such
-burst sent ahead of the read adds at most 33 cycles to D.
+A burst answered SLVERR whole at its function's queue head without any tag
+(section 7.1) holds no block, but it takes one cycle per beat. Each such
+burst sent ahead of the read therefore adds at most 33 cycles to D.
 
 11.2 Function reset
 -------------------
@@ -1076,12 +1118,12 @@ another function.
 The eight ticks of a table or ring read count from the allocation of its tag,
 whether or not the read has been sent. A read still waiting for non-posted
 credits at its deadline is never sent. Its walk faults with READ_ERR, or its
-ring stops with a read error, and CPL_TIMEOUT is logged against its
-function. A DMA request that waits for a walk keeps its own deadline, eight
-ticks after its acceptance, which can pass before the deadline of the walk's
-table read (one tick before it when a tick begins between the acceptance and
-the allocation of the read's tag). The request is then answered SLVERR, the
-walk goes on, and its read can still be sent until the read's own deadline.
+ring stops with a read error, and CPL_TIMEOUT is logged against its function.
+A DMA request that waits for a walk keeps its own deadline (section 11). That
+deadline can pass before the deadline of the walk's table read, by one tick
+when a tick begins between the acceptance and the allocation of the read's
+tag. The request is then answered SLVERR, the walk goes on, and its read can
+still be sent until the read's own deadline.
 
 A walk made stale by an invalidation keeps its tag until the tag's
 terminating completion arrives. The line is then discarded and the tag is
@@ -1105,21 +1147,15 @@ The block keeps these orders.
 * An MSI-X message or fault record of a function is sent only after every DMA
   write of that function accepted before the interrupt request or the fault
   has been sent or answered SLVERR.
-* A WAIT status write is sent only after no request of the function can use
-  an invalidated translation, and its interrupt only after the status write
-  has been accepted by the controller. A fault record's interrupt follows the
-  record in the same way.
-* CMD_HEAD advances past a command after it has completed. FLT_TAIL advances
-  past a record after the record has been accepted by the controller.
+* WAIT status writes, fault records and their interrupts are ordered as
+  given in sections 6.1 and 6.3. CMD_HEAD advances past a command after it
+  has completed.
 * Non-posted host requests are taken in arrival order and never pass an
   earlier posted request. A window read's completion is sent when its data
   returns, so later non-posted requests may complete before it.
-* A window read is issued only after the window writes that its function
-  wrote before it, and the forwards of the function's doorbells written before
-  it, have been answered with B. Posted requests are never held behind a
-  window read. A posted request that arrives after a window read may pass it,
-  and the read may then return either value. A read whose earlier writes were
-  given up at their timeout is answered CA.
+* Window reads wait for the earlier window writes and doorbell forwards of
+  their function as given in section 3.5. A posted request that arrives after
+  a window read may pass it, and the read may then return either value.
 
 12.2 Requests that meet
 -----------------------
