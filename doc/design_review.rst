@@ -5,13 +5,14 @@ Eboli-HIF Design Review Record
 1 Scope
 =======
 
-The architecture was reviewed before design work by reviewers who had only
-the requirements and the plan. Their task was to break the plan with concrete
-cases worked step by step. A second reading of the plan added six cases. Each
-finding that held is recorded below with its failing case, its severity, the
-fix in the design and the test or run that covers it. The tests are named as
-in ``dv/tests/tests.txt``, and their results are given in the Eboli-HIF
-Verification Report.
+The architecture was reviewed before design work by readers who had only the
+requirements and the plan. They worked concrete cases through the plan step
+by step to break it, and a second reading of the plan added six cases. Every
+finding that held is listed below with its failing case, its severity, the
+fix in the design and the test or run that covers it. Tests are named as in
+the test lists ``dv/tests/tests.txt`` and ``dv/tests/tests_full.txt``, proofs
+as jobs of ``make formal``, and other runs by their make target. Their
+results are given in the Eboli-HIF Verification Report.
 
 2 First review
 ==============
@@ -44,7 +45,7 @@ The findings of the first review are listed below.
      - Per-function epoch, an invalidation flips only when the non-current
        count is zero, WAIT completes when it is zero.
      - ``test_fence_inv_inv_wait``, the fence and epoch models of
-       ``make model``
+       ``make model``, proof ``ebl_fence``
    * - R3
      - Medium
      - A lost completion of VF1 holds its reads for T and a global fence
@@ -56,22 +57,27 @@ The findings of the first review are listed below.
      - High
      - Two 64-byte completions of one tag in one beat read the same received
        map and one update is lost.
-     - Dynamic tag state in flops with a two-lane merge and forwarding, and
-       the static context written once.
-     - ``cpl_buf_unit`` (same-tag pairs in one beat and back to back)
+     - Dynamic tag state in flops. The retire lane, lane 0 and lane 1 are
+       merged per tag in one cycle, and the writes of the last two cycles are
+       forwarded to the read stage. The static context is written once into
+       1R1W RAMs.
+     - ``cpl_buf_unit`` (same-tag pairs in one beat and back to back),
+       ``perf_read_bw``
    * - R5
      - High
      - A tag freed after FLR is reused and the late completion of the old
        request fills the new read with OKAY.
-     - Issue stamp per tag, quarantine until 17 ticks after issue, and a
-       link partner bound of 2T after issue.
+     - Each tag is stamped at issue and, when retired early, stays
+       quarantined until 17 quarantine ticks (at least 2T) after its issue.
+       The link partner must return every completion within 2T of issue.
      - ``test_late_cpl_after_flr``
    * - R6
      - High
      - A walk dropped by FLR frees its tag at once and the old leaf-line
        completion is taken for the next walk.
-     - Internal tags from a 64-tag pool in the same tag manager, with the
-       same pipeline and quarantine.
+     - Table and ring reads take internal tags from a pool in the same tag
+       manager and pass the same completion pipeline and quarantine as DMA
+       reads. The pool size is given with R16.
      - ``test_flr_walk_late_cpl``
    * - R7
      - High
@@ -85,7 +91,8 @@ The findings of the first review are listed below.
      - One VF's parked misses fill the miss buffer and stall every function's
        lookups.
      - Per-function untranslated lists scheduled round robin, at most eight
-       parked misses and four walks per function, retry instead of stall.
+       parked misses and four walks per function. A miss with no room goes
+       back to its list and the lookup pipeline never stalls.
      - ``test_miss_isolation``
    * - R9
      - Medium
@@ -99,7 +106,8 @@ The findings of the first review are listed below.
        take about 2.7 ns.
      - Registered credit gates with room for two maximum TLPs, and charges in
        the cycle after the pick.
-     - ``tx_arb_credit``, and the arbiter meets the clock in ``make synth``
+     - ``tx_arb_credit``, and ``make synth`` of ``ebl_tx_arb``, which meets
+       the clock
    * - R11
      - Medium
      - A host read of a GPU register passes a coalesced doorbell written
@@ -209,7 +217,8 @@ below.
        of its function in its delivery or install cycle.
      - ``test_r13_neighbour_two_flips``, ``xlate_unit`` (two invalidations
        of f while the install of the invalidated page is queued, the walker
-       checker's drop assertions)
+       checker's drop assertions), proof ``ebl_xfence_tlb`` (the walker's
+       drop in the invalidation cycle is assumed)
    * - R14
      - High
      - Four routine INV_PASID commands land on the two walks in flight of a
@@ -246,7 +255,8 @@ below.
        rounded up to a power of two (128 at 63 VFs), with eight tags per
        function and seven for prefetches.
      - ``test_r16_pool_vf63`` (TLB-miss stream at 63 VFs),
-       ``test_itag_pool_vf63``, ``itags_unit``, ``test_itag_reserve``
+       ``test_itag_pool_vf63``, ``itags_unit``, ``test_itag_reserve``, cover
+       group ``cg_int_pool`` (pool limits)
    * - R17
      - High
      - A VF's hung GPU unit never answers two window reads. Both are answered
@@ -309,8 +319,8 @@ below with the fix now in the design.
        the next cycle and refunded what the TLP did not use.
      - ``test_fairness_weights``, ``tx_arb_credit``
 
-6 Faults found before the first release
-=======================================
+6 Faults found in the delivered design
+======================================
 
 The faults below were found by the long random runs, by a reading of the
 delivered design, by the error-injection target and by a test that stopped
@@ -382,10 +392,10 @@ in the design or the testbench, and the test that covers it.
        ``test_ring_beside_itags``, ``test_ring_beside_reserve``
    * - C6
      - Low
-     - ``test_walk_grant_window`` stops under Verilator: a table read leaves
-       13 cycles after the DMA request behind it was answered SLVERR. The
-       case took that answer as the table read's deadline, which falls up to
-       a tick later, and returned the credit while the read was still
+     - ``test_walk_grant_window`` stops under Verilator because a table read
+       leaves 13 cycles after the DMA request behind it was answered SLVERR.
+       The case took that answer as the table read's deadline, which falls up
+       to a tick later, and returned the credit while the read was still
        valid. The read left within its own deadline. No design fault.
      - The case waits for the tag itself to fall due, and one try is placed
        6 cycles before a tick so that this order is always exercised.
@@ -410,4 +420,6 @@ in the design or the testbench, and the test that covers it.
      - One read engine per function, rates over the window in which every
        function runs, and a CI size with T = 16,384 cycles so that
        timeouts land within the measured pass.
-     - ``perf_err_inject``, ``perf_err_inject_full``
+     - ``perf_err_inject``, and ``perf_err_inject_full`` of
+       ``make perf-full``, which is listed as expected to fail because it has
+       not been run on the present case
