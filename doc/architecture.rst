@@ -99,10 +99,10 @@ from the second cycle of quiesce on, so that a row left over from the previous
 reset is not taken. When every row is set it drops ``quiesce[f]`` and pulses
 ``flr_done[f]`` in the same cycle. A request that arrives during a reset joins
 it. Most per-function flags and counters are cleared in one cycle, and the
-larger arrays are swept. The TLB, the context cache and the walker each clear one quiesced function a
-cycle. The tag manager sweeps one function a cycle in turn for as long as it
-stays quiesced, so a tag handed off during the reset is still caught. The
-MSI-X unit overwrites the function's 16 table entries.
+larger arrays are swept. The TLB, the context cache and the walker each clear
+one quiesced function a cycle. The tag manager sweeps one function a cycle in
+turn for as long as it stays quiesced, so a tag handed off during the reset is
+still caught. The MSI-X unit overwrites the function's 16 table entries.
 
 2 Datapaths
 ===========
@@ -199,17 +199,20 @@ Beats are taken while the request queue can hold every entry that may still
 arrive (three beats of two segments). Error events are not queued here. Each
 segment has its own registered event port (``err0``, ``err1``) to the error
 logger, which takes an event every cycle on each, so a flood of malformed TLPs
-at two a beat never lowers ``rx_ready``. The parser counts the non-posted TLPs it holds and lowers ``rx_np_ready`` at four,
-which bounds them at nine because the controller may send four more and two
-reach the count late.
+at two a beat never lowers ``rx_ready``. The parser counts the non-posted TLPs
+it holds and lowers ``rx_np_ready`` at four, which bounds them at nine because
+the controller may send four more and two reach the count late.
 
-The checker ``ebl_rx_parser_chk`` asserts that a TLP starts only between
-TLPs in either segment, that the completion lanes and the host request port
-hold while refused, that a refused lane stalls the parser and lowers
-``rx_ready``, that only request room and a refused lane lower ``rx_ready``,
-that every event reaches its port in the next cycle, that the request queue
-is not pushed beyond its capacity, that nothing is pushed while the route
-stage is held, and that the non-posted count stays within its bound.
+The checker ``ebl_rx_parser_chk`` asserts the following:
+
+* a TLP starts only between TLPs in either segment
+* the completion lanes and the host request port hold while refused
+* a refused lane stalls the parser and lowers ``rx_ready``
+* only request room and a refused lane lower ``rx_ready``
+* every event reaches its port in the next cycle
+* the request queue is not pushed beyond its capacity
+* nothing is pushed while the route stage is held
+* the non-posted count stays within its bound
 
 3.2 Function and BAR manager
 ----------------------------
@@ -220,11 +223,13 @@ one request register. BAR0 offsets up to 0x0FFF are registers, up to 0x1FFF
 MSI-X, and the rest the GPU window. BAR2 offsets up to 0x03F are doorbells. A
 function above ``NUM_VFS`` or a quiesced function gets ``REGION_NONE``.
 
-The checker ``ebl_func_mgr_chk`` asserts that quiesce rises only on a request
-or a link loss, that it falls only together with ``flr_done``, that
-``flr_done`` is a one-cycle pulse after quiesce, that the request register
-holds while refused, and that an unknown function is decoded as
-``REGION_NONE``.
+The checker ``ebl_func_mgr_chk`` asserts the following:
+
+* quiesce rises only on a request or a link loss
+* quiesce falls only together with ``flr_done``
+* ``flr_done`` is a one-cycle pulse after quiesce
+* the request register holds while refused
+* an unknown function is decoded as ``REGION_NONE``
 
 3.3 MMIO target
 ---------------
@@ -246,18 +251,19 @@ register.
 
 A window read leaves the non-posted queue in one cycle. If both read IDs of
 its function are held, the function's own queue is full or the function has
-given-up writes, the dispatcher answers it CA at once. Otherwise it is pushed into ``ebl_mmio_win``, which
-holds the function's own queue of two entries in a 1R1W RAM addressed by
-function and entry, with the counts and ring indices in flops. Each function
-has two read IDs, each free, busy while a tracking slot uses it, or held after
-its read timed out or its function was reset. A function is eligible when
-the entry at the head of its own queue is ready and an ID is free, or when
-both IDs are held or the entry has failed. Eligibility is
-registered. A round robin over the functions picks one, the next cycle reads
-the picked function's state again, takes a free slot and an ID and reads the
-queue entry, and the cycle after that fills the slot and pushes the AR into
-an eight-entry FIFO. A function with both IDs held, or a failed entry, gets a slot without an
-ID, which is finished at once as failed. One pick is made every three cycles.
+given-up writes, the dispatcher answers it CA at once. Otherwise it is pushed
+into ``ebl_mmio_win``, which holds the function's own queue of two entries in
+a 1R1W RAM addressed by function and entry, with the counts and ring indices
+in flops. Each function has two read IDs, each free, busy while a tracking
+slot uses it, or held after its read timed out or its function was reset. A
+function is eligible when the entry at the head of its own queue is ready and
+an ID is free, or when both IDs are held or the entry has failed. Eligibility
+is registered. A round robin over the functions picks one, the next cycle
+reads the picked function's state again, takes a free slot and an ID and reads
+the queue entry, and the cycle after that fills the slot and pushes the AR
+into an eight-entry FIFO. A function with both IDs held, or a failed entry,
+gets a slot without an ID, which is finished at once as failed. One pick is
+made every three cycles.
 
 The eight tracking slots are flops with the states ``SLOT_FREE``,
 ``SLOT_FILL``, ``SLOT_WAIT`` and ``SLOT_DONE``. The R channel is always ready
@@ -271,17 +277,17 @@ function's own queue and frees its slots without completions, and the IDs of
 its unanswered reads are held. Finished slots are moved in turn into an
 output register that feeds the completion stage.
 
-Each own-queue entry carries its write fence in flops: a mark flag, a count
-and a fail flag. When a read is pushed, ``ebl_mmio_db`` marks the function's
-live doorbells, and the entry waits until none of the function's doorbells is
-marked. A marked doorbell is unmarked when it is taken for forwarding, which
-is also when its forward is counted as a write of the function. The entry
-then loads the function's count of open writes, issued and not answered or
-taken and not yet issued, and counts it down with each of the function's
-writes that finishes. Because B responses of one function return in issue
-order, the writes counted are exactly the ones issued before, together with
-those issued while the marked doorbells waited. The entry is ready when the
-mark is clear and the count is zero. Posted requests are never held for a
+Each own-queue entry carries its write fence in flops, which is a mark flag, a
+count and a fail flag. When a read is pushed, ``ebl_mmio_db`` marks the
+function's live doorbells, and the entry waits until none of the function's
+doorbells is marked. A marked doorbell is unmarked when it is taken for
+forwarding, which is also when its forward is counted as a write of the
+function. The entry then loads the function's count of open writes, issued and
+not answered or taken and not yet issued, and counts it down with each of the
+function's writes that finishes. Because B responses of one function return in
+issue order, the writes counted are exactly the ones issued before, together
+with those issued while the marked doorbells waited. The entry is ready when
+the mark is clear and the count is zero. Posted requests are never held for a
 read, so a stream of them cannot stall the posted queue, and it cannot keep a
 read waiting either, because the count is loaded once.
 
@@ -313,29 +319,44 @@ latest value and the queue never overflows. The forwarding pipeline pops an
 index, reads the value and pushes it into a four-entry output FIFO. A store to
 the doorbell being taken in the same cycle queues it again.
 
-The checker ``ebl_mmio_chk`` asserts that the ports are not ready in reset,
-that the completion and AXI channels hold while refused, that one register bus
-is used at a time, that no event carries ``ERR_NONE``, that the doorbell queue
-holds at most ``NF * 16`` entries, that the acknowledge follows quiesce, and
-that a quiesced function keeps no live doorbell. It also asserts that a
-posted request at the head always moves on unless it is a window write waiting
-for the master, and that a window write of a function with given-up writes is
-dropped with its event. The checker ``ebl_mmio_axi_chk`` asserts that a
-window write waits only for the channels, the doorbell turn or its own
-function's limit, that nothing is issued for a function with given-up writes,
-that every B belongs to a live or late write, that the live and late counts
-stay within the limit, and that a function whose age reaches nine ticks with
-live writes gives them up and queues its event. The checker
-``ebl_mmio_win_chk`` asserts that the busy IDs are exactly the slots that
-track a read, so at most eight reads are tracked and at most two per
-function, that no ID is both busy and held, that an ID is taken only when it
-is neither, that a read is issued only when its function's writes and
-doorbells were answered and none of them timed out, that a queued read never
-waits for more writes than its function has open, that a timeout fails every
-queued read of the function, that a function's own queue holds at most two entries
-and is flushed by a reset, that a refused function is not pushed, that every
-R response has a busy or held ID, that the AR FIFO is never pushed full, and
-that the AR channel and the output register hold while refused.
+The checker ``ebl_mmio_chk`` asserts the following:
+
+* the ports are not ready in reset
+* the completion and AXI channels hold while refused
+* one register bus is used at a time
+* no event carries ``ERR_NONE``
+* the doorbell queue holds at most ``NF * 16`` entries
+* the acknowledge follows quiesce
+* a quiesced function keeps no live doorbell
+* a posted request at the head always moves on unless it is a window write
+  waiting for the master
+* a window write of a function with given-up writes is dropped with its event
+
+The checker ``ebl_mmio_axi_chk`` asserts the following:
+
+* a window write waits only for the channels, the doorbell turn or its own
+  function's limit
+* nothing is issued for a function with given-up writes
+* every B belongs to a live or late write
+* the live and late counts stay within the limit
+* a function whose age reaches nine ticks with live writes gives them up and
+  queues its event
+
+The checker ``ebl_mmio_win_chk`` asserts the following:
+
+* the busy IDs are exactly the slots that track a read, so at most eight reads
+  are tracked and at most two per function
+* no ID is both busy and held
+* an ID is taken only when it is neither
+* a read is issued only when its function's writes and doorbells were answered
+  and none of them timed out
+* a queued read never waits for more writes than its function has open
+* a timeout fails every queued read of the function
+* a function's own queue holds at most two entries and is flushed by a reset
+* a refused function is not pushed
+* every R response has a busy or held ID
+* the AR FIFO is never pushed full
+* the AR channel and the output register hold while refused
 
 3.4 MSI-X unit
 --------------
@@ -369,43 +390,52 @@ cycle after the grant, with priority over register accesses and the sweep,
 and the message is pushed into a four-entry FIFO one cycle later. The payload
 line repeats the data DW at every DW position.
 
-The checker ``ebl_msix_chk`` asserts that a grant hits a ready function, that
-the request and data hold while refused, that the message FIFO has room,
-that no ready or request is shown before the sweep is done or in any cycle
-of reset, that a register response was requested, that the three sets never
-share a vector, that a requested vector is in ``waiting`` or ``next`` in the
-next cycle with the accepted count of the request cycle as the set's record,
-that ``next`` is filled only while ``waiting`` is not empty, that reset
-clears the sets and sets the masks, and that a ready function has an
-unmasked eligible vector.
+The checker ``ebl_msix_chk`` asserts the following:
+
+* a grant hits a ready function
+* the request and data hold while refused
+* the message FIFO has room
+* no ready or request is shown before the sweep is done or in any cycle of
+  reset
+* a register response was requested
+* the three sets never share a vector
+* a requested vector is in ``waiting`` or ``next`` in the next cycle with the
+  accepted count of the request cycle as the set's record
+* ``next`` is filled only while ``waiting`` is not empty
+* reset clears the sets and sets the masks
+* a ready function has an unmasked eligible vector
 
 3.5 Error logger
 ----------------
 
-Six sources report events: the two receive segments, the MMIO target, the two
-completion lanes of the buffer and the buffer's completion timeouts, in that
-order of priority. Each source can raise an event every cycle. An input stage
-registers every event with its owner decoded to one bit per function, its
-code decoded to one status bit, and its same-owner compares with the other
-sources, so the capture cycle holds no compares. Status bits, the first-error
-code and the lost flag are updated in the cycle after an event arrives. The
-first source in priority order captures for its function, and every source
-writes the captured header into its own header RAM, so six captures in one
-cycle need no arbitration. A register read fetches all six banks and keeps the
-one that captured. An event for a function that does not exist is logged on
-the PF. The two receive segments share an ``ebl_rx_pair_queue`` of eight
-entries that takes both in one cycle and keeps their order, and every other
-source has a four-entry FIFO. The five queues reach the controller through a
-round robin and an output register. An event that finds its queue full sets
-the function's lost flag instead, so no logging path ever waits.
+Six sources report events. In order of priority they are the two receive
+segments, the MMIO target, the two completion lanes of the buffer and the
+buffer's completion timeouts. Each source can raise an event every cycle. An
+input stage registers every event with its owner decoded to one bit per
+function, its code decoded to one status bit, and its same-owner compares with
+the other sources, so the capture cycle holds no compares. Status bits, the
+first-error code and the lost flag are updated in the cycle after an event
+arrives. The first source in priority order captures for its function, and
+every source writes the captured header into its own header RAM, so six
+captures in one cycle need no arbitration. A register read fetches all six
+banks and keeps the one that captured. An event for a function that does not
+exist is logged on the PF. The two receive segments share an
+``ebl_rx_pair_queue`` of eight entries that takes both in one cycle and keeps
+their order, and every other source has a four-entry FIFO. The five queues
+reach the controller through a round robin and an output register. An event
+that finds its queue full sets the function's lost flag instead, so no logging
+path ever waits.
 
-The checker ``ebl_err_log_chk`` asserts that the event port holds while
-refused and carries a legal code, that one queue is popped at a time and never
-when empty, that every event either enters its queue or sets its function's
-lost flag, that a capture is kept until its status bit is cleared or its
-function is reset, that one register access is open at a time, that quiesce
-clears status and capture, that the acknowledge follows quiesce, and that a
-captured code has its status bit set.
+The checker ``ebl_err_log_chk`` asserts the following:
+
+* the event port holds while refused and carries a legal code
+* one queue is popped at a time and never when empty
+* every event either enters its queue or sets its function's lost flag
+* a capture is kept until its status bit is cleared or its function is reset
+* one register access is open at a time
+* quiesce clears status and capture
+* the acknowledge follows quiesce
+* a captured code has its status bit set
 
 3.6 DMA requester and tag manager
 ---------------------------------
@@ -421,12 +451,12 @@ Submodule              Function
 ``ebl_dma_desc``       Descriptor pool, read and write queue per function, head pick
 ``ebl_dma_tags``       Tag state, deadlines, quarantine, retire lane
 ``ebl_dma_itags``      Internal tag takes and grants, caps and pool reservation
-``ebl_dma_rd_path``    Read side: block lists, read engine and issue lists
+``ebl_dma_rd_path``    Read side (block lists, read engine and issue lists)
 ``ebl_dma_blk``        Free lists of the read blocks, one per data bank
 ``ebl_dma_rd``         Read head queue, quota and pool check, reservation, error exit, arm
 ``ebl_dma_rd_split``   Burst queue, chunk split, tag and block allocation, context register
 ``ebl_dma_rd_issue``   Read issue list per function, read transmit source
-``ebl_dma_wr_path``    Write side: write data buffer and write engine
+``ebl_dma_wr_path``    Write side (write data buffer and write engine)
 ``ebl_dma_wbuf``       W channel, strobe checks, write order queue, write line store
 ``ebl_dma_wr``         Write split, write transmit source, B responses
 ``ebl_dma_fence``      Translated requests in flight per function and epoch
@@ -454,9 +484,10 @@ picks one a cycle, the lookup RAM is read, and the lookup goes to the TLB in
 the next cycle. Lane 0 answers two cycles after the lookup. A lookup answered
 ``XLATE_RETRY`` goes back to the front of its list one cycle later, through
 a register that keeps the TLB answer off the list links. Retries go to the
-front because a function's reads leave in queue order: a retry sent to the
-tail of a long list waits behind every younger lookup, whose misses then take
-the function's miss and walk capacity for pages far ahead of its queue head. The TLB gives no
+front because a function's reads leave in queue order. A retry sent to the
+tail of a long list would wait behind every younger lookup, whose misses then
+take the function's miss and walk capacity for pages far ahead of its queue
+head. The TLB gives no
 answer for a function in reset, so a lookup whose answer is missing when it
 is due leaves the lookup state, and its descriptor can be freed. A descriptor
 that is cancelled gets no result from the next cycle on.
@@ -507,66 +538,66 @@ is exact for reservations and needs no spacing between heads. The free tag
 count and the per-bank block counts are updated in the cycle after a
 reservation and are compared directly.
 
-A reserved burst enters a two-entry burst queue. The splitter takes the
-chunks of the head burst one a cycle: each takes one tag, up to eight blocks
+A reserved burst enters a two-entry burst queue. The splitter takes the chunks
+of the head burst one a cycle. Each chunk takes one tag, up to eight blocks
 and one context write, and the geometry of the next chunk is worked out a
 cycle ahead. Chunks are ``min(MRRS, 512)`` bytes on aligned boundaries, so a
 512-byte read costs one cycle and a 4 KB burst eight. The context register
 gives way to an internal tag context, and the arm is sent as the last context
-of the burst leaves. An error or reject arm takes a cycle without a burst
-arm. If it loses, the splitter holds back its next last chunk, so such an arm
-waits two cycles at most. Memory reads join their function's issue list,
-which is linked through a link RAM with the read fields in an info RAM, and
-leave in grant order through a four-entry request FIFO. The second entry of
-each list is held in a register and a pop reads the link behind it, with the
-link read of the cycle before forwarded from the RAM output, so one function
-can be granted in consecutive cycles. When BME clears or the function is
-reset the list is flushed to the tag manager, and a flush that loses the link
-port to a grant holds off the grants of the next cycle. A tag that the tag
-manager reports stale is marked in a flag per tag, and the head and second
-entries carry their marks in registers, so a stale head is never offered for
-a grant and is dropped through the flush path instead. With every lookup a
-TLB hit and a grant in every cycle, ``make test TESTS=dma_rd_rate`` measures
-200 reads of 512 bytes of one function leaving the issue lists in 200
-cycles.
+of the burst leaves. An error or reject arm takes a cycle without a burst arm.
+If it loses, the splitter holds back its next last chunk, so such an arm waits
+two cycles at most. Memory reads join their function's issue list, which is
+linked through a link RAM with the read fields in an info RAM, and leave in
+grant order through a four-entry request FIFO. The second entry of each list
+is held in a register and a pop reads the link behind it, with the link read
+of the cycle before forwarded from the RAM output, so one function can be
+granted in consecutive cycles. When BME clears or the function is reset the
+list is flushed to the tag manager, and a flush that loses the link port to a
+grant holds off the grants of the next cycle. A tag that the tag manager
+reports stale is marked in a flag per tag, and the head and second entries
+carry their marks in registers, so a stale head is never offered for a grant
+and is dropped through the flush path instead. With every lookup a TLB hit and
+a grant in every cycle, ``make test TESTS=dma_rd_rate`` measures 200 reads of
+512 bytes of one function leaving the issue lists in 200 cycles.
 
 **Tags.** There are ``NUM_TAGS`` DMA tags and P internal tags (tags
 ``NUM_TAGS`` and up), where P is ``int_pool(NF)`` of ``ebl_pkg``, 64 with 0
 VFs and 128 otherwise. P is the ``ITAGS`` parameter of ``ebl_dma_tags``, so a
-proof can build the pool smaller. Each tag has a state (``TS_FREE``, ``TS_RSV``,
-``TS_SENT``, ``TS_QUAR``), an owner and stamps in flops. The deadline tick
-of ``ebl_dma_regs`` is CPL_TIMEOUT divided by eight, and the divider restarts
-on every write of the timeout. A DMA tag times out eight ticks after its
-request's acceptance and an internal tag eight ticks after its issue. The age
-compares are registered per tag, with a compare against a stamp written in
-the same cycle discarded, so the tick count drives only these flops and a
-deadline is seen one cycle after its tick. The issue stamps count a second
-tick, the quarantine tick, whose period register follows a raised timeout at
-once and a lowered one only 17 quarantine ticks after the last write, when
-the tick under way restarts with the new period. Internal tags keep a second
-stamp of the deadline tick for their deadlines. The quarantine of a tag
-therefore never counts in ticks shorter than those of the timeout its read
-was issued under, and the cost is one 6-bit stamp per internal tag and one
-period register. During the reset quarantine no read has been issued since
-``rst_n``, so a write sets the period at once, lower or higher. Retires are picked from the
-pending flags one a cycle by find-first, leave on the retire lane and take
-effect in the buffer three cycles later. A tag whose retire is pending or on
-its way is held out of the free pool when it is released, until the retire
-has passed, so that the retire cannot reach a new owner. This keeps the
-release out of the retire search. A DMA tag is listed from its allocation
+proof can build the pool smaller. Each tag has a state (``TS_FREE``,
+``TS_RSV``, ``TS_SENT``, ``TS_QUAR``), an owner and stamps in flops. The
+deadline tick of ``ebl_dma_regs`` is CPL_TIMEOUT divided by eight, and the
+divider restarts on every write of the timeout. A DMA tag times out eight
+ticks after its request's acceptance and an internal tag eight ticks after its
+issue. The age compares are registered per tag, with a compare against a stamp
+written in the same cycle discarded, so the tick count drives only these flops
+and a deadline is seen one cycle after its tick. The issue stamps count a
+second tick, the quarantine tick, whose period register follows a raised
+timeout at once and a lowered one only 17 quarantine ticks after the last
+write, when the tick under way restarts with the new period. Internal tags
+keep a second stamp of the deadline tick for their deadlines. The quarantine
+of a tag therefore never counts in ticks shorter than those of the timeout its
+read was issued under, and the cost is one 6-bit stamp per internal tag and
+one period register. During the reset quarantine no read has been issued since
+``rst_n``, so a write sets the period at once, lower or higher. Retires are
+picked from the pending flags one a cycle by find-first, leave on the retire
+lane and take effect in the buffer three cycles later. A tag whose retire is
+pending or on its way is held out of the free pool when it is released, until
+the retire has passed, so that the retire cannot reach a new owner. This keeps
+the release out of the retire search. A DMA tag is listed from its allocation
 until its memory read leaves the request FIFO or is dropped, and a listed tag
 is not retired. When it falls due after its push, the retire search picks it
 once as a notice to the issue list instead, and its retire is picked when it
 is off the list. Its memory read therefore never leaves after the retire, and
 its count is never released while the request can still leave. A request
-already granted when the notice arrives is sent, and the tag is retired
-after it. A marked tag behind its list head is dropped once the entries
-ahead of it are gone. Reads of a function join its list in acceptance order,
-so those entries fall due no later than it does. A released tag that was retired before its
-terminating completion stays in ``TS_QUAR`` until 17 quarantine ticks after its issue.
-Every tag leaves ``TS_QUAR`` only in a cycle where no retire for it is on the
-lane, so the quarantine never relies on the tick being slower than the lane.
-A tag leaving quarantine is counted free one cycle after its state changes.
+already granted when the notice arrives is sent, and the tag is retired after
+it. A marked tag behind its list head is dropped once the entries ahead of it
+are gone. Reads of a function join its list in acceptance order, so those
+entries fall due no later than it does. A released tag that was retired before
+its terminating completion stays in ``TS_QUAR`` until 17 quarantine ticks
+after its issue. Every tag leaves ``TS_QUAR`` only in a cycle where no retire
+for it is on the lane, so the quarantine never relies on the tick being slower
+than the lane. A tag leaving quarantine is counted free one cycle after its
+state changes.
 
 **Internal tags.** ``ebl_dma_itags`` takes one request a cycle, the walker
 and the invalidation unit in turn, writes the tag's context in the next cycle
@@ -694,22 +725,21 @@ The checker ``ebl_dma_tags_chk`` asserts the following:
 
 A completion piece passes four stages, named ``a`` to ``d`` in the code. The
 input stage (``a``) registers the lanes and the retire lane. The context stage
-(``b``) reads the static context of the tag from a 1R1W RAM, one copy per
-lane and a narrow copy for the retire lane, and reads the tag's dynamic state.
-The check stage (``c``) checks the header against the request in
+(``b``) reads the static context of the tag from a 1R1W RAM, one copy per lane
+and a narrow copy for the retire lane, and reads the tag's dynamic state. The
+check stage (``c``) checks the header against the request in
 ``ebl_cpl_buf_check`` and places the completion in the request by byte count
 and lower address. The update stage (``d``) in ``ebl_cpl_buf_tags`` applies
 the retire lane first, then lane 0, then lane 1, merging updates of one tag in
 one cycle. Its writes are registered and applied to the state a cycle later,
-so the writes of the last two cycles are forwarded to the read stage. The dynamic
-state (``TAG_ACTIVE``, ``TAG_COMPLETE``, ``TAG_RETIRED``, received block map,
-error, terminating and dropped flags) is an array in flops of one entry per
-tag. The group of sixteen entries that each source writes is decoded from
-the read stage ahead of the write, so a write enable drives one gate per
-group. A stale retire only sets the dropped flag, and a
-dropped tag is finished silently and released without quarantine when its
-terminating completion arrives. A cancel retire ends an internal tag without
-quarantine.
+so the writes of the last two cycles are forwarded to the read stage. The
+dynamic state (``TAG_ACTIVE``, ``TAG_COMPLETE``, ``TAG_RETIRED``, received
+block map, error, terminating and dropped flags) is an array in flops of one
+entry per tag. The group of sixteen entries that each source writes is decoded
+from the read stage ahead of the write, so a write enable drives one gate per
+group. A stale retire only sets the dropped flag, and a dropped tag is
+finished silently and released without quarantine when its terminating
+completion arrives. A cancel retire ends an internal tag without quarantine.
 Reserved status values count as UR. A function reset answers a complete chunk
 SLVERR, and a timeout of a complete tag is ignored because every tag of a
 burst expires at the same age.
@@ -767,16 +797,16 @@ Timeout events go to the error logger on a port of their own, one a cycle at
 most because the retire lane ends one tag a cycle, so a completion never
 waits behind the logging of a timeout.
 
-``ebl_cpl_buf_order`` keeps the read slots in flops: per slot the ID, the
-chunk count, the finished count, an armed and an error bit, and a link to the
-next slot of its ID. A slot is ready when its chunks are all finished. Slots
-are drained in rounds. A round takes every ready, armed slot when it begins,
-and a round robin picks one of its slots that is at the head of its ID's list
-each cycle. The round ends when none of its slots can go. A new round then
-takes the ready slots again, so a ready slot never waits for one that became
-ready after its round began, which gives the drain bound of the Eboli-HIF Host
-Interface Specification, section 11.1. The picked slot leaves its list in the
-next cycle.
+``ebl_cpl_buf_order`` keeps the read slots in flops. Each slot holds the ID,
+the chunk count, the finished count, an armed and an error bit, and a link to
+the next slot of its ID. A slot is ready when its chunks are all finished.
+Slots are drained in rounds. A round takes every ready, armed slot when it
+begins, and a round robin picks one of its slots that is at the head of its
+ID's list each cycle. The round ends when none of its slots can go. A new
+round then takes the ready slots again, so a ready slot never waits for one
+that became ready after its round began, which gives the drain bound of the
+Eboli-HIF Host Interface Specification, section 11.1. The picked slot leaves
+its list in the next cycle.
 
 ``ebl_cpl_buf_drain`` takes picked slots into a four-entry slot FIFO, walks
 the slot's tags in chunk order through the first-tag and next-tag link RAMs
@@ -818,7 +848,7 @@ The checker ``ebl_cpl_buf_chk`` asserts the following:
 3.8 TLB
 -------
 
-The TLB answers a lookup in three stages: the request is registered, all
+The TLB answers a lookup in three stages. The request is registered, all
 ``TLB_ENTRIES`` entries are compared in the compare stage, and the hit is
 selected and answered on lane 0 in the select stage, two cycles after the
 lookup. Entries are flops in ``ebl_tlb_array``. The page number bits below the
@@ -844,16 +874,20 @@ sends no miss back to ``MISS_NEED``. A round
 robin over ``MISS_READY`` entries sends one wakeup a cycle on lane 1, with the
 epoch sampled in the delivery cycle.
 
-The checker ``ebl_tlb_chk`` asserts that lane 0 answers every lookup of a
-function not in reset, that lane 1 carries only hits or faults of parked
-descriptors, that a fault status comes with a fault code, that a walk is
-requested only for a function that is neither busy nor quiesced, that entries
-are unique and at most one hits, that a function holds at most eight misses
-and is flagged full then, that a descriptor is parked at most once, and that
-no entry of a function survives its acknowledge. It also asserts that lane 0
-carries the epoch of the compare cycle and lane 1 that of the delivery
-cycle, that a ready miss leaves READY in an invalidation of its page, and
-that a wakeup picked in that cycle is not delivered.
+The checker ``ebl_tlb_chk`` asserts the following:
+
+* lane 0 answers every lookup of a function not in reset
+* lane 1 carries only hits or faults of parked descriptors
+* a fault status comes with a fault code
+* a walk is requested only for a function that is neither busy nor quiesced
+* entries are unique and at most one hits
+* a function holds at most eight misses and is flagged full then
+* a descriptor is parked at most once
+* no entry of a function survives its acknowledge
+* lane 0 carries the epoch of the compare cycle and lane 1 that of the
+  delivery cycle
+* a ready miss leaves READY in an invalidation of its page
+* a wakeup picked in that cycle is not delivered
 
 3.9 Context cache
 -----------------
@@ -866,11 +900,15 @@ invalidation in either cycle covers it. An install of an existing key rewrites
 that entry, else the lowest free entry is taken, else the entry under a
 pointer that moves past every victim. A function in reset takes no install.
 
-The checker ``ebl_ctx_cache_chk`` asserts that keys are unique, that every
-lookup is answered exactly two cycles later and every answer was requested,
-that nothing in scope of an invalidation survives it, a same-cycle install
-included, that no entry of a function survives its acknowledge, and that an
-install carries known values.
+The checker ``ebl_ctx_cache_chk`` asserts the following:
+
+* keys are unique
+* every lookup is answered exactly two cycles later and every answer was
+  requested
+* nothing in scope of an invalidation survives it, a same-cycle install
+  included
+* no entry of a function survives its acknowledge
+* an install carries known values
 
 3.10 Table walker
 -----------------
@@ -955,18 +993,23 @@ one, and one whole line is prefetched at a time. Any invalidation of the
 stream's function, or its reset, stops the stream. ``ebl_walker_regs`` holds
 PASID_BASE and PASID_SIZE per function and answers in the next cycle.
 
-The checker ``ebl_walker_chk`` asserts that every answer belongs to an open
-walk, that a walk is taken only with room and for a function that is not
-busy, that a function has at most four open walks, that the acknowledge comes
-with no work of the function left, that every neighbour install passes the
-leaf checks, that none of a function is sent in a cycle with an invalidation
-or reset of it and none queued before an invalidation survives it, that every
-placed leaf line has exactly one victim and that no function holds more than
-16 leaf lines, that a tag request respects the cap, reset and BME,
-holds until its grant unless withdrawn for those reasons, is granted
-only while requested and names an aligned line, that no answered tag is
-dropped, that a grant hits a ready function with BME set, and that every
-table read is 16 DWs at offset 0.
+The checker ``ebl_walker_chk`` asserts the following:
+
+* every answer belongs to an open walk
+* a walk is taken only with room and for a function that is not busy
+* a function has at most four open walks
+* the acknowledge comes with no work of the function left
+* every neighbour install passes the leaf checks
+* none of a function is sent in a cycle with an invalidation or reset of it
+  and none queued before an invalidation survives it
+* every placed leaf line has exactly one victim
+* no function holds more than 16 leaf lines
+* a tag request respects the cap, reset and BME, holds until its grant unless
+  withdrawn for those reasons, is granted only while requested and names an
+  aligned line
+* no answered tag is dropped
+* a grant hits a ready function with BME set
+* every table read is 16 DWs at offset 0
 
 3.11 Invalidation and fault unit
 --------------------------------
@@ -1066,9 +1109,9 @@ be out of credit whenever the gate opened, and a 512-byte write behind a
 single-maximum posted limit would wait for as long as the function's reads
 kept coming. A pass is set in credit only, so it adds at most one TLP a round.
 
-A pick is charged in the next cycle with its reservation: MPS for a DMA
-write, 512 bytes for a DMA read and 64 bytes for the other sources. When the
-packer takes the request, the bytes it does not use are refunded, so a DMA
+A pick is charged in the next cycle with its reservation, which is MPS for a
+DMA write, 512 bytes for a DMA read and 64 bytes for the other sources. When
+the packer takes the request, the bytes it does not use are refunded, so a DMA
 write is charged its payload and a DMA read its requested bytes in the end.
 The pick path holds no adder, and a function sees its own pick in its deficit
 two cycles later.
@@ -1136,36 +1179,42 @@ is formed only when every segment it needs is queued. An MMIO completion
 takes the first free start segment, ahead of queued requests at a TLP
 boundary, when the completion credit gate is open.
 
-At a link down the arbiter stops granting, because every function is in
-reset, and the packer keeps taking the requests and payload of the grants
-already given, so the pipeline drains. A function is marked stale from the
-first cycle ``link_up`` is low until its reset ends with the link up. The
-reset ends only when none of its TLPs is left between the pick and the link,
-so a start found marked was granted before the link down. The beat stage
-decides the fate of a TLP where its start segment is offered. A start is
-withdrawn while the ``link_up`` input is low or its function is marked, and
-the rest of the TLP is dropped with it, at one beat a cycle and without
-waiting for ``tx_ready``. A TLP whose start was taken is finished. A start
-that may be dropped in segment 0 is never followed by another start in
-segment 1, so a beat that is sent always uses segment 0. A dropped write
-pulses ``done`` with ``done_lost`` to its source. A dropped read pulses
-``drop`` to the tag manager instead, which retires its tag as at a function
-reset, so the source gets the answer it expects for a read that has left. The accepted request of a marked
-function gets no credit refund, since its reservation went with the cleared
-counters. While the registered link is down, completions are taken from the
-MMIO target and discarded.
+At a link down the arbiter stops granting, because every function is in reset,
+and the packer keeps taking the requests and payload of the grants already
+given, so the pipeline drains. A function is marked stale from the first cycle
+``link_up`` is low until its reset ends with the link up. The reset ends only
+when none of its TLPs is left between the pick and the link, so a start found
+marked was granted before the link down. The beat stage decides the fate of a
+TLP where its start segment is offered. A start is withdrawn while the
+``link_up`` input is low or its function is marked, and the rest of the TLP is
+dropped with it, at one beat a cycle and without waiting for ``tx_ready``. A
+TLP whose start was taken is finished. A start that may be dropped in segment
+0 is never followed by another start in segment 1, so a beat that is sent
+always uses segment 0. A dropped write pulses ``done`` with ``done_lost`` to
+its source. A dropped read pulses ``drop`` to the tag manager instead, which
+retires its tag as at a function reset, so the source gets the answer it
+expects for a read that has left. The accepted request of a marked function
+gets no credit refund, since its reservation went with the cleared counters.
+While the registered link is down, completions are taken from the MMIO target
+and discarded.
 
-The checker ``ebl_tx_arb_chk`` asserts that the transmit stream holds while
-refused and keeps the segment rules of the Eboli-HIF Unit Interfaces
-document, section 2.2, that grants go to ready functions with BME set and no
-reset, at most one a cycle and never to one source in consecutive cycles,
-that at most four grants of a source wait, that requests follow grants and
-match the grant order, that one data port moves at a time, that completions
-pass only an open gate, that no credit limit is exceeded, that deficits stay
-between -2^18 and 0x27FFF (twice the largest weight and eight refunds), that a
-function out of credit is not picked while one in credit has work unless it
-holds a pass for the granted class, that the in-flight counts do not wrap,
-and that no ready or grant is shown in any cycle of reset.
+The checker ``ebl_tx_arb_chk`` asserts the following:
+
+* the transmit stream holds while refused and keeps the segment rules of the
+  Eboli-HIF Unit Interfaces document, section 2.2
+* grants go to ready functions with BME set and no reset, at most one a cycle
+  and never to one source in consecutive cycles
+* at most four grants of a source wait
+* requests follow grants and match the grant order
+* one data port moves at a time
+* completions pass only an open gate
+* no credit limit is exceeded
+* deficits stay between -2^18 and 0x27FFF (twice the largest weight and eight
+  refunds)
+* a function out of credit is not picked while one in credit has work unless
+  it holds a pass for the granted class
+* the in-flight counts do not wrap
+* no ready or grant is shown in any cycle of reset
 
 4 Queues
 ========
@@ -1261,12 +1310,8 @@ slots and the B response queue are flops.
 ===========
 
 ``make synth`` synthesizes every unit and the whole block at the slow corner
-of the 1,876 ps clock. Its setup, the figures of the delivered RTL and the
-paths that still miss the clock are given in ``syn/README.rst``. In that run
-ten of the twelve units meet the clock, ``ebl_cpl_buf`` misses by 10 ps and
-the whole block by 139 ps. With the pipelined read engine ``ebl_dma_req``
-misses by 32 ps in the tag manager's counts (``make
-build/synth/ebl_dma_req.result``), where it missed by 210 ps before.
+of the 1,876 ps clock. Its setup and figures, and the paths that still miss
+the clock, are given in the Eboli-HIF Synthesis Notes, sections 1 to 5.
 
 7 Budgets
 =========
