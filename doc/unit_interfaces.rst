@@ -21,8 +21,8 @@ little-endian byte order.
 Every unit except the parser and the function manager has an output
 ``flr_ack[NF-1:0]``. It is raised for function *f* once the unit has retired
 all of *f*'s work and returned *f*'s state to reset values while
-``func.quiesce[f]`` is high, and held until quiesce falls. It must fall in the cycle after quiesce falls,
-so the manager never takes a stale acknowledge.
+``func.quiesce[f]`` is high, and held until quiesce falls. It must fall in the
+cycle after quiesce falls, so the manager never takes a stale acknowledge.
 
 2 Controller side
 =================
@@ -30,15 +30,11 @@ so the manager never takes a stale acknowledge.
 2.1 Receive stream (``ebl_ctl_rx_if``)
 --------------------------------------
 
-A beat moves when ``valid`` and ``ready`` are both high. Segment *s* of a beat
-is active when ``sop[s]`` is set or a TLP that started earlier has not yet
-ended. ``hdr[s]``, ``func[s]`` and ``bar[s]`` are valid with ``sop[s]``.
-``last_dw[s]`` is valid with ``eop[s]`` and gives the index of the last payload
-DW in the segment. A TLP always starts at a segment boundary, its header
-travels in the header field, and its payload starts at DW 0 of the start
-segment. A header-only TLP occupies one segment with ``sop`` and ``eop`` set.
-When ``np_ready`` is low the controller starts no new non-posted request, but
-up to four more non-posted requests can arrive after it falls.
+The receive stream carries the controller's receive port, with the segment
+rules and ``np_ready`` behaviour of the Eboli-HIF Host Interface
+Specification, section 3.1. ``hdr[s]``, ``func[s]`` and ``bar[s]`` are valid
+with ``sop[s]``, and ``last_dw[s]`` is valid with ``eop[s]``. A header-only
+TLP occupies one segment with ``sop`` and ``eop`` set.
 
 2.2 Transmit stream (``ebl_ctl_tx_if``)
 ---------------------------------------
@@ -50,10 +46,9 @@ and ``np_ready``. Up to two TLPs start and two end in one beat.
 ---------------------------------
 
 Each class (posted, non-posted, completion) has an 8-bit header and a 12-bit
-data credit limit from the controller, each with an infinite flag. The block
-keeps credits-consumed counters from zero after reset and link up. A TLP that
-needs *n* credits of a type fits when
-``(limit - (consumed + n)) mod 2^w <= 2^(w-1)``, with *w* the counter width.
+data credit limit from the controller, each with an infinite flag. The
+credits-consumed counters and the rule by which a TLP fits are given in the
+Eboli-HIF Host Interface Specification, section 3.2.
 
 3 Function state (``ebl_func_if``)
 ==================================
@@ -79,11 +74,15 @@ with ``req_func`` 0.
 5 Host requests (``ebl_hreq_if``)
 =================================
 
-The parser sends every request TLP with ``kind`` (``HREQ_MRD``, ``HREQ_MWR``,
-or ``HREQ_NP_UR`` and ``HREQ_P_UR`` for types the block does not serve), the
-decoded header, the raw header, ``func`` and ``bar`` from the controller and
-the first two payload DWs in ``data`` (payload DW 0 in ``data[31:0]``). The
-function manager forwards it with ``region`` and ``offset`` filled in, and
+The parser sends every request TLP with the following fields:
+
+* ``kind``, which is ``HREQ_MRD`` or ``HREQ_MWR``, or ``HREQ_NP_UR`` and
+  ``HREQ_P_UR`` for types the block does not serve
+* the decoded header and the raw header
+* ``func`` and ``bar`` from the controller
+* the first two payload DWs in ``data`` (payload DW 0 in ``data[31:0]``)
+
+The function manager forwards it with ``region`` and ``offset`` filled in, and
 ``REGION_NONE`` for an unmapped BAR, offset or function. ``np_ready`` is driven
 by the MMIO target and passed back to the controller.
 
@@ -97,8 +96,8 @@ completion from 0, ``first`` and ``last`` mark its first and last piece, and
 ``16k`` to ``16k+15``. ``malformed`` on the last piece marks a completion whose
 payload did not match its header. The parser logs it as malformed, and the
 buffer retires its tag without a second event. Both lanes move together when
-``ready`` is high. The buffer lowers ``ready`` when any bank write queue holds
-half its entries, because the beats already in the parser and the buffer's
+``ready`` is high. The buffer lowers ``ready`` while any bank write queue holds
+more than one entry, because the beats already in the parser and the buffer's
 input stages must still find room.
 
 7 Error events (``ebl_err_ev_if``)
@@ -106,11 +105,11 @@ input stages must still find room.
 
 An event is a pulse with the function, the error code and the header to log.
 It is never refused and never carries ``ERR_NONE``, and a source may raise one
-every cycle. The logger has six ports: one per receive segment (``err0`` and
-``err1`` of the parser), the MMIO target, the two completion lanes and the
-buffer's completion timeouts. It registers each event, updates status and
-first-error capture in the next cycle, and counts an event that finds its
-queue full as lost, so no source ever waits on logging.
+every cycle. The logger has six ports, one per receive segment (``err0`` and
+``err1`` of the parser), one for the MMIO target, one per completion lane and
+one for the buffer's completion timeouts. It registers each event, updates
+status and first-error capture in the next cycle, and counts an event that
+finds its queue full as lost, so no source ever waits on logging.
 
 8 Transmit sources (``ebl_tx_src_if``, ``ebl_tx_cpl_if``, ``ebl_tag_issue_if``)
 ================================================================================
@@ -149,10 +148,19 @@ at a time with its full header and at most two payload DWs (DW 0 in
 
 The DMA requester starts at most one lookup per cycle, and the TLB never
 refuses one. Lane 0 answers the lookup started in cycle *t* in cycle *t+2*
-with ``XLATE_HIT`` (frame, no-snoop and the function's epoch sampled in the
-compare cycle *t+1*), ``XLATE_FAULT`` (a permission fault on a hit), or
-``XLATE_PARK`` (parked on a walk) or ``XLATE_RETRY`` (no room, look up again
-later). Lane 1 carries the later result of a parked lookup, ``XLATE_HIT`` or
+with one of the results below.
+
+=================  ==================================================================
+Result             Meaning
+=================  ==================================================================
+``XLATE_HIT``      Frame, no-snoop and the function's epoch sampled in the compare
+                   cycle *t+1*
+``XLATE_FAULT``    A permission fault on a hit
+``XLATE_PARK``     Parked on a walk
+``XLATE_RETRY``    No room, look up again later
+=================  ==================================================================
+
+Lane 1 carries the later result of a parked lookup, ``XLATE_HIT`` or
 ``XLATE_FAULT``, with the epoch sampled in its delivery cycle. ``miss_full[f]``
 is set while *f* holds ``MISS_CAP`` parked misses or the miss buffer is full.
 After ``cancel_valid`` for a descriptor, the TLB gives no result for it on
@@ -242,19 +250,19 @@ Signal             Driver    Meaning
 ``tx_gnt_tag``     user      the tag of that read
 =================  ========  ==============================================================
 
-A tag is never due when it is granted. A user registers ``due`` for the tag
-of each read that waits for its transmit grant and lowers its ready for that
-read from the next cycle, so no read is granted after the first cycle in
-which its tag shows due. Every transmit grant is reported two cycles after
-it, before the controller can accept the read. The manager lists the tag from
-the report until the controller accepts the read or the arbiter drops it at a
-link down (``ebl_tag_issue_if``), and retires a listed tag only after that. A
-dropped read's tag is retired and quarantined as at a function reset. It picks the retire of an internal tag
-no earlier than three cycles after the tag became pending, by which time a
-grant given before the user saw ``due`` has been reported. A read still
-waiting when its tag's answer arrives is withdrawn and never sent, and the
-user handles the answer as for a read that has left. A granted read is sent,
-and its tag is answered after it leaves.
+A tag is never due when it is granted. A user registers ``due`` for the tag of
+each read that waits for its transmit grant and lowers its ready for that read
+from the next cycle, so no read is granted after the first cycle in which its
+tag shows due. Every transmit grant is reported two cycles after it, before
+the controller can accept the read. The manager lists the tag from the report
+until the controller accepts the read or the arbiter drops it at a link down
+(``ebl_tag_issue_if``), and retires a listed tag only after that. A dropped
+read's tag is retired and quarantined as at a function reset. The manager
+picks the retire of an internal tag no earlier than three cycles after the tag
+became pending, by which time a grant given before the user saw ``due`` has
+been reported. A read still waiting when its tag's answer arrives is withdrawn
+and never sent, and the user handles the answer as for a read that has left. A
+granted read is sent, and its tag is answered after it leaves.
 
 A drop tells the manager that the line is no longer wanted. It does not end
 the tag. The manager passes it to the buffer on the retire lane
@@ -278,22 +286,21 @@ count, low address bits and block numbers in address order). The context
 writes of one slot come in chunk order and are not interleaved with the DMA
 context writes of another slot, because the drain follows the tag list built
 in that order. Internal context writes may come between them. Consecutive
-blocks of a chunk are in consecutive banks (bank is block number modulo 8). ``arm`` follows
-the last context write of a slot and gives its chunk count, or, with
-``arm_error``, answers the whole slot SLVERR without any tag. ``retire`` ends
-one tag with the given reason, and the buffer answers its chunk SLVERR.
-``RET_STALE`` and ``RET_CANCEL`` are used for internal tags only and are
-described in section 12. A retire of a tag that the buffer releases in the
-same cycle, or has released, is ignored. A timeout retire of a tag whose terminating completion has
-arrived is ignored and logs nothing, while a function-reset retire still
-answers that chunk SLVERR. The buffer raises the completion-timeout event
-on its own logger port (``err_tmo``) when a timeout retire ends a tag that
-is still waiting. The
-buffer returns a tag on ``release`` when its context is no longer needed, with
-``release_quarantine`` set if the tag was retired before its terminating
-completion (the one that completed its byte count, or one with UR or CA
-status) arrived, except for a cancelled tag. Blocks return on ``free`` and
-slots on ``slot_free`` after the
+blocks of a chunk are in consecutive banks (bank is block number modulo 8).
+``arm`` follows the last context write of a slot and gives its chunk count,
+or, with ``arm_error``, answers the whole slot SLVERR without any tag.
+``retire`` ends one tag with the given reason, and the buffer answers its
+chunk SLVERR. ``RET_STALE`` and ``RET_CANCEL`` are used for internal tags only
+and are described in section 12. A retire of a tag that the buffer releases in
+the same cycle, or has released, is ignored. A timeout retire of a tag whose
+terminating completion has arrived is ignored and logs nothing, while a
+function-reset retire still answers that chunk SLVERR. The buffer raises the
+completion-timeout event on its own logger port (``err_tmo``) when a timeout
+retire ends a tag that is still waiting. The buffer returns a tag on
+``release`` when its context is no longer needed, with ``release_quarantine``
+set if the tag was retired before its terminating completion (the one that
+completed its byte count, or one with UR or CA status) arrived, except for a
+cancelled tag. Blocks return on ``free`` and slots on ``slot_free`` after the
 last R beat of the slot.
 
 14 Faults and write order (``ebl_fault_if``, ``ebl_wr_order_if``)
