@@ -117,16 +117,22 @@ TLB compare, epoch sampled                                     ``s``
 Select, result sent to the DMA requester                       ``s+1``
 Descriptor written, count of the sampled epoch incremented     ``s+2``
 Count visible to the invalidation unit                         ``s+3``
-Walk delivery: TLB install, parked requests woken and sampled  ``w+1``
+Walk delivery (TLB install, parked requests woken, sampled)    ``w+1``
 Woken request counted                                          ``w+2``
-Invalidation: TLB clear, walks in scope marked stale, flip     ``f``
+Invalidation (TLB clear, walks in scope marked stale, flip)    ``f``
 New epoch visible                                              ``f+1``
 =============================================================  ==================
 
-In each cycle the environment presents at most one of these events: a new
-request of either function, the next ring command, a good or bad completion
-for a DMA tag, a table-read completion carrying the PTE as it was at issue or
-as it is now, an FLR of function 0, or ``rst_n``. A tick of the timeout clock
+In each cycle the environment presents at most one of the following events:
+
+- a new request of either function
+- the next ring command
+- a good or bad completion for a DMA tag
+- a table-read completion carrying the PTE as it was at issue or as it is now
+- an FLR of function 0
+- ``rst_n``
+
+A tick of the timeout clock
 and a transmit grant for one function's head may come in the same cycle as
 any event. The link partner may return a completion at any cycle until its
 late bound, or never.
@@ -142,7 +148,7 @@ Quarantine after issue               17 ticks               3 ticks
 Functions                            1 to 64                2
 Descriptors                          256                    2
 DMA tags                             512                    2
-Internal tags                        64                     2
+Internal tags                        64 or 128              2
 Miss-buffer entries                  16                     2
 Walks                                8                      1 per function
 Requests per scenario                unbounded              2
@@ -197,11 +203,15 @@ Deadlock                          A state whose every successor is itself is idl
                                   detection, with an idle block restarting).
 ================================  ==============================================================
 
-Cover points confirm that the races are reached: WAIT done, a request held in
-the non-current epoch, a miss in select while its walk delivers, a head
-retired with its walk outstanding, a possible late completion for a
-quarantined tag, a reset quarantine with a table read still at the host, and
-a walk waiting while the other function holds a quarantined tag.
+Cover points confirm that the following races are reached:
+
+- WAIT done
+- a request held in the non-current epoch
+- a miss in select while its walk delivers
+- a head retired with its walk outstanding
+- a possible late completion for a quarantined tag
+- a reset quarantine with a table read still at the host
+- a walk waiting while the other function holds a quarantined tag
 
 4 Results
 =========
@@ -263,9 +273,9 @@ accepted. Fence at the host fails after 14 steps.
 
 ``GUARD_FLIP`` false, in which an invalidation flips without checking the
 non-current count. Fence at the controller fails after 10 steps. The trace is
-the double flip already found in the design review: a read translated
-through P is held by credits, INV(P) and INV(P) flip the epoch twice, and
-WAIT finds the old epoch's count empty.
+the double flip of finding R2 in the Eboli-HIF Design Review Record. A read
+translated through P is held by credits, INV(P) and INV(P) flip the epoch
+twice, and WAIT finds the old epoch's count empty.
 
 5.4 Status write passes a DMA write (message model)
 ---------------------------------------------------
@@ -281,17 +291,18 @@ has seen WAIT done.
 
 ``SETTLE_CYCLES`` 0 or 1. The fence fails in cycle 12 in both cases.
 
-1. Cycles 1 to 7: read A of function 0 misses, its walk returns version 0,
+1. In cycles 1 to 7, read A of function 0 misses, its walk returns version 0,
    and it is woken in epoch 0. Read B is accepted in cycle 7.
-2. Cycle 8: A is counted in epoch 0. B enters the compare stage. The driver
+2. In cycle 8, A is counted in epoch 0. B enters the compare stage. The driver
    posts INV 1.
-3. Cycle 9 (``f``): B compares, hits version 0 and samples epoch 0. INV 1
+3. In cycle 9 (``f``), B compares, hits version 0 and samples epoch 0. INV 1
    runs in the same cycle and flips the epoch to 1. A is issued.
-4. Cycle 10: A's completion takes A out of count 0. B's result reaches the
+4. In cycle 10, A's completion takes A out of count 0. B's result reaches the
    requester.
-5. Cycle 11 (``f+2``): INV 2 reads count 0, which is zero because B's
+5. In cycle 11 (``f+2``), INV 2 reads count 0, which is zero because B's
    increment is written in this cycle, and flips the epoch back to 0.
-6. Cycle 12: WAIT reads count 1 as zero and is done. B issues with version 0.
+6. In cycle 12, WAIT reads count 1 as zero and is done. B issues with
+   version 0.
 
 With a settle of two cycles, INV 2 first reads count 0 in cycle 12, finds B
 and waits for it. The full model passes with that value.
@@ -302,16 +313,16 @@ and waits for it. The full model passes with that value.
 ``FIX_CLEAR_WINS`` false, in which a walk install in the cycle of an
 invalidation overwrites the clear. The fence fails in cycle 12.
 
-1. Cycles 1 to 4: read A misses and parks. INV 1 runs and flips the epoch
+1. In cycles 1 to 4, read A misses and parks. INV 1 runs and flips the epoch
    to 1.
-2. Cycles 5 and 6: the walk reads the PTE at version 1. INV 2 is posted and
+2. In cycles 5 and 6, the walk reads the PTE at version 1. INV 2 is posted and
    the PTE moves to version 2.
-3. Cycle 7: INV 2 clears the TLB entry and flips the epoch to 0, and the walk
-   delivers version 1 in the same cycle. The install overwrites the clear.
-   A is woken in epoch 1. Read B is accepted.
-4. Cycle 9: B hits the stale entry and samples epoch 0, the current one.
-5. Cycle 11: A completes and leaves count 1.
-6. Cycle 12: WAIT finds count 1 zero and is done. B issues with version 1.
+3. In cycle 7, INV 2 clears the TLB entry and flips the epoch to 0, and the
+   walk delivers version 1 in the same cycle. The install overwrites the
+   clear. A is woken in epoch 1. Read B is accepted.
+4. In cycle 9, B hits the stale entry and samples epoch 0, the current one.
+5. In cycle 11, A completes and leaves count 1.
+6. In cycle 12, WAIT finds count 1 zero and is done. B issues with version 1.
 
 5.7 Walk result written into a reused descriptor (cycle model)
 --------------------------------------------------------------
@@ -320,22 +331,22 @@ invalidation overwrites the clear. The fence fails in cycle 12.
 leaves its lookup and miss-buffer entries in place. The shortest trace fails
 in cycle 7 with the result reaching a retired descriptor.
 
-1. Cycles 1 to 5: read A of function 0 misses, parks and its walk issues a
+1. In cycles 1 to 5, read A of function 0 misses, parks and its walk issues a
    table read.
-2. Cycle 6: the table read completes, and a tick brings A to its timeout.
-3. Cycle 7: the head timeout retires A, and the walk wakes A's miss-buffer
+2. In cycle 6, the table read completes, and a tick brings A to its timeout.
+3. In cycle 7, the head timeout retires A, and the walk wakes A's miss-buffer
    entry in the same cycle.
 
-With that error suppressed, the model fails in cycle 8 with the case from the
-design review:
+With that error suppressed, the model fails in cycle 8 with the case of
+finding S2 in the Eboli-HIF Design Review Record.
 
-1. Cycles 1 to 4: read A misses and parks, and a tick brings it to its
+1. In cycles 1 to 4, read A misses and parks, and a tick brings it to its
    timeout.
-2. Cycle 5: the head timeout retires A. The walk issues its table read.
-3. Cycle 6: A's SLVERR leaves and its descriptor is freed. A tick brings the
+2. In cycle 5, the head timeout retires A. The walk issues its table read.
+3. In cycle 6, A's SLVERR leaves and its descriptor is freed. A tick brings the
    table-read tag to its own timeout, one tick after A's.
-4. Cycle 7: read B takes the same descriptor. The table-read tag times out.
-5. Cycle 8: the walk delivers its result (a fault here, a translation when
+4. In cycle 7, read B takes the same descriptor. The table-read tag times out.
+5. In cycle 8, the walk delivers its result (a fault here, a translation when
    the table read completes instead) to A's miss-buffer entry, which names
    B's descriptor.
 
@@ -345,11 +356,11 @@ design review:
 ``FIX_INT_CAP`` false, in which only active walks are limited. Internal-tag
 isolation fails in cycle 8.
 
-1. Cycles 1 to 5: read A of function 0 misses, and its walk takes internal
+1. In cycles 1 to 5, read A of function 0 misses, and its walk takes internal
    tag 0. Read B of function 1 is accepted.
-2. Cycle 6: INV 1 marks the walk stale.
-3. Cycle 7: the stale walk quarantines tag 0 and restarts. B misses.
-4. Cycle 8: function 0 takes tag 1. Function 1 holds no tag and none is free
+2. In cycle 6, INV 1 marks the walk stale.
+3. In cycle 7, the stale walk quarantines tag 0 and restarts. B misses.
+4. In cycle 8, function 0 takes tag 1. Function 1 holds no tag and none is free
    until tag 0's quarantine ends, which is later than B's timeout.
 
 5.9 Tags free after rst_n (cycle model)
@@ -358,11 +369,11 @@ isolation fails in cycle 8.
 ``FIX_RESET_QUAR`` false, in which every tag is free after reset. Tag reuse
 fails in cycle 11.
 
-1. Cycles 1 to 5: read A misses, and its walk issues a table read on
+1. In cycles 1 to 5, read A misses, and its walk issues a table read on
    internal tag 0.
-2. Cycle 6: ``rst_n``. The table read is still at the host.
-3. Cycles 7 to 10: read B is accepted, misses and starts a walk.
-4. Cycle 11: the walk issues its table read on tag 0 while the old
+2. In cycle 6, ``rst_n`` is asserted while the table read is still at the host.
+3. In cycles 7 to 10, read B is accepted, misses and starts a walk.
+4. In cycle 11, the walk issues its table read on tag 0 while the old
    completion can still arrive. That completion would be taken as the new
    walk's table line.
 
@@ -405,13 +416,17 @@ The models pass with the rules below. Cycles are named as in section 3.1.
     after taking it are at least the number of other enabled functions that
     hold none. A quarantined tag counts as held by the function that issued
     it until its quarantine ends. The internal pool therefore has at least
-    ``NUM_VFS + 1`` tags. Note that a stale walk whose function may take no
-    further tag restarts only when its old tag's quarantine ends.
-11. After ``rst_n``, every DMA tag and internal tag starts in quarantine. The
-    quarantine ends 17 ticks of the longest programmable completion timeout
-    after the RAM initialization ends, because the programmed timeout is lost
-    at reset. Until then ARREADY, AWREADY and the read- and write-available
-    outputs are low, and no walk or ring read is issued.
+    ``NUM_VFS + 1`` tags. In the cycle model a stale walk quarantines its
+    tag and, when its function may take no further tag, restarts only when
+    that quarantine ends. The design instead keeps a stale walk's tag until its
+    terminating completion and frees it without quarantine (Eboli-HIF Host
+    Interface Specification, section 11.3).
+11. After ``rst_n``, every DMA tag and internal tag starts in quarantine,
+    because the programmed timeout is lost at reset. The model ends it after
+    its scaled quarantine. The design times it with the value written after
+    the reset (Eboli-HIF Host Interface Specification, section 9). Until
+    then ARREADY, AWREADY and the read- and write-available outputs are low,
+    and no walk or ring read is issued.
 12. A tag is issued only when no completion for its last use can still
     arrive, that is after all of its data was taken or after its quarantine
     ended.
@@ -419,43 +434,50 @@ The models pass with the rules below. Cycles are named as in section 3.1.
 7 Tests derived from counterexamples
 ====================================
 
-Each counterexample becomes a directed top-level test:
+Each counterexample has a directed top-level case, given below with the test
+of ``dv/tests/tests.txt`` that runs it. Five cases have no test of their own
+in that list, which is stated with each.
 
-- ``test_fence_flip_in_lookup`` (5.1, 5.5). A read of a cached page is
-  queued with its MRd held by credits. INV, INV and WAIT for that page are
-  posted so that the first INV executes in each of the cycles from ``s-2`` to
-  ``s+3`` around the read's compare cycle, one run per offset. Expected: the
-  WAIT status is written only after the read's completion, and no MRd with
-  the old address leaves after the status write.
-- ``test_fence_status_behind_read`` (5.2). A translated read's MRd is
-  accepted, INV, INV and WAIT follow, and the root-complex model holds the
-  MRd while letting the later posted status write pass it. Expected: the
-  status write is not sent before the read's completion has been taken.
-- ``test_fence_double_flip_held_dma`` (5.3). A read through page P is held by
-  credits while INV(P), INV(P) and WAIT are executed. Expected: WAIT completes
-  only after the read has completed.
-- ``test_fence_status_after_write`` (5.4). A DMA write through page P is
-  followed by INV(P) and WAIT, and the root-complex model reorders posted
-  writes wherever the attributes allow. Expected: the status write has RO
-  and IDO clear and reaches memory after the DMA write.
-- ``test_fence_inval_at_walk_delivery`` (5.6). INV(P) is timed to execute in
-  the delivery cycle of a walk for P, then a second read of P follows, with
-  the walk's table read returning the old PTE. Expected: the second read
-  misses and walks again, and no TLP uses the old address after WAIT.
-- ``test_timeout_cancels_parked_lookup`` (5.7). A read of one VF misses and
-  the host holds its table read past the read's deadline but within 2T.
-  Another VF's write is accepted into the freed descriptor. Runs place the
-  table-read completion in the cycle of the head timeout and after the
-  reuse. Expected: the read gets SLVERR, the write goes to its own
-  translated address, and the late table-read completion is dropped and
-  logged as unexpected.
-- ``test_internal_tag_reserve`` (5.8). One VF's walks are made stale by a
-  stream of invalidations and its table reads are answered UR or not at all,
-  while a second VF misses the TLB with good tables. Expected: the second
-  VF's walk always finds an internal tag, and its requests complete OKAY
-  within their deadline.
-- ``test_reset_tag_quarantine`` (5.9). A read and a walk are outstanding when
+- Flip in the lookup (5.1, 5.5). A read of a cached page is queued with its
+  MRd held by credits. INV, INV and WAIT for that page are posted so that the
+  first INV executes in each of the cycles from ``s-2`` to ``s+3`` around the
+  read's compare cycle, one run per offset. The WAIT status must be written
+  only after the read's completion, and no MRd with the old address may leave
+  after the status write. No test of the list runs this case.
+- Status write behind a read (5.2). A translated read's MRd is accepted, INV,
+  INV and WAIT follow, and the root-complex model holds the MRd while letting
+  the later posted status write pass it. The status write must not be sent
+  before the read's completion has been taken. No test of the list runs this
+  case.
+- Double flip with a held DMA (5.3). A request through page P is held by
+  credits while INV(P), INV(P) and WAIT are executed. WAIT must complete only
+  after the request has completed. ``test_fence_inv_inv_wait`` runs this case
+  with a held DMA write.
+- Status write after a DMA write (5.4). A DMA write through page P is followed
+  by INV(P) and WAIT, and the root-complex model reorders posted writes
+  wherever the attributes allow. The status write must have RO and IDO clear
+  and reach memory after the DMA write. No test of the list runs this case.
+- Invalidation at walk delivery (5.6). INV(P) is timed to execute in the
+  delivery cycle of a walk for P, then a second read of P follows, with the
+  walk's table read returning the old PTE. The second read must miss and walk
+  again, and no TLP may use the old address after WAIT. No test of the list
+  runs this case with that timing. ``ebl_corners`` lands an invalidation
+  while the walk of the same page is in flight.
+- Timeout of a parked lookup (5.7). A read of one VF misses and the host holds
+  its table read past the read's deadline but within 2T. Another VF's write
+  is accepted into the freed descriptor. Runs place the table-read completion
+  in the cycle of the head timeout and after the reuse. The read must get
+  SLVERR, the write must go to its own translated address, and the late
+  table-read completion must be dropped and logged as unexpected.
+  ``test_head_timeout_walk`` runs this case.
+- Internal tag reserve (5.8). One VF's walks are made stale by a stream of
+  invalidations and its table reads are answered UR or not at all, while a
+  second VF misses the TLB with good tables. The second VF's walk must always
+  find an internal tag, and its requests must complete OKAY within their
+  deadline. ``test_int_tag_cap`` runs this case.
+- Tag quarantine after reset (5.9). A read and a walk are outstanding when
   ``rst_n`` is pulsed, and the host returns both old completions within 2T
-  after reset. Expected: AXI address ready stays low until the reset
-  quarantine ends, both old completions are dropped as unexpected, and the
-  first request after the quarantine completes with the right data.
+  after reset. AXI address ready must stay low until the reset quarantine
+  ends, both old completions must be dropped as unexpected, and the first
+  request after the quarantine must complete with the right data.
+  ``test_reset_late_cpl`` runs this case.
