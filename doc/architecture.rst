@@ -1148,8 +1148,8 @@ steps are these.
   refund (seven in the FIFO and the pick of the cycle before). The deficit
   therefore stays below ``2 * w_f + 8 * M``, and the register below twice the
   weight plus eight refunds.
-* **Link.** Up to 16 TLPs lie between the pick and the link: eight in the
-  grant order FIFO, two in the packer (one being packed and its previous
+* **Link.** Up to 16 TLPs lie between the pick and the link. Eight are in
+  the grant order FIFO, two in the packer (one being packed and its previous
   chunk), four in the segment queue, which takes a chunk only while it holds
   three segments or fewer, and two in the output beat. Those in flight at
   either end of the interval put ``B_f`` at most ``16 * M`` from the charged

@@ -975,9 +975,9 @@ AXI request error                               SLVERR, no TLP, no PCIe error   
 
 A tag is outstanding from its issue until its terminating completion arrives
 or it is retired. A completion is unexpected when its tag is not outstanding,
-is quarantined, or its requester ID is not the RID of the tag's function, so
-a duplicate of a read's last completion is unexpected and leaves the read
-OKAY. A completion is bad in any of the following cases:
+is quarantined, or its requester ID is not the RID of the tag's function. A
+duplicate of a read's last completion is therefore unexpected and leaves the
+read OKAY. A completion is bad in any of the following cases:
 
 * its byte count does not match the bytes still outstanding for it
 * its lower address is not the request address plus its offset modulo 128

@@ -98,11 +98,16 @@ Progress                          From every state, a state with all work finish
 
 One rule firing is one clock cycle. The rule reads the registered state of
 the block and writes its next state, so every stage sees the values of the
-previous cycle. The block holds two functions, two descriptors in one shared
-pool, a queue per function in acceptance order, the two lookup stages, a
-two-entry miss buffer, one walk per function, a TLB entry per function, the
-epoch bit, both counts and the settle counter of function 0, two DMA tags and
-two internal tags. Function 0 has a ring of INV, INV and WAIT. Function 1 is
+previous cycle. The block holds the following:
+
+- two functions, with a queue per function in acceptance order
+- two descriptors in one shared pool
+- the two lookup stages and a two-entry miss buffer
+- one walk and one TLB entry per function
+- the epoch bit, both counts and the settle counter of function 0
+- two DMA tags and two internal tags
+
+Function 0 has a ring of INV, INV and WAIT. Function 1 is
 never invalidated.
 
 The timing of the stages that read and write the epoch state is listed below.

@@ -12,8 +12,8 @@ one cycle and is never refused. Functions are numbered 0 (PF) to ``NUM_VFS``.
 ``NF`` is ``NUM_VFS + 1``. Types and widths are those of ``ebl_pkg``.
 
 Header DW *i* of a TLP is carried in bits ``[32*i +: 32]`` of a 128-bit header
-field, and each DW is held as drawn in the PCIe base specification, so byte 0
-of the DW is in bits ``[31:24]``. Payload DW *i* of a segment is in bits
+field. Each DW is held as drawn in the PCIe base specification, so byte 0 of
+the DW is in bits ``[31:24]``. Payload DW *i* of a segment is in bits
 ``[32*i +: 32]`` of the segment, and within a payload DW the byte at the lowest
 address is in bits ``[7:0]``. Host memory lines and AXI data use the same
 little-endian byte order.
@@ -251,7 +251,7 @@ Signal             Driver    Meaning
 =================  ========  ==============================================================
 
 A tag is never due when it is granted. A user registers ``due`` for the tag of
-each read that waits for its transmit grant and lowers its ready for that read
+each read that waits for its transmit grant. It lowers its ready for that read
 from the next cycle, so no read is granted after the first cycle in which its
 tag shows due. Every transmit grant is reported two cycles after it, before
 the controller can accept the read. The manager lists the tag from the report
@@ -297,11 +297,11 @@ terminating completion has arrived is ignored and logs nothing, while a
 function-reset retire still answers that chunk SLVERR. The buffer raises the
 completion-timeout event on its own logger port (``err_tmo``) when a timeout
 retire ends a tag that is still waiting. The buffer returns a tag on
-``release`` when its context is no longer needed, with ``release_quarantine``
-set if the tag was retired before its terminating completion (the one that
-completed its byte count, or one with UR or CA status) arrived, except for a
-cancelled tag. Blocks return on ``free`` and slots on ``slot_free`` after the
-last R beat of the slot.
+``release`` when its context is no longer needed. ``release_quarantine`` is
+set if the tag was retired before its terminating completion arrived, except
+for a cancelled tag. The terminating completion is the one that completed the
+byte count, or one with UR or CA status. Blocks return on ``free`` and slots
+on ``slot_free`` after the last R beat of the slot.
 
 14 Faults and write order (``ebl_fault_if``, ``ebl_wr_order_if``)
 =================================================================
