@@ -440,8 +440,8 @@ The models pass with the rules below. Cycles are named as in section 3.1.
 ====================================
 
 Each counterexample has a directed top-level case, given below with the test
-of ``dv/tests/tests.txt`` that runs it. Five cases have no test of their own
-in that list, which is stated with each.
+of ``dv/tests/tests.txt`` that runs it. Four of the cases have no test of
+their own in that list, which is stated with each.
 
 - Flip in the lookup (5.1, 5.5). A read of a cached page is queued with its
   MRd held by credits. INV, INV and WAIT for that page are posted so that the
@@ -479,7 +479,8 @@ in that list, which is stated with each.
   invalidations and its table reads are answered UR or not at all, while a
   second VF misses the TLB with good tables. The second VF's walk must always
   find an internal tag, and its requests must complete OKAY within their
-  deadline. ``test_int_tag_cap`` runs this case.
+  deadline. ``test_int_tag_cap`` runs this case with the table reads
+  answered UR or dropped, without the stream of invalidations.
 - Tag quarantine after reset (5.9). A read and a walk are outstanding when
   ``rst_n`` is pulsed, and the host returns both old completions within 2T
   after reset. AXI address ready must stay low until the reset quarantine
