@@ -53,16 +53,19 @@ Transmit arbiter and packer    ``ebl_tx_arb``     ``ebl_tx_drr``, ``ebl_tx_credi
                                                   ``ebl_tx_beat``
 =============================  =================  ==============================================================
 
-The library (``rtl/lib``) holds the RAM wrappers ``ebl_ram_1rw`` and
-``ebl_ram_1r1w``, a show-ahead FIFO ``ebl_sync_fifo``, a round-robin arbiter
-``ebl_rr_arb`` whose pointer moves past the winner when ``advance`` is high,
-a two-level find-first ``ebl_ffs2`` in which the lowest index wins, and
-``ebl_fill_slots``, which picks the slot of a cache install (the same key,
-else the lowest free slot, else a rotating victim) and keeps the valid bits,
-an install winning over a drop of the same slot. The context cache and the
-upper-level cache use it. Every FIFO and every round
-robin named in this document is one of these. Arrays that
-are not in a RAM wrapper are flops.
+The library (``rtl/lib``) holds the modules below. Every FIFO and every round
+robin named in this document is one of these, and arrays that are not in a
+RAM wrapper are flops.
+
+* the RAM wrappers ``ebl_ram_1rw`` and ``ebl_ram_1r1w``
+* a show-ahead FIFO ``ebl_sync_fifo``
+* a round-robin arbiter ``ebl_rr_arb``, whose pointer moves past the winner
+  when ``advance`` is high
+* a two-level find-first ``ebl_ffs2``, in which the lowest index wins
+* ``ebl_fill_slots``, used by the context cache and the upper-level cache,
+  which picks the slot of a cache install (the same key, else the lowest
+  free slot, else a rotating victim) and keeps the valid bits, an install
+  winning over a drop of the same slot
 
 1.1 Register bus
 ----------------
@@ -258,7 +261,7 @@ in flops. Each function has two read IDs, each free, busy while a tracking
 slot uses it, or held after its read timed out or its function was reset. A
 function is eligible when the entry at the head of its own queue is ready and
 an ID is free, or when both IDs are held or the entry has failed. Eligibility
-is registered. A round robin over the functions picks one, the next cycle
+is registered. A round robin over the functions picks one. The next cycle
 reads the picked function's state again, takes a free slot and an ID and reads
 the queue entry, and the cycle after that fills the slot and pushes the AR
 into an eight-entry FIFO. A function with both IDs held, or a failed entry,
@@ -951,15 +954,15 @@ of any set is found by one AND over each row and a victim always exists.
 Lines read by a demand walk are placed as used and prefetched lines as
 unused.
 
-``ebl_walker_neighbour`` installs the other leaves of a used line. A line
-used by a completion and one used by a buffer hit are each registered, their
-eight PTEs are checked in the next cycle, and the line is queued in one of
-four entries with a mask of the PTEs that pass, the demanded one excluded.
-One PTE a cycle leaves the queue, lowest first, and ``ebl_walker_answer``
-sends it to the TLB in a cycle without a walk answer. An invalidation or reset
-of a function clears every queued entry and registered line of it in its
-cycle and holds back an install of it in that cycle. A used line that finds
-no free entry installs no neighbours.
+``ebl_walker_neighbour`` installs the other leaves of a used line. A line used
+by a completion and one used by a buffer hit are each registered, and their
+eight PTEs are checked in the next cycle. The line is then queued in one of
+four entries with a mask of the PTEs that pass, the demanded one excluded. One
+PTE a cycle leaves the queue, lowest first, and ``ebl_walker_answer`` sends it
+to the TLB in a cycle without a walk answer. An invalidation or reset of a
+function clears every queued entry and registered line of it in its cycle and
+holds back an install of it in that cycle. A used line that finds no free
+entry installs no neighbours.
 
 The reader requests one internal tag at a time, demand walks first, and
 withdraws the request when its function enters reset, reaches its tag cap or
@@ -1079,15 +1082,16 @@ A class is open every cycle with room for two maximum TLPs, and with room for
 one only, the cycle after a pick of that class is skipped. A source is
 further masked when it was granted in the last cycle, when four of its grants
 wait for their request, or when the grant order FIFO is full. The gate is
-sized by the largest MPS of any function and not by the picked TLP, so behind
-a receiver that advertises room for a single maximum TLP every posted TLP
-waits for the whole limit, and small writes never pass a large one that waits
-for room.
+sized by the largest MPS of any function and not by the picked TLP. Behind a
+receiver that advertises room for a single maximum TLP every posted TLP
+therefore waits for the whole limit, and small writes never pass a large one
+that waits for room.
 
 ``ebl_tx_drr`` picks a function round robin among those with a non-negative
 deficit. A function has work while one of its sources is ready and it has BME
-set and no reset, whatever the credit gates and the source masks, and for 31
-cycles after, because a source drops its ready for a few cycles between TLPs.
+set and no reset, whatever the credit gates and the source masks. It keeps
+work for 31 cycles after, because a source drops its ready for a few cycles
+between TLPs.
 While a function in credit has work, only functions in credit are picked, so
 a cycle in which all their sources are masked or wait for credits goes
 unused. This keeps the reads of a function that has spent its quantum from
@@ -1095,8 +1099,8 @@ passing the writes of one that waits for posted credits. When none has work,
 one busy function is picked, every deficit is replenished by its DRR_WEIGHT,
 and the next cycle picks nothing while the new deficits are written. A
 function in credit is topped up only to twice its weight, which keeps the
-rest of a round for a function whose source stalled for longer than the hold,
-and a debt below -16 KB is cut back to -16 KB before the top-up. Inside the
+rest of a round for a function whose source stalled for longer than the hold.
+A debt below -16 KB is cut back to -16 KB before the top-up. Inside the
 function a round robin per function picks the source.
 
 A gate that opens for one TLP at a time is open only a few cycles in each
