@@ -68,8 +68,10 @@ PNR_SETTINGS_ebl_tx_arb ?= CORE_UTILIZATION=25
 # use up the setup slack that extraction takes later. Register files placed
 # against the core edge leave M4 faults at their pins with a 10 um halo, so
 # the two units with most of them keep 20 um, and the DMA requester keeps
-# its macros 25 um inside the core edge as well.
-PNR_SETTINGS_ebl_dma_req ?= CORE_UTILIZATION=35 PLACE_DENSITY=0.55 SETUP_SLACK_MARGIN=30 \
+# its macros 25 um inside the core edge as well. The descriptor store's
+# register files still left M4 faults at 35% utilization, where its logic
+# crowds round their pins, so the DMA requester is laid out at 25%.
+PNR_SETTINGS_ebl_dma_req ?= CORE_UTILIZATION=25 PLACE_DENSITY=0.55 SETUP_SLACK_MARGIN=30 \
                             EBL_MACRO_HALO=20 EBL_MACRO_INSET=25
 PNR_SETTINGS_ebl_cpl_buf ?= CORE_UTILIZATION=35 PLACE_DENSITY=0.55 SETUP_SLACK_MARGIN=30
 PNR_SETTINGS_ebl_inval  ?= EBL_MACRO_HALO=20
