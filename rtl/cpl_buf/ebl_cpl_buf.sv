@@ -42,14 +42,14 @@ module ebl_cpl_buf
   // Interface to flat signals
   // ==========================================================================
 
-  logic                            lane_ready;
-  logic                            bank_ready;
-  logic [     SEGS-1:0]            lane_accept;
-  logic [     SEGS-1:0][      3:0] lane_shift;
-  logic [       NF-1:0][RID_W-1:0] func_rid;
-  logic                            ctx_in_range;
-  logic [CTX_IDX_W-1:0]            ctx_tag;
-  logic                            dma_ctx;
+  logic                              lane_ready;
+  logic                              bank_ready;
+  logic [     SEGS-1:0]              lane_accept;
+  logic [     SEGS-1:0][DWIDX_W-1:0] lane_shift;
+  logic [       NF-1:0][  RID_W-1:0] func_rid;
+  logic                              ctx_in_range;
+  logic [CTX_IDX_W-1:0]              ctx_tag;
+  logic                              dma_ctx;
 
   assign lane_ready  = rst_n && bank_ready;
   assign cpl.ready   = lane_ready;
@@ -57,7 +57,7 @@ module ebl_cpl_buf
   assign func_rid    = func.rid;
 
   for (genvar l = 0; l < SEGS; l++) begin : g_lane_shift
-    assign lane_shift[l] = cpl.hdr[l].lower_addr[5:2];
+    assign lane_shift[l] = cpl.hdr[l].lower_addr[BLK_SHIFT-1:2];
   end
 
   // A completion is placed from its own header, so the last DW index, the
@@ -79,18 +79,18 @@ module ebl_cpl_buf
   logic        [     SEGS-1:0]                                   c_first;
   logic        [     SEGS-1:0]                                   c_last;
   logic        [     SEGS-1:0]                                   c_malformed;
-  logic        [     SEGS-1:0][               3:0]               c_piece;
+  logic        [     SEGS-1:0][  LANE_PIECE_W-1:0]               c_piece;
   logic        [     SEGS-1:0][     CTX_IDX_W-1:0]               c_tag;
   logic        [     SEGS-1:0]                                   c_in_range;
-  logic        [     SEGS-1:0][               2:0]               c_status;
+  logic        [     SEGS-1:0][  CPL_STATUS_W-1:0]               c_status;
   logic        [     SEGS-1:0]                                   c_poisoned;
   logic        [     SEGS-1:0]                                   c_rid_ok;
   logic        [     SEGS-1:0][        FUNC_W-1:0]               c_rid_func;
   logic        [     SEGS-1:0]                                   c_place_ok;
   logic        [     SEGS-1:0][CHUNK_MAX_BLKS-1:0]               c_claim;
   logic        [     SEGS-1:0][CHUNK_MAX_BLKS-1:0]               c_expect;
-  logic        [     SEGS-1:0][               3:0]               c_first_blk;
-  logic        [     SEGS-1:0][               6:0]               c_pieces;
+  logic        [     SEGS-1:0][   CHUNK_BLK_W-1:0]               c_first_blk;
+  logic        [     SEGS-1:0][  CPL_PIECES_W-1:0]               c_pieces;
   logic        [     SEGS-1:0]                                   c_extra;
   logic        [     SEGS-1:0]                                   c_internal;
   logic        [     SEGS-1:0]                                   c_dest;
@@ -293,49 +293,56 @@ module ebl_cpl_buf
 
   // Timeouts have a logger port of their own, so a completion never waits
   // behind the logging of a timeout.
-  logic              tmo_valid;
-  logic [FUNC_W-1:0] tmo_func;
-  logic [ RID_W-1:0] tmo_rid;
-  logic [ TAG_W-1:0] tmo_tag;
-  logic [      31:0] tmo_dw0;
-  logic [      31:0] tmo_dw1;
+  logic                      timeout_valid;
+  logic         [FUNC_W-1:0] timeout_func;
+  logic         [ RID_W-1:0] timeout_rid;
+  logic         [ TAG_W-1:0] timeout_tag;
+  ebl_req_raw_t              timeout_hdr;
 
   // requester ID looked up a cycle ahead of the port
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tmo_valid <= 1'b0;
+      timeout_valid <= 1'b0;
     end else begin
-      tmo_valid <= d_timeout;
+      timeout_valid <= d_timeout;
     end
   end
 
   always_ff @(posedge clk) begin
-    tmo_func <= d_timeout_func;
-    tmo_tag  <= d_timeout_tag;
-    tmo_rid  <= '0;
+    timeout_func <= d_timeout_func;
+    timeout_tag  <= d_timeout_tag;
+    timeout_rid  <= '0;
     for (int f = 0; f < NF; f++) begin
       if (d_timeout_func == FUNC_W'(f)) begin
-        tmo_rid <= func_rid[f];
+        timeout_rid <= func_rid[f];
       end
     end
   end
 
   assign err0.valid = d_err_valid[0];
-  assign err0.func = d_err_func[0];
-  assign err0.code = d_err_code[0];
-  assign err0.hdr = d_err_hdr[0];
+  assign err0.func  = d_err_func[0];
+  assign err0.code  = d_err_code[0];
+  assign err0.hdr   = d_err_hdr[0];
   assign err1.valid = d_err_valid[1];
-  assign err1.func = d_err_func[1];
-  assign err1.code = d_err_code[1];
-  assign err1.hdr = d_err_hdr[1];
+  assign err1.func  = d_err_func[1];
+  assign err1.code  = d_err_code[1];
+  assign err1.hdr   = d_err_hdr[1];
 
   // timed-out request header, as the logger captures it
-  assign tmo_dw0 = {FMT_4DW_NODATA, TYPE_MEM, tmo_tag[9], 3'b000, tmo_tag[8], 19'd0};
-  assign tmo_dw1 = {tmo_rid, tmo_tag[7:0], 8'h00};
-  assign err_tmo.valid = tmo_valid;
-  assign err_tmo.func = tmo_func;
-  assign err_tmo.code = ERR_CPL_TIMEOUT;
-  assign err_tmo.hdr = {64'd0, tmo_dw1, tmo_dw0};
+  always_comb begin
+    timeout_hdr               = '0;
+    timeout_hdr.dw0.fmt       = FMT_4DW_NODATA;
+    timeout_hdr.dw0.pkt_type  = TYPE_MEM;
+    timeout_hdr.dw0.t9        = timeout_tag[TAG_W-1];
+    timeout_hdr.dw0.t8        = timeout_tag[TAG_W-2];
+    timeout_hdr.dw1.requester = timeout_rid;
+    timeout_hdr.dw1.tag       = timeout_tag[HDR_TAG_W-1:0];
+  end
+
+  assign err_tmo.valid = timeout_valid;
+  assign err_tmo.func  = timeout_func;
+  assign err_tmo.code  = ERR_CPL_TIMEOUT;
+  assign err_tmo.hdr   = timeout_hdr;
 
   // ==========================================================================
   // Data SRAM
@@ -387,12 +394,12 @@ module ebl_cpl_buf
   // Read order
   // ==========================================================================
 
-  logic [DONE_SRCS-1:0] slot_done;
-  logic                 pick_ready;
-  logic                 pick_valid;
-  logic [   SLOT_W-1:0] pick_slot;
-  logic [          5:0] pick_chunks;
-  logic                 pick_error;
+  logic [     DONE_SRCS-1:0] slot_done;
+  logic                      pick_ready;
+  logic                      pick_valid;
+  logic [        SLOT_W-1:0] pick_slot;
+  logic [BURST_CHUNKS_W-1:0] pick_chunks;
+  logic                      pick_error;
 
   assign slot_done = d_done & ~d_done_internal;
 

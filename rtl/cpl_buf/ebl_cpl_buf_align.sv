@@ -9,26 +9,25 @@ module ebl_cpl_buf_align
     input logic rst_n,
 
     // completion lanes, taken when accept is set
-    input logic [SEGS-1:0]            lane_accept,
-    input logic [SEGS-1:0]            lane_first,
-    input logic [SEGS-1:0][      3:0] lane_shift,
-    input logic [SEGS-1:0][SEG_W-1:0] lane_data,
+    input logic [SEGS-1:0]              lane_accept,
+    input logic [SEGS-1:0]              lane_first,
+    input logic [SEGS-1:0][DWIDX_W-1:0] lane_shift,
+    input logic [SEGS-1:0][  SEG_W-1:0] lane_data,
 
     // blocks, aligned with the tag update outputs
     output logic [SEGS-1:0][SEG_W-1:0] d_main,
     output logic [SEGS-1:0][SEG_W-1:0] d_extra
 );
 
-  localparam int DW_W = 32;
 
   // ==========================================================================
   // Input stage
   // ==========================================================================
 
-  logic [SEGS-1:0]            a_valid;
-  logic [SEGS-1:0]            a_first;
-  logic [SEGS-1:0][      3:0] a_shift;
-  logic [SEGS-1:0][SEG_W-1:0] a_data;
+  logic [SEGS-1:0]              a_valid;
+  logic [SEGS-1:0]              a_first;
+  logic [SEGS-1:0][DWIDX_W-1:0] a_shift;
+  logic [SEGS-1:0][  SEG_W-1:0] a_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -64,14 +63,14 @@ module ebl_cpl_buf_align
     end
   end
 
-  logic [SEGS-1:0]            b_valid;
-  logic [SEGS-1:0]            b_first;
-  logic [SEGS-1:0][      3:0] b_shift;
-  logic [SEGS-1:0][SEG_W-1:0] b_rotated;
-  logic [SEGS-1:0]            c_valid;
-  logic [SEGS-1:0]            c_first;
-  logic [SEGS-1:0][      3:0] c_shift;
-  logic [SEGS-1:0][SEG_W-1:0] c_rotated;
+  logic [SEGS-1:0]              b_valid;
+  logic [SEGS-1:0]              b_first;
+  logic [SEGS-1:0][DWIDX_W-1:0] b_shift;
+  logic [SEGS-1:0][  SEG_W-1:0] b_rotated;
+  logic [SEGS-1:0]              c_valid;
+  logic [SEGS-1:0]              c_first;
+  logic [SEGS-1:0][DWIDX_W-1:0] c_shift;
+  logic [SEGS-1:0][  SEG_W-1:0] c_rotated;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -49,18 +49,18 @@ module ebl_cpl_buf_check
     output logic [SEGS-1:0]                                   c_first,
     output logic [SEGS-1:0]                                   c_last,
     output logic [SEGS-1:0]                                   c_malformed,
-    output logic [SEGS-1:0][               3:0]               c_piece,
+    output logic [SEGS-1:0][  LANE_PIECE_W-1:0]               c_piece,
     output logic [SEGS-1:0][     CTX_IDX_W-1:0]               c_tag,
     output logic [SEGS-1:0]                                   c_in_range,
-    output logic [SEGS-1:0][               2:0]               c_status,
+    output logic [SEGS-1:0][  CPL_STATUS_W-1:0]               c_status,
     output logic [SEGS-1:0]                                   c_poisoned,
     output logic [SEGS-1:0]                                   c_rid_ok,
     output logic [SEGS-1:0][        FUNC_W-1:0]               c_rid_func,
     output logic [SEGS-1:0]                                   c_place_ok,
     output logic [SEGS-1:0][CHUNK_MAX_BLKS-1:0]               c_claim,
     output logic [SEGS-1:0][CHUNK_MAX_BLKS-1:0]               c_expect,
-    output logic [SEGS-1:0][               3:0]               c_first_blk,
-    output logic [SEGS-1:0][               6:0]               c_pieces,
+    output logic [SEGS-1:0][   CHUNK_BLK_W-1:0]               c_first_blk,
+    output logic [SEGS-1:0][  CPL_PIECES_W-1:0]               c_pieces,
     output logic [SEGS-1:0]                                   c_extra,
     output logic [SEGS-1:0]                                   c_internal,
     output logic [SEGS-1:0]                                   c_dest,
@@ -81,22 +81,27 @@ module ebl_cpl_buf_check
 );
 
   localparam int BLOCKS_W = CHUNK_MAX_BLKS * BLK_ID_W;
-  localparam int LANE_CTX_W = FUNC_W + 2 + SLOT_W + 10 + 7 + BLOCKS_W;
+  localparam int LANE_CTX_W = FUNC_W + 2 + SLOT_W + CHUNK_BYTES_W + LA_W + BLOCKS_W;
   localparam int RET_CTX_W = FUNC_W + 2 + SLOT_W;
   localparam int RID_IDX_W = (NF > 1) ? $clog2(NF) : 1;
   localparam int LEN_EFF_W = LEN_W + 1;
+  localparam int COVER_W = LEN_EFF_W + 2;
+  localparam int PIECE_SHIFT = $clog2(SEG_DW);
+  localparam int EXPECT_W = CHUNK_MAX_BLKS + 1;
+  localparam int SPAN_MASK_W = 2 * CHUNK_MAX_BLKS;
+  localparam int DW_BYTES = DW_W / 8;
 
   // ==========================================================================
   // Input stage
   // ==========================================================================
 
-  logic         [SEGS-1:0]            a_valid;
-  logic         [SEGS-1:0]            a_first;
-  logic         [SEGS-1:0]            a_last;
-  logic         [SEGS-1:0]            a_malformed;
-  logic         [SEGS-1:0][      3:0] a_piece;
-  ebl_cpl_hdr_t [SEGS-1:0]            a_hdr;
-  logic         [SEGS-1:0][HDR_W-1:0] a_raw_hdr;
+  logic         [SEGS-1:0]                   a_valid;
+  logic         [SEGS-1:0]                   a_first;
+  logic         [SEGS-1:0]                   a_last;
+  logic         [SEGS-1:0]                   a_malformed;
+  logic         [SEGS-1:0][LANE_PIECE_W-1:0] a_piece;
+  ebl_cpl_hdr_t [SEGS-1:0]                   a_hdr;
+  logic         [SEGS-1:0][       HDR_W-1:0] a_raw_hdr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -144,18 +149,18 @@ module ebl_cpl_buf_check
   // Header-only terms
   // ==========================================================================
 
-  logic [SEGS-1:0][CTX_IDX_W-1:0] a_tag;
-  logic [SEGS-1:0]                a_in_range;
-  logic [SEGS-1:0][   FUNC_W-1:0] a_rid_func;
-  logic [SEGS-1:0][LEN_EFF_W-1:0] a_len;
-  logic [SEGS-1:0][         12:0] a_cover;
-  logic [SEGS-1:0][          6:0] a_pieces;
-  logic [SEGS-1:0][          6:0] a_span_blks;
-  logic [SEGS-1:0]                a_end_aligned;
-  logic [SEGS-1:0]                a_len_small;
-  logic [SEGS-1:0][       NF-1:0] a_rid_match;
-  logic [SEGS-1:0]                a_rid_found;
-  logic [SEGS-1:0][RID_IDX_W-1:0] a_rid_idx;
+  logic [SEGS-1:0][   CTX_IDX_W-1:0] a_tag;
+  logic [SEGS-1:0]                   a_in_range;
+  logic [SEGS-1:0][      FUNC_W-1:0] a_rid_func;
+  logic [SEGS-1:0][   LEN_EFF_W-1:0] a_len;
+  logic [SEGS-1:0][     COVER_W-1:0] a_cover;
+  logic [SEGS-1:0][CPL_PIECES_W-1:0] a_pieces;
+  logic [SEGS-1:0][CPL_PIECES_W-1:0] a_span_blks;
+  logic [SEGS-1:0]                   a_end_aligned;
+  logic [SEGS-1:0]                   a_len_small;
+  logic [SEGS-1:0][          NF-1:0] a_rid_match;
+  logic [SEGS-1:0]                   a_rid_found;
+  logic [SEGS-1:0][   RID_IDX_W-1:0] a_rid_idx;
 
   for (genvar l = 0; l < SEGS; l++) begin : g_rid
     for (genvar f = 0; f < NF; f++) begin : g_func
@@ -173,20 +178,20 @@ module ebl_cpl_buf_check
 
   always_comb begin
     for (int l = 0; l < SEGS; l++) begin
-      logic [10:0] span;
+      logic [LEN_EFF_W-1:0] span;
 
-      a_in_range[l]    = (32'(a_hdr[l].tag) < CTX_DEPTH);
-      a_tag[l]         = a_in_range[l] ? CTX_IDX_W'(a_hdr[l].tag) : '0;
-      a_rid_func[l]    = a_rid_found[l] ? FUNC_W'(a_rid_idx[l]) : '0;
+      a_in_range[l] = (32'(a_hdr[l].tag) < CTX_DEPTH);
+      a_tag[l] = a_in_range[l] ? CTX_IDX_W'(a_hdr[l].tag) : '0;
+      a_rid_func[l] = a_rid_found[l] ? FUNC_W'(a_rid_idx[l]) : '0;
 
       // a length field of zero means 1,024 DWs
-      a_len[l]         = (a_hdr[l].length == '0) ? LEN_EFF_W'(1024) : {1'b0, a_hdr[l].length};
-      a_cover[l]       = {a_len[l], 2'b00} - 13'(a_hdr[l].lower_addr[1:0]);
-      a_pieces[l]      = 7'((a_len[l] - 1'b1) >> 4) + 7'd1;
-      span             = 11'(a_hdr[l].lower_addr[5:2]) + a_len[l] - 11'd1;
-      a_span_blks[l]   = 7'(span >> 4) + 7'd1;
-      a_end_aligned[l] = ((a_hdr[l].lower_addr[5:2] + a_len[l][3:0]) == 4'd0);
-      a_len_small[l]   = (a_len[l] <= LEN_EFF_W'(MAX_READ_BYTES / 4));
+      a_len[l] = (a_hdr[l].length == '0) ? LEN_EFF_W'(MAX_PAYLOAD_DWS) : {1'b0, a_hdr[l].length};
+      a_cover[l] = {a_len[l], 2'b00} - COVER_W'(a_hdr[l].lower_addr[1:0]);
+      a_pieces[l] = CPL_PIECES_W'((a_len[l] - 1'b1) >> PIECE_SHIFT) + CPL_PIECES_W'(1);
+      span = LEN_EFF_W'(a_hdr[l].lower_addr[BLK_SHIFT-1:2]) + a_len[l] - LEN_EFF_W'(1);
+      a_span_blks[l] = CPL_PIECES_W'(span >> PIECE_SHIFT) + CPL_PIECES_W'(1);
+      a_end_aligned[l] = ((a_hdr[l].lower_addr[BLK_SHIFT-1:2] + a_len[l][DWIDX_W-1:0]) == '0);
+      a_len_small[l] = (a_len[l] <= LEN_EFF_W'(MAX_READ_BYTES / DW_BYTES));
     end
   end
 
@@ -236,25 +241,25 @@ module ebl_cpl_buf_check
   // Context stage
   // ==========================================================================
 
-  logic [SEGS-1:0]                b_valid;
-  logic [SEGS-1:0]                b_first;
-  logic [SEGS-1:0]                b_last;
-  logic [SEGS-1:0]                b_malformed;
-  logic [SEGS-1:0][          3:0] b_piece;
-  logic [SEGS-1:0][CTX_IDX_W-1:0] b_tag;
-  logic [SEGS-1:0]                b_in_range;
-  logic [SEGS-1:0][   FUNC_W-1:0] b_rid_func;
-  logic [SEGS-1:0][          2:0] b_status;
-  logic [SEGS-1:0]                b_poisoned;
-  logic [SEGS-1:0][     BC_W-1:0] b_byte_count;
-  logic [SEGS-1:0][     LA_W-1:0] b_lower_addr;
-  logic [SEGS-1:0][    RID_W-1:0] b_requester;
-  logic [SEGS-1:0][         12:0] b_cover;
-  logic [SEGS-1:0][          6:0] b_pieces;
-  logic [SEGS-1:0][          6:0] b_span_blks;
-  logic [SEGS-1:0]                b_end_aligned;
-  logic [SEGS-1:0]                b_len_small;
-  logic [SEGS-1:0][    HDR_W-1:0] b_raw_hdr;
+  logic [SEGS-1:0]                   b_valid;
+  logic [SEGS-1:0]                   b_first;
+  logic [SEGS-1:0]                   b_last;
+  logic [SEGS-1:0]                   b_malformed;
+  logic [SEGS-1:0][LANE_PIECE_W-1:0] b_piece;
+  logic [SEGS-1:0][   CTX_IDX_W-1:0] b_tag;
+  logic [SEGS-1:0]                   b_in_range;
+  logic [SEGS-1:0][      FUNC_W-1:0] b_rid_func;
+  logic [SEGS-1:0][CPL_STATUS_W-1:0] b_status;
+  logic [SEGS-1:0]                   b_poisoned;
+  logic [SEGS-1:0][        BC_W-1:0] b_byte_count;
+  logic [SEGS-1:0][        LA_W-1:0] b_lower_addr;
+  logic [SEGS-1:0][       RID_W-1:0] b_requester;
+  logic [SEGS-1:0][     COVER_W-1:0] b_cover;
+  logic [SEGS-1:0][CPL_PIECES_W-1:0] b_pieces;
+  logic [SEGS-1:0][CPL_PIECES_W-1:0] b_span_blks;
+  logic [SEGS-1:0]                   b_end_aligned;
+  logic [SEGS-1:0]                   b_len_small;
+  logic [SEGS-1:0][       HDR_W-1:0] b_raw_hdr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -321,29 +326,29 @@ module ebl_cpl_buf_check
   logic [SEGS-1:0]                                   b_internal;
   logic [SEGS-1:0]                                   b_dest;
   logic [SEGS-1:0][        SLOT_W-1:0]               b_slot;
-  logic [SEGS-1:0][               9:0]               b_bytes;
-  logic [SEGS-1:0][               6:0]               b_addr;
+  logic [SEGS-1:0][ CHUNK_BYTES_W-1:0]               b_bytes;
+  logic [SEGS-1:0][          LA_W-1:0]               b_addr;
   logic [SEGS-1:0][CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] b_blocks;
   logic [SEGS-1:0]                                   b_rid_ok;
   logic [SEGS-1:0]                                   b_place_ok;
   logic [SEGS-1:0][CHUNK_MAX_BLKS-1:0]               b_claim;
   logic [SEGS-1:0][CHUNK_MAX_BLKS-1:0]               b_expect;
-  logic [SEGS-1:0][               3:0]               b_first_blk;
+  logic [SEGS-1:0][   CHUNK_BLK_W-1:0]               b_first_blk;
   logic [SEGS-1:0]                                   b_extra;
 
   always_comb begin
     for (int l = 0; l < SEGS; l++) begin
-      logic                 count_ok;
-      logic [          9:0] offset;
-      logic [          6:0] expect_la;
-      logic                 ends_request;
-      logic [         12:0] excess;
-      logic                 length_ok;
-      logic [          9:0] start_pos;
-      logic [          9:0] end_pos;
-      logic [          3:0] tag_blks;
-      logic [         15:0] span_mask;
-      logic [RID_IDX_W-1:0] func_idx;
+      logic                     count_ok;
+      logic [CHUNK_BYTES_W-1:0] offset;
+      logic [         LA_W-1:0] expect_la;
+      logic                     ends_request;
+      logic [      COVER_W-1:0] excess;
+      logic                     length_ok;
+      logic [CHUNK_BYTES_W-1:0] start_pos;
+      logic [CHUNK_BYTES_W-1:0] end_pos;
+      logic [  CHUNK_BLK_W-1:0] tag_blks;
+      logic [  SPAN_MASK_W-1:0] span_mask;
+      logic [    RID_IDX_W-1:0] func_idx;
 
       {b_func[l], b_internal[l], b_dest[l], b_slot[l], b_bytes[l], b_addr[l], b_blocks[l]} = b_ctx[l];
 
@@ -353,20 +358,22 @@ module ebl_cpl_buf_check
 
       // byte count and lower address place the completion in the request
       count_ok = (b_byte_count[l] != '0) && (b_byte_count[l] <= BC_W'(b_bytes[l]));
-      offset = b_bytes[l] - 10'(b_byte_count[l]);
-      expect_la = b_addr[l] + offset[6:0];
-      ends_request = (b_cover[l] >= 13'(b_byte_count[l]));
-      excess = b_cover[l] - 13'(b_byte_count[l]);
-      length_ok = b_len_small[l] && (ends_request ? (excess <= 13'd3) : b_end_aligned[l]);
+      offset = b_bytes[l] - CHUNK_BYTES_W'(b_byte_count[l]);
+      expect_la = b_addr[l] + offset[LA_W-1:0];
+      ends_request = (b_cover[l] >= COVER_W'(b_byte_count[l]));
+      excess = b_cover[l] - COVER_W'(b_byte_count[l]);
+      length_ok = b_len_small[l] && (ends_request ? (excess <= COVER_W'(DW_BYTES - 1)) : b_end_aligned[l]);
       b_place_ok[l] = count_ok && (b_lower_addr[l] == expect_la) && length_ok;
 
       // blocks of the request and of this completion
-      start_pos = 10'(b_addr[l][5:0]) + offset;
-      end_pos = 10'(b_addr[l][5:0]) + b_bytes[l] - 10'd1;
-      b_first_blk[l] = 4'(start_pos >> 6);
-      tag_blks = 4'(end_pos >> 6) + 4'd1;
-      b_expect[l] = (tag_blks >= 4'd8) ? '1 : CHUNK_MAX_BLKS'((9'd1 << tag_blks) - 9'd1);
-      span_mask = (b_span_blks[l] >= 7'd8) ? 16'h00FF : 16'((17'd1 << b_span_blks[l]) - 17'd1);
+      start_pos = CHUNK_BYTES_W'(b_addr[l][BLK_SHIFT-1:0]) + offset;
+      end_pos = CHUNK_BYTES_W'(b_addr[l][BLK_SHIFT-1:0]) + b_bytes[l] - CHUNK_BYTES_W'(1);
+      b_first_blk[l] = CHUNK_BLK_W'(start_pos >> BLK_SHIFT);
+      tag_blks = CHUNK_BLK_W'(end_pos >> BLK_SHIFT) + CHUNK_BLK_W'(1);
+      b_expect[l] = (tag_blks >= CHUNK_BLK_W'(CHUNK_MAX_BLKS)) ? '1 :
+          CHUNK_MAX_BLKS'((EXPECT_W'(1) << tag_blks) - EXPECT_W'(1));
+      span_mask = (b_span_blks[l] >= CPL_PIECES_W'(CHUNK_MAX_BLKS)) ? SPAN_MASK_W'({CHUNK_MAX_BLKS{1'b1}}) :
+          SPAN_MASK_W'(((SPAN_MASK_W + 1)'(1) << b_span_blks[l]) - (SPAN_MASK_W + 1)'(1));
       b_claim[l] = CHUNK_MAX_BLKS'(span_mask << b_first_blk[l]);
       b_extra[l] = (b_span_blks[l] > b_pieces[l]);
     end

@@ -25,21 +25,21 @@ module ebl_cpl_buf_drain
     input logic [   FUNC_W-1:0] open_func,
 
     // static context of DMA tags, in chunk order within a slot
-    input logic                                    ctx_valid,
-    input logic [     DMA_IDX_W-1:0]               ctx_tag,
-    input logic [        SLOT_W-1:0]               ctx_slot,
-    input logic [               4:0]               ctx_chunk,
-    input logic [        FUNC_W-1:0]               ctx_func,
-    input logic [               9:0]               ctx_bytes,
-    input logic [               6:0]               ctx_addr,
-    input logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blocks,
+    input logic                                         ctx_valid,
+    input logic [          DMA_IDX_W-1:0]               ctx_tag,
+    input logic [             SLOT_W-1:0]               ctx_slot,
+    input logic [BURST_CHUNK_INDEX_W-1:0]               ctx_chunk,
+    input logic [             FUNC_W-1:0]               ctx_func,
+    input logic [      CHUNK_BYTES_W-1:0]               ctx_bytes,
+    input logic [               LA_W-1:0]               ctx_addr,
+    input logic [     CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blocks,
 
     // slots whose chunks are all finished
-    input  logic              pick_valid,
-    input  logic [SLOT_W-1:0] pick_slot,
-    input  logic [       5:0] pick_chunks,
-    input  logic              pick_error,
-    output logic              pick_ready,
+    input  logic                      pick_valid,
+    input  logic [        SLOT_W-1:0] pick_slot,
+    input  logic [BURST_CHUNKS_W-1:0] pick_chunks,
+    input  logic                      pick_error,
+    output logic                      pick_ready,
 
     // look-up of a finished tag
     output logic [DMA_IDX_W-1:0] drain_tag,
@@ -71,7 +71,7 @@ module ebl_cpl_buf_drain
     input  logic                  rready,
     output logic [  DMA_ID_W-1:0] rid,
     output logic [DMA_DATA_W-1:0] rdata,
-    output logic [           1:0] rresp,
+    output logic [AXI_RESP_W-1:0] rresp,
     output logic                  rlast,
 
     // observation for the checker
@@ -82,10 +82,14 @@ module ebl_cpl_buf_drain
 
   localparam int BLOCKS_W = CHUNK_MAX_BLKS * BLK_ID_W;
   localparam int SLOT_INFO_W = DMA_ID_W + AXI_LEN_W + FUNC_W;
-  localparam int DCTX_W = FUNC_W + 10 + 7 + BLOCKS_W;
-  localparam int PICK_W = SLOT_W + 6 + 1;
+  localparam int DCTX_W = FUNC_W + CHUNK_BYTES_W + LA_W + BLOCKS_W;
+  localparam int PICK_W = SLOT_W + BURST_CHUNKS_W + 1;
   localparam int BEAT_CNT_W = AXI_LEN_W + 1;
   localparam int R_COUNT_W = $clog2(R_DEPTH + 1);
+  localparam int SLOT_FIFO_DEPTH = 4;
+  localparam int CHUNK_FIFO_DEPTH = 4;
+  localparam int SLOT_FIFO_COUNT_W = $clog2(SLOT_FIFO_DEPTH + 1);
+  localparam int CHUNK_FIFO_COUNT_W = $clog2(CHUNK_FIFO_DEPTH + 1);
   localparam int R_ENTRY_W = DMA_DATA_W + DMA_ID_W + 2 + 1 + SLOT_W + FUNC_W;
 
   typedef struct packed {
@@ -94,7 +98,7 @@ module ebl_cpl_buf_drain
     logic                                    okay;
     logic                                    quarantine;
     logic                                    upper;
-    logic [3:0]                              blocks_used;
+    logic [CHUNK_BLK_W-1:0]                  blocks_used;
     logic [BEAT_CNT_W-1:0]                   beats;
     logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] blocks;
     logic [DMA_ID_W-1:0]                     id;
@@ -184,18 +188,18 @@ module ebl_cpl_buf_drain
   // Picked slots
   // ==========================================================================
 
-  logic              sf_pop;
-  logic              sf_empty;
-  logic [PICK_W-1:0] sf_head;
-  logic [       2:0] sf_count;
+  logic                         sf_pop;
+  logic                         sf_empty;
+  logic [           PICK_W-1:0] sf_head;
+  logic [SLOT_FIFO_COUNT_W-1:0] sf_count;
   // the slot FIFO is kept from filling by pick_ready
   /* verilator lint_off UNUSEDSIGNAL */
-  logic              sf_full;
+  logic                         sf_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ebl_sync_fifo #(
       .WIDTH(PICK_W),
-      .DEPTH(4)
+      .DEPTH(SLOT_FIFO_DEPTH)
   ) u_slot_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -210,7 +214,7 @@ module ebl_cpl_buf_drain
   );
 
   // leaves room for the pick already registered
-  assign pick_ready = (sf_count <= 3'd2);
+  assign pick_ready = (sf_count <= SLOT_FIFO_COUNT_W'(SLOT_FIFO_DEPTH - 2));
 
   // ==========================================================================
   // Chunk fetch, one tag a cycle down the slot's list
@@ -222,34 +226,34 @@ module ebl_cpl_buf_drain
     F_FETCH = 2'd2
   } fetch_state_e;
 
-  fetch_state_e                 f_state;
-  fetch_state_e                 f_state_next;
-  logic         [   SLOT_W-1:0] f_slot;
-  logic         [          5:0] f_chunks;
-  logic                         f_error;
-  logic         [          5:0] f_left;
-  logic         [DMA_IDX_W-1:0] f_tag;
-  logic         [ DMA_ID_W-1:0] f_id;
+  fetch_state_e                          f_state;
+  fetch_state_e                          f_state_next;
+  logic         [            SLOT_W-1:0] f_slot;
+  logic         [    BURST_CHUNKS_W-1:0] f_chunks;
+  logic                                  f_error;
+  logic         [    BURST_CHUNKS_W-1:0] f_left;
+  logic         [         DMA_IDX_W-1:0] f_tag;
+  logic         [          DMA_ID_W-1:0] f_id;
 
-  logic                         take_slot;
-  logic                         cf_push;
-  chunk_t                       cf_push_data;
-  logic                         cf_full;
-  logic                         cf_pop;
-  chunk_t                       cf_head;
-  logic                         cf_empty;
+  logic                                  take_slot;
+  logic                                  cf_push;
+  chunk_t                                cf_push_data;
+  logic                                  cf_full;
+  logic                                  cf_pop;
+  chunk_t                                cf_head;
+  logic                                  cf_empty;
   // the fetcher looks at full only, and the R credits at r_used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [          2:0] cf_count;
-  logic         [R_COUNT_W-1:0] r_count;
+  logic         [CHUNK_FIFO_COUNT_W-1:0] cf_count;
+  logic         [         R_COUNT_W-1:0] r_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [ DMA_ID_W-1:0] info_id;
-  logic         [AXI_LEN_W-1:0] info_len;
-  logic         [   FUNC_W-1:0] info_func;
-  logic         [   FUNC_W-1:0] tag_func;
-  logic         [          9:0] tag_bytes;
-  logic         [          6:0] tag_addr;
-  logic         [ BLOCKS_W-1:0] tag_blocks;
+  logic         [          DMA_ID_W-1:0] info_id;
+  logic         [         AXI_LEN_W-1:0] info_len;
+  logic         [            FUNC_W-1:0] info_func;
+  logic         [            FUNC_W-1:0] tag_func;
+  logic         [     CHUNK_BYTES_W-1:0] tag_bytes;
+  logic         [              LA_W-1:0] tag_addr;
+  logic         [          BLOCKS_W-1:0] tag_blocks;
 
   assign {info_id, info_len, info_func} = slot_info;
   assign {tag_func, tag_bytes, tag_addr, tag_blocks} = chunk_ctx;
@@ -257,8 +261,8 @@ module ebl_cpl_buf_drain
   assign drain_tag = f_tag;
 
   always_comb begin
-    logic [9:0] last_blk_pos;
-    logic [9:0] last_beat_pos;
+    logic [CHUNK_BYTES_W-1:0] last_blk_pos;
+    logic [CHUNK_BYTES_W-1:0] last_beat_pos;
 
     f_state_next  = f_state;
     take_slot     = 1'b0;
@@ -267,8 +271,8 @@ module ebl_cpl_buf_drain
     chunk_raddr   = next_tag;
     cf_push_data  = '0;
 
-    last_blk_pos  = 10'(tag_addr[5:0]) + tag_bytes - 10'd1;
-    last_beat_pos = 10'(tag_addr) + tag_bytes - 10'd1;
+    last_blk_pos  = CHUNK_BYTES_W'(tag_addr[BLK_SHIFT-1:0]) + tag_bytes - CHUNK_BYTES_W'(1);
+    last_beat_pos = CHUNK_BYTES_W'(tag_addr) + tag_bytes - CHUNK_BYTES_W'(1);
 
     unique case (f_state)
       F_IDLE: begin
@@ -295,24 +299,24 @@ module ebl_cpl_buf_drain
         cf_push_data.tag         = f_tag;
         cf_push_data.okay        = drain_okay;
         cf_push_data.quarantine  = drain_quarantine;
-        cf_push_data.upper       = tag_addr[6];
-        cf_push_data.blocks_used = 4'(last_blk_pos >> 6) + 4'd1;
+        cf_push_data.upper       = tag_addr[BLK_SHIFT];
+        cf_push_data.blocks_used = CHUNK_BLK_W'(last_blk_pos >> BLK_SHIFT) + CHUNK_BLK_W'(1);
         cf_push_data.beats       = BEAT_CNT_W'(last_beat_pos >> 7) + 1'b1;
         cf_push_data.blocks      = tag_blocks;
         cf_push_data.id          = f_id;
         cf_push_data.slot        = f_slot;
         cf_push_data.func        = tag_func;
-        cf_push_data.last_chunk  = (f_left == 6'd1);
-        if (cf_push && f_left != 6'd1) begin
+        cf_push_data.last_chunk  = (f_left == BURST_CHUNKS_W'(1));
+        if (cf_push && f_left != BURST_CHUNKS_W'(1)) begin
           chunk_re = 1'b1;
         end
-        take_slot = cf_push && (f_left == 6'd1) && !sf_empty;
+        take_slot = cf_push && (f_left == BURST_CHUNKS_W'(1)) && !sf_empty;
       end
       default: begin
       end
     endcase
 
-    if (cf_push && (f_state != F_FETCH || f_left == 6'd1)) begin
+    if (cf_push && (f_state != F_FETCH || f_left == BURST_CHUNKS_W'(1))) begin
       f_state_next = F_IDLE;
     end
     if (take_slot) begin
@@ -342,13 +346,13 @@ module ebl_cpl_buf_drain
       f_left <= f_chunks;
     end else if (f_state == F_FETCH && cf_push) begin
       f_tag  <= next_tag;
-      f_left <= f_left - 6'd1;
+      f_left <= f_left - BURST_CHUNKS_W'(1);
     end
   end
 
   ebl_sync_fifo #(
       .WIDTH(CHUNK_W),
-      .DEPTH(4)
+      .DEPTH(CHUNK_FIFO_DEPTH)
   ) u_chunk_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -384,8 +388,8 @@ module ebl_cpl_buf_drain
     pos_low = pos_high - 1'b1;
     present[0] = !(cf_head.upper && beat == '0) && (pos_low < (BEAT_CNT_W + 1)'(cf_head.blocks_used));
     present[1] = (pos_high < (BEAT_CNT_W + 1)'(cf_head.blocks_used));
-    beat_block[0] = cf_head.blocks[pos_low[2:0]];
-    beat_block[1] = cf_head.blocks[pos_high[2:0]];
+    beat_block[0] = cf_head.blocks[pos_low[CHUNK_BLK_INDEX_W-1:0]];
+    beat_block[1] = cf_head.blocks[pos_high[CHUNK_BLK_INDEX_W-1:0]];
 
     // a good chunk waits for its data, a failed one for its queued writes
     for (int k = 0; k < 2; k++) begin

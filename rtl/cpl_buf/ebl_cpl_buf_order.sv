@@ -17,21 +17,21 @@ module ebl_cpl_buf_order
     input logic [DMA_ID_W-1:0] open_id,
 
     // slot reserved or answered whole
-    input logic              arm_valid,
-    input logic [SLOT_W-1:0] arm_slot,
-    input logic [       5:0] arm_chunks,
-    input logic              arm_error,
+    input logic                      arm_valid,
+    input logic [        SLOT_W-1:0] arm_slot,
+    input logic [BURST_CHUNKS_W-1:0] arm_chunks,
+    input logic                      arm_error,
 
     // chunks finished, complete or retired
     input logic [DONE_SRCS-1:0]             done,
     input logic [DONE_SRCS-1:0][SLOT_W-1:0] done_slot,
 
     // slot handed to the drain
-    input  logic              pick_ready,
-    output logic              pick_valid,
-    output logic [SLOT_W-1:0] pick_slot,
-    output logic [       5:0] pick_chunks,
-    output logic              pick_error
+    input  logic                      pick_ready,
+    output logic                      pick_valid,
+    output logic [        SLOT_W-1:0] pick_slot,
+    output logic [BURST_CHUNKS_W-1:0] pick_chunks,
+    output logic                      pick_error
 );
 
   localparam int DONE_CNT_W = $clog2(DONE_SRCS + 1);
@@ -40,35 +40,35 @@ module ebl_cpl_buf_order
   // Slot state
   // ==========================================================================
 
-  logic [RD_SLOTS-1:0]               slot_head;
-  logic [RD_SLOTS-1:0]               slot_armed;
-  logic [RD_SLOTS-1:0]               slot_error;
-  logic [RD_SLOTS-1:0][         5:0] slot_chunks;
-  logic [RD_SLOTS-1:0][         5:0] slot_done;
-  logic [RD_SLOTS-1:0][DMA_ID_W-1:0] slot_id;
-  logic [RD_SLOTS-1:0][  SLOT_W-1:0] slot_next;
-  logic [     IDS-1:0][  SLOT_W-1:0] id_tail;
-  logic [     IDS-1:0]               id_busy;
-  logic [RD_SLOTS-1:0]               ready_q;
+  logic [RD_SLOTS-1:0]                     slot_head;
+  logic [RD_SLOTS-1:0]                     slot_armed;
+  logic [RD_SLOTS-1:0]                     slot_error;
+  logic [RD_SLOTS-1:0][BURST_CHUNKS_W-1:0] slot_chunks;
+  logic [RD_SLOTS-1:0][BURST_CHUNKS_W-1:0] slot_done;
+  logic [RD_SLOTS-1:0][      DMA_ID_W-1:0] slot_id;
+  logic [RD_SLOTS-1:0][        SLOT_W-1:0] slot_next;
+  logic [     IDS-1:0][        SLOT_W-1:0] id_tail;
+  logic [     IDS-1:0]                     id_busy;
+  logic [RD_SLOTS-1:0]                     ready_q;
 
   // ==========================================================================
   // Pick, in rounds of the heads that were ready when the round began
   // ==========================================================================
 
-  logic [RD_SLOTS-1:0]               pick_req;
+  logic [RD_SLOTS-1:0]                     pick_req;
   // the index is enough, the one-hot grant is left unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [RD_SLOTS-1:0]               pick_gnt;
+  logic [RD_SLOTS-1:0]                     pick_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              pick_found;
-  logic [  SLOT_W-1:0]               pick_idx;
-  logic                              pick_take;
-  logic [RD_SLOTS-1:0]               eligible;
-  logic [RD_SLOTS-1:0]               round_q;
-  logic [RD_SLOTS-1:0]               round_left;
-  logic                              round_over;
-  logic                              round_start;
-  logic                              round_idle_q;
+  logic                                    pick_found;
+  logic [  SLOT_W-1:0]                     pick_idx;
+  logic                                    pick_take;
+  logic [RD_SLOTS-1:0]                     eligible;
+  logic [RD_SLOTS-1:0]                     round_q;
+  logic [RD_SLOTS-1:0]                     round_left;
+  logic                                    round_over;
+  logic                                    round_start;
+  logic                                    round_idle_q;
 
   // ready_q is a cycle old. The head bit masks a slot picked last cycle and
   // the armed bit one opened again last cycle.
@@ -208,7 +208,7 @@ module ebl_cpl_buf_order
           end
         end
         if (done[e]) begin
-          slot_done[done_slot[e]] <= slot_done[done_slot[e]] + 6'(hits);
+          slot_done[done_slot[e]] <= slot_done[done_slot[e]] + BURST_CHUNKS_W'(hits);
         end
       end
 
@@ -220,7 +220,7 @@ module ebl_cpl_buf_order
       if (arm_valid) begin
         slot_armed[arm_slot]  <= 1'b1;
         slot_error[arm_slot]  <= arm_error;
-        slot_chunks[arm_slot] <= arm_error ? 6'd0 : arm_chunks;
+        slot_chunks[arm_slot] <= arm_error ? '0 : arm_chunks;
       end
 
       for (int s = 0; s < RD_SLOTS; s++) begin

@@ -24,18 +24,18 @@ module ebl_cpl_buf_tags
     input logic [SEGS-1:0]                                   c_first,
     input logic [SEGS-1:0]                                   c_last,
     input logic [SEGS-1:0]                                   c_malformed,
-    input logic [SEGS-1:0][               3:0]               c_piece,
+    input logic [SEGS-1:0][  LANE_PIECE_W-1:0]               c_piece,
     input logic [SEGS-1:0][     CTX_IDX_W-1:0]               c_tag,
     input logic [SEGS-1:0]                                   c_in_range,
-    input logic [SEGS-1:0][               2:0]               c_status,
+    input logic [SEGS-1:0][  CPL_STATUS_W-1:0]               c_status,
     input logic [SEGS-1:0]                                   c_poisoned,
     input logic [SEGS-1:0]                                   c_rid_ok,
     input logic [SEGS-1:0][        FUNC_W-1:0]               c_rid_func,
     input logic [SEGS-1:0]                                   c_place_ok,
     input logic [SEGS-1:0][CHUNK_MAX_BLKS-1:0]               c_claim,
     input logic [SEGS-1:0][CHUNK_MAX_BLKS-1:0]               c_expect,
-    input logic [SEGS-1:0][               3:0]               c_first_blk,
-    input logic [SEGS-1:0][               6:0]               c_pieces,
+    input logic [SEGS-1:0][   CHUNK_BLK_W-1:0]               c_first_blk,
+    input logic [SEGS-1:0][  CPL_PIECES_W-1:0]               c_pieces,
     input logic [SEGS-1:0]                                   c_extra,
     input logic [SEGS-1:0]                                   c_internal,
     input logic [SEGS-1:0]                                   c_dest,
@@ -95,6 +95,8 @@ module ebl_cpl_buf_tags
   localparam int SOURCES = SEGS + 1;
   localparam int SRC_RETIRE = 0;
   localparam int GROUP_SHIFT = 4;
+  localparam int BLK_INDEX_W = $clog2(CHUNK_MAX_BLKS);
+  localparam int BLK_SUM_W = 5;
   localparam int GROUPS = (CTX_DEPTH + (1 << GROUP_SHIFT) - 1) >> GROUP_SHIFT;
 
   typedef enum logic [1:0] {
@@ -313,19 +315,19 @@ module ebl_cpl_buf_tags
   // Completion lanes, lane 0 before lane 1
   // ==========================================================================
 
-  logic                                  cont_accept_q;
-  logic                                  cont_write_q;
-  tag_dyn_t         [SEGS-1:0]           lane_cur;
-  tag_dyn_t         [SEGS-1:0]           lane_new;
-  logic             [SEGS-1:0]           lane_we;
-  logic             [SEGS-1:0]           lane_done;
-  ebl_icpl_status_e [SEGS-1:0]           lane_status;
-  logic             [SEGS-1:0]           lane_accept_out;
-  logic             [SEGS-1:0]           lane_write_out;
-  logic             [SEGS-1:0][1:0]      lane_write;
-  logic             [SEGS-1:0][1:0][2:0] lane_write_idx;
-  logic             [SEGS-1:0]           lane_event;
-  ebl_err_code_e    [SEGS-1:0]           lane_code;
+  logic                                              cont_accept_q;
+  logic                                              cont_write_q;
+  tag_dyn_t         [SEGS-1:0]                       lane_cur;
+  tag_dyn_t         [SEGS-1:0]                       lane_new;
+  logic             [SEGS-1:0]                       lane_we;
+  logic             [SEGS-1:0]                       lane_done;
+  ebl_icpl_status_e [SEGS-1:0]                       lane_status;
+  logic             [SEGS-1:0]                       lane_accept_out;
+  logic             [SEGS-1:0]                       lane_write_out;
+  logic             [SEGS-1:0][1:0]                  lane_write;
+  logic             [SEGS-1:0][1:0][BLK_INDEX_W-1:0] lane_write_idx;
+  logic             [SEGS-1:0]                       lane_event;
+  ebl_err_code_e    [SEGS-1:0]                       lane_code;
 
   always_comb begin
     logic accept_in;
@@ -337,12 +339,12 @@ module ebl_cpl_buf_tags
     lane_we   = '0;
 
     for (int l = 0; l < SEGS; l++) begin
-      logic       tag_ok;
-      logic       takes;
-      logic       may_write;
-      logic       retire_bad;
-      logic [4:0] main_idx;
-      logic [4:0] extra_idx;
+      logic                 tag_ok;
+      logic                 takes;
+      logic                 may_write;
+      logic                 retire_bad;
+      logic [BLK_SUM_W-1:0] main_index;
+      logic [BLK_SUM_W-1:0] extra_index;
 
       // same-tag merge with the sources already applied this cycle
       lane_cur[l] = forward(
@@ -450,18 +452,21 @@ module ebl_cpl_buf_tags
 
       // piece k completes block k of the completion, the last piece may
       // also hold the whole of the next one
-      main_idx  = 5'(c_first_blk[l]) + 5'(c_piece[l]);
-      extra_idx = main_idx + 5'd1;
+      main_index  = BLK_SUM_W'(c_first_blk[l]) + BLK_SUM_W'(c_piece[l]);
+      extra_index = main_index + BLK_SUM_W'(1);
       if (takes && may_write && !c_internal[l]) begin
-        lane_write[l][0] = (7'(c_piece[l]) < c_pieces[l]) && (main_idx < 5'd8);
-        lane_write[l][1] = c_last[l] && c_extra[l] && (7'(c_piece[l]) + 7'd1 == c_pieces[l]) &&
-            (extra_idx < 5'd8);
+        lane_write[l][0] = (CPL_PIECES_W'(c_piece[l]) < c_pieces[l])
+            && (main_index < BLK_SUM_W'(CHUNK_MAX_BLKS));
+        lane_write[l][1] = c_last[l] && c_extra[l]
+            && (CPL_PIECES_W'(c_piece[l]) + CPL_PIECES_W'(1) == c_pieces[l])
+            && (extra_index < BLK_SUM_W'(CHUNK_MAX_BLKS));
       end
-      lane_write_idx[l][0] = main_idx[2:0];
-      lane_write_idx[l][1] = extra_idx[2:0];
+      lane_write_idx[l][0] = main_index[BLK_INDEX_W-1:0];
+      lane_write_idx[l][1] = extra_index[BLK_INDEX_W-1:0];
 
       lane_accept_out[l] = takes && !c_last[l];
-      lane_write_out[l] = takes && may_write && !c_last[l] && (7'(c_piece[l]) + 7'd1 < c_pieces[l]);
+      lane_write_out[l] = takes && may_write && !c_last[l]
+          && (CPL_PIECES_W'(c_piece[l]) + CPL_PIECES_W'(1) < c_pieces[l]);
 
       if (c_valid[l]) begin
         accept_in = lane_accept_out[l];
@@ -524,8 +529,9 @@ module ebl_cpl_buf_tags
   // A new allocation wins over a release, and both over the registered
   // completion and retire writes, whose later source already holds the
   // merged value. A retire write that lands just after its tag's release
-  // leaves a state that is not active, which the next allocation replaces. Every entry decodes its own
-  // write enables, so the state stays a flop array and never a memory.
+  // leaves a state that is not active, which the next allocation replaces.
+  // Every entry decodes its own write enables, so the state stays a flop
+  // array and never a memory.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int t = 0; t < CTX_DEPTH; t++) begin

@@ -7,22 +7,22 @@ module ebl_err_log
 #(
     parameter int NF = 33
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-           ebl_func_if.unit               func,
-    output logic             [    NF-1:0] flr_ack,
-           ebl_reg_if.dev                 regs,
-           ebl_err_ev_if.dst              ev_rx0,
-           ebl_err_ev_if.dst              ev_rx1,
-           ebl_err_ev_if.dst              ev_mmio,
-           ebl_err_ev_if.dst              ev_cpl0,
-           ebl_err_ev_if.dst              ev_cpl1,
-           ebl_err_ev_if.dst              ev_tmo,
-    output logic                          err_valid,
-    input  logic                          err_ready,
-    output logic             [FUNC_W-1:0] err_func,
-    output logic             [       4:0] err_code,
-    output logic             [ HDR_W-1:0] err_hdr
+    input  logic                              clk,
+    input  logic                              rst_n,
+           ebl_func_if.unit                   func,
+    output logic             [        NF-1:0] flr_ack,
+           ebl_reg_if.dev                     regs,
+           ebl_err_ev_if.dst                  ev_rx0,
+           ebl_err_ev_if.dst                  ev_rx1,
+           ebl_err_ev_if.dst                  ev_mmio,
+           ebl_err_ev_if.dst                  ev_cpl0,
+           ebl_err_ev_if.dst                  ev_cpl1,
+           ebl_err_ev_if.dst                  ev_tmo,
+    output logic                              err_valid,
+    input  logic                              err_ready,
+    output logic             [    FUNC_W-1:0] err_func,
+    output logic             [ERR_CODE_W-1:0] err_code,
+    output logic             [     HDR_W-1:0] err_hdr
 );
 
   // ==========================================================================
@@ -131,8 +131,8 @@ module ebl_err_log
   logic                                 req_write;
   logic [    FUNC_W-1:0]                req_func;
   logic [REG_ADDR_W-1:0]                req_addr;
-  logic [          31:0]                req_wdata;
-  logic [           3:0]                req_be;
+  logic [      DW_W-1:0]                req_wdata;
+  logic [      BE_W-1:0]                req_be;
   logic                                 req_start;
   logic                                 req_step;
 
@@ -181,7 +181,7 @@ module ebl_err_log
   end
 
   // byte enables as a bit mask
-  logic [31:0] req_mask;
+  logic [DW_W-1:0] req_mask;
   always_comb begin
     for (int b = 0; b < 4; b++) begin
       req_mask[8*b+:8] = {8{req_be[b]}};
@@ -320,7 +320,7 @@ module ebl_err_log
   // Read data and response
   // ==========================================================================
 
-  logic [         31:0] read_data;
+  logic [     DW_W-1:0] read_data;
   logic                 read_err;
   logic [    HDR_W-1:0] first_hdr;
   logic [   FUNC_W-1:0] view;

@@ -6,16 +6,16 @@ interface ebl_cpl_lane_if;
   import ebl_pkg::*;
 
   // one piece per segment, header fields repeated on every piece
-  logic         [SEGS-1:0]              valid;
-  logic                                 ready;
-  logic         [SEGS-1:0]              first;
-  logic         [SEGS-1:0]              last;
-  logic         [SEGS-1:0]              malformed;
-  logic         [SEGS-1:0][        3:0] piece;
-  logic         [SEGS-1:0][DWIDX_W-1:0] last_dw;
-  ebl_cpl_hdr_t [SEGS-1:0]              hdr;
-  logic         [SEGS-1:0][  HDR_W-1:0] raw_hdr;
-  logic         [SEGS-1:0][  SEG_W-1:0] data;
+  logic         [SEGS-1:0]                   valid;
+  logic                                      ready;
+  logic         [SEGS-1:0]                   first;
+  logic         [SEGS-1:0]                   last;
+  logic         [SEGS-1:0]                   malformed;
+  logic         [SEGS-1:0][LANE_PIECE_W-1:0] piece;
+  logic         [SEGS-1:0][     DWIDX_W-1:0] last_dw;
+  ebl_cpl_hdr_t [SEGS-1:0]                   hdr;
+  logic         [SEGS-1:0][       HDR_W-1:0] raw_hdr;
+  logic         [SEGS-1:0][       SEG_W-1:0] data;
 
   modport src(
       output valid,

@@ -8,16 +8,16 @@ interface ebl_func_if #(
   import ebl_pkg::*;
 
   // state from the controller, registered by the function manager
-  logic                     link_up;
-  logic [NF-1:0]            bme;
-  logic [NF-1:0][      2:0] mps;
-  logic [NF-1:0][      2:0] mrrs;
-  logic [NF-1:0]            msix_en;
-  logic [NF-1:0]            msix_mask;
-  logic [NF-1:0][RID_W-1:0] rid;
+  logic                               link_up;
+  logic           [NF-1:0]            bme;
+  ebl_size_code_t [NF-1:0]            mps;
+  ebl_size_code_t [NF-1:0]            mrrs;
+  logic           [NF-1:0]            msix_en;
+  logic           [NF-1:0]            msix_mask;
+  logic           [NF-1:0][RID_W-1:0] rid;
 
   // function reset, held until every unit has acknowledged
-  logic [NF-1:0]            quiesce;
+  logic           [NF-1:0]            quiesce;
 
   modport mgr(
       output link_up,

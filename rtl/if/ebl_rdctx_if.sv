@@ -8,47 +8,47 @@ interface ebl_rdctx_if #(
   import ebl_pkg::*;
 
   // read slot linked at the tail of its AXI ID, at AR acceptance
-  logic                                              open_valid;
-  logic           [        SLOT_W-1:0]               open_slot;
-  logic           [      DMA_ID_W-1:0]               open_id;
-  logic           [     AXI_LEN_W-1:0]               open_len;
-  logic           [               6:0]               open_addr;
-  logic           [        FUNC_W-1:0]               open_func;
+  logic                                                   open_valid;
+  logic           [             SLOT_W-1:0]               open_slot;
+  logic           [           DMA_ID_W-1:0]               open_id;
+  logic           [          AXI_LEN_W-1:0]               open_len;
+  logic           [               LA_W-1:0]               open_addr;
+  logic           [             FUNC_W-1:0]               open_func;
 
   // slot reserved with all its chunks, or answered without any TLP
-  logic                                              arm_valid;
-  logic           [        SLOT_W-1:0]               arm_slot;
-  logic           [               5:0]               arm_chunks;
-  logic                                              arm_error;
+  logic                                                   arm_valid;
+  logic           [             SLOT_W-1:0]               arm_slot;
+  logic           [     BURST_CHUNKS_W-1:0]               arm_chunks;
+  logic                                                   arm_error;
 
   // static tag context, written before the first request of the slot
-  logic                                              ctx_valid;
-  logic           [         TAG_W-1:0]               ctx_tag;
-  logic                                              ctx_internal;
-  ebl_itag_dest_e                                    ctx_dest;
-  logic           [        FUNC_W-1:0]               ctx_func;
-  logic           [        SLOT_W-1:0]               ctx_slot;
-  logic           [               4:0]               ctx_chunk;
-  logic           [              11:0]               ctx_offset;
-  logic           [               9:0]               ctx_bytes;
-  logic           [               6:0]               ctx_addr;
-  logic           [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blocks;
+  logic                                                   ctx_valid;
+  logic           [              TAG_W-1:0]               ctx_tag;
+  logic                                                   ctx_internal;
+  ebl_itag_dest_e                                         ctx_dest;
+  logic           [             FUNC_W-1:0]               ctx_func;
+  logic           [             SLOT_W-1:0]               ctx_slot;
+  logic           [BURST_CHUNK_INDEX_W-1:0]               ctx_chunk;
+  logic           [     BURST_OFFSET_W-1:0]               ctx_offset;
+  logic           [      CHUNK_BYTES_W-1:0]               ctx_bytes;
+  logic           [               LA_W-1:0]               ctx_addr;
+  logic           [     CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blocks;
 
   // retire lane, timeout, function reset or stale walk
-  logic                                              retire_valid;
-  logic           [         TAG_W-1:0]               retire_tag;
-  ebl_retire_e                                       retire_reason;
+  logic                                                   retire_valid;
+  logic           [              TAG_W-1:0]               retire_tag;
+  ebl_retire_e                                            retire_reason;
 
   // tag contexts given back, quarantined if cut short
-  logic           [          SEGS-1:0]               release_valid;
-  logic           [          SEGS-1:0][   TAG_W-1:0] release_tag;
-  logic           [          SEGS-1:0]               release_quarantine;
+  logic           [               SEGS-1:0]               release_valid;
+  logic           [               SEGS-1:0][   TAG_W-1:0] release_tag;
+  logic           [               SEGS-1:0]               release_quarantine;
 
   // blocks and slots given back by the drain
-  logic           [          SEGS-1:0]               free_valid;
-  logic           [          SEGS-1:0][BLK_ID_W-1:0] free_block;
-  logic                                              slot_free_valid;
-  logic           [        SLOT_W-1:0]               slot_free;
+  logic           [               SEGS-1:0]               free_valid;
+  logic           [               SEGS-1:0][BLK_ID_W-1:0] free_block;
+  logic                                                   slot_free_valid;
+  logic           [             SLOT_W-1:0]               slot_free;
 
   modport mgr(
       output open_valid,

@@ -11,10 +11,10 @@ interface ebl_reg_if;
   logic                  req_write;
   logic [    FUNC_W-1:0] req_func;
   logic [REG_ADDR_W-1:0] req_addr;
-  logic [          31:0] req_wdata;
-  logic [           3:0] req_be;
+  logic [      DW_W-1:0] req_wdata;
+  logic [      BE_W-1:0] req_be;
   logic                  rsp_valid;
-  logic [          31:0] rsp_rdata;
+  logic [      DW_W-1:0] rsp_rdata;
   logic                  rsp_err;
 
   modport host(

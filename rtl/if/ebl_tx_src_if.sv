@@ -19,8 +19,8 @@ interface ebl_tx_src_if #(
   logic [  FUNC_W-1:0]               req_func;
   logic [    PA_W-1:0]               req_addr;
   logic [   LEN_W-1:0]               req_len;
-  logic [         3:0]               req_first_be;
-  logic [         3:0]               req_last_be;
+  logic [    BE_W-1:0]               req_first_be;
+  logic [    BE_W-1:0]               req_last_be;
   logic [   TAG_W-1:0]               req_tag;
   logic                              req_ns;
   logic [COOKIE_W-1:0]               req_cookie;

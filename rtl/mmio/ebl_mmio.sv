@@ -37,6 +37,7 @@ module ebl_mmio
   localparam int ID_FUNC = 0;
   localparam int ID_NUM_VFS = 8;
   localparam int ID_VERSION = 16;
+  localparam int VERSION_W = 16;
 
   typedef ebl_mmio_entry_t entry_t;
 
@@ -80,12 +81,12 @@ module ebl_mmio
   assign head_quiesced  = ({1'b0, head_view} < FUNC_LIMIT) ? func.quiesce[head_view[FIDX_W-1:0]] : 1'b0;
   assign head_read = head.kind == HREQ_MRD;
   assign head_np = (head.kind == HREQ_MRD) || (head.kind == HREQ_NP_UR);
-  assign head_be_zero = (head.first_be == 4'h0) && (!head.two_dw || (head.last_be == 4'h0));
+  assign head_be_zero = (head.first_be == '0) && (!head.two_dw || (head.last_be == '0));
 
   // doorbells take whole DWs only
   logic head_db_ok;
-  assign head_db_ok = ((head.first_be == 4'h0) || (head.first_be == 4'hF))
-                      && (!head.two_dw || (head.last_be == 4'h0) || (head.last_be == 4'hF));
+  assign head_db_ok = ((head.first_be == '0) || (head.first_be == '1))
+                      && (!head.two_dw || (head.last_be == '0) || (head.last_be == '1));
 
   // ==========================================================================
   // Dispatcher
@@ -112,8 +113,8 @@ module ebl_mmio
   logic            [     HDR_W-1:0]               win_out_raw;
   logic            [    BAR0_W-1:0]               win_out_offset;
   logic                                           win_out_two_dw;
-  logic            [           3:0]               win_out_first_be;
-  logic            [           3:0]               win_out_last_be;
+  logic            [      BE_W-1:0]               win_out_first_be;
+  logic            [      BE_W-1:0]               win_out_last_be;
   logic            [ MM_DATA_W-1:0]               win_out_data;
   logic                                           win_out_failed;
   logic                                           win_out_quiesced;
@@ -128,7 +129,7 @@ module ebl_mmio
   logic                                           capture_bus;
   logic                                           part;
   logic                                           access_err;
-  logic            [           1:0][        31:0] read_data;
+  logic            [           1:0][    DW_W-1:0] read_data;
 
   // completion and error stages
   logic                                           cpl_free;
@@ -143,7 +144,7 @@ module ebl_mmio
   logic                                           win_write_taken;
   logic                                           db_store;
   logic            [      DB_W-1:0]               db_index;
-  logic            [          31:0]               db_value;
+  logic            [      DW_W-1:0]               db_value;
   logic            [        NF-1:0]               live_any;
   logic            [        NF-1:0]               marked_any;
   logic            [        NF-1:0][WR_OUT_W-1:0] wr_wait;
@@ -157,21 +158,21 @@ module ebl_mmio
 
   // register access of the current DW
   logic            [REG_ADDR_W-1:0]               part_addr;
-  logic            [           3:0]               part_be;
-  logic            [          31:0]               part_wdata;
+  logic            [      BE_W-1:0]               part_be;
+  logic            [      DW_W-1:0]               part_wdata;
   ebl_reg_unit_e                                  part_owner;
   logic            [ BUS_SLOTS-1:0]               bus_ready;
   logic            [ BUS_SLOTS-1:0]               bus_rsp;
-  logic            [ BUS_SLOTS-1:0][        31:0] bus_rdata;
+  logic            [ BUS_SLOTS-1:0][    DW_W-1:0] bus_rdata;
   logic            [ BUS_SLOTS-1:0]               bus_err;
   logic            [ BUS_SLOTS-1:0]               req_valid_q;
   ebl_reg_unit_e                                  req_owner_q;
-  logic            [          31:0]               local_data;
+  logic            [      DW_W-1:0]               local_data;
   logic                                           local_err;
-  logic            [          31:0]               win_timeout;
+  logic            [      DW_W-1:0]               win_timeout;
   logic                                           win_timeout_write;
-  logic            [          31:0]               win_timeout_act;
-  logic            [          31:0]               global_status;
+  logic            [      DW_W-1:0]               win_timeout_act;
+  logic            [      DW_W-1:0]               global_status;
 
 
   assign at_head = state == ST_HEAD;
@@ -188,7 +189,7 @@ module ebl_mmio
     if (part_addr == REG_FUNC_ID) begin
       local_data[ID_FUNC+:FUNC_W]    = head.func;
       local_data[ID_NUM_VFS+:FUNC_W] = FUNC_W'(NUM_VFS);
-      local_data[ID_VERSION+:16]     = 16'(VERSION);
+      local_data[ID_VERSION+:VERSION_W] = VERSION_W'(VERSION);
     end else if (part_addr == REG_GLOBAL_STATUS) begin
       local_data = global_status;
     end else if (part_addr == REG_WIN_TIMEOUT) begin
@@ -208,7 +209,7 @@ module ebl_mmio
     win_write     = 1'b0;
     db_store      = 1'b0;
     db_index      = head.offset[2+:DB_W];
-    db_value      = head.data[31:0];
+    db_value      = head.data[0+:DW_W];
     go_reg        = 1'b0;
     go_db         = 1'b0;
     win_push      = 1'b0;
@@ -264,7 +265,7 @@ module ebl_mmio
               err_load  = 1'b1;
               err_code  = ERR_UNMAPPED_WR;
             end else begin
-              db_store  = head.first_be != 4'h0;
+              db_store  = head.first_be != '0;
               queue_pop = !head.two_dw;
               go_db     = head.two_dw;
             end
@@ -299,9 +300,9 @@ module ebl_mmio
       end
 
       ST_DB: begin
-        db_store  = head.last_be != 4'h0;
+        db_store  = head.last_be != '0;
         db_index  = head.offset[2+:DB_W] + 1'b1;
-        db_value  = head.data[63:32];
+        db_value  = head.data[DW_W+:DW_W];
         queue_pop = 1'b1;
       end
 
@@ -333,15 +334,15 @@ module ebl_mmio
   assign head_refused   = ({1'b0, head_view} < FUNC_LIMIT) && win_refuse[head_view[FIDX_W-1:0]];
   assign head_wr_failed = ({1'b0, head_view} < FUNC_LIMIT) && wr_failed[head_view[FIDX_W-1:0]];
 
-  logic                 ar_valid;
-  logic                 ar_ready;
-  logic [  MM_ID_W-1:0] ar_id;
-  logic [MM_ADDR_W-1:0] ar_addr;
-  logic [          2:0] ar_size;
-  logic                 r_valid;
-  logic [  MM_ID_W-1:0] r_id;
-  logic [MM_DATA_W-1:0] r_data;
-  logic [          1:0] r_resp;
+  logic                  ar_valid;
+  logic                  ar_ready;
+  logic [   MM_ID_W-1:0] ar_id;
+  logic [ MM_ADDR_W-1:0] ar_addr;
+  logic [AXI_SIZE_W-1:0] ar_size;
+  logic                  r_valid;
+  logic [   MM_ID_W-1:0] r_id;
+  logic [ MM_DATA_W-1:0] r_data;
+  logic [AXI_RESP_W-1:0] r_resp;
 
   // the dispatcher's own completion and event go first
   assign win_out_quiesced = ({1'b0, win_out_func} < FUNC_LIMIT)
@@ -431,7 +432,7 @@ module ebl_mmio
         ST_DB: state <= ST_HEAD;
 
         ST_REG: begin
-          if (!head_read && (part_be == 4'h0)) begin
+          if (!head_read && (part_be == '0)) begin
             // nothing to write in this DW
             part  <= 1'b1;
             state <= (head.two_dw && !part) ? ST_REG : ST_REG_DONE;
@@ -504,7 +505,7 @@ module ebl_mmio
             win_timeout[8*b+:8] <= part_wdata[8*b+:8];
           end
         end
-        win_timeout[2:0] <= 3'd0;
+        win_timeout[WIN_TICK_SHIFT-1:0] <= '0;
       end
       win_timeout_act <= (win_timeout < WIN_TIMEOUT_MIN) ? WIN_TIMEOUT_MIN : win_timeout;
     end
@@ -517,8 +518,8 @@ module ebl_mmio
   logic                  bus_write;
   logic [    FUNC_W-1:0] bus_func;
   logic [REG_ADDR_W-1:0] bus_addr;
-  logic [          31:0] bus_wdata;
-  logic [           3:0] bus_be;
+  logic [      DW_W-1:0] bus_wdata;
+  logic [      BE_W-1:0] bus_be;
 
   always_ff @(posedge clk) begin
     if (state == ST_REG) begin
@@ -600,7 +601,7 @@ module ebl_mmio
   logic              fwd_ready;
   logic [FUNC_W-1:0] fwd_func;
   logic [  DB_W-1:0] fwd_index;
-  logic [      31:0] fwd_value;
+  logic [  DW_W-1:0] fwd_value;
 
   ebl_mmio_db #(
       .NF(NF)

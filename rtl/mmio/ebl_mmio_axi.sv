@@ -18,8 +18,8 @@ module ebl_mmio_axi
     input  logic [   FUNC_W-1:0] win_func,
     input  logic [   BAR0_W-1:0] win_offset,
     input  logic                 win_two_dw,
-    input  logic [          3:0] win_first_be,
-    input  logic [          3:0] win_last_be,
+    input  logic [     BE_W-1:0] win_first_be,
+    input  logic [     BE_W-1:0] win_last_be,
     input  logic [MM_DATA_W-1:0] win_data,
 
     // forwarded doorbell
@@ -27,23 +27,23 @@ module ebl_mmio_axi
     output logic              db_ready,
     input  logic [FUNC_W-1:0] db_func,
     input  logic [  DB_W-1:0] db_index,
-    input  logic [      31:0] db_value,
+    input  logic [  DW_W-1:0] db_value,
     input  logic              db_commit,
     input  logic [FUNC_W-1:0] db_commit_func,
 
     // window reads
-    input  logic                 ar_valid,
-    output logic                 ar_ready,
-    input  logic [  MM_ID_W-1:0] ar_id,
-    input  logic [MM_ADDR_W-1:0] ar_addr,
-    input  logic [          2:0] ar_size,
-    output logic                 r_valid,
-    output logic [  MM_ID_W-1:0] r_id,
-    output logic [MM_DATA_W-1:0] r_data,
-    output logic [          1:0] r_resp,
+    input  logic                  ar_valid,
+    output logic                  ar_ready,
+    input  logic [   MM_ID_W-1:0] ar_id,
+    input  logic [ MM_ADDR_W-1:0] ar_addr,
+    input  logic [AXI_SIZE_W-1:0] ar_size,
+    output logic                  r_valid,
+    output logic [   MM_ID_W-1:0] r_id,
+    output logic [ MM_DATA_W-1:0] r_data,
+    output logic [AXI_RESP_W-1:0] r_resp,
 
     // window and write timeout in cycles, at least WIN_TIMEOUT_MIN
-    input logic [31:0] timeout,
+    input logic [DW_W-1:0] timeout,
 
     // writes of each function: counted for a read's wait, finished, given up
     output logic [NF-1:0][WR_OUT_W-1:0] wr_wait,
@@ -70,10 +70,10 @@ module ebl_mmio_axi
   localparam int W_W = MM_DATA_W + MM_STRB_W;
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
   localparam int AGE_W = 4;
-  localparam logic [AGE_W-1:0] AGE_LIMIT = 4'd9;
-  localparam int TICK_W = 29;
-  localparam logic [2:0] SIZE_4B = 3'd2;
-  localparam logic [2:0] SIZE_8B = 3'd3;
+  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(9);
+  localparam int TICK_W = DW_W - WIN_TICK_SHIFT;
+  localparam logic [AXI_SIZE_W-1:0] SIZE_4B = AXI_SIZE_W'(2);
+  localparam logic [AXI_SIZE_W-1:0] SIZE_8B = AXI_SIZE_W'(3);
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
 
   function automatic logic [FIDX_W-1:0] fidx(input logic [FUNC_W-1:0] fn);
@@ -87,29 +87,29 @@ module ebl_mmio_axi
   // pend: doorbells counted at their take and not yet issued
   // live: issued and waiting for B
   // late: given up at a timeout, B still to come
-  logic [       NF-1:0][WR_OUT_W-1:0] pend;
-  logic [       NF-1:0][WR_OUT_W-1:0] live;
-  logic [       NF-1:0][WR_OUT_W-1:0] late;
-  logic [       NF-1:0]               room;
+  logic [        NF-1:0][WR_OUT_W-1:0] pend;
+  logic [        NF-1:0][WR_OUT_W-1:0] live;
+  logic [        NF-1:0][WR_OUT_W-1:0] late;
+  logic [        NF-1:0]               room;
 
-  logic                               issue_ok;
-  logic                               prefer_db;
-  logic                               aw_full;
-  logic                               w_full;
-  logic                               aw_empty;
-  logic                               w_empty;
-  logic                               win_can;
-  logic                               db_can;
-  logic                               db_drop;
-  logic                               db_gone_any;
-  logic                               db_issue;
-  logic                               issue;
-  logic [  MM_ID_W-1:0]               issue_id;
-  logic [MM_ADDR_W-1:0]               issue_addr;
-  logic [          2:0]               issue_size;
-  logic [MM_DATA_W-1:0]               issue_data;
-  logic [MM_STRB_W-1:0]               issue_strb;
-  logic                               b_taken;
+  logic                                issue_ok;
+  logic                                prefer_db;
+  logic                                aw_full;
+  logic                                w_full;
+  logic                                aw_empty;
+  logic                                w_empty;
+  logic                                win_can;
+  logic                                db_can;
+  logic                                db_drop;
+  logic                                db_gone_any;
+  logic                                db_issue;
+  logic                                issue;
+  logic [   MM_ID_W-1:0]               issue_id;
+  logic [ MM_ADDR_W-1:0]               issue_addr;
+  logic [AXI_SIZE_W-1:0]               issue_size;
+  logic [ MM_DATA_W-1:0]               issue_data;
+  logic [ MM_STRB_W-1:0]               issue_strb;
+  logic                                b_taken;
 
   // A doorbell of a function with given-up writes is dropped without a
   // channel slot, since its B would be mistaken for a late one. The drop
@@ -134,14 +134,14 @@ module ebl_mmio_axi
       issue_addr = MM_DOORBELL_BASE | MM_ADDR_W'({db_index, 2'b00});
       issue_size = SIZE_4B;
       issue_data = {db_value, db_value};
-      issue_strb = db_index[0] ? 8'hF0 : 8'h0F;
+      issue_strb = db_index[0] ? {BE_W'('1), BE_W'(0)} : {BE_W'(0), BE_W'('1)};
     end else begin
       issue_id = {win_func, 1'b0};
       issue_addr = MM_ADDR_W'(win_offset);
       issue_size = win_two_dw ? SIZE_8B : SIZE_4B;
-      issue_data = win_two_dw ? win_data : {win_data[31:0], win_data[31:0]};
+      issue_data = win_two_dw ? win_data : {2{win_data[DW_W-1:0]}};
       issue_strb = win_two_dw ? {win_last_be, win_first_be}
-                 : (win_offset[2] ? {win_first_be, 4'h0} : {4'h0, win_first_be});
+                 : (win_offset[2] ? {win_first_be, BE_W'(0)} : {BE_W'(0), win_first_be});
     end
   end
 
@@ -206,7 +206,7 @@ module ebl_mmio_axi
   // One tick every WIN_TIMEOUT/8 cycles. A new timeout value restarts the
   // period at once, so that a long reset value is not waited out first.
   logic [TICK_W-1:0] tick_count;
-  logic [      31:0] timeout_q;
+  logic [  DW_W-1:0] timeout_q;
   logic              tick;
   logic              restart;
 
@@ -220,7 +220,7 @@ module ebl_mmio_axi
     end else begin
       timeout_q <= timeout;
       if (tick || restart) begin
-        tick_count <= timeout[31:3] - 1'b1;
+        tick_count <= timeout[DW_W-1:WIN_TICK_SHIFT] - 1'b1;
       end else begin
         tick_count <= tick_count - 1'b1;
       end

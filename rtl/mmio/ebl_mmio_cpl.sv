@@ -12,14 +12,14 @@ module ebl_mmio_cpl
     input logic [NF-1:0][RID_W-1:0] rid,
 
     // dispatcher
-    input ebl_mmio_entry_t             head,
-    input logic                        cpl_load,
-    input ebl_cpl_status_e             cpl_status,
-    input logic                        cpl_data,
-    input logic                        err_load,
-    input ebl_err_code_e               err_code,
-    input logic            [1:0][31:0] reg_data,
-    input logic                        reg_data_valid,
+    input ebl_mmio_entry_t                 head,
+    input logic                            cpl_load,
+    input ebl_cpl_status_e                 cpl_status,
+    input logic                            cpl_data,
+    input logic                            err_load,
+    input ebl_err_code_e                   err_code,
+    input logic            [1:0][DW_W-1:0] reg_data,
+    input logic                            reg_data_valid,
 
     // finished window read
     input logic                 win_load,
@@ -27,8 +27,8 @@ module ebl_mmio_cpl
     input logic [    HDR_W-1:0] win_raw,
     input logic [   BAR0_W-1:0] win_offset,
     input logic                 win_two_dw,
-    input logic [          3:0] win_first_be,
-    input logic [          3:0] win_last_be,
+    input logic [     BE_W-1:0] win_first_be,
+    input logic [     BE_W-1:0] win_last_be,
     input logic [MM_DATA_W-1:0] win_data,
     input logic                 win_failed,
 
@@ -51,15 +51,16 @@ module ebl_mmio_cpl
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
 
-  // header DW0 and DW1 fields, DW i in bits [32*i +: 32]
+  // header DW0 and DW1 fields
   localparam int HDR_T9 = 23;
   localparam int HDR_TC = 20;
   localparam int HDR_T8 = 19;
   localparam int HDR_IDO = 18;
   localparam int HDR_RO = 13;
   localparam int HDR_NS = 12;
-  localparam int HDR_TAG = 32 + 8;
-  localparam int HDR_REQ = 32 + 16;
+  localparam int HDR_TAG = DW_W + 8;
+  localparam int HDR_REQ = DW_W + 16;
+  localparam int BYTE_INDEX_W = 2;
 
   typedef ebl_mmio_entry_t entry_t;
 
@@ -67,41 +68,43 @@ module ebl_mmio_cpl
   // Byte count and lower address
   // ==========================================================================
 
-  function automatic logic [1:0] low_byte(input logic [3:0] be);
-    logic [1:0] index;
-    index = 2'd0;
-    for (int b = 3; b >= 0; b--) begin
+  function automatic logic [BYTE_INDEX_W-1:0] low_byte(input logic [BE_W-1:0] be);
+    logic [BYTE_INDEX_W-1:0] index;
+    index = '0;
+    for (int b = BE_W - 1; b >= 0; b--) begin
       if (be[b]) begin
-        index = 2'(b);
+        index = BYTE_INDEX_W'(b);
       end
     end
     return index;
   endfunction
 
-  function automatic logic [1:0] high_byte(input logic [3:0] be);
-    logic [1:0] index;
-    index = 2'd0;
-    for (int b = 0; b < 4; b++) begin
+  function automatic logic [BYTE_INDEX_W-1:0] high_byte(input logic [BE_W-1:0] be);
+    logic [BYTE_INDEX_W-1:0] index;
+    index = '0;
+    for (int b = 0; b < BE_W; b++) begin
       if (be[b]) begin
-        index = 2'(b);
+        index = BYTE_INDEX_W'(b);
       end
     end
     return index;
   endfunction
 
   // bytes of a memory read, a length of zero meaning 1,024 DWs
-  function automatic logic [BC_W-1:0] read_bytes(
-      input logic [LEN_W-1:0] length, input logic [3:0] first_be, input logic [3:0] last_be);
+  function automatic logic [BC_W-1:0] read_bytes(input logic [LEN_W-1:0] length,
+                                                 input logic [BE_W-1:0] first_be,
+                                                 input logic [BE_W-1:0] last_be);
     logic [BC_W:0] bytes;
     if (length == LEN_W'(1)) begin
-      bytes = (first_be == 4'h0) ? (BC_W + 1)'(1) : (BC_W + 1)'(high_byte(first_be)) -
+      bytes = (first_be == '0) ? (BC_W + 1)'(1) : (BC_W + 1)'(high_byte(first_be)) -
           (BC_W + 1)'(low_byte(first_be)) + 1'b1;
     end else begin
       bytes = {1'b0, length, 2'b00};
       if (length == '0) begin
-        bytes = (BC_W + 1)'(4096);
+        bytes = (BC_W + 1)'(MAX_PAYLOAD_DWS * DW_W / 8);
       end
-      bytes = bytes - (BC_W + 1)'(low_byte(first_be)) - (BC_W + 1)'(2'd3 - high_byte(last_be));
+      bytes = bytes - (BC_W + 1)'(low_byte(first_be)) -
+          (BC_W + 1)'(BYTE_INDEX_W'(BE_W - 1) - high_byte(last_be));
     end
     return BC_W'(bytes);
   endfunction
@@ -110,16 +113,16 @@ module ebl_mmio_cpl
   // Source
   // ==========================================================================
 
-  entry_t                      src;
-  logic                        src_load;
-  ebl_cpl_status_e             src_status;
-  logic                        src_data;
-  logic                        src_err;
-  ebl_err_code_e               src_code;
-  logic            [      2:0] src_attr;
-  logic            [RID_W-1:0] src_completer;
+  entry_t                       src;
+  logic                         src_load;
+  ebl_cpl_status_e              src_status;
+  logic                         src_data;
+  logic                         src_err;
+  ebl_err_code_e                src_code;
+  logic            [ATTR_W-1:0] src_attr;
+  logic            [ RID_W-1:0] src_completer;
 
-  entry_t                      win_entry;
+  entry_t                       win_entry;
 
   always_comb begin
     win_entry          = '0;
@@ -173,8 +176,8 @@ module ebl_mmio_cpl
       cpl.hdr.status    <= src_status;
       cpl.hdr.bcm       <= 1'b0;
       cpl.hdr.requester <= src.raw[HDR_REQ+:RID_W];
-      cpl.hdr.tag       <= {src.raw[HDR_T9], src.raw[HDR_T8], src.raw[HDR_TAG+:8]};
-      cpl.hdr.tc        <= src.raw[HDR_TC+:3];
+      cpl.hdr.tag       <= {src.raw[HDR_T9], src.raw[HDR_T8], src.raw[HDR_TAG+:HDR_TAG_W]};
+      cpl.hdr.tc        <= src.raw[HDR_TC+:TC_W];
       cpl.hdr.attr      <= src_attr;
       cpl.hdr.ep        <= 1'b0;
       cpl.hdr.length    <= src_data ? (src.two_dw ? LEN_W'(2) : LEN_W'(1)) : '0;

@@ -15,7 +15,7 @@ module ebl_mmio_db
     input logic              store_valid,
     input logic [FUNC_W-1:0] store_func,
     input logic [  DB_W-1:0] store_index,
-    input logic [      31:0] store_value,
+    input logic [  DW_W-1:0] store_value,
 
     // functions with a doorbell not yet forwarded
     output logic [NF-1:0] live_any,
@@ -34,7 +34,7 @@ module ebl_mmio_db
     input  logic              fwd_ready,
     output logic [FUNC_W-1:0] fwd_func,
     output logic [  DB_W-1:0] fwd_index,
-    output logic [      31:0] fwd_value
+    output logic [  DW_W-1:0] fwd_value
 );
 
   // ==========================================================================
@@ -122,7 +122,7 @@ module ebl_mmio_db
   // Value RAM
   // ==========================================================================
 
-  logic [31:0] value_rdata;
+  logic [DW_W-1:0] value_rdata;
 
   ebl_ram_1r1w #(
       .WIDTH(32),

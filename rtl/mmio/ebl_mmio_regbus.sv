@@ -7,22 +7,22 @@ module ebl_mmio_regbus
 #(
     parameter int BUS_SLOTS = 1 << $bits(ebl_reg_unit_e)
 ) (
-    input  logic           [ BUS_SLOTS-1:0]       req_valid,
-    input  logic                                  req_write,
-    input  logic           [    FUNC_W-1:0]       req_func,
-    input  logic           [REG_ADDR_W-1:0]       req_addr,
-    input  logic           [          31:0]       req_wdata,
-    input  logic           [           3:0]       req_be,
-    output logic           [ BUS_SLOTS-1:0]       bus_ready,
-    output logic           [ BUS_SLOTS-1:0]       bus_rsp,
-    output logic           [ BUS_SLOTS-1:0][31:0] bus_rdata,
-    output logic           [ BUS_SLOTS-1:0]       bus_err,
-           ebl_reg_if.host                        reg_err,
-           ebl_reg_if.host                        reg_dma,
-           ebl_reg_if.host                        reg_walk,
-           ebl_reg_if.host                        reg_inval,
-           ebl_reg_if.host                        reg_tx,
-           ebl_reg_if.host                        reg_msix
+    input  logic           [ BUS_SLOTS-1:0]           req_valid,
+    input  logic                                      req_write,
+    input  logic           [    FUNC_W-1:0]           req_func,
+    input  logic           [REG_ADDR_W-1:0]           req_addr,
+    input  logic           [      DW_W-1:0]           req_wdata,
+    input  logic           [      BE_W-1:0]           req_be,
+    output logic           [ BUS_SLOTS-1:0]           bus_ready,
+    output logic           [ BUS_SLOTS-1:0]           bus_rsp,
+    output logic           [ BUS_SLOTS-1:0][DW_W-1:0] bus_rdata,
+    output logic           [ BUS_SLOTS-1:0]           bus_err,
+           ebl_reg_if.host                            reg_err,
+           ebl_reg_if.host                            reg_dma,
+           ebl_reg_if.host                            reg_walk,
+           ebl_reg_if.host                            reg_inval,
+           ebl_reg_if.host                            reg_tx,
+           ebl_reg_if.host                            reg_msix
 );
 
   // ==========================================================================

@@ -18,8 +18,8 @@ module ebl_mmio_win
     input  logic [ HDR_W-1:0] push_raw,
     input  logic [BAR0_W-1:0] push_offset,
     input  logic              push_two_dw,
-    input  logic [       3:0] push_first_be,
-    input  logic [       3:0] push_last_be,
+    input  logic [  BE_W-1:0] push_first_be,
+    input  logic [  BE_W-1:0] push_last_be,
     output logic [    NF-1:0] refuse,
 
     // writes of each function, from the AXI master and the doorbells
@@ -30,18 +30,18 @@ module ebl_mmio_win
     input logic [NF-1:0]               marked_any,
 
     // window timeout in cycles, at least WIN_TIMEOUT_MIN
-    input logic [31:0] timeout,
+    input logic [DW_W-1:0] timeout,
 
     // AR and R channels
-    output logic                 ar_valid,
-    input  logic                 ar_ready,
-    output logic [  MM_ID_W-1:0] ar_id,
-    output logic [MM_ADDR_W-1:0] ar_addr,
-    output logic [          2:0] ar_size,
-    input  logic                 r_valid,
-    input  logic [  MM_ID_W-1:0] r_id,
-    input  logic [MM_DATA_W-1:0] r_data,
-    input  logic [          1:0] r_resp,
+    output logic                  ar_valid,
+    input  logic                  ar_ready,
+    output logic [   MM_ID_W-1:0] ar_id,
+    output logic [ MM_ADDR_W-1:0] ar_addr,
+    output logic [AXI_SIZE_W-1:0] ar_size,
+    input  logic                  r_valid,
+    input  logic [   MM_ID_W-1:0] r_id,
+    input  logic [ MM_DATA_W-1:0] r_data,
+    input  logic [AXI_RESP_W-1:0] r_resp,
 
     // finished reads, one at a time towards the completion stage
     output logic                 out_valid,
@@ -50,8 +50,8 @@ module ebl_mmio_win
     output logic [    HDR_W-1:0] out_raw,
     output logic [   BAR0_W-1:0] out_offset,
     output logic                 out_two_dw,
-    output logic [          3:0] out_first_be,
-    output logic [          3:0] out_last_be,
+    output logic [     BE_W-1:0] out_first_be,
+    output logic [     BE_W-1:0] out_last_be,
     output logic [MM_DATA_W-1:0] out_data,
     output logic                 out_failed,
 
@@ -71,8 +71,8 @@ module ebl_mmio_win
   localparam int OWN_ADDR_W = FIDX_W + 1;
   localparam int ENTRY_W = HDR_W + BAR0_W + 1 + 4 + 4;
   localparam int AR_W = MM_ID_W + MM_ADDR_W + 3;
-  localparam logic [2:0] SIZE_4B = 3'd2;
-  localparam logic [2:0] SIZE_8B = 3'd3;
+  localparam logic [AXI_SIZE_W-1:0] SIZE_4B = AXI_SIZE_W'(2);
+  localparam logic [AXI_SIZE_W-1:0] SIZE_8B = AXI_SIZE_W'(3);
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
 
   typedef enum logic [1:0] {
@@ -86,8 +86,8 @@ module ebl_mmio_win
     logic [HDR_W-1:0]  raw;
     logic [BAR0_W-1:0] offset;
     logic              two_dw;
-    logic [3:0]        first_be;
-    logic [3:0]        last_be;
+    logic [BE_W-1:0]   first_be;
+    logic [BE_W-1:0]   last_be;
   } entry_t;
 
   function automatic logic [FIDX_W-1:0] fidx(input logic [FUNC_W-1:0] fn);
@@ -335,8 +335,8 @@ module ebl_mmio_win
   // A slot's deadline is the cycle count one below its take plus the
   // timeout, and the compare is registered, so it expires exactly timeout
   // cycles after it took its ID.
-  logic [31:0] now_q;
-  logic [31:0] deadline_q;
+  logic [DW_W-1:0] now_q;
+  logic [DW_W-1:0] deadline_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -384,7 +384,7 @@ module ebl_mmio_win
   logic        [     SLOTS-1:0][  MM_ID_W-1:0] slot_id;
   logic        [     SLOTS-1:0]                slot_has_id;
   logic        [     SLOTS-1:0][       NF-1:0] slot_owner;
-  logic        [     SLOTS-1:0][         31:0] slot_deadline;
+  logic        [     SLOTS-1:0][     DW_W-1:0] slot_deadline;
   logic        [     SLOTS-1:0]                slot_due_q;
   logic        [     SLOTS-1:0][MM_DATA_W-1:0] slot_data;
   logic        [     SLOTS-1:0]                slot_failed;
@@ -527,7 +527,7 @@ module ebl_mmio_win
   logic                       ar_empty;
   logic                       ar_full;
   logic [      MM_ADDR_W-1:0] fill_addr;
-  logic [                2:0] fill_size;
+  logic [     AXI_SIZE_W-1:0] fill_size;
   logic [$clog2(SLOTS+1)-1:0] ar_count;
 
   assign fill_addr = MM_ADDR_W'(fill_entry.offset);
@@ -578,7 +578,7 @@ module ebl_mmio_win
       if (slot_entry[done_pick].two_dw) begin
         out_data <= slot_data[done_pick];
       end else begin
-        out_data <= {32'd0, slot_data[done_pick][32*slot_entry[done_pick].offset[2]+:32]};
+        out_data <= {DW_W'(0), slot_data[done_pick][DW_W*slot_entry[done_pick].offset[2]+:DW_W]};
       end
     end
   end

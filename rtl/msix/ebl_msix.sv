@@ -29,19 +29,19 @@ module ebl_msix
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
   localparam int TABLE_ADDR_W = $clog2(TABLE_DEPTH);
-  localparam int MSG_W = FUNC_W + VEC_W + PA_W + 32;
+  localparam int MSG_W = FUNC_W + VEC_W + PA_W + DW_W;
   localparam int FLIGHT_W = $clog2(GNT_DEPTH + 1);
-  localparam int DW_W = 2;
+  localparam int ENTRY_DW_W = 2;
 
   // DW of a table entry
-  localparam logic [DW_W-1:0] DW_ADDR_LO = 2'd0;
-  localparam logic [DW_W-1:0] DW_ADDR_HI = 2'd1;
-  localparam logic [DW_W-1:0] DW_DATA = 2'd2;
-  localparam logic [DW_W-1:0] DW_CTRL = 2'd3;
+  localparam logic [ENTRY_DW_W-1:0] DW_ADDR_LO = ENTRY_DW_W'(0);
+  localparam logic [ENTRY_DW_W-1:0] DW_ADDR_HI = ENTRY_DW_W'(1);
+  localparam logic [ENTRY_DW_W-1:0] DW_DATA = ENTRY_DW_W'(2);
+  localparam logic [ENTRY_DW_W-1:0] DW_CTRL = ENTRY_DW_W'(3);
 
-  function automatic logic [TABLE_ADDR_W-1:0] table_addr(input logic [FUNC_W-1:0] fn,
-                                                         input logic [VEC_W-1:0] vec);
-    return TABLE_ADDR_W'({fn, vec});
+  function automatic logic [TABLE_ADDR_W-1:0] table_addr(input logic [FUNC_W-1:0] entry_func,
+                                                         input logic [VEC_W-1:0] entry_vector);
+    return TABLE_ADDR_W'({entry_func, entry_vector});
   endfunction
 
   // ==========================================================================
@@ -309,7 +309,7 @@ module ebl_msix
   logic [FUNC_W-1:0] head_func;
   logic [ VEC_W-1:0] head_vec;
   logic [  PA_W-1:0] head_addr;
-  logic [      31:0] head_data;
+  logic [  DW_W-1:0] head_data;
 
   assign {head_func, head_vec, head_addr, head_data} = out_head;
 
@@ -394,21 +394,21 @@ module ebl_msix
   logic                        reg_write;
   logic       [    FUNC_W-1:0] reg_func;
   logic       [REG_ADDR_W-1:0] reg_addr;
-  logic       [          31:0] reg_wdata;
-  logic       [           3:0] reg_be;
+  logic       [      DW_W-1:0] reg_wdata;
+  logic       [      BE_W-1:0] reg_be;
   logic       [   ENTRY_W-1:0] reg_entry;
   logic                        reg_func_ok;
   logic                        reg_in_table;
   logic                        reg_in_pba;
   logic       [     VEC_W-1:0] reg_vec;
-  logic       [      DW_W-1:0] reg_dw;
+  logic       [ENTRY_DW_W-1:0] reg_dw;
   logic                        reg_ram_read;
   logic                        reg_ram_write;
   logic                        reg_quiesced;
   logic                        rsp_set;
-  logic       [          31:0] rsp_data;
+  logic       [      DW_W-1:0] rsp_data;
   logic                        rsp_err;
-  logic       [          31:0] reg_mask;
+  logic       [      DW_W-1:0] reg_mask;
   logic       [    FUNC_W-1:0] reg_view;
   logic       [   VECTORS-1:0] pending_view;
   logic       [   VECTORS-1:0] mask_view;
@@ -423,7 +423,7 @@ module ebl_msix
   assign reg_in_table = (reg_addr >= REG_MSIX_TABLE) && (reg_addr <= REG_MSIX_TABLE_END);
   assign reg_in_pba = (reg_addr >= REG_MSIX_PBA) && (reg_addr <= REG_MSIX_PBA_END);
   assign reg_vec = reg_addr[4+:VEC_W];
-  assign reg_dw = reg_addr[2+:DW_W];
+  assign reg_dw = reg_addr[2+:ENTRY_DW_W];
   assign reg_ram_read = (reg_state == REG_READ) && !grant_q;
   assign reg_ram_write = (reg_state == REG_WRITE) && !grant_q;
 

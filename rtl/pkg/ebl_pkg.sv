@@ -28,6 +28,12 @@ package ebl_pkg;
   localparam int BURST_MAX_BLKS = 64;
   localparam int BURST_MAX_TAGS = 32;
   localparam int MAX_READ_BYTES = 512;
+  localparam int CHUNK_BLK_W = 4;
+  localparam int CHUNK_BLK_INDEX_W = $clog2(CHUNK_MAX_BLKS);
+  localparam int CHUNK_BYTES_W = 10;
+  localparam int BURST_CHUNKS_W = $clog2(BURST_MAX_TAGS + 1);
+  localparam int BURST_CHUNK_INDEX_W = $clog2(BURST_MAX_TAGS);
+  localparam int BURST_OFFSET_W = 12;
 
   // DMA descriptors and order slots
   localparam int DESC_NUM = 256;
@@ -66,9 +72,10 @@ package ebl_pkg;
   // Link side
   // ==========================================================================
 
+  localparam int DW_W = 32;
   localparam int SEGS = 2;
   localparam int SEG_W = 512;
-  localparam int SEG_DW = SEG_W / 32;
+  localparam int SEG_DW = SEG_W / DW_W;
   localparam int BEAT_W = SEGS * SEG_W;
   localparam int HDR_W = 128;
   localparam int DWIDX_W = 4;
@@ -77,6 +84,18 @@ package ebl_pkg;
   localparam int LEN_W = 10;
   localparam int BC_W = 12;
   localparam int LA_W = 7;
+  localparam int BE_W = 4;
+  localparam int FMT_W = 3;
+  localparam int TYPE_W = 5;
+  localparam int TC_W = 3;
+  localparam int ATTR_W = 3;
+  localparam int AT_W = 2;
+  localparam int CPL_STATUS_W = 3;
+  localparam int HDR_TAG_W = 8;
+  localparam int MAX_PAYLOAD_DWS = 1024;
+  localparam int PIECE_INDEX_W = $clog2(MAX_PAYLOAD_DWS / SEG_DW);
+  localparam int LANE_PIECE_W = 4;
+  localparam int CPL_PIECES_W = 7;
 
   // flow-control counters
   localparam int FC_HDR_W = 8;
@@ -89,9 +108,10 @@ package ebl_pkg;
     FC_COMPLETION = 2'd2
   } ebl_fc_class_e;
 
-  // header fields, DW i of the header in bits [32*i +: 32], each DW as drawn
-  // in the base specification (byte 0 of the DW in bits [31:24])
-  typedef enum logic [2:0] {
+  // DW i of a header is held in bits [DW_W*i +: DW_W], each DW with its
+  // byte 0 in the top byte, so fields keep the bit positions of the PCIe
+  // Base Specification drawings.
+  typedef enum logic [FMT_W-1:0] {
     FMT_3DW_NODATA = 3'b000,
     FMT_4DW_NODATA = 3'b001,
     FMT_3DW_DATA   = 3'b010,
@@ -99,16 +119,16 @@ package ebl_pkg;
     FMT_PREFIX     = 3'b100
   } ebl_tlp_fmt_e;
 
-  localparam logic [4:0] TYPE_MEM = 5'b00000;
-  localparam logic [4:0] TYPE_MEM_LK = 5'b00001;
-  localparam logic [4:0] TYPE_IO = 5'b00010;
-  localparam logic [4:0] TYPE_CFG0 = 5'b00100;
-  localparam logic [4:0] TYPE_CFG1 = 5'b00101;
-  localparam logic [4:0] TYPE_CPL = 5'b01010;
-  localparam logic [4:0] TYPE_CPL_LK = 5'b01011;
-  localparam logic [4:0] TYPE_MSG = 5'b10000;
+  localparam logic [TYPE_W-1:0] TYPE_MEM = TYPE_W'('b00000);
+  localparam logic [TYPE_W-1:0] TYPE_MEM_LK = TYPE_W'('b00001);
+  localparam logic [TYPE_W-1:0] TYPE_IO = TYPE_W'('b00010);
+  localparam logic [TYPE_W-1:0] TYPE_CFG0 = TYPE_W'('b00100);
+  localparam logic [TYPE_W-1:0] TYPE_CFG1 = TYPE_W'('b00101);
+  localparam logic [TYPE_W-1:0] TYPE_CPL = TYPE_W'('b01010);
+  localparam logic [TYPE_W-1:0] TYPE_CPL_LK = TYPE_W'('b01011);
+  localparam logic [TYPE_W-1:0] TYPE_MSG = TYPE_W'('b10000);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [CPL_STATUS_W-1:0] {
     CPL_SC  = 3'b000,
     CPL_UR  = 3'b001,
     CPL_CRS = 3'b010,
@@ -123,38 +143,93 @@ package ebl_pkg;
   // MPS and MRRS encodings of the device control register
   typedef logic [2:0] ebl_size_code_t;
 
-  function automatic logic [12:0] size_code_bytes(input ebl_size_code_t code);
-    return 13'd128 << code;
+  localparam int SIZE_BYTES_W = 13;
+  localparam int SIZE_MIN_BYTES = 128;
+
+  function automatic logic [SIZE_BYTES_W-1:0] size_code_bytes(input ebl_size_code_t code);
+    return SIZE_BYTES_W'(SIZE_MIN_BYTES) << code;
   endfunction
+
+  // raw header DWs, in the order the link carries them
+  typedef struct packed {
+    logic [FMT_W-1:0]  fmt;
+    logic [TYPE_W-1:0] pkt_type;
+    logic              t9;
+    logic [TC_W-1:0]   tc;
+    logic              t8;
+    logic              attr_high;
+    logic              ln;
+    logic              th;
+    logic              td;
+    logic              ep;
+    logic [ATTR_W-2:0] attr_low;
+    logic [AT_W-1:0]   at;
+    logic [LEN_W-1:0]  length;
+  } ebl_tlp_dw0_t;
+
+  typedef struct packed {
+    logic [RID_W-1:0]     requester;
+    logic [HDR_TAG_W-1:0] tag;
+    logic [BE_W-1:0]      last_be;
+    logic [BE_W-1:0]      first_be;
+  } ebl_req_dw1_t;
+
+  typedef struct packed {
+    logic [RID_W-1:0]        completer;
+    logic [CPL_STATUS_W-1:0] status;
+    logic                    bcm;
+    logic [BC_W-1:0]         byte_count;
+  } ebl_cpl_dw1_t;
+
+  typedef struct packed {
+    logic [RID_W-1:0]     requester;
+    logic [HDR_TAG_W-1:0] tag;
+    logic                 rsvd;
+    logic [LA_W-1:0]      lower_addr;
+  } ebl_cpl_dw2_t;
+
+  typedef struct packed {
+    logic [DW_W-1:0] dw3;
+    logic [DW_W-1:0] dw2;
+    ebl_req_dw1_t    dw1;
+    ebl_tlp_dw0_t    dw0;
+  } ebl_req_raw_t;
+
+  typedef struct packed {
+    logic [DW_W-1:0] dw3;
+    ebl_cpl_dw2_t    dw2;
+    ebl_cpl_dw1_t    dw1;
+    ebl_tlp_dw0_t    dw0;
+  } ebl_cpl_raw_t;
 
   // decoded request or completion header
   typedef struct packed {
-    logic [2:0]       fmt;
-    logic [4:0]       pkt_type;
-    logic [2:0]       tc;
-    logic [2:0]       attr;
-    logic             td;
-    logic             ep;
-    logic [LEN_W-1:0] length;
-    logic [RID_W-1:0] requester;
-    logic [TAG_W-1:0] tag;
-    logic [3:0]       last_be;
-    logic [3:0]       first_be;
-    logic [PA_W-1:0]  addr;
+    logic [FMT_W-1:0]  fmt;
+    logic [TYPE_W-1:0] pkt_type;
+    logic [TC_W-1:0]   tc;
+    logic [ATTR_W-1:0] attr;
+    logic              td;
+    logic              ep;
+    logic [LEN_W-1:0]  length;
+    logic [RID_W-1:0]  requester;
+    logic [TAG_W-1:0]  tag;
+    logic [BE_W-1:0]   last_be;
+    logic [BE_W-1:0]   first_be;
+    logic [PA_W-1:0]   addr;
   } ebl_req_hdr_t;
 
   typedef struct packed {
-    logic [RID_W-1:0] completer;
-    logic [2:0]       status;
-    logic             bcm;
-    logic [BC_W-1:0]  byte_count;
-    logic [RID_W-1:0] requester;
-    logic [TAG_W-1:0] tag;
-    logic [LA_W-1:0]  lower_addr;
-    logic [LEN_W-1:0] length;
-    logic             ep;
-    logic [2:0]       tc;
-    logic [2:0]       attr;
+    logic [RID_W-1:0]        completer;
+    logic [CPL_STATUS_W-1:0] status;
+    logic                    bcm;
+    logic [BC_W-1:0]         byte_count;
+    logic [RID_W-1:0]        requester;
+    logic [TAG_W-1:0]        tag;
+    logic [LA_W-1:0]         lower_addr;
+    logic [LEN_W-1:0]        length;
+    logic                    ep;
+    logic [TC_W-1:0]         tc;
+    logic [ATTR_W-1:0]       attr;
   } ebl_cpl_hdr_t;
 
   // ==========================================================================
@@ -167,6 +242,9 @@ package ebl_pkg;
   localparam int DMA_ADDR_W = VA_W;
   localparam int DMA_USER_W = FUNC_W + PASID_W;
   localparam int AXI_LEN_W = 8;
+  localparam int AXI_SIZE_W = 3;
+  localparam int AXI_BURST_W = 2;
+  localparam int AXI_RESP_W = 2;
   localparam int DMA_SIZE = 7;
 
   localparam int MM_DATA_W = 64;
@@ -194,12 +272,13 @@ package ebl_pkg;
   } ebl_axi_burst_e;
 
   // MMIO master address map, function in AxUSER
-  localparam logic [MM_ADDR_W-1:0] MM_DOORBELL_BASE = 17'h1_0000;
+  localparam logic [MM_ADDR_W-1:0] MM_DOORBELL_BASE = MM_ADDR_W'('h1_0000);
 
   // window reads: tracking slots and timeout register
   localparam int WIN_SLOTS = 8;
-  localparam logic [31:0] WIN_TIMEOUT_RESET = 32'h0001_0000;
-  localparam logic [31:0] WIN_TIMEOUT_MIN = 32'h0000_0400;
+  localparam int WIN_TICK_SHIFT = 3;
+  localparam logic [DW_W-1:0] WIN_TIMEOUT_RESET = DW_W'('h0001_0000);
+  localparam logic [DW_W-1:0] WIN_TIMEOUT_MIN = DW_W'('h0000_0400);
 
   // window writes and doorbell forwards of one function without B
   localparam int WIN_WR_LIMIT = 16;
@@ -240,8 +319,8 @@ package ebl_pkg;
     logic                 two_dw;
     logic                 oversize;
     logic                 poisoned;
-    logic [3:0]           first_be;
-    logic [3:0]           last_be;
+    logic [BE_W-1:0]      first_be;
+    logic [BE_W-1:0]      last_be;
     logic [HDR_W-1:0]     raw;
     logic [MM_DATA_W-1:0] data;
   } ebl_mmio_entry_t;
@@ -251,64 +330,66 @@ package ebl_pkg;
   // ==========================================================================
 
   // function identity
-  localparam logic [REG_ADDR_W-1:0] REG_FUNC_ID = 13'h000;
+  localparam logic [REG_ADDR_W-1:0] REG_FUNC_ID = REG_ADDR_W'('h000);
 
   // error logger
-  localparam logic [REG_ADDR_W-1:0] REG_ERR_STATUS = 13'h010;
-  localparam logic [REG_ADDR_W-1:0] REG_ERR_FIRST = 13'h014;
-  localparam logic [REG_ADDR_W-1:0] REG_ERR_LOST = 13'h018;
-  localparam logic [REG_ADDR_W-1:0] REG_ERR_HDR0 = 13'h020;
-  localparam logic [REG_ADDR_W-1:0] REG_ERR_HDR1 = 13'h024;
-  localparam logic [REG_ADDR_W-1:0] REG_ERR_HDR2 = 13'h028;
-  localparam logic [REG_ADDR_W-1:0] REG_ERR_HDR3 = 13'h02C;
+  localparam logic [REG_ADDR_W-1:0] REG_ERR_STATUS = REG_ADDR_W'('h010);
+  localparam logic [REG_ADDR_W-1:0] REG_ERR_FIRST = REG_ADDR_W'('h014);
+  localparam logic [REG_ADDR_W-1:0] REG_ERR_LOST = REG_ADDR_W'('h018);
+  localparam logic [REG_ADDR_W-1:0] REG_ERR_HDR0 = REG_ADDR_W'('h020);
+  localparam logic [REG_ADDR_W-1:0] REG_ERR_HDR1 = REG_ADDR_W'('h024);
+  localparam logic [REG_ADDR_W-1:0] REG_ERR_HDR2 = REG_ADDR_W'('h028);
+  localparam logic [REG_ADDR_W-1:0] REG_ERR_HDR3 = REG_ADDR_W'('h02C);
 
   // DMA status
-  localparam logic [REG_ADDR_W-1:0] REG_DMA_STATUS = 13'h040;
+  localparam logic [REG_ADDR_W-1:0] REG_DMA_STATUS = REG_ADDR_W'('h040);
 
   // translation
-  localparam logic [REG_ADDR_W-1:0] REG_PASID_BASE_LO = 13'h100;
-  localparam logic [REG_ADDR_W-1:0] REG_PASID_BASE_HI = 13'h104;
-  localparam logic [REG_ADDR_W-1:0] REG_PASID_SIZE = 13'h108;
+  localparam logic [REG_ADDR_W-1:0] REG_PASID_BASE_LO = REG_ADDR_W'('h100);
+  localparam logic [REG_ADDR_W-1:0] REG_PASID_BASE_HI = REG_ADDR_W'('h104);
+  localparam logic [REG_ADDR_W-1:0] REG_PASID_SIZE = REG_ADDR_W'('h108);
 
   // command ring
-  localparam logic [REG_ADDR_W-1:0] REG_CMD_BASE_LO = 13'h200;
-  localparam logic [REG_ADDR_W-1:0] REG_CMD_BASE_HI = 13'h204;
-  localparam logic [REG_ADDR_W-1:0] REG_CMD_SIZE = 13'h208;
-  localparam logic [REG_ADDR_W-1:0] REG_CMD_HEAD = 13'h20C;
-  localparam logic [REG_ADDR_W-1:0] REG_CMD_TAIL = 13'h210;
-  localparam logic [REG_ADDR_W-1:0] REG_CMD_STATUS = 13'h214;
-  localparam logic [REG_ADDR_W-1:0] REG_CMD_CTRL = 13'h218;
+  localparam logic [REG_ADDR_W-1:0] REG_CMD_BASE_LO = REG_ADDR_W'('h200);
+  localparam logic [REG_ADDR_W-1:0] REG_CMD_BASE_HI = REG_ADDR_W'('h204);
+  localparam logic [REG_ADDR_W-1:0] REG_CMD_SIZE = REG_ADDR_W'('h208);
+  localparam logic [REG_ADDR_W-1:0] REG_CMD_HEAD = REG_ADDR_W'('h20C);
+  localparam logic [REG_ADDR_W-1:0] REG_CMD_TAIL = REG_ADDR_W'('h210);
+  localparam logic [REG_ADDR_W-1:0] REG_CMD_STATUS = REG_ADDR_W'('h214);
+  localparam logic [REG_ADDR_W-1:0] REG_CMD_CTRL = REG_ADDR_W'('h218);
 
   // fault ring
-  localparam logic [REG_ADDR_W-1:0] REG_FLT_BASE_LO = 13'h300;
-  localparam logic [REG_ADDR_W-1:0] REG_FLT_BASE_HI = 13'h304;
-  localparam logic [REG_ADDR_W-1:0] REG_FLT_SIZE = 13'h308;
-  localparam logic [REG_ADDR_W-1:0] REG_FLT_HEAD = 13'h30C;
-  localparam logic [REG_ADDR_W-1:0] REG_FLT_TAIL = 13'h310;
-  localparam logic [REG_ADDR_W-1:0] REG_FLT_STATUS = 13'h314;
-  localparam logic [REG_ADDR_W-1:0] REG_FLT_CTRL = 13'h318;
+  localparam logic [REG_ADDR_W-1:0] REG_FLT_BASE_LO = REG_ADDR_W'('h300);
+  localparam logic [REG_ADDR_W-1:0] REG_FLT_BASE_HI = REG_ADDR_W'('h304);
+  localparam logic [REG_ADDR_W-1:0] REG_FLT_SIZE = REG_ADDR_W'('h308);
+  localparam logic [REG_ADDR_W-1:0] REG_FLT_HEAD = REG_ADDR_W'('h30C);
+  localparam logic [REG_ADDR_W-1:0] REG_FLT_TAIL = REG_ADDR_W'('h310);
+  localparam logic [REG_ADDR_W-1:0] REG_FLT_STATUS = REG_ADDR_W'('h314);
+  localparam logic [REG_ADDR_W-1:0] REG_FLT_CTRL = REG_ADDR_W'('h318);
+  localparam logic [REG_ADDR_W-1:0] REG_INVAL_LIMIT = REG_ADDR_W'('h400);
 
   // PF global registers, seen only by function 0
-  localparam logic [REG_ADDR_W-1:0] REG_CPL_TIMEOUT = 13'h800;
-  localparam logic [REG_ADDR_W-1:0] REG_GLOBAL_STATUS = 13'h804;
-  localparam logic [REG_ADDR_W-1:0] REG_WIN_TIMEOUT = 13'h808;
-  localparam logic [REG_ADDR_W-1:0] REG_DRR_WEIGHT = 13'h900;
-  localparam logic [REG_ADDR_W-1:0] REG_TAG_QUOTA = 13'hA00;
-  localparam logic [REG_ADDR_W-1:0] REG_BLK_QUOTA = 13'hB00;
-  localparam logic [REG_ADDR_W-1:0] REG_DESC_QUOTA = 13'hC00;
-  localparam logic [REG_ADDR_W-1:0] REG_WLINE_QUOTA = 13'hD00;
-  localparam logic [REG_ADDR_W-1:0] REG_PF_GLOBAL_END = 13'hDFF;
+  localparam logic [REG_ADDR_W-1:0] REG_CPL_TIMEOUT = REG_ADDR_W'('h800);
+  localparam logic [REG_ADDR_W-1:0] REG_GLOBAL_STATUS = REG_ADDR_W'('h804);
+  localparam logic [REG_ADDR_W-1:0] REG_WIN_TIMEOUT = REG_ADDR_W'('h808);
+  localparam logic [REG_ADDR_W-1:0] REG_DRR_WEIGHT = REG_ADDR_W'('h900);
+  localparam logic [REG_ADDR_W-1:0] REG_TAG_QUOTA = REG_ADDR_W'('hA00);
+  localparam logic [REG_ADDR_W-1:0] REG_BLK_QUOTA = REG_ADDR_W'('hB00);
+  localparam logic [REG_ADDR_W-1:0] REG_DESC_QUOTA = REG_ADDR_W'('hC00);
+  localparam logic [REG_ADDR_W-1:0] REG_WLINE_QUOTA = REG_ADDR_W'('hD00);
+  localparam logic [REG_ADDR_W-1:0] REG_PF_GLOBAL_END = REG_ADDR_W'('hDFF);
 
   // MSI-X table and pending bits
-  localparam logic [REG_ADDR_W-1:0] REG_MSIX_TABLE = 13'h1000;
-  localparam logic [REG_ADDR_W-1:0] REG_MSIX_TABLE_END = 13'h10FF;
-  localparam logic [REG_ADDR_W-1:0] REG_MSIX_PBA = 13'h1800;
-  localparam logic [REG_ADDR_W-1:0] REG_MSIX_PBA_END = 13'h1807;
+  localparam logic [REG_ADDR_W-1:0] REG_MSIX_TABLE = REG_ADDR_W'('h1000);
+  localparam logic [REG_ADDR_W-1:0] REG_MSIX_TABLE_END = REG_ADDR_W'('h10FF);
+  localparam logic [REG_ADDR_W-1:0] REG_MSIX_PBA = REG_ADDR_W'('h1800);
+  localparam logic [REG_ADDR_W-1:0] REG_MSIX_PBA_END = REG_ADDR_W'('h1807);
 
   // reset values
-  localparam logic [31:0] CPL_TIMEOUT_RESET = 32'h0001_0000;
-  localparam logic [31:0] CPL_TIMEOUT_MIN = 32'h0000_0400;
-  localparam logic [15:0] DRR_WEIGHT_RESET = 16'd512;
+  localparam logic [DW_W-1:0] CPL_TIMEOUT_RESET = DW_W'('h0001_0000);
+  localparam logic [DW_W-1:0] CPL_TIMEOUT_MIN = DW_W'('h0000_0400);
+  localparam int DRR_WEIGHT_W = 16;
+  localparam logic [DRR_WEIGHT_W-1:0] DRR_WEIGHT_RESET = DRR_WEIGHT_W'(512);
   localparam int VERSION = 'h0100;
 
   // register bus owners
@@ -331,15 +412,15 @@ package ebl_pkg;
       if (addr <= REG_MSIX_TABLE_END || (addr >= REG_MSIX_PBA && addr <= REG_MSIX_PBA_END)) begin
         owner = REG_UNIT_MSIX;
       end
-    end else if (addr < 13'h010) begin
+    end else if (addr < REG_ERR_STATUS) begin
       owner = REG_UNIT_MMIO;
-    end else if (addr < 13'h040) begin
+    end else if (addr < REG_DMA_STATUS) begin
       owner = REG_UNIT_ERR;
-    end else if (addr < 13'h100) begin
+    end else if (addr < REG_PASID_BASE_LO) begin
       owner = REG_UNIT_DMA;
-    end else if (addr < 13'h200) begin
+    end else if (addr < REG_CMD_BASE_LO) begin
       owner = REG_UNIT_WALK;
-    end else if (addr < 13'h400) begin
+    end else if (addr < REG_INVAL_LIMIT) begin
       owner = REG_UNIT_INVAL;
     end else if (is_pf && addr == REG_CPL_TIMEOUT) begin
       owner = REG_UNIT_DMA;
@@ -357,7 +438,9 @@ package ebl_pkg;
   // Error events
   // ==========================================================================
 
-  typedef enum logic [4:0] {
+  localparam int ERR_CODE_W = 5;
+
+  typedef enum logic [ERR_CODE_W-1:0] {
     ERR_NONE           = 5'd0,
     ERR_MALFORMED      = 5'd1,
     ERR_UR_REQUEST     = 5'd2,

@@ -5,71 +5,80 @@
 module ebl_rx_hdr_check
   import ebl_pkg::*;
 (
-    input logic [HDR_W-1:0] hdr,
-    input logic [      2:0] mps,
+    input logic           [HDR_W-1:0] hdr,
+    input ebl_size_code_t             mps,
 
-    output logic                         is_request,
-    output logic                         is_cpl,
-    output ebl_hreq_kind_e               kind,
-    output logic                         has_data,
-    output logic                         malformed,
-    output logic                         poisoned_write,
-    output logic                         unexpected_cpl,
-    output logic           [        5:0] last_piece,
-    output logic           [DWIDX_W-1:0] last_dw
+    output logic                               is_request,
+    output logic                               is_cpl,
+    output ebl_hreq_kind_e                     kind,
+    output logic                               has_data,
+    output logic                               malformed,
+    output logic                               poisoned_write,
+    output logic                               unexpected_cpl,
+    output logic           [PIECE_INDEX_W-1:0] last_piece,
+    output logic           [      DWIDX_W-1:0] last_dw
 );
 
   // ==========================================================================
   // Fields
   // ==========================================================================
 
-  localparam logic [4:0] TYPE_FETCH_ADD = 5'b01100;
-  localparam logic [4:0] TYPE_SWAP = 5'b01101;
-  localparam logic [4:0] TYPE_CAS = 5'b01110;
+  localparam logic [TYPE_W-1:0] TYPE_FETCH_ADD = TYPE_W'('b01100);
+  localparam logic [TYPE_W-1:0] TYPE_SWAP = TYPE_W'('b01101);
+  localparam logic [TYPE_W-1:0] TYPE_CAS = TYPE_W'('b01110);
   localparam int DWS_W = LEN_W + 1;
   localparam int PAGE_DWS = 1024;
+  localparam int MPS_MIN_DWS = SIZE_MIN_BYTES * 8 / DW_W;
+  localparam ebl_size_code_t MPS_CODE_MAX = ebl_size_code_t'(5);
 
-  logic [      2:0] fmt;
-  logic [      4:0] pkt_type;
-  logic [      2:0] tc;
-  logic             ln;
-  logic             th;
-  logic             td;
-  logic             ep;
-  logic [      1:0] attr_low;
-  logic [      1:0] at;
-  logic [LEN_W-1:0] length;
-  logic [      3:0] last_be;
-  logic [      3:0] first_be;
-  logic [     63:0] addr;
-  logic [      2:0] status;
-  logic             cpl_rsvd;
-  logic [DWS_W-1:0] dws;
-  logic [DWS_W-1:0] max_dws;
+  ebl_req_raw_t                    req_view;
+  ebl_cpl_raw_t                    cpl_view;
+  logic         [       FMT_W-1:0] fmt;
+  logic         [      TYPE_W-1:0] pkt_type;
+  logic         [        TC_W-1:0] tc;
+  logic                            ln;
+  logic                            th;
+  logic                            td;
+  logic                            ep;
+  logic         [      ATTR_W-2:0] attr_low;
+  logic         [        AT_W-1:0] at;
+  logic         [       LEN_W-1:0] length;
+  logic         [        BE_W-1:0] last_be;
+  logic         [        BE_W-1:0] first_be;
+  logic         [        PA_W-1:0] addr;
+  logic         [CPL_STATUS_W-1:0] status;
+  logic                            cpl_rsvd;
+  logic         [       DWS_W-1:0] dws;
+  logic         [       DWS_W-1:0] max_dws;
 
-  assign fmt      = hdr[31:29];
-  assign pkt_type = hdr[28:24];
-  assign tc       = hdr[22:20];
-  assign ln       = hdr[17];
-  assign th       = hdr[16];
-  assign td       = hdr[15];
-  assign ep       = hdr[14];
-  assign attr_low = hdr[13:12];
-  assign at       = hdr[11:10];
-  assign length   = hdr[9:0];
-  assign last_be  = hdr[39:36];
-  assign first_be = hdr[35:32];
-  assign addr     = fmt[0] ? {hdr[95:64], hdr[127:96]} : {32'h0, hdr[95:64]};
-  assign status   = hdr[47:45];
-  assign cpl_rsvd = hdr[71];
+  assign req_view = hdr;
+  assign cpl_view = hdr;
+
+  assign fmt      = req_view.dw0.fmt;
+  assign pkt_type = req_view.dw0.pkt_type;
+  assign tc       = req_view.dw0.tc;
+  assign ln       = req_view.dw0.ln;
+  assign th       = req_view.dw0.th;
+  assign td       = req_view.dw0.td;
+  assign ep       = req_view.dw0.ep;
+  assign attr_low = req_view.dw0.attr_low;
+  assign at       = req_view.dw0.at;
+  assign length   = req_view.dw0.length;
+  assign last_be  = req_view.dw1.last_be;
+  assign first_be = req_view.dw1.first_be;
+  assign addr     = fmt[0] ? {req_view.dw2, req_view.dw3} : {DW_W'(0), req_view.dw2};
+  assign status   = cpl_view.dw1.status;
+  assign cpl_rsvd = cpl_view.dw2.rsvd;
 
   // identity fields, tags and the page offset matter only further on
   logic unused_fields;
-  assign unused_fields = ^{hdr[63:48], hdr[44:40], hdr[23], hdr[19:18], addr[31:12]};
+  assign unused_fields = ^{req_view.dw1.requester, req_view.dw1.tag, req_view.dw0.t9,
+                           req_view.dw0.t8, req_view.dw0.attr_high, addr[DW_W-1:PAGE_SHIFT],
+                           cpl_view};
 
-  assign dws           = (length == '0) ? DWS_W'(PAGE_DWS) : DWS_W'(length);
-  assign max_dws       = DWS_W'(32) << ((mps > 3'd5) ? 3'd5 : mps);
-  assign has_data      = fmt[1];
+  assign dws = (length == '0) ? DWS_W'(PAGE_DWS) : DWS_W'(length);
+  assign max_dws = DWS_W'(MPS_MIN_DWS) << ((mps > MPS_CODE_MAX) ? MPS_CODE_MAX : mps);
+  assign has_data = fmt[1];
 
   // ==========================================================================
   // Format and type
@@ -111,7 +120,7 @@ module ebl_rx_hdr_check
       if (pkt_type == TYPE_CFG0 || pkt_type == TYPE_CFG1) begin
         cfg = !fmt[0];
       end
-      if (pkt_type[4:3] == TYPE_MSG[4:3]) begin
+      if (pkt_type[TYPE_W-1-:2] == TYPE_MSG[TYPE_W-1-:2]) begin
         msg = fmt[0];
       end
       if (pkt_type == TYPE_FETCH_ADD || pkt_type == TYPE_SWAP || pkt_type == TYPE_CAS) begin
@@ -145,14 +154,14 @@ module ebl_rx_hdr_check
   logic need_contiguous;
 
   // No digest, no translated or LN traffic, and hints only on memory requests
-  assign bad_common = td || (at != 2'b00) || ln || (th && !(memory || atomic));
+  assign bad_common = td || (at != '0) || ln || (th && !(memory || atomic));
 
   assign bad_length = has_data && (dws > max_dws);
 
   // 4 KB crossing, 64-bit form below 4 GB, reserved address bits
   assign bad_memory = memory && (
-      ({1'b0, addr[11:2]} + dws > DWS_W'(PAGE_DWS)) ||
-      (fmt[0] && addr[63:32] == '0) ||
+      ({1'b0, addr[PAGE_SHIFT-1:2]} + dws > DWS_W'(PAGE_DWS)) ||
+      (fmt[0] && addr[PA_W-1:DW_W] == '0) ||
       (!th && addr[1:0] != 2'b00));
 
   // Holes are allowed only in a single DW or in one aligned QW.
@@ -172,7 +181,7 @@ module ebl_rx_hdr_check
     end
   end
 
-  assign bad_io_cfg = (io || cfg) && ((dws != DWS_W'(1)) || (tc != 3'd0) || (attr_low != 2'b00) ||
+  assign bad_io_cfg = (io || cfg) && ((dws != DWS_W'(1)) || (tc != '0) || (attr_low != '0) ||
       (last_be != 4'b0000) || (io && addr[1:0] != 2'b00));
 
   always_comb begin
@@ -183,14 +192,14 @@ module ebl_rx_hdr_check
       end else begin
         bad_atomic = !(dws inside {DWS_W'(1), DWS_W'(2)});
       end
-      if (fmt[0] && addr[63:32] == '0) begin
+      if (fmt[0] && addr[PA_W-1:DW_W] == '0) begin
         bad_atomic = 1'b1;
       end
     end
   end
 
   // Completions come only for TC 0 reads, data only with success
-  assign bad_cpl = (cpl || cpl_lock) && ((tc != 3'd0) || cpl_rsvd ||
+  assign bad_cpl = (cpl || cpl_lock) && ((tc != '0) || cpl_rsvd ||
       !(status inside {CPL_SC, CPL_UR, CPL_CRS, CPL_CA}) ||
       (has_data != (status == CPL_SC)));
 

@@ -31,90 +31,90 @@ module ebl_rx_parser
   localparam int NP_COUNT_W = $clog2(2 * REQ_DEPTH + IN_FLIGHT + 1);
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
-  localparam int REQ_W = 1 + 2 + HDR_W + FUNC_W + BAR_W + MM_DATA_W;
+  localparam int REQ_W = 1 + $bits(ebl_hreq_kind_e) + HDR_W + FUNC_W + BAR_W + MM_DATA_W;
   localparam int REQ_COUNT_W = $clog2(2 * REQ_DEPTH + 1);
 
   // what the checks found out about one TLP, kept while it lasts
   typedef struct packed {
-    logic [HDR_W-1:0]     hdr;
-    logic [FUNC_W-1:0]    func;
-    logic [FUNC_W-1:0]    log_func;
-    logic [BAR_W-1:0]     bar;
-    logic                 nonposted;
-    logic                 request;
-    logic                 cpl;
-    ebl_hreq_kind_e       kind;
-    logic                 has_data;
-    logic                 malformed;
-    logic                 poisoned;
-    logic                 unexpected;
-    logic [5:0]           last_piece;
-    logic [DWIDX_W-1:0]   last_dw;
-    logic [MM_DATA_W-1:0] data;
+    logic [HDR_W-1:0]         hdr;
+    logic [FUNC_W-1:0]        func;
+    logic [FUNC_W-1:0]        log_func;
+    logic [BAR_W-1:0]         bar;
+    logic                     nonposted;
+    logic                     request;
+    logic                     cpl;
+    ebl_hreq_kind_e           kind;
+    logic                     has_data;
+    logic                     malformed;
+    logic                     poisoned;
+    logic                     unexpected;
+    logic [PIECE_INDEX_W-1:0] last_piece;
+    logic [DWIDX_W-1:0]       last_dw;
+    logic [MM_DATA_W-1:0]     data;
   } tlp_info_t;
 
   // input stage
-  logic                                         in_valid_q;
-  logic          [       SEGS-1:0]              in_sop_q;
-  logic          [       SEGS-1:0]              in_eop_q;
-  logic          [       SEGS-1:0][DWIDX_W-1:0] in_last_dw_q;
-  logic          [       SEGS-1:0][  HDR_W-1:0] in_hdr_q;
-  logic          [       SEGS-1:0][ FUNC_W-1:0] in_func_q;
-  logic          [       SEGS-1:0][  BAR_W-1:0] in_bar_q;
-  logic          [     BEAT_W-1:0]              in_data_q;
-  logic          [       SEGS-1:0]              in_np_q;
+  logic                                          in_valid_q;
+  logic           [       SEGS-1:0]              in_sop_q;
+  logic           [       SEGS-1:0]              in_eop_q;
+  logic           [       SEGS-1:0][DWIDX_W-1:0] in_last_dw_q;
+  logic           [       SEGS-1:0][  HDR_W-1:0] in_hdr_q;
+  logic           [       SEGS-1:0][ FUNC_W-1:0] in_func_q;
+  logic           [       SEGS-1:0][  BAR_W-1:0] in_bar_q;
+  logic           [     BEAT_W-1:0]              in_data_q;
+  logic           [       SEGS-1:0]              in_np_q;
 
   // header checks of the two start segments
-  logic          [       SEGS-1:0][        2:0] seg_mps;
-  logic          [       SEGS-1:0][ FUNC_W-1:0] seg_rid_func;
-  tlp_info_t     [       SEGS-1:0]              start_info;
+  ebl_size_code_t [       SEGS-1:0]              seg_mps;
+  logic           [       SEGS-1:0][ FUNC_W-1:0] seg_rid_func;
+  tlp_info_t      [       SEGS-1:0]              start_info;
 
   // TLP still open at the end of the last beat
-  logic                                         open_q;
-  tlp_info_t                                    open_info_q;
-  logic          [    PIECE_W-1:0]              open_piece_q;
+  logic                                          open_q;
+  tlp_info_t                                     open_info_q;
+  logic           [    PIECE_W-1:0]              open_piece_q;
 
   // segments of the beat in the check stage
-  logic          [       SEGS-1:0]              seg_active;
-  tlp_info_t     [       SEGS-1:0]              seg_info;
-  logic          [       SEGS-1:0][PIECE_W-1:0] seg_piece;
-  logic          [       SEGS-1:0]              seg_short;
+  logic           [       SEGS-1:0]              seg_active;
+  tlp_info_t      [       SEGS-1:0]              seg_info;
+  logic           [       SEGS-1:0][PIECE_W-1:0] seg_piece;
+  logic           [       SEGS-1:0]              seg_short;
 
   // route stage
-  logic                                         out_valid_q;
-  logic          [       SEGS-1:0]              out_active_q;
-  logic          [       SEGS-1:0]              out_eop_q;
-  logic          [       SEGS-1:0][PIECE_W-1:0] out_piece_q;
-  logic          [       SEGS-1:0][DWIDX_W-1:0] out_last_dw_q;
-  logic          [       SEGS-1:0]              out_short_q;
-  tlp_info_t     [       SEGS-1:0]              out_info_q;
-  logic          [       SEGS-1:0][  SEG_W-1:0] out_data_q;
+  logic                                          out_valid_q;
+  logic           [       SEGS-1:0]              out_active_q;
+  logic           [       SEGS-1:0]              out_eop_q;
+  logic           [       SEGS-1:0][PIECE_W-1:0] out_piece_q;
+  logic           [       SEGS-1:0][DWIDX_W-1:0] out_last_dw_q;
+  logic           [       SEGS-1:0]              out_short_q;
+  tlp_info_t      [       SEGS-1:0]              out_info_q;
+  logic           [       SEGS-1:0][  SEG_W-1:0] out_data_q;
 
-  logic          [       SEGS-1:0]              lane_valid;
-  logic                                         stall;
-  logic                                         advance;
-  logic          [       SEGS-1:0]              ends;
-  logic          [       SEGS-1:0]              req_push;
-  logic          [       SEGS-1:0][  REQ_W-1:0] req_push_data;
-  logic          [       SEGS-1:0]              ev_push;
-  logic          [       SEGS-1:0][ FUNC_W-1:0] ev_func;
-  ebl_err_code_e [       SEGS-1:0]              ev_code;
-  logic          [       SEGS-1:0]              ev_malformed;
+  logic           [       SEGS-1:0]              lane_valid;
+  logic                                          stall;
+  logic                                          advance;
+  logic           [       SEGS-1:0]              ends;
+  logic           [       SEGS-1:0]              req_push;
+  logic           [       SEGS-1:0][  REQ_W-1:0] req_push_data;
+  logic           [       SEGS-1:0]              ev_push;
+  logic           [       SEGS-1:0][ FUNC_W-1:0] ev_func;
+  ebl_err_code_e  [       SEGS-1:0]              ev_code;
+  logic           [       SEGS-1:0]              ev_malformed;
 
   // queue towards the function manager
-  logic          [      REQ_W-1:0]              req_head;
-  logic                                         req_empty;
-  logic          [REQ_COUNT_W-1:0]              req_count;
-  int                                           req_next;
-  logic                                         room_q;
-  logic                                         req_pop;
+  logic           [      REQ_W-1:0]              req_head;
+  logic                                          req_empty;
+  logic           [REQ_COUNT_W-1:0]              req_count;
+  int                                            req_next;
+  logic                                          room_q;
+  logic                                          req_pop;
 
   // non-posted requests between the port and the function manager
-  logic          [       SEGS-1:0]              port_np;
-  logic          [       SEGS-1:0]              np_leave;
-  logic          [ NP_COUNT_W-1:0]              np_count_q;
-  logic          [ NP_COUNT_W-1:0]              np_count_next;
-  logic                                         np_room_q;
+  logic           [       SEGS-1:0]              port_np;
+  logic           [       SEGS-1:0]              np_leave;
+  logic           [ NP_COUNT_W-1:0]              np_count_q;
+  logic           [ NP_COUNT_W-1:0]              np_count_next;
+  logic                                          np_room_q;
 
   // ==========================================================================
   // Input stage
@@ -127,14 +127,17 @@ module ebl_rx_parser
   // Everything that is neither a posted request nor a completion is counted
   // as non-posted, malformed types included, because each counted TLP is
   // uncounted exactly once when it leaves.
-  function automatic logic nonposted(input logic has_data, input logic [4:0] pkt_type);
-    return !((pkt_type == TYPE_MEM) && has_data) && (pkt_type[4:3] != TYPE_MSG[4:3]) &&
-        (pkt_type != TYPE_CPL) && (pkt_type != TYPE_CPL_LK);
+  function automatic logic nonposted(input logic has_data, input logic [TYPE_W-1:0] pkt_type);
+    return !((pkt_type == TYPE_MEM) && has_data) && (pkt_type[TYPE_W-1-:2] != TYPE_MSG[TYPE_W-1-:2])
+        && (pkt_type != TYPE_CPL) && (pkt_type != TYPE_CPL_LK);
   endfunction
+
+  ebl_tlp_dw0_t [SEGS-1:0] port_dw0;
 
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
-      port_np[s] = ctl.sop[s] && nonposted(ctl.hdr[s][30], ctl.hdr[s][28:24]);
+      port_dw0[s] = ctl.hdr[s][DW_W-1:0];
+      port_np[s]  = ctl.sop[s] && nonposted(port_dw0[s].fmt[1], port_dw0[s].pkt_type);
     end
   end
 
@@ -179,11 +182,15 @@ module ebl_rx_parser
 
   // A completion has no target function, so its errors are logged against
   // the function whose requester ID it carries, or the PF.
+  ebl_cpl_raw_t [SEGS-1:0] in_cpl_view;
+
+  assign in_cpl_view = in_hdr_q;
+
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
       seg_rid_func[s] = '0;
       for (int f = NF - 1; f >= 0; f--) begin
-        if (in_hdr_q[s][95:80] == func.rid[f]) begin
+        if (in_cpl_view[s].dw2.requester == func.rid[f]) begin
           seg_rid_func[s] = FUNC_W'(f);
         end
       end
@@ -299,6 +306,14 @@ module ebl_rx_parser
   // Completions, piece by piece
   // ==========================================================================
 
+  ebl_cpl_raw_t [SEGS-1:0] out_cpl_view;
+
+  always_comb begin
+    for (int s = 0; s < SEGS; s++) begin
+      out_cpl_view[s] = out_info_q[s].hdr;
+    end
+  end
+
   // A completion whose header failed is dropped whole, one whose payload
   // did not match is passed on and marked on its last piece.
   always_comb begin
@@ -316,21 +331,21 @@ module ebl_rx_parser
       cpl.first[s] = out_piece_q[s] == '0;
       cpl.last[s] = out_eop_q[s];
       cpl.malformed[s] = out_eop_q[s] && out_short_q[s];
-      cpl.piece[s] = out_piece_q[s][3:0];
+      cpl.piece[s] = out_piece_q[s][LANE_PIECE_W-1:0];
       cpl.last_dw[s] = out_last_dw_q[s];
       cpl.raw_hdr[s] = out_info_q[s].hdr;
       cpl.data[s] = out_data_q[s];
-      cpl.hdr[s].completer = out_info_q[s].hdr[63:48];
-      cpl.hdr[s].status = out_info_q[s].hdr[47:45];
-      cpl.hdr[s].bcm = out_info_q[s].hdr[44];
-      cpl.hdr[s].byte_count = out_info_q[s].hdr[43:32];
-      cpl.hdr[s].requester = out_info_q[s].hdr[95:80];
-      cpl.hdr[s].tag = {out_info_q[s].hdr[23], out_info_q[s].hdr[19], out_info_q[s].hdr[79:72]};
-      cpl.hdr[s].lower_addr = out_info_q[s].hdr[70:64];
-      cpl.hdr[s].length = out_info_q[s].hdr[9:0];
-      cpl.hdr[s].ep = out_info_q[s].hdr[14];
-      cpl.hdr[s].tc = out_info_q[s].hdr[22:20];
-      cpl.hdr[s].attr = {out_info_q[s].hdr[18], out_info_q[s].hdr[13], out_info_q[s].hdr[12]};
+      cpl.hdr[s].completer = out_cpl_view[s].dw1.completer;
+      cpl.hdr[s].status = out_cpl_view[s].dw1.status;
+      cpl.hdr[s].bcm = out_cpl_view[s].dw1.bcm;
+      cpl.hdr[s].byte_count = out_cpl_view[s].dw1.byte_count;
+      cpl.hdr[s].requester = out_cpl_view[s].dw2.requester;
+      cpl.hdr[s].tag = {out_cpl_view[s].dw0.t9, out_cpl_view[s].dw0.t8, out_cpl_view[s].dw2.tag};
+      cpl.hdr[s].lower_addr = out_cpl_view[s].dw2.lower_addr;
+      cpl.hdr[s].length = out_cpl_view[s].dw0.length;
+      cpl.hdr[s].ep = out_cpl_view[s].dw0.ep;
+      cpl.hdr[s].tc = out_cpl_view[s].dw0.tc;
+      cpl.hdr[s].attr = {out_cpl_view[s].dw0.attr_high, out_cpl_view[s].dw0.attr_low};
     end
   end
 
@@ -340,14 +355,15 @@ module ebl_rx_parser
 
   // A vendor-defined type 1 message is dropped here without an event. Every
   // other message goes on as HREQ_P_UR and is logged by the MMIO target.
-  localparam logic [7:0] MSG_VENDOR_TYPE1 = 8'h7F;
+  localparam int MSG_CODE_W = 8;
+  localparam logic [MSG_CODE_W-1:0] MSG_VENDOR_TYPE1 = MSG_CODE_W'('h7F);
 
   logic [SEGS-1:0] vendor_msg;
 
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
       vendor_msg[s] = (out_info_q[s].kind == HREQ_P_UR) &&
-          (out_info_q[s].hdr[39:32] == MSG_VENDOR_TYPE1);
+          (out_info_q[s].hdr[DW_W+:MSG_CODE_W] == MSG_VENDOR_TYPE1);
     end
   end
 
@@ -434,11 +450,11 @@ module ebl_rx_parser
   // Host request port
   // ==========================================================================
 
-  logic [HDR_W-1:0] req_raw;
+  ebl_req_raw_t req_raw;
 
   assign hreq.valid = !req_empty;
-  assign hreq.kind = ebl_hreq_kind_e'(req_head[REQ_W-2-:2]);
-  assign req_raw = req_head[REQ_W-4-:HDR_W];
+  assign hreq.kind = ebl_hreq_kind_e'(req_head[REQ_W-2-:$bits(ebl_hreq_kind_e)]);
+  assign req_raw = req_head[REQ_W-2-$bits(ebl_hreq_kind_e)-:HDR_W];
   assign hreq.func = req_head[BAR_W+MM_DATA_W+:FUNC_W];
   assign hreq.bar = req_head[MM_DATA_W+:BAR_W];
   assign hreq.data = req_head[MM_DATA_W-1:0];
@@ -446,19 +462,20 @@ module ebl_rx_parser
   assign hreq.region = REGION_NONE;
   assign hreq.offset = '0;
 
-  assign hreq.hdr.fmt = req_raw[31:29];
-  assign hreq.hdr.pkt_type = req_raw[28:24];
-  assign hreq.hdr.tc = req_raw[22:20];
-  assign hreq.hdr.attr = {req_raw[18], req_raw[13], req_raw[12]};
-  assign hreq.hdr.td = req_raw[15];
-  assign hreq.hdr.ep = req_raw[14];
-  assign hreq.hdr.length = req_raw[9:0];
-  assign hreq.hdr.requester = req_raw[63:48];
-  assign hreq.hdr.tag = {req_raw[23], req_raw[19], req_raw[47:40]};
-  assign hreq.hdr.last_be = req_raw[39:36];
-  assign hreq.hdr.first_be = req_raw[35:32];
-  assign hreq.hdr.addr      = req_raw[29] ? {req_raw[95:64], req_raw[127:98], 2'b00} :
-      {32'h0, req_raw[95:66], 2'b00};
+  // the low two address bits carry the processing hint, not the address
+  assign hreq.hdr.fmt = req_raw.dw0.fmt;
+  assign hreq.hdr.pkt_type = req_raw.dw0.pkt_type;
+  assign hreq.hdr.tc = req_raw.dw0.tc;
+  assign hreq.hdr.attr = {req_raw.dw0.attr_high, req_raw.dw0.attr_low};
+  assign hreq.hdr.td = req_raw.dw0.td;
+  assign hreq.hdr.ep = req_raw.dw0.ep;
+  assign hreq.hdr.length = req_raw.dw0.length;
+  assign hreq.hdr.requester = req_raw.dw1.requester;
+  assign hreq.hdr.tag = {req_raw.dw0.t9, req_raw.dw0.t8, req_raw.dw1.tag};
+  assign hreq.hdr.last_be = req_raw.dw1.last_be;
+  assign hreq.hdr.first_be = req_raw.dw1.first_be;
+  assign hreq.hdr.addr      = req_raw.dw0.fmt[0] ? {req_raw.dw2, req_raw.dw3[DW_W-1:2], 2'b00} :
+      {DW_W'(0), req_raw.dw2[DW_W-1:2], 2'b00};
 
   // ==========================================================================
   // Error events
@@ -500,7 +517,7 @@ module ebl_rx_parser
 
   logic unused_parser_inputs;
   assign unused_parser_inputs = ^{func.link_up, func.bme, func.mrrs, func.msix_en, func.msix_mask,
-                                  func.rid, func.quiesce, req_raw[17:16], req_raw[11:10],
-                                  req_raw[97:96]};
+                                  func.rid, func.quiesce, req_raw.dw0.ln, req_raw.dw0.th,
+                                  req_raw.dw0.at, req_raw.dw3[1:0], port_dw0};
 
 endmodule
