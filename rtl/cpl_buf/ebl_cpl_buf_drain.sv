@@ -82,7 +82,7 @@ module ebl_cpl_buf_drain
 
   localparam int BLOCKS_W = CHUNK_MAX_BLKS * BLK_ID_W;
   localparam int SLOT_INFO_W = DMA_ID_W + AXI_LEN_W + FUNC_W;
-  localparam int DCTX_W = FUNC_W + CHUNK_BYTES_W + LA_W + BLOCKS_W;
+  localparam int CHUNK_CTX_W = FUNC_W + CHUNK_BYTES_W + LA_W + BLOCKS_W;
   localparam int PICK_W = SLOT_W + BURST_CHUNKS_W + 1;
   localparam int BEAT_CNT_W = AXI_LEN_W + 1;
   localparam int R_COUNT_W = $clog2(R_DEPTH + 1);
@@ -119,7 +119,7 @@ module ebl_cpl_buf_drain
   logic [  DMA_IDX_W-1:0] first_tag;
   logic                   chunk_re;
   logic [  DMA_IDX_W-1:0] chunk_raddr;
-  logic [     DCTX_W-1:0] chunk_ctx;
+  logic [CHUNK_CTX_W-1:0] chunk_ctx;
   logic [  DMA_IDX_W-1:0] next_tag;
   logic [  DMA_IDX_W-1:0] last_ctx_tag;
   logic [     SLOT_W-1:0] slot_raddr;
@@ -172,7 +172,7 @@ module ebl_cpl_buf_drain
   );
 
   ebl_ram_1r1w #(
-      .WIDTH(DCTX_W),
+      .WIDTH(CHUNK_CTX_W),
       .DEPTH(NUM_TAGS)
   ) u_drain_ctx (
       .clk  (clk),

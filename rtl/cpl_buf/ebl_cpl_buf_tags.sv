@@ -108,7 +108,7 @@ module ebl_cpl_buf_tags
 
   typedef struct packed {
     tag_state_e                state;
-    logic [CHUNK_MAX_BLKS-1:0] recv;
+    logic [CHUNK_MAX_BLKS-1:0] received;
     logic                      err;
     logic                      term;
     logic                      drop;
@@ -116,7 +116,7 @@ module ebl_cpl_buf_tags
 
   localparam tag_dyn_t DYN_FRESH = '{
       state: TAG_ACTIVE,
-      recv: '0,
+      received: '0,
       err: 1'b0,
       term: 1'b0,
       drop: 1'b0
@@ -404,7 +404,7 @@ module ebl_cpl_buf_tags
           end
           lane_new[l].term = (c_status[l] != CPL_CRS);
         end else if ((c_malformed[l] && c_last[l]) || !c_place_ok[l] ||
-                     ((c_claim[l] & lane_cur[l].recv) != '0)) begin
+                     ((c_claim[l] & lane_cur[l].received) != '0)) begin
           retire_bad     = 1'b1;
           lane_event[l]  = 1'b1;
           lane_code[l]   = ERR_CPL_BAD;
@@ -414,12 +414,12 @@ module ebl_cpl_buf_tags
           lane_event[l]    = 1'b1;
           lane_code[l]     = ERR_CPL_POISONED;
           lane_status[l]   = ICPL_POISON;
-          lane_new[l].term = ((lane_cur[l].recv | c_claim[l]) == c_expect[l]);
+          lane_new[l].term = ((lane_cur[l].received | c_claim[l]) == c_expect[l]);
         end else begin
-          takes            = 1'b1;
-          may_write        = 1'b1;
-          lane_new[l].recv = lane_cur[l].recv | c_claim[l];
-          lane_we[l]       = 1'b1;
+          takes                = 1'b1;
+          may_write            = 1'b1;
+          lane_new[l].received = lane_cur[l].received | c_claim[l];
+          lane_we[l]           = 1'b1;
         end
       end else if (c_valid[l]) begin
         if (accept_in && lane_cur[l].state == TAG_ACTIVE) begin
@@ -443,7 +443,7 @@ module ebl_cpl_buf_tags
       end
 
       // the last piece of a completion that fills the map finishes the tag
-      if (takes && c_last[l] && lane_new[l].recv == c_expect[l]) begin
+      if (takes && c_last[l] && lane_new[l].received == c_expect[l]) begin
         lane_new[l].state = TAG_COMPLETE;
         lane_new[l].term  = 1'b1;
         lane_we[l]        = 1'b1;

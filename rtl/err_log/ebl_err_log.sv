@@ -336,18 +336,18 @@ module ebl_err_log
     read_data = '0;
     read_err  = !req_func_ok;
     case (req_addr)
-      REG_ERR_STATUS: read_data = 32'(status_view);
+      REG_ERR_STATUS: read_data = DW_W'(status_view);
       REG_ERR_FIRST: begin
         if (snap_valid) begin
-          read_data                  = 32'(snap_code);
+          read_data                  = DW_W'(snap_code);
           read_data[FIRST_VALID_BIT] = 1'b1;
         end
       end
-      REG_ERR_LOST:   read_data = 32'(lost_view);
-      REG_ERR_HDR0:   read_data = first_hdr[0*32+:32];
-      REG_ERR_HDR1:   read_data = first_hdr[1*32+:32];
-      REG_ERR_HDR2:   read_data = first_hdr[2*32+:32];
-      REG_ERR_HDR3:   read_data = first_hdr[3*32+:32];
+      REG_ERR_LOST:   read_data = DW_W'(lost_view);
+      REG_ERR_HDR0:   read_data = first_hdr[0*DW_W+:DW_W];
+      REG_ERR_HDR1:   read_data = first_hdr[1*DW_W+:DW_W];
+      REG_ERR_HDR2:   read_data = first_hdr[2*DW_W+:DW_W];
+      REG_ERR_HDR3:   read_data = first_hdr[3*DW_W+:DW_W];
       default:        read_err = 1'b1;
     endcase
   end

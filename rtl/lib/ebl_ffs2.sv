@@ -14,16 +14,16 @@ module ebl_ffs2 #(
 );
 
   localparam int PAD_W = GROUPS * GROUP;
-  localparam int GRP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int GROUP_SEL_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam int SUB_W = $clog2(GROUP);
 
-  logic [      PAD_W-1:0]            padded;
-  logic [     GROUPS-1:0]            group_any;
-  logic [ (1<<GRP_W)-1:0][SUB_W-1:0] group_idx;
-  logic [      GRP_W-1:0]            first_group;
+  logic [            PAD_W-1:0]            padded;
+  logic [           GROUPS-1:0]            group_any;
+  logic [ (1<<GROUP_SEL_W)-1:0][SUB_W-1:0] group_idx;
+  logic [      GROUP_SEL_W-1:0]            first_group;
   // upper index bits stay unused when N is not a multiple of the group
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [GRP_W+SUB_W-1:0]            full_idx;
+  logic [GROUP_SEL_W+SUB_W-1:0]            full_idx;
   /* verilator lint_on UNUSEDSIGNAL */
 
   if ((GROUP & (GROUP - 1)) != 0) begin : g_group_check
@@ -50,7 +50,7 @@ module ebl_ffs2 #(
     first_group = '0;
     for (int g = GROUPS - 1; g >= 0; g--) begin
       if (group_any[g]) begin
-        first_group = GRP_W'(g);
+        first_group = GROUP_SEL_W'(g);
       end
     end
   end

@@ -179,7 +179,7 @@ module ebl_mmio
 
   assign part_addr  = head.offset[REG_ADDR_W-1:0] + REG_ADDR_W'({part, 2'b00});
   assign part_be    = part ? head.last_be : head.first_be;
-  assign part_wdata = head.data[32*part+:32];
+  assign part_wdata = head.data[DW_W*part+:DW_W];
   assign part_owner = reg_owner(part_addr, head.func == '0);
 
   // local registers

@@ -76,8 +76,8 @@ module ebl_mmio_axi
   localparam logic [AXI_SIZE_W-1:0] SIZE_8B = AXI_SIZE_W'(3);
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
 
-  function automatic logic [FIDX_W-1:0] fidx(input logic [FUNC_W-1:0] fn);
-    return ({1'b0, fn} < FUNC_LIMIT) ? fn[FIDX_W-1:0] : '0;
+  function automatic logic [FIDX_W-1:0] func_index(input logic [FUNC_W-1:0] number);
+    return ({1'b0, number} < FUNC_LIMIT) ? number[FIDX_W-1:0] : '0;
   endfunction
 
   // ==========================================================================
@@ -116,10 +116,10 @@ module ebl_mmio_axi
   // does not wait for the window write, which keeps the dispatcher off the
   // path into the read fence.
   assign issue_ok    = !aw_full && !w_full;
-  assign db_drop     = wr_failed[fidx(db_func)];
+  assign db_drop     = wr_failed[func_index(db_func)];
   assign db_gone_any = db_valid && db_drop;
-  assign win_can     = win_valid && issue_ok && room[fidx(win_func)];
-  assign db_can      = db_valid && !db_drop && issue_ok && room[fidx(db_func)];
+  assign win_can     = win_valid && issue_ok && room[func_index(win_func)];
+  assign db_can      = db_valid && !db_drop && issue_ok && room[func_index(db_func)];
 
   assign win_taken   = win_can && (!db_can || !prefer_db);
   assign db_issue    = db_can && (!win_can || prefer_db);

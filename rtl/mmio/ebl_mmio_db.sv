@@ -50,11 +50,11 @@ module ebl_mmio_db
   localparam int ID_W = FUNC_W + DB_W;
   localparam int OUT_DEPTH = 4;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int FWD_W = FUNC_W + DB_W + 32;
+  localparam int FWD_W = FUNC_W + DB_W + DW_W;
 
-  function automatic logic [ADDR_W-1:0] slot(input logic [FUNC_W-1:0] fn,
+  function automatic logic [ADDR_W-1:0] slot(input logic [FUNC_W-1:0] number,
                                              input logic [DB_W-1:0] index);
-    return ADDR_W'({fn, index});
+    return ADDR_W'({number, index});
   endfunction
 
   // ==========================================================================
@@ -125,7 +125,7 @@ module ebl_mmio_db
   logic [DW_W-1:0] value_rdata;
 
   ebl_ram_1r1w #(
-      .WIDTH(32),
+      .WIDTH(DW_W),
       .DEPTH(DEPTH)
   ) u_values (
       .clk  (clk),

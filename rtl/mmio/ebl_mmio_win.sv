@@ -90,8 +90,8 @@ module ebl_mmio_win
     logic [BE_W-1:0]   last_be;
   } entry_t;
 
-  function automatic logic [FIDX_W-1:0] fidx(input logic [FUNC_W-1:0] fn);
-    return ({1'b0, fn} < FUNC_LIMIT) ? fn[FIDX_W-1:0] : '0;
+  function automatic logic [FIDX_W-1:0] func_index(input logic [FUNC_W-1:0] number);
+    return ({1'b0, number} < FUNC_LIMIT) ? number[FIDX_W-1:0] : '0;
   endfunction
 
   // ==========================================================================
@@ -140,7 +140,7 @@ module ebl_mmio_win
   logic                push_ok;
   logic   [FIDX_W-1:0] push_view;
 
-  assign push_view = fidx(push_func);
+  assign push_view = func_index(push_func);
   assign push_ok   = push_valid && !quiesce[push_view];
 
   // the RAM write is one cycle behind the count
@@ -171,33 +171,33 @@ module ebl_mmio_win
   // An entry first waits until the doorbells marked at its arrival are
   // taken, then counts down the function's writes counted at that moment.
   // A timeout of the function's writes fails every entry.
-  logic [NF-1:0][OWN_DEPTH-1:0]               ent_mark;
-  logic [NF-1:0][OWN_DEPTH-1:0][WR_OUT_W-1:0] ent_count;
-  logic [NF-1:0][OWN_DEPTH-1:0]               ent_fail;
+  logic [NF-1:0][OWN_DEPTH-1:0]               entry_mark;
+  logic [NF-1:0][OWN_DEPTH-1:0][WR_OUT_W-1:0] entry_count;
+  logic [NF-1:0][OWN_DEPTH-1:0]               entry_fail;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ent_mark  <= '0;
-      ent_count <= '0;
-      ent_fail  <= '0;
+      entry_mark  <= '0;
+      entry_count <= '0;
+      entry_fail  <= '0;
     end else begin
       for (int f = 0; f < NF; f++) begin
         for (int e = 0; e < OWN_DEPTH; e++) begin
           if (quiesce[f]) begin
-            ent_mark[f][e]  <= 1'b0;
-            ent_count[f][e] <= '0;
-            ent_fail[f][e]  <= 1'b0;
+            entry_mark[f][e]  <= 1'b0;
+            entry_count[f][e] <= '0;
+            entry_fail[f][e]  <= 1'b0;
           end else if (push_ok && (push_view == FIDX_W'(f)) && (own_wr[f] == 1'(e))) begin
-            ent_mark[f][e]  <= 1'b1;
-            ent_count[f][e] <= '0;
-            ent_fail[f][e]  <= wr_give_up[f];
+            entry_mark[f][e]  <= 1'b1;
+            entry_count[f][e] <= '0;
+            entry_fail[f][e]  <= wr_give_up[f];
           end else begin
-            ent_fail[f][e] <= ent_fail[f][e] || wr_give_up[f];
-            if (ent_mark[f][e] && !marked_any[f]) begin
-              ent_mark[f][e]  <= 1'b0;
-              ent_count[f][e] <= wr_wait[f];
-            end else if (!ent_mark[f][e] && (ent_count[f][e] != '0) && wr_done[f]) begin
-              ent_count[f][e] <= ent_count[f][e] - 1'b1;
+            entry_fail[f][e] <= entry_fail[f][e] || wr_give_up[f];
+            if (entry_mark[f][e] && !marked_any[f]) begin
+              entry_mark[f][e]  <= 1'b0;
+              entry_count[f][e] <= wr_wait[f];
+            end else if (!entry_mark[f][e] && (entry_count[f][e] != '0) && wr_done[f]) begin
+              entry_count[f][e] <= entry_count[f][e] - 1'b1;
             end
           end
         end
@@ -207,8 +207,8 @@ module ebl_mmio_win
 
   always_comb begin
     for (int f = 0; f < NF; f++) begin
-      head_ready[f] = !ent_mark[f][own_rd[f]] && (ent_count[f][own_rd[f]] == '0);
-      head_fail[f]  = ent_fail[f][own_rd[f]];
+      head_ready[f] = !entry_mark[f][own_rd[f]] && (entry_count[f][own_rd[f]] == '0);
+      head_fail[f]  = entry_fail[f][own_rd[f]];
     end
   end
 

@@ -321,7 +321,7 @@ module ebl_msix
       .rst_n    (rst_n),
       .clear    (1'b0),
       .push     (msg_read_q),
-      .push_data({msg_func_q, msg_vec_q, ram_rdata[63:0], ram_rdata[95:64]}),
+      .push_data({msg_func_q, msg_vec_q, ram_rdata[0+:2*DW_W], ram_rdata[2*DW_W+:DW_W]}),
       .full     (out_full),
       .pop      (out_pop),
       .pop_data (out_head),
@@ -357,7 +357,7 @@ module ebl_msix
   assign tx.req_ns       = 1'b0;
   assign tx.req_cookie   = COOKIE_W'({head_func, head_vec});
   assign tx.data_valid   = !out_empty && !data_sent;
-  assign tx.data         = {(BEAT_W / 32) {head_data}};
+  assign tx.data         = {(BEAT_W / DW_W) {head_data}};
   assign tx.data_last    = 1'b1;
 
   always_ff @(posedge clk) begin
@@ -449,10 +449,12 @@ module ebl_msix
       reg_entry <= ram_rdata;
       case (reg_dw)
         DW_ADDR_LO:
-        reg_entry[0+:32] <= ((ram_rdata[0+:32] & ~reg_mask) | (reg_wdata & reg_mask))
-                                        & 32'hFFFF_FFFC;
-        DW_ADDR_HI: reg_entry[32+:32] <= (ram_rdata[32+:32] & ~reg_mask) | (reg_wdata & reg_mask);
-        DW_DATA: reg_entry[64+:32] <= (ram_rdata[64+:32] & ~reg_mask) | (reg_wdata & reg_mask);
+        reg_entry[0+:DW_W] <= ((ram_rdata[0+:DW_W] & ~reg_mask) | (reg_wdata & reg_mask))
+                                        & ~DW_W'(3);
+        DW_ADDR_HI:
+        reg_entry[DW_W+:DW_W] <= (ram_rdata[DW_W+:DW_W] & ~reg_mask) | (reg_wdata & reg_mask);
+        DW_DATA:
+        reg_entry[2*DW_W+:DW_W] <= (ram_rdata[2*DW_W+:DW_W] & ~reg_mask) | (reg_wdata & reg_mask);
         default: ;
       endcase
     end
@@ -470,20 +472,20 @@ module ebl_msix
         end else if (reg_in_pba) begin
           rsp_set = 1'b1;
           if (reg_addr == REG_MSIX_PBA) begin
-            rsp_data = 32'(pending_view);
+            rsp_data = DW_W'(pending_view);
           end
         end else if (reg_dw == DW_CTRL) begin
           rsp_set  = 1'b1;
-          rsp_data = 32'(mask_view[reg_vec]);
+          rsp_data = DW_W'(mask_view[reg_vec]);
         end
       end
       REG_WAIT: begin
         if (!reg_write) begin
           rsp_set = 1'b1;
           case (reg_dw)
-            DW_ADDR_LO: rsp_data = ram_rdata[0+:32];
-            DW_ADDR_HI: rsp_data = ram_rdata[32+:32];
-            DW_DATA:    rsp_data = ram_rdata[64+:32];
+            DW_ADDR_LO: rsp_data = ram_rdata[0+:DW_W];
+            DW_ADDR_HI: rsp_data = ram_rdata[DW_W+:DW_W];
+            DW_DATA:    rsp_data = ram_rdata[2*DW_W+:DW_W];
             default:    rsp_data = '0;
           endcase
         end
