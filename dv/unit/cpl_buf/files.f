@@ -19,4 +19,6 @@
 ../../../rtl/cpl_buf/ebl_cpl_buf_icpl.sv
 ../../../rtl/cpl_buf/ebl_cpl_buf.sv
 ../../../rtl/cpl_buf/ebl_cpl_buf_chk.sv
++incdir+.
 ../../../dv/unit/cpl_buf/ebl_cpl_buf_tb.sv
+../../../dv/unit/cpl_buf/ebl_cpl_buf_tb_small.sv

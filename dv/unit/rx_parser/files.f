@@ -16,4 +16,5 @@
 ../../../rtl/err_log/ebl_err_log.sv
 ../../../rtl/err_log/ebl_err_log_chk.sv
 ../../../dv/unit/rx_parser/ebl_tlp_vec_pkg.sv
++incdir+.
 ../../../dv/unit/rx_parser/ebl_rx_parser_tb.sv
