@@ -17,49 +17,49 @@ module ebl_cpl_buf_chk
     input logic rst_n,
 
     // completion lanes
-    input logic                               lane_ready,
-    input logic                               bank_room,
-    input logic                               bank_running,
-    input logic         [SEGS-1:0]            lane_valid,
-    input logic         [SEGS-1:0]            lane_first,
-    input logic         [SEGS-1:0]            lane_last,
-    input logic         [SEGS-1:0][      3:0] lane_piece,
-    input ebl_cpl_hdr_t [SEGS-1:0]            lane_hdr,
-    input logic         [SEGS-1:0][SEG_W-1:0] lane_data,
+    input logic                                      lane_ready,
+    input logic                                      bank_room,
+    input logic                                      bank_running,
+    input logic         [SEGS-1:0]                   lane_valid,
+    input logic         [SEGS-1:0]                   lane_first,
+    input logic         [SEGS-1:0]                   lane_last,
+    input logic         [SEGS-1:0][LANE_PIECE_W-1:0] lane_piece,
+    input ebl_cpl_hdr_t [SEGS-1:0]                   lane_hdr,
+    input logic         [SEGS-1:0][       SEG_W-1:0] lane_data,
 
     // read contexts
-    input logic                                    open_valid,
-    input logic [        SLOT_W-1:0]               open_slot,
-    input logic [     AXI_LEN_W-1:0]               open_len,
-    input logic                                    ctx_valid,
-    input logic [         TAG_W-1:0]               ctx_tag,
-    input logic                                    ctx_internal,
-    input logic [        SLOT_W-1:0]               ctx_slot,
-    input logic [               4:0]               ctx_chunk,
-    input logic [               9:0]               ctx_bytes,
+    input logic                                         open_valid,
+    input logic [             SLOT_W-1:0]               open_slot,
+    input logic [          AXI_LEN_W-1:0]               open_len,
+    input logic                                         ctx_valid,
+    input logic [              TAG_W-1:0]               ctx_tag,
+    input logic                                         ctx_internal,
+    input logic [             SLOT_W-1:0]               ctx_slot,
+    input logic [BURST_CHUNK_INDEX_W-1:0]               ctx_chunk,
+    input logic [      CHUNK_BYTES_W-1:0]               ctx_bytes,
     // the half-beat bit of the address does not move a block
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [               6:0]               ctx_addr,
+    input logic [               LA_W-1:0]               ctx_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blocks,
-    input logic [          SEGS-1:0]               release_valid,
-    input logic [          SEGS-1:0][   TAG_W-1:0] release_tag,
-    input logic                                    slot_free_valid,
-    input logic [        SLOT_W-1:0]               slot_free,
+    input logic [     CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blocks,
+    input logic [               SEGS-1:0]               release_valid,
+    input logic [               SEGS-1:0][   TAG_W-1:0] release_tag,
+    input logic                                         slot_free_valid,
+    input logic [             SLOT_W-1:0]               slot_free,
 
     // slots handed to the drain
-    input logic              pick_valid,
-    input logic [SLOT_W-1:0] pick_slot,
-    input logic [       5:0] pick_chunks,
-    input logic              pick_error,
-    input logic              pick_ready,
+    input logic                      pick_valid,
+    input logic [        SLOT_W-1:0] pick_slot,
+    input logic [BURST_CHUNKS_W-1:0] pick_chunks,
+    input logic                      pick_error,
+    input logic                      pick_ready,
 
     // R channel
     input logic                  rvalid,
     input logic                  rready,
     input logic [  DMA_ID_W-1:0] rid,
     input logic [DMA_DATA_W-1:0] rdata,
-    input logic [           1:0] rresp,
+    input logic [AXI_RESP_W-1:0] rresp,
     input logic                  rlast,
     input logic [    SLOT_W-1:0] r_slot,
     input logic                  r_fifo_push,
@@ -185,18 +185,19 @@ module ebl_cpl_buf_chk
   // was retired, and the tag is released only once its blocks are all back.
   localparam int OWED_W = $clog2(CHUNK_MAX_BLKS + 2);
   localparam int DMA_IDX_W = $clog2(NUM_TAGS);
+  localparam int CTX_END_W = CHUNK_BYTES_W + 1;
 
-  logic [ BLK_NUM-1:0]                blk_owed;
-  logic [ BLK_NUM-1:0][DMA_IDX_W-1:0] blk_owner;
-  logic [NUM_TAGS-1:0][   OWED_W-1:0] tag_owed;
-  logic [NUM_TAGS-1:0][   OWED_W-1:0] tag_owed_next;
-  logic [        10:0]                ctx_end;
-  logic [  OWED_W-1:0]                ctx_span;
-  logic                               ctx_dma;
+  logic [  BLK_NUM-1:0]                blk_owed;
+  logic [  BLK_NUM-1:0][DMA_IDX_W-1:0] blk_owner;
+  logic [ NUM_TAGS-1:0][   OWED_W-1:0] tag_owed;
+  logic [ NUM_TAGS-1:0][   OWED_W-1:0] tag_owed_next;
+  logic [CTX_END_W-1:0]                ctx_end;
+  logic [   OWED_W-1:0]                ctx_span;
+  logic                                ctx_dma;
 
-  assign ctx_end  = 11'(ctx_addr[5:0]) + 11'(ctx_bytes) + 11'd63;
-  assign ctx_span = (ctx_end >> 6) > 11'(CHUNK_MAX_BLKS) ? '1 : OWED_W'(ctx_end >> 6);
-  assign ctx_dma  = ctx_valid && !ctx_internal && 32'(ctx_tag) < NUM_TAGS;
+  assign ctx_end  = CTX_END_W'(ctx_addr[BLK_SHIFT-1:0]) + CTX_END_W'(ctx_bytes) + CTX_END_W'(BLK_BYTES - 1);
+  assign ctx_span = (ctx_end >> BLK_SHIFT) > CTX_END_W'(CHUNK_MAX_BLKS) ? '1 : OWED_W'(ctx_end >> BLK_SHIFT);
+  assign ctx_dma = ctx_valid && !ctx_internal && 32'(ctx_tag) < NUM_TAGS;
 
   always_comb begin
     tag_owed_next = tag_owed;
@@ -318,9 +319,9 @@ module ebl_cpl_buf_chk
 
   // The drain follows the tag list of a picked slot for exactly the chunks
   // written, so its block frees rest on these.
-  logic [RD_SLOTS-1:0]      slot_picked;
-  logic [RD_SLOTS-1:0][5:0] slot_chunks;
-  logic                     pick_room;
+  logic [RD_SLOTS-1:0]                     slot_picked;
+  logic [RD_SLOTS-1:0][BURST_CHUNKS_W-1:0] slot_chunks;
+  logic                                    pick_room;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -397,12 +398,12 @@ module ebl_cpl_buf_chk
   // Input order the buffer relies on
   // ==========================================================================
 
-  logic              prev_ctx;
-  logic [SLOT_W-1:0] prev_ctx_slot;
-  logic [       4:0] prev_ctx_chunk;
-  logic              tail_open;
-  logic [ TAG_W-1:0] tail_tag;
-  logic [       3:0] tail_piece;
+  logic                           prev_ctx;
+  logic [             SLOT_W-1:0] prev_ctx_slot;
+  logic [BURST_CHUNK_INDEX_W-1:0] prev_ctx_chunk;
+  logic                           tail_open;
+  logic [              TAG_W-1:0] tail_tag;
+  logic [       LANE_PIECE_W-1:0] tail_piece;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -427,20 +428,20 @@ module ebl_cpl_buf_chk
   ctx_in_chunk_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       (ctx_valid && !ctx_internal && ctx_chunk != '0) |->
-      prev_ctx && (prev_ctx_slot == ctx_slot) && (prev_ctx_chunk + 5'd1 == ctx_chunk))
+      prev_ctx && (prev_ctx_slot == ctx_slot) && (prev_ctx_chunk + BURST_CHUNK_INDEX_W'(1) == ctx_chunk))
   else $error("context of slot %0d chunk %0d out of order", ctx_slot, ctx_chunk);
 
   piece_follows_lane1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       (lane_valid[0] && lane_ready && !lane_first[0]) |->
-      tail_open && (tail_tag == lane_hdr[0].tag) && (tail_piece + 4'd1 == lane_piece[0]))
+      tail_open && (tail_tag == lane_hdr[0].tag) && (tail_piece + LANE_PIECE_W'(1) == lane_piece[0]))
   else $error("lane 0 continues no completion");
 
   piece_follows_lane0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       (lane_valid[1] && lane_ready && !lane_first[1]) |->
       lane_valid[0] && !lane_last[0] && (lane_hdr[0].tag == lane_hdr[1].tag) &&
-      (lane_piece[0] + 4'd1 == lane_piece[1]))
+      (lane_piece[0] + LANE_PIECE_W'(1) == lane_piece[1]))
   else $error("lane 1 continues no completion");
 
 endmodule

@@ -74,24 +74,18 @@ module ebl_cpl_buf_order
   // the armed bit one opened again last cycle.
   assign eligible = ready_q & slot_head & slot_armed;
 
-  // A round holds every slot that was ready when it began, heads or not, and
-  // it serves them as they reach the head of their ID. It ends when none of
-  // them can go, and the next one takes every ready slot again. A ready slot
-  // therefore waits for the rest of the round under way and for its own
-  // round, never for a slot that became ready after its round began.
+  // A round holds every slot that was ready when it began and serves each as
+  // it reaches the head of its ID, so no slot waits for a later one.
   assign round_left = round_q & eligible;
   assign round_over = (round_left == '0);
   assign round_start = round_over && pick_ready && (eligible != '0);
 
-  // The pick looks only at whether the last cycle left no round, so the
-  // round's end stays off the arbiter. A round that ends while another
-  // starts costs one cycle without a pick.
+  // The pick sees only the registered idle flag, to keep the round's end off
+  // the arbiter. Back-to-back rounds cost one cycle without a pick.
   assign pick_req = eligible & (round_idle_q ? '1 : round_q) & {RD_SLOTS{pick_ready}};
 
-  // A new round also holds the slot picked as it begins, which is harmless
-  // because that slot is no longer a head from the next cycle. A round that
-  // ends with no successor is emptied, and a slot opened again leaves the
-  // round.
+  // The slot picked as a round begins also joins it, which is harmless
+  // because that slot is no longer a head from the next cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       round_q      <= '0;

@@ -34,7 +34,7 @@ module ebl_err_log
   localparam int SRC_SLOTS = 1 << SRC_W;
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
-  localparam int CODE_W = 5;
+  localparam int CODE_W = ERR_CODE_W;
   localparam int EVENT_W = FUNC_W + CODE_W + HDR_W;
   localparam int QUEUE_DEPTH = 4;
   // at least two rows, so the address has a bit

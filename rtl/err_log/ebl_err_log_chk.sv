@@ -7,29 +7,29 @@ module ebl_err_log_chk
 #(
     parameter int NF = 33
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic [    NF-1:0]                quiesce,
-    input logic [    NF-1:0]                flr_ack,
-    input logic [    NF-1:0][ERR_CODES-1:0] status,
-    input logic [    NF-1:0]                first_valid,
-    input logic [    NF-1:0][          4:0] first_code,
-    input logic                             req_valid,
-    input logic                             req_ready,
-    input logic                             rsp_valid,
-    input logic [       5:0]                src_valid,
-    input logic [       5:0]                src_live,
-    input logic [       5:0][   FUNC_W-1:0] src_owner,
-    input logic [       5:0]                queue_full,
-    input logic [       4:0]                queue_pop,
-    input logic [       4:0]                queue_empty,
-    input logic [    NF-1:0]                lost,
-    input logic [    NF-1:0]                rearm,
-    input logic                             err_valid,
-    input logic                             err_ready,
-    input logic [FUNC_W-1:0]                err_func,
-    input logic [       4:0]                err_code,
-    input logic [ HDR_W-1:0]                err_hdr
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [        NF-1:0]                 quiesce,
+    input logic [        NF-1:0]                 flr_ack,
+    input logic [        NF-1:0][ ERR_CODES-1:0] status,
+    input logic [        NF-1:0]                 first_valid,
+    input logic [        NF-1:0][ERR_CODE_W-1:0] first_code,
+    input logic                                  req_valid,
+    input logic                                  req_ready,
+    input logic                                  rsp_valid,
+    input logic [           5:0]                 src_valid,
+    input logic [           5:0]                 src_live,
+    input logic [           5:0][    FUNC_W-1:0] src_owner,
+    input logic [           5:0]                 queue_full,
+    input logic [           4:0]                 queue_pop,
+    input logic [           4:0]                 queue_empty,
+    input logic [        NF-1:0]                 lost,
+    input logic [        NF-1:0]                 rearm,
+    input logic                                  err_valid,
+    input logic                                  err_ready,
+    input logic [    FUNC_W-1:0]                 err_func,
+    input logic [ERR_CODE_W-1:0]                 err_code,
+    input logic [     HDR_W-1:0]                 err_hdr
 );
 
   // ==========================================================================
@@ -44,7 +44,7 @@ module ebl_err_log_chk
 
   a_err_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-    err_valid |-> (err_code != 5'(ERR_NONE)) && (int'(err_code) < ERR_CODES));
+    err_valid |-> (err_code != ERR_CODE_W'(ERR_NONE)) && (int'(err_code) < ERR_CODES));
 
   a_err_reset :
   assert property (@(posedge clk) !rst_n |-> !err_valid);

@@ -18,7 +18,7 @@ module ebl_mmio_chk
     input logic                                                                       cpl_ready,
     input ebl_cpl_hdr_t                                                               cpl_hdr,
     input logic                                                                       err_valid,
-    input logic         [                                          4:0]               err_code,
+    input logic         [                               ERR_CODE_W-1:0]               err_code,
     input logic         [                                          7:0]               bus_req_valid,
     input logic                                                                       awvalid,
     input logic                                                                       awready,
@@ -50,7 +50,7 @@ module ebl_mmio_chk
     input logic                                                                       head_be_zero,
     input logic                                                                       head_failed,
     input logic                                                                       err_load,
-    input logic         [                                          4:0]               err_load_code,
+    input logic         [                               ERR_CODE_W-1:0]               err_load_code,
     input logic         [                                       NF-1:0]               live_any,
     input logic                                                                       db_push,
     input logic         [$clog2((1 << $clog2(NF * DOORBELLS)) + 1)-1:0]               db_count
@@ -95,7 +95,7 @@ module ebl_mmio_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bus_req_valid));
 
   a_err_code :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_code != 5'(ERR_NONE));
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_code != ERR_CODE_W'(ERR_NONE));
 
   // ==========================================================================
   // Ordering and doorbells
@@ -132,7 +132,7 @@ module ebl_mmio_chk
   a_failed_write_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
     at_head && head_valid && !head_from_np && !win_first && head_window && head_failed
-    |-> queue_pop && !win_write && err_load && (err_load_code == 5'(ERR_WIN_WR_TIMEOUT)));
+    |-> queue_pop && !win_write && err_load && (err_load_code == ERR_CODE_W'(ERR_WIN_WR_TIMEOUT)));
 
   logic unused;
   assign unused = ^{db_push, wr_wait};

@@ -21,9 +21,9 @@ module ebl_mmio_win_chk
     input logic [       NF-1:0]                              head_ready,
     input logic [       NF-1:0]                              head_fail,
     input logic [       NF-1:0]                              own_rd,
-    input logic [       NF-1:0][OWN_DEPTH-1:0]               ent_mark,
-    input logic [       NF-1:0][OWN_DEPTH-1:0][WR_OUT_W-1:0] ent_count,
-    input logic [       NF-1:0][OWN_DEPTH-1:0]               ent_fail,
+    input logic [       NF-1:0][OWN_DEPTH-1:0]               entry_mark,
+    input logic [       NF-1:0][OWN_DEPTH-1:0][WR_OUT_W-1:0] entry_count,
+    input logic [       NF-1:0][OWN_DEPTH-1:0]               entry_fail,
     input logic [       NF-1:0][ WR_OUT_W-1:0]               wr_wait,
     input logic [       NF-1:0]                              wr_give_up,
     input logic [       NF-1:0]                              wr_failed,
@@ -115,14 +115,14 @@ module ebl_mmio_win_chk
       a_wait_bounded :
       assert property (@(posedge clk) disable iff (!rst_n) $past(
           rst_n
-      ) && present && !ent_mark[f][e] && !ent_fail[f][e] |-> ent_count[f][e] <= $past(
+      ) && present && !entry_mark[f][e] && !entry_fail[f][e] |-> entry_count[f][e] <= $past(
           wr_wait[f]
       ));
 
       // a timeout of the function's writes fails every queued read
       a_give_up_fails :
       assert property (@(posedge clk) disable iff (!rst_n)
-        wr_give_up[f] && present && !quiesce[f] |=> ent_fail[f][e]);
+        wr_give_up[f] && present && !quiesce[f] |=> entry_fail[f][e]);
     end
   end
 
@@ -194,9 +194,9 @@ bind ebl_mmio_win ebl_mmio_win_chk #(
     .head_ready (head_ready),
     .head_fail  (head_fail),
     .own_rd     (own_rd),
-    .ent_mark   (ent_mark),
-    .ent_count  (ent_count),
-    .ent_fail   (ent_fail),
+    .entry_mark (entry_mark),
+    .entry_count(entry_count),
+    .entry_fail (entry_fail),
     .wr_wait    (wr_wait),
     .wr_give_up (wr_give_up),
     .wr_failed  (wr_failed),

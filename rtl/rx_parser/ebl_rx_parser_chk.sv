@@ -22,11 +22,11 @@ module ebl_rx_parser_chk
     input logic            open_q,
     input logic [SEGS-1:0] seg_active,
 
-    input logic         [SEGS-1:0]      lane_valid,
-    input logic                         lane_ready,
-    input ebl_cpl_hdr_t [SEGS-1:0]      lane_hdr,
-    input logic         [SEGS-1:0][3:0] lane_piece,
-    input logic         [SEGS-1:0]      lane_last,
+    input logic         [SEGS-1:0]                   lane_valid,
+    input logic                                      lane_ready,
+    input ebl_cpl_hdr_t [SEGS-1:0]                   lane_hdr,
+    input logic         [SEGS-1:0][LANE_PIECE_W-1:0] lane_piece,
+    input logic         [SEGS-1:0]                   lane_last,
 
     input logic             hreq_valid,
     input logic             hreq_ready,
