@@ -6,17 +6,17 @@ interface ebl_ctx_if;
   import ebl_pkg::*;
 
   // lookup answered two cycles later
-  logic               lookup_valid;
-  logic [ FUNC_W-1:0] lookup_func;
-  logic [PASID_W-1:0] lookup_pasid;
-  logic               rsp_valid;
-  logic               rsp_hit;
-  logic [       63:0] rsp_entry;
+  logic                   lookup_valid;
+  logic [     FUNC_W-1:0] lookup_func;
+  logic [    PASID_W-1:0] lookup_pasid;
+  logic                   rsp_valid;
+  logic                   rsp_hit;
+  logic [CTX_ENTRY_W-1:0] rsp_entry;
 
-  logic               install_valid;
-  logic [ FUNC_W-1:0] install_func;
-  logic [PASID_W-1:0] install_pasid;
-  logic [       63:0] install_entry;
+  logic                   install_valid;
+  logic [     FUNC_W-1:0] install_func;
+  logic [    PASID_W-1:0] install_pasid;
+  logic [CTX_ENTRY_W-1:0] install_entry;
 
   modport walker(
       output lookup_valid,

@@ -8,15 +8,15 @@ interface ebl_inv_if #(
   import ebl_pkg::*;
 
   // applied by every cache in the cycle it is valid
-  logic                        valid;
-  ebl_inv_kind_e               kind;
-  logic          [ FUNC_W-1:0] func;
-  logic          [PASID_W-1:0] pasid;
-  logic          [  VPN_W-1:0] vpn;
-  logic          [        5:0] order;
+  logic                            valid;
+  ebl_inv_kind_e                   kind;
+  logic          [     FUNC_W-1:0] func;
+  logic          [    PASID_W-1:0] pasid;
+  logic          [      VPN_W-1:0] vpn;
+  logic          [INV_ORDER_W-1:0] order;
 
   // current epoch per function, flipped with the broadcast
-  logic          [     NF-1:0] epoch;
+  logic          [         NF-1:0] epoch;
 
   modport src(
       output valid,

@@ -8,28 +8,28 @@ interface ebl_xlate_if #(
   import ebl_pkg::*;
 
   // lookup, one a cycle, never refused
-  logic                                        req_valid;
-  logic              [ DESC_W-1:0]             req_desc;
-  logic              [ FUNC_W-1:0]             req_func;
-  logic              [PASID_W-1:0]             req_pasid;
-  logic              [  VPN_W-1:0]             req_vpn;
-  logic                                        req_write;
+  logic                                            req_valid;
+  logic              [     DESC_W-1:0]             req_desc;
+  logic              [     FUNC_W-1:0]             req_func;
+  logic              [    PASID_W-1:0]             req_pasid;
+  logic              [      VPN_W-1:0]             req_vpn;
+  logic                                            req_write;
 
   // lane 0 answers each lookup two cycles later, lane 1 carries wakeups
-  logic              [        1:0]             rsp_valid;
-  logic              [        1:0][DESC_W-1:0] rsp_desc;
-  ebl_xlate_status_e [        1:0]             rsp_status;
-  logic              [        1:0][ PFN_W-1:0] rsp_pfn;
-  logic              [        1:0]             rsp_ns;
-  ebl_fault_e        [        1:0]             rsp_fault;
-  logic              [        1:0]             rsp_epoch;
+  logic              [XLATE_LANES-1:0]             rsp_valid;
+  logic              [XLATE_LANES-1:0][DESC_W-1:0] rsp_desc;
+  ebl_xlate_status_e [XLATE_LANES-1:0]             rsp_status;
+  logic              [XLATE_LANES-1:0][ PFN_W-1:0] rsp_pfn;
+  logic              [XLATE_LANES-1:0]             rsp_ns;
+  ebl_fault_e        [XLATE_LANES-1:0]             rsp_fault;
+  logic              [XLATE_LANES-1:0]             rsp_epoch;
 
   // a cancelled descriptor gets no result from the next cycle on
-  logic                                        cancel_valid;
-  logic              [ DESC_W-1:0]             cancel_desc;
+  logic                                            cancel_valid;
+  logic              [     DESC_W-1:0]             cancel_desc;
 
   // functions at their parked-miss cap
-  logic              [     NF-1:0]             miss_full;
+  logic              [         NF-1:0]             miss_full;
 
   modport req(
       output req_valid,

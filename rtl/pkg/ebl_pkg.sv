@@ -56,6 +56,9 @@ package ebl_pkg;
   localparam int PREFETCH_SLOTS = 16;
   localparam int NEIGHBOUR_LINES = 4;
   localparam int CTX_ENTRIES = 128;
+  localparam int CTX_ENTRY_W = 64;
+  localparam int XLATE_LANES = 2;
+  localparam int INV_ORDER_W = 6;
 
   // deadlines
   localparam int TICK_CNT_W = 6;
