@@ -111,9 +111,8 @@ package ebl_pkg;
     FC_COMPLETION = 2'd2
   } ebl_fc_class_e;
 
-  // DW i of a header is held in bits [DW_W*i +: DW_W], each DW with its
-  // byte 0 in the top byte, so fields keep the bit positions of the PCIe
-  // Base Specification drawings.
+  // DW i of a header is held in bits [DW_W*i +: DW_W] with its byte 0 in
+  // the top byte, which keeps the PCIe bit numbering of every field.
   typedef enum logic [FMT_W-1:0] {
     FMT_3DW_NODATA = 3'b000,
     FMT_4DW_NODATA = 3'b001,
