@@ -142,64 +142,64 @@ module ebl_cpl_buf_tb
   // ==========================================================================
 
   // slots
-  bit                      s_open           [ RD_SLOTS];
-  int                      s_id             [ RD_SLOTS];
-  int                      s_func           [ RD_SLOTS];
-  longint                  s_addr           [ RD_SLOTS];
-  int                      s_len            [ RD_SLOTS];
-  int                      s_nonce          [ RD_SLOTS];
-  bit                      s_armerr         [ RD_SLOTS];
-  int                      s_chunks         [ RD_SLOTS];
-  int                      s_ctag           [ RD_SLOTS] [32];
-  longint                  s_cstart         [ RD_SLOTS] [32];
-  int                      s_cbytes         [ RD_SLOTS] [32];
-  int                      s_cresp          [ RD_SLOTS] [32];
-  int                      id_queue         [      256] [ $];
-  int                      free_slots       [        $];
+  bit                      s_open             [ RD_SLOTS];
+  int                      s_id               [ RD_SLOTS];
+  int                      s_func             [ RD_SLOTS];
+  longint                  s_addr             [ RD_SLOTS];
+  int                      s_len              [ RD_SLOTS];
+  int                      s_nonce            [ RD_SLOTS];
+  bit                      s_armerr           [ RD_SLOTS];
+  int                      s_chunks           [ RD_SLOTS];
+  int                      s_ctag             [ RD_SLOTS] [32];
+  longint                  s_cstart           [ RD_SLOTS] [32];
+  int                      s_cbytes           [ RD_SLOTS] [32];
+  int                      s_cresp            [ RD_SLOTS] [32];
+  int                      id_queue           [      256] [ $];
+  int                      free_slots         [        $];
 
   // tags
-  tstate_e                 t_state          [CTX_DEPTH];
-  bit                      t_live           [CTX_DEPTH];
-  bit                      t_internal       [CTX_DEPTH];
-  int                      t_dest           [CTX_DEPTH];
-  int                      t_func           [CTX_DEPTH];
-  int                      t_slot           [CTX_DEPTH];
-  longint                  t_start          [CTX_DEPTH];
-  int                      t_bytes          [CTX_DEPTH];
-  int                      t_nblk           [CTX_DEPTH];
-  int                      t_recv           [CTX_DEPTH];
-  bit                      t_term           [CTX_DEPTH];
-  bit                      t_drop           [CTX_DEPTH];
-  bit                      t_err            [CTX_DEPTH];
-  int                      t_nonce          [CTX_DEPTH];
-  int                      t_blocks         [CTX_DEPTH] [ 8];
-  int                      t_icpl_st        [CTX_DEPTH];
-  bit                      t_icpl_exp       [CTX_DEPTH];
-  int                      free_tags        [        $];
-  int                      free_itags       [        $];
-  int                      itag_issued      [        $];
-  int                      quar_tag         [        $];
-  int                      quar_until       [        $];
+  tstate_e                 t_state            [CTX_DEPTH];
+  bit                      t_live             [CTX_DEPTH];
+  bit                      t_internal         [CTX_DEPTH];
+  int                      t_dest             [CTX_DEPTH];
+  int                      t_func             [CTX_DEPTH];
+  int                      t_slot             [CTX_DEPTH];
+  longint                  t_start            [CTX_DEPTH];
+  int                      t_bytes            [CTX_DEPTH];
+  int                      t_block_count      [CTX_DEPTH];
+  int                      t_recv             [CTX_DEPTH];
+  bit                      t_term             [CTX_DEPTH];
+  bit                      t_drop             [CTX_DEPTH];
+  bit                      t_err              [CTX_DEPTH];
+  int                      t_nonce            [CTX_DEPTH];
+  int                      t_blocks           [CTX_DEPTH] [ 8];
+  int                      t_icpl_status      [CTX_DEPTH];
+  bit                      t_icpl_expect      [CTX_DEPTH];
+  int                      free_tags          [        $];
+  int                      free_itags         [        $];
+  int                      itag_issued        [        $];
+  int                      quarantine_tag     [        $];
+  int                      quarantine_until   [        $];
 
   // blocks
-  int                      free_rows        [    BANKS] [ $];
-  bit                      blk_owned        [  BLK_NUM];
+  int                      free_rows          [    BANKS] [ $];
+  bit                      blk_owned          [  BLK_NUM];
 
   // completions waiting on the link
-  cpl_t                    pool             [        $];
-  cpl_t                    late             [        $];
-  int                      retire_q         [        $];
-  ebl_retire_e             retire_why       [        $];
+  cpl_t                    pool               [        $];
+  cpl_t                    late               [        $];
+  int                      retire_q           [        $];
+  ebl_retire_e             retire_why         [        $];
   bit                      ordered_link = 0;
 
   // expected error events per lane
-  int                      exp_code         [     SEGS] [ $];
-  int                      exp_func         [     SEGS] [ $];
-  logic        [HDR_W-1:0] exp_hdr          [     SEGS] [ $];
+  int                      expect_code        [     SEGS] [ $];
+  int                      expect_func        [     SEGS] [ $];
+  logic        [HDR_W-1:0] expect_hdr         [     SEGS] [ $];
 
   // expected timeout events, on whichever lane port is free
-  int                      exp_tmo_func     [        $];
-  int                      exp_tmo_tag      [        $];
+  int                      expect_timeout_func[        $];
+  int                      expect_timeout_tag [        $];
 
   // counters for the summary
   int                      bursts_done = 0;
@@ -220,7 +220,7 @@ module ebl_cpl_buf_tb
   initial begin
     rst_n = 1'b0;
     for (int l = 0; l < SEGS; l++) begin
-      exp_code[l].delete();
+      expect_code[l].delete();
     end
     init_pools();
     repeat (5) @(posedge clk);
@@ -239,8 +239,9 @@ module ebl_cpl_buf_tb
     phase_drain_bound(3);
     phase_random(300, 60, "random with backpressure");
 
-    $display("bank write queues: peak %0d entries, full in %0d cycles", wq_peak, wq_full_cycles);
-    if (wq_full_cycles == 0) fail("no bank write queue filled");
+    $display("bank write queues: peak %0d entries, full in %0d cycles", write_queue_peak,
+             write_queue_full_cycles);
+    if (write_queue_full_cycles == 0) fail("no bank write queue filled");
     if (errors == 0) begin
       $display("EBL_TEST_PASS %0d bursts, %0d beats, %0d events, %0d internal answers",
                bursts_done, beats_seen, events_seen, icpl_seen);

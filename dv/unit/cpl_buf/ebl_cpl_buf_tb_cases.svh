@@ -31,24 +31,24 @@
       end
     end
     for (int l = 0; l < SEGS; l++) begin
-      if (exp_code[l].size() != 0) begin
-        fail($sformatf("%s: lane %0d missed %0d events", phase, l, exp_code[l].size()));
-        exp_code[l].delete();
-        exp_func[l].delete();
-        exp_hdr[l].delete();
+      if (expect_code[l].size() != 0) begin
+        fail($sformatf("%s: lane %0d missed %0d events", phase, l, expect_code[l].size()));
+        expect_code[l].delete();
+        expect_func[l].delete();
+        expect_hdr[l].delete();
       end
     end
-    if (exp_tmo_func.size() != 0) begin
-      fail($sformatf("%s: %0d timeout events missed", phase, exp_tmo_func.size()));
-      exp_tmo_func.delete();
-      exp_tmo_tag.delete();
+    if (expect_timeout_func.size() != 0) begin
+      fail($sformatf("%s: %0d timeout events missed", phase, expect_timeout_func.size()));
+      expect_timeout_func.delete();
+      expect_timeout_tag.delete();
     end
     foreach (itag_issued[i]) begin
       int t = itag_issued[i];
-      if (t_icpl_st[t] >= 0 && !t_drop[t] && !t_icpl_exp[t]) begin
+      if (t_icpl_status[t] >= 0 && !t_drop[t] && !t_icpl_expect[t]) begin
         fail($sformatf("%s: internal tag %0d never answered", phase, t));
       end
-      if (t_icpl_st[t] < 0 && t_icpl_exp[t]) begin
+      if (t_icpl_status[t] < 0 && t_icpl_expect[t]) begin
         fail($sformatf("%s: dropped internal tag %0d answered", phase, t));
       end
       if (t_live[t]) fail($sformatf("%s: internal tag %0d never released", phase, t));
@@ -62,12 +62,12 @@
   task automatic read_now(int id, int f, longint addr, int len, int mrrs, int max_cpl_blocks,
                           int first_bank = -1);
     int slot;
-    cpl_t cs[$];
+    cpl_t completions[$];
     do begin
-      issue_read(id, f, addr, len, mrrs, max_cpl_blocks, first_bank, slot, cs);
+      issue_read(id, f, addr, len, mrrs, max_cpl_blocks, first_bank, slot, completions);
       if (slot < 0) @(posedge clk);
     end while (slot < 0);
-    foreach (cs[i]) pool.push_back(cs[i]);
+    foreach (completions[i]) pool.push_back(completions[i]);
   endtask
 
   function automatic longint rand_addr(int len);
@@ -84,30 +84,30 @@
   // two completions of one tag in one beat and in consecutive beats
   task automatic phase_same_tag();
     int slot;
-    cpl_t cs[$];
+    cpl_t completions[$];
     ordered_link = 1;
-    idle_pct     = 0;
+    idle_percent     = 0;
     for (int pattern = 0; pattern < 3; pattern++) begin
       link_hold = 1;
-      cs.delete();
-      issue_read(pattern, 0, 64'h10000 + pattern * 4096, 3, 512, 1, -1, slot, cs);
+      completions.delete();
+      issue_read(pattern, 0, 64'h10000 + pattern * 4096, 3, 512, 1, -1, slot, completions);
       // 0: pairs in one beat, 1: lane 1 then lane 0, 2: lane 0 then lane 0
-      foreach (cs[i]) begin
-        if (pattern == 1 && i == 0) cs[i].gap = 1;
-        if (pattern == 2 && i > 0) cs[i].gap = 1;
-        pool.push_back(cs[i]);
+      foreach (completions[i]) begin
+        if (pattern == 1 && i == 0) completions[i].gap = 1;
+        if (pattern == 2 && i > 0) completions[i].gap = 1;
+        pool.push_back(completions[i]);
       end
       link_hold = 0;
       wait_quiet(2000);
     end
     ordered_link = 0;
-    idle_pct     = 10;
+    idle_percent     = 10;
     check_drained("same tag");
   endtask
 
   // every burst length and start, random order split at the RCB
-  task automatic phase_random(int reads, int rpct, string name);
-    rready_pct = rpct;
+  task automatic phase_random(int reads, int ready_percent, string name);
+    rready_percent = ready_percent;
     for (int n = 0; n < reads; n++) begin
       int len = $urandom_range(0, 31);
       int mrrs = 128 << $urandom_range(0, 2);
@@ -116,7 +116,7 @@
       if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 20)) @(posedge clk);
     end
     wait_quiet(50000);
-    rready_pct = 100;
+    rready_percent = 100;
     check_drained(name);
   endtask
 
@@ -124,12 +124,12 @@
   task automatic phase_id_order();
     int slot;
     cpl_t mine[$];
-    cpl_t cs[$];
+    cpl_t completions[$];
     link_hold = 1;
     for (int r = 0; r < 12; r++) begin
-      cs.delete();
-      issue_read(r % 3, 1, rand_addr(3), 3, 256, 2, -1, slot, cs);
-      foreach (cs[i]) mine.push_back(cs[i]);
+      completions.delete();
+      issue_read(r % 3, 1, rand_addr(3), 3, 256, 2, -1, slot, completions);
+      foreach (completions[i]) mine.push_back(completions[i]);
     end
     // newest first on the link
     ordered_link = 1;
@@ -156,50 +156,50 @@
     };
     foreach (kinds[k]) begin
       int slot;
-      cpl_t cs[$];
+      cpl_t completions[$];
       cpl_t bad;
       link_hold = 1;
       read_now(10, 2, rand_addr(7), 7, 512, 2);
-      cs.delete();
-      issue_read(11, 3, 64'h2000_0000 + k * 8192, 7, 512, 2, -1, slot, cs);
+      completions.delete();
+      issue_read(11, 3, 64'h2000_0000 + k * 8192, 7, 512, 2, -1, slot, completions);
       read_now(12, 1, rand_addr(7), 7, 512, 2);
-      bad = cs[0];
+      bad = completions[0];
       unique case (kinds[k])
         K_UNEXP_TAG: begin
           bad.kind = K_UNEXP_TAG;
           bad.tag = (free_tags.size() > 0) ? free_tags[0] : CTX_DEPTH + 3;
           bad.rid_func = 1;
           pool.push_back(bad);
-          foreach (cs[i]) pool.push_back(cs[i]);
+          foreach (completions[i]) pool.push_back(completions[i]);
         end
         K_WRONG_RID: begin
           bad.kind     = K_WRONG_RID;
           bad.rid_func = (k % 2 == 0) ? 1 : NF + 1;
           pool.push_back(bad);
-          foreach (cs[i]) pool.push_back(cs[i]);
+          foreach (completions[i]) pool.push_back(completions[i]);
         end
         K_OVERLAP: begin
           // the duplicate follows the original, the rest arrive afterwards
           ordered_link = 1;
-          pool.push_back(cs[0]);
-          pool.push_back(cs[0]);
-          for (int i = 1; i < cs.size(); i++) pool.push_back(cs[i]);
+          pool.push_back(completions[0]);
+          pool.push_back(completions[0]);
+          for (int i = 1; i < completions.size(); i++) pool.push_back(completions[i]);
         end
         K_MALFORMED: begin
           // a multi-piece completion whose last piece is marked
-          foreach (cs[i]) pool.push_back(cs[i]);
-          cs.delete();
-          issue_read(13, 3, 64'h3000_0000 + 96, 7, 512, 8, -1, slot, cs);
-          cs[0].len_dw     = (512 - 96) / 4;
-          cs[0].bytes_left = t_bytes[cs[0].tag];
-          cs[0].kind       = K_MALFORMED;
-          pool.push_back(cs[0]);
-          for (int i = 1; i < cs.size(); i++) if (cs[i].tag != cs[0].tag) pool.push_back(cs[i]);
+          foreach (completions[i]) pool.push_back(completions[i]);
+          completions.delete();
+          issue_read(13, 3, 64'h3000_0000 + 96, 7, 512, 8, -1, slot, completions);
+          completions[0].len_dw     = (512 - 96) / 4;
+          completions[0].bytes_left = t_bytes[completions[0].tag];
+          completions[0].kind       = K_MALFORMED;
+          pool.push_back(completions[0]);
+          for (int i = 1; i < completions.size(); i++) if (completions[i].tag != completions[0].tag) pool.push_back(completions[i]);
         end
         default: begin
           bad.kind = kinds[k];
           pool.push_back(bad);
-          for (int i = 1; i < cs.size(); i++) pool.push_back(cs[i]);
+          for (int i = 1; i < completions.size(); i++) pool.push_back(completions[i]);
         end
       endcase
       link_hold = 0;
@@ -210,20 +210,20 @@
     for (int k = 0; k < 4; k++) begin
       int slot;
       int last_of_first;
-      cpl_t cs[$];
+      cpl_t completions[$];
       link_hold = 1;
-      issue_read(16, 2, 64'h4100_0000 + k * 8192, 7, 512, 2, -1, slot, cs);
+      issue_read(16, 2, 64'h4100_0000 + k * 8192, 7, 512, 2, -1, slot, completions);
       last_of_first = 0;
-      foreach (cs[i]) if (cs[i].tag == cs[0].tag) last_of_first = i;
+      foreach (completions[i]) if (completions[i].tag == completions[0].tag) last_of_first = i;
       ordered_link = 1;
       if (k < 3) begin
-        cs[last_of_first].kind = (k == 0) ? K_BAD_LA : (k == 1) ? K_BAD_BC : K_BAD_LEN;
-        foreach (cs[i]) pool.push_back(cs[i]);
+        completions[last_of_first].kind = (k == 0) ? K_BAD_LA : (k == 1) ? K_BAD_BC : K_BAD_LEN;
+        foreach (completions[i]) pool.push_back(completions[i]);
       end else begin
         // the rest of the chunk first, then one block with two pieces too many
-        for (int i = 1; i < cs.size(); i++) pool.push_back(cs[i]);
-        cs[0].kind = K_LONG;
-        pool.push_back(cs[0]);
+        for (int i = 1; i < completions.size(); i++) pool.push_back(completions[i]);
+        completions[0].kind = K_LONG;
+        pool.push_back(completions[0]);
       end
       link_hold = 0;
       wait_quiet(20000);
@@ -232,15 +232,15 @@
     // single-completion poisoned and malformed reads
     begin
       int slot;
-      cpl_t cs[$];
+      cpl_t completions[$];
       link_hold = 1;
-      issue_read(14, 0, 64'h4000_0000, 0, 512, 8, -1, slot, cs);
-      cs[0].kind = K_POISON;
-      pool.push_back(cs[0]);
-      cs.delete();
-      issue_read(15, 0, 64'h4000_1000, 0, 512, 8, -1, slot, cs);
-      cs[0].kind = K_MALFORMED;
-      pool.push_back(cs[0]);
+      issue_read(14, 0, 64'h4000_0000, 0, 512, 8, -1, slot, completions);
+      completions[0].kind = K_POISON;
+      pool.push_back(completions[0]);
+      completions.delete();
+      issue_read(15, 0, 64'h4000_1000, 0, 512, 8, -1, slot, completions);
+      completions[0].kind = K_MALFORMED;
+      pool.push_back(completions[0]);
       link_hold = 0;
       wait_quiet(20000);
     end
@@ -254,22 +254,22 @@
     for (int round = 0; round < 4; round++) begin
       // one-block reads, all in bank 3, on their own IDs
       link_hold  = 1;
-      rready_pct = 0;
+      rready_percent = 0;
       first_half.delete();
       second_half.delete();
       for (int n = 0; n < 40; n++) begin
         int slot;
-        cpl_t cs[$];
+        cpl_t completions[$];
         do begin
           issue_read(100 + n, 1, 64'h6000_0000 + round * 65536 + n * 256 + 64, 0, 128, 1, 3, slot,
-                     cs);
+                     completions);
           if (slot < 0) @(posedge clk);
         end while (slot < 0);
         // some of the later ones time out just after their data arrives
-        if (n >= 20 && n % 5 == round % 5) cs[0].retire_after = 1;
-        foreach (cs[i]) begin
-          if (n < 20) first_half.push_back(cs[i]);
-          else second_half.push_back(cs[i]);
+        if (n >= 20 && n % 5 == round % 5) completions[0].retire_after = 1;
+        foreach (completions[i]) begin
+          if (n < 20) first_half.push_back(completions[i]);
+          else second_half.push_back(completions[i]);
         end
       end
       // Odd rounds: the first half waits in the R queue, then the drain
@@ -277,7 +277,7 @@
       // beat into an idle drain, so the bank 3 queues back up behind reads
       // that are already complete.
       ordered_link = 1;
-      idle_pct     = 0;
+      idle_percent     = 0;
       if (round % 2 == 1) begin
         foreach (first_half[i]) pool.push_back(first_half[i]);
         link_hold = 0;
@@ -288,11 +288,11 @@
         foreach (first_half[i]) pool.push_back(first_half[i]);
         foreach (second_half[i]) pool.push_back(second_half[i]);
       end
-      rready_pct = 100;
+      rready_percent = 100;
       link_hold  = 0;
       wait_quiet(50000);
       ordered_link = 0;
-      idle_pct     = 10;
+      idle_percent     = 10;
     end
     // Bank 3 queues full of writes of reads that cannot drain yet, then
     // one-block reads in bank 3 whose last data lands behind them while the
@@ -303,30 +303,30 @@
       link_hold = 1;
       for (int n = 0; n < 24; n++) begin
         int slot;
-        cpl_t cs[$];
+        cpl_t completions[$];
         if (n % 3 == 2) begin
           issue_read(140 + n, 1, 64'h6800_0000 + round * 65536 + n * 256 + 64, 0, 128, 1, 3, slot,
-                     cs);
-          if (round % 2 == 1 && n % 6 == 5) cs[0].retire_after = 1;
-          foreach (cs[i]) now.push_back(cs[i]);
+                     completions);
+          if (round % 2 == 1 && n % 6 == 5) completions[0].retire_after = 1;
+          foreach (completions[i]) now.push_back(completions[i]);
         end else begin
-          issue_read(140 + n, 1, 64'h6900_0000 + round * 65536 + n * 256, 1, 128, 2, 3, slot, cs);
-          foreach (cs[i]) begin
-            if (cs[i].tag == cs[0].tag) now.push_back(cs[i]);
-            else held.push_back(cs[i]);
+          issue_read(140 + n, 1, 64'h6900_0000 + round * 65536 + n * 256, 1, 128, 2, 3, slot, completions);
+          foreach (completions[i]) begin
+            if (completions[i].tag == completions[0].tag) now.push_back(completions[i]);
+            else held.push_back(completions[i]);
           end
         end
       end
       ordered_link = 1;
-      idle_pct     = 0;
-      rready_pct   = 100;
+      idle_percent     = 0;
+      rready_percent   = 100;
       foreach (now[i]) pool.push_back(now[i]);
       link_hold = 0;
       repeat (300) @(posedge clk);
       foreach (held[i]) pool.push_back(held[i]);
       wait_quiet(50000);
       ordered_link = 0;
-      idle_pct     = 10;
+      idle_percent     = 10;
     end
     check_drained("drain before write");
   endtask
@@ -334,25 +334,25 @@
   // retirement with part of the chunk in, and between pieces of a completion
   task automatic phase_retire();
     int slot;
-    cpl_t cs[$];
+    cpl_t completions[$];
     // timeout after the first completion of a chunk, the rest arrives late
     link_hold = 1;
-    issue_read(30, 2, 64'h7000_0000, 15, 512, 2, -1, slot, cs);
+    issue_read(30, 2, 64'h7000_0000, 15, 512, 2, -1, slot, completions);
     ordered_link = 1;
-    cs[0].retire_after = 1;
-    foreach (cs[i]) pool.push_back(cs[i]);
+    completions[0].retire_after = 1;
+    foreach (completions[i]) pool.push_back(completions[i]);
     link_hold = 0;
     wait_quiet(20000);
     // retire while a four-piece completion is on the link
-    cs.delete();
+    completions.delete();
     link_hold = 1;
-    issue_read(31, 2, 64'h7100_0000, 3, 512, 8, -1, slot, cs);
-    cs[0].len_dw     = 128;
-    cs[0].bytes_left = 512;
-    pool.push_back(cs[0]);
+    issue_read(31, 2, 64'h7100_0000, 3, 512, 8, -1, slot, completions);
+    completions[0].len_dw     = 128;
+    completions[0].bytes_left = 512;
+    pool.push_back(completions[0]);
     link_hold = 0;
     wait (cur_busy && cur_piece == 2);
-    retire_q.push_back(cs[0].tag);
+    retire_q.push_back(completions[0].tag);
     retire_why.push_back(RET_TIMEOUT);
     wait_quiet(20000);
     // a complete tag retired while an older read of its ID holds it back
@@ -360,12 +360,12 @@
       cpl_t older[$];
       link_hold = 1;
       issue_read(32, 1, 64'h7200_0000, 1, 128, 2, -1, slot, older);
-      cs.delete();
-      issue_read(32, 1, 64'h7200_4000, 1, 128, 2, -1, slot, cs);
-      foreach (cs[i]) pool.push_back(cs[i]);
+      completions.delete();
+      issue_read(32, 1, 64'h7200_4000, 1, 128, 2, -1, slot, completions);
+      foreach (completions[i]) pool.push_back(completions[i]);
       link_hold = 0;
       repeat (100) @(posedge clk);
-      retire_q.push_back(cs[0].tag);
+      retire_q.push_back(completions[0].tag);
       retire_why.push_back(RET_TIMEOUT);
       repeat (20) @(posedge clk);
       foreach (older[i]) pool.push_back(older[i]);
@@ -376,16 +376,16 @@
       bit seen[int];
       int dropped;
       link_hold = 1;
-      cs.delete();
-      issue_read(33, 2, 64'h7300_0000, 7, 512, 8, -1, slot, cs);
-      dropped = cs[0].tag;
-      foreach (cs[i]) if (cs[i].tag != dropped) pool.push_back(cs[i]);
+      completions.delete();
+      issue_read(33, 2, 64'h7300_0000, 7, 512, 8, -1, slot, completions);
+      dropped = completions[0].tag;
+      foreach (completions[i]) if (completions[i].tag != dropped) pool.push_back(completions[i]);
       link_hold = 0;
       repeat (100) @(posedge clk);
-      foreach (cs[i]) begin
-        if (!seen.exists(cs[i].tag)) begin
-          seen[cs[i].tag] = 1;
-          retire_q.push_back(cs[i].tag);
+      foreach (completions[i]) begin
+        if (!seen.exists(completions[i].tag)) begin
+          seen[completions[i].tag] = 1;
+          retire_q.push_back(completions[i].tag);
           retire_why.push_back(RET_TIMEOUT);
         end
       end
@@ -419,10 +419,10 @@
     int     lasts;
     longint t_retired;
     longint t_done;
-    cpl_t   cs[$];
+    cpl_t   completions[$];
     cpl_t   late[$];
 
-    rready_pct = 0;
+    rready_percent = 0;
     link_hold  = 1;
     for (int k = 0; k < ahead_same_id; k++) begin
       read_now(LATE_ID, 1, 64'hB000_0000 + 64'(k) * 64'h1000, 31, 512, 8, 0);
@@ -442,10 +442,10 @@
     fillers = 0;
     forever begin
       if (fill_id == LATE_ID) fill_id++;
-      cs.delete();
-      issue_read(fill_id % 256, 3, 64'hC000_0000 + 64'(fillers) * 64'h1000, 31, 512, 8, 0, slot, cs);
+      completions.delete();
+      issue_read(fill_id % 256, 3, 64'hC000_0000 + 64'(fillers) * 64'h1000, 31, 512, 8, 0, slot, completions);
       if (slot < 0) break;
-      foreach (cs[i]) pool.push_back(cs[i]);
+      foreach (completions[i]) pool.push_back(completions[i]);
       fill_id++;
       fillers++;
     end
@@ -454,11 +454,11 @@
       for (int b = 0; b < BANKS; b++) begin
         forever begin
           if (fill_id == LATE_ID) fill_id++;
-          cs.delete();
+          completions.delete();
           issue_read(fill_id % 256, 3, 64'hC000_0040 + 64'(fillers) * 64'h1000, 0, 512, 8, b,
-                     slot, cs);
+                     slot, completions);
           if (slot < 0) break;
-          foreach (cs[i]) pool.push_back(cs[i]);
+          foreach (completions[i]) pool.push_back(completions[i]);
           fill_id++;
           fillers++;
         end
@@ -482,7 +482,7 @@
       @(posedge clk);
       if (rdctx.retire_valid && int'(rdctx.retire_tag) == last_tag) t_retired = cycle;
     end
-    rready_pct = 100;
+    rready_percent = 100;
     lasts = 0;
     t_done = -1;
     while (t_done < 0 && cycle - t_retired < 4 * DRAIN_BOUND) begin
@@ -508,19 +508,19 @@
   task automatic phase_internal();
     int   tag;
     int   tags[$];
-    cpl_t cs  [$];
+    cpl_t completions  [$];
     issue_error_slot(40, 1, 64'h8000_0000, 4);
     read_now(40, 1, rand_addr(2), 2, 256, 2);
     issue_error_slot(40, 1, 64'h8000_1000, 0);
     for (int n = 0; n < 24; n++) begin
-      cs.delete();
-      issue_internal($urandom_range(0, NF - 1), n % 2, (64'h9000_0000 + n * 64), tag, cs);
+      completions.delete();
+      issue_internal($urandom_range(0, NF - 1), n % 2, (64'h9000_0000 + n * 64), tag, completions);
       if (tag < 0) continue;
       tags.push_back(tag);
       unique case (n % 6)
-        1: cs[0].kind = K_UR;
-        2: cs[0].kind = K_CA;
-        3: cs[0].kind = K_POISON;
+        1: completions[0].kind = K_UR;
+        2: completions[0].kind = K_CA;
+        3: completions[0].kind = K_POISON;
         4: begin
           retire_q.push_back(tag);
           retire_why.push_back((n % 4 == 0) ? RET_CANCEL : RET_TIMEOUT);
@@ -532,7 +532,7 @@
           retire_why.push_back(RET_STALE);
           repeat (12) @(posedge clk);
           if ((n / 6) % 3 == 2) begin
-            cs[0].kind = K_BAD_LA;
+            completions[0].kind = K_BAD_LA;
           end else if ((n / 6) % 3 == 1) begin
             retire_q.push_back(tag);
             retire_why.push_back(RET_TIMEOUT);
@@ -542,7 +542,7 @@
         default: begin
         end
       endcase
-      pool.push_back(cs[0]);
+      pool.push_back(completions[0]);
     end
     wait_quiet(20000);
     check_drained("internal");
@@ -551,7 +551,7 @@
   // function reset: retire the function's tags, ack once it has nothing left
   task automatic phase_flr();
     int f = 3;
-    rready_pct = 50;
+    rready_percent = 50;
     link_hold  = 1;
     for (int n = 0; n < 6; n++) read_now(50 + n, f, rand_addr(5), 5, 256, 2);
     read_now(60, 0, rand_addr(5), 5, 256, 2);
@@ -592,7 +592,7 @@
       if (s_open[s] && s_func[s] == f) fail($sformatf("acknowledge with slot %0d open", s));
     end
     func.quiesce[f] <= 1'b0;
-    rready_pct = 100;
+    rready_percent = 100;
     wait_quiet(20000);
     check_drained("function reset");
   endtask

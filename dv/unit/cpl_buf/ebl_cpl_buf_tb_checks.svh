@@ -27,9 +27,9 @@
   endfunction
 
   task automatic expect_event(int lane, ebl_err_code_e code, int f, cpl_t c);
-    exp_code[lane].push_back(int'(code));
-    exp_func[lane].push_back(f);
-    exp_hdr[lane].push_back(raw_of(header_of(c)));
+    expect_code[lane].push_back(int'(code));
+    expect_func[lane].push_back(f);
+    expect_hdr[lane].push_back(raw_of(header_of(c)));
   endtask
 
   task automatic retire_ref(int tag, bit term);
@@ -54,24 +54,24 @@
         expect_event(lane, ERR_CPL_UNEXPECT, rid_func_of(c), c);
         return;
       end
-      all = (1 << t_nblk[tag]) - 1;
+      all = (1 << t_block_count[tag]) - 1;
       unique case (c.kind)
         K_UR: begin
           expect_event(lane, ERR_CPL_UR, t_func[tag], c);
           retire_ref(tag, 1);
-          t_icpl_st[tag] = ICPL_UR;
+          t_icpl_status[tag] = ICPL_UR;
           return;
         end
         K_CA: begin
           expect_event(lane, ERR_CPL_CA, t_func[tag], c);
           retire_ref(tag, 1);
-          t_icpl_st[tag] = ICPL_CA;
+          t_icpl_status[tag] = ICPL_CA;
           return;
         end
         K_BAD_BC, K_BAD_LA, K_BAD_LEN: begin
           expect_event(lane, ERR_CPL_BAD, t_func[tag], c);
           retire_ref(tag, 0);
-          t_icpl_st[tag] = ICPL_BAD;
+          t_icpl_status[tag] = ICPL_BAD;
           return;
         end
         default: begin
@@ -82,13 +82,13 @@
           ) & t_recv[tag]) != 0) begin
         expect_event(lane, ERR_CPL_BAD, t_func[tag], c);
         retire_ref(tag, 0);
-        t_icpl_st[tag] = ICPL_BAD;
+        t_icpl_status[tag] = ICPL_BAD;
         return;
       end
       if (c.kind == K_POISON) begin
         expect_event(lane, ERR_CPL_POISONED, t_func[tag], c);
         retire_ref(tag, (t_recv[tag] | blocks_of(c)) == all);
-        t_icpl_st[tag] = ICPL_POISON;
+        t_icpl_status[tag] = ICPL_POISON;
         return;
       end
       t_recv[tag] |= blocks_of(c);
@@ -102,15 +102,15 @@
       if (last && (c.kind == K_MALFORMED || c.kind == K_LONG)) begin
         expect_event(lane, ERR_CPL_BAD, t_func[tag], c);
         retire_ref(tag, 0);
-        t_icpl_st[tag] = ICPL_BAD;
+        t_icpl_status[tag] = ICPL_BAD;
         return;
       end
     end
-    all = (1 << t_nblk[tag]) - 1;
+    all = (1 << t_block_count[tag]) - 1;
     if (last && t_recv[tag] == all) begin
       t_state[tag]   = T_COMPLETE;
       t_term[tag]    = 1;
-      t_icpl_st[tag] = ICPL_OK;
+      t_icpl_status[tag] = ICPL_OK;
     end
   endtask
 
@@ -122,10 +122,10 @@
       t_drop[tag] = 1;
     end else if (t_state[tag] == T_ACTIVE) begin
       retire_ref(tag, why == RET_CANCEL);
-      t_icpl_st[tag] = (why == RET_TIMEOUT) ? ICPL_TIMEOUT : (why == RET_FLR) ? ICPL_FLUSH : -1;
+      t_icpl_status[tag] = (why == RET_TIMEOUT) ? ICPL_TIMEOUT : (why == RET_FLR) ? ICPL_FLUSH : -1;
       if (why == RET_TIMEOUT) begin
-        exp_tmo_func.push_back(t_func[tag]);
-        exp_tmo_tag.push_back(tag);
+        expect_timeout_func.push_back(t_func[tag]);
+        expect_timeout_tag.push_back(tag);
       end
     end else if (t_state[tag] == T_COMPLETE && !t_internal[tag] && why == RET_FLR) begin
       t_err[tag] = 1;
@@ -188,7 +188,7 @@
   // R channel: order per ID, no interleaving, data and response
   // ==========================================================================
 
-  int rready_pct = 100;
+  int rready_percent = 100;
   int r_slot = -1;
   int r_beat = 0;
 
@@ -196,7 +196,7 @@
     if (!rst_n) begin
       axi.rready <= 1'b0;
     end else begin
-      axi.rready <= ($urandom_range(0, 99) < rready_pct);
+      axi.rready <= ($urandom_range(0, 99) < rready_percent);
     end
   end
 
@@ -293,19 +293,19 @@
       for (int k = 0; k < SEGS; k++) begin
         if (rdctx.release_valid[k]) begin
           automatic int tag = int'(rdctx.release_tag[k]);
-          automatic bit expect_quar;
+          automatic bit expect_quarantine;
           if (tag >= CTX_DEPTH || !t_live[tag]) begin
             fail($sformatf("release of tag %0d that is not allocated", tag));
           end else begin
             if (t_state[tag] == T_ACTIVE)
               fail($sformatf("tag %0d released while outstanding", tag));
-            expect_quar = (t_state[tag] == T_RETIRED) && !t_term[tag];
-            if (rdctx.release_quarantine[k] != expect_quar) begin
+            expect_quarantine = (t_state[tag] == T_RETIRED) && !t_term[tag];
+            if (rdctx.release_quarantine[k] != expect_quarantine) begin
               fail($sformatf(
                    "tag %0d released with quarantine %0d, expected %0d",
                    tag,
                    rdctx.release_quarantine[k],
-                   expect_quar
+                   expect_quarantine
                    ));
             end
             if (!t_internal[tag]) begin
@@ -318,8 +318,8 @@
             t_live[tag]  = 0;
             t_state[tag] = T_FREE;
             if (rdctx.release_quarantine[k]) begin
-              quar_tag.push_back(tag);
-              quar_until.push_back(cycle + QUARANTINE_CYCLES);
+              quarantine_tag.push_back(tag);
+              quarantine_until.push_back(cycle + QUARANTINE_CYCLES);
             end else if (tag < NUM_TAGS) free_tags.push_back(tag);
             else free_itags.push_back(tag);
           end
@@ -331,9 +331,9 @@
           free_rows[b%BANKS].push_back(b / BANKS);
         end
       end
-      while (quar_tag.size() > 0 && quar_until[0] <= cycle) begin
-        automatic int tag = quar_tag.pop_front();
-        void'(quar_until.pop_front());
+      while (quarantine_tag.size() > 0 && quarantine_until[0] <= cycle) begin
+        automatic int tag = quarantine_tag.pop_front();
+        void'(quarantine_until.pop_front());
         if (tag < NUM_TAGS) free_tags.push_back(tag);
         else free_itags.push_back(tag);
       end
@@ -362,42 +362,42 @@
                              logic [HDR_W-1:0] hdr);
     events_seen++;
     if (code == ERR_CPL_TIMEOUT) begin
-      if (exp_tmo_func.size() == 0) begin
+      if (expect_timeout_func.size() == 0) begin
         fail($sformatf("lane %0d: unexpected timeout event", lane));
         return;
       end
-      if (int'(f) != exp_tmo_func[0] || hdr != timeout_hdr(exp_tmo_func[0], exp_tmo_tag[0])) begin
+      if (int'(f) != expect_timeout_func[0] || hdr != timeout_hdr(expect_timeout_func[0], expect_timeout_tag[0])) begin
         fail($sformatf(
              "lane %0d: timeout event func %0d hdr %h, expected tag %0d func %0d",
              lane,
              f,
              hdr,
-             exp_tmo_tag[0],
-             exp_tmo_func[0]
+             expect_timeout_tag[0],
+             expect_timeout_func[0]
              ));
       end
-      void'(exp_tmo_func.pop_front());
-      void'(exp_tmo_tag.pop_front());
+      void'(expect_timeout_func.pop_front());
+      void'(expect_timeout_tag.pop_front());
       return;
     end
-    if (exp_code[lane].size() == 0) begin
+    if (expect_code[lane].size() == 0) begin
       fail($sformatf("lane %0d: unexpected event %s", lane, code.name()));
       return;
     end
-    if (int'(code) != exp_code[lane][0] || int'(f) != exp_func[lane][0] ||
-        hdr != exp_hdr[lane][0]) begin
+    if (int'(code) != expect_code[lane][0] || int'(f) != expect_func[lane][0] ||
+        hdr != expect_hdr[lane][0]) begin
       fail($sformatf(
            "lane %0d: event %s func %0d, expected %0d func %0d",
            lane,
            code.name(),
            f,
-           exp_code[lane][0],
-           exp_func[lane][0]
+           expect_code[lane][0],
+           expect_func[lane][0]
            ));
     end
-    void'(exp_code[lane].pop_front());
-    void'(exp_func[lane].pop_front());
-    void'(exp_hdr[lane].pop_front());
+    void'(expect_code[lane].pop_front());
+    void'(expect_func[lane].pop_front());
+    void'(expect_hdr[lane].pop_front());
   endtask
 
   always @(posedge clk) begin
@@ -417,11 +417,11 @@
       return;
     end
     if (t_dest[tag] != dest) fail($sformatf("tag %0d answered to the wrong unit", tag));
-    if (t_icpl_exp[tag]) fail($sformatf("tag %0d answered twice", tag));
+    if (t_icpl_expect[tag]) fail($sformatf("tag %0d answered twice", tag));
     if (t_drop[tag]) fail($sformatf("dropped tag %0d answered", tag));
-    t_icpl_exp[tag] = 1;
-    if (t_state[tag] == T_ACTIVE || int'(st) != t_icpl_st[tag]) begin
-      fail($sformatf("tag %0d answered %s, expected %0d", tag, st.name(), t_icpl_st[tag]));
+    t_icpl_expect[tag] = 1;
+    if (t_state[tag] == T_ACTIVE || int'(st) != t_icpl_status[tag]) begin
+      fail($sformatf("tag %0d answered %s, expected %0d", tag, st.name(), t_icpl_status[tag]));
     end
     if (st == ICPL_OK) begin
       for (int i = 0; i < 64; i++) begin
@@ -446,17 +446,17 @@
   // Bank write queue occupancy
   // ==========================================================================
 
-  int wq_peak = 0;
-  int wq_full_cycles = 0;
+  int write_queue_peak = 0;
+  int write_queue_full_cycles = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int b = 0; b < 8; b++) begin
         for (int l = 0; l < SEGS; l++) begin
-          if (int'(u_dut.u_bank.q_count[b][l]) > wq_peak)
-            wq_peak = int'(u_dut.u_bank.q_count[b][l]);
+          if (int'(u_dut.u_bank.q_count[b][l]) > write_queue_peak)
+            write_queue_peak = int'(u_dut.u_bank.q_count[b][l]);
         end
       end
-      if (|u_dut.wq_full) wq_full_cycles++;
+      if (|u_dut.wq_full) write_queue_full_cycles++;
     end
   end

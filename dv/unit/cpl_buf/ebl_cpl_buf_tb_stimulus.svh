@@ -113,7 +113,7 @@
     int     chunks;
     int     tags      [32];
     int     blks      [32] [8];
-    int     nblk      [32];
+    int     block_count      [32];
     longint cstart    [32];
     int     cbytes    [32];
 
@@ -126,7 +126,7 @@
       if (stop > burst_end) stop = burst_end;
       cstart[chunks] = pos;
       cbytes[chunks] = int'(stop - pos);
-      nblk[chunks]   = int'(((pos & 63) + (stop - pos) - 1) >> 6) + 1;
+      block_count[chunks]   = int'(((pos & 63) + (stop - pos) - 1) >> 6) + 1;
       chunks++;
       pos = stop;
     end
@@ -139,9 +139,9 @@
     for (int c = 0; c < chunks; c++) begin
       int fb = (first_bank >= 0) ? first_bank : $urandom_range(0, BANKS - 1);
       int got[8];
-      if (!take_blocks(nblk[c], fb, got)) begin
+      if (!take_blocks(block_count[c], fb, got)) begin
         for (int u = 0; u < c; u++) begin
-          for (int i = 0; i < nblk[u]; i++) begin
+          for (int i = 0; i < block_count[u]; i++) begin
             blk_owned[blks[u][i]] = 0;
             free_rows[blks[u][i]%BANKS].push_back(blks[u][i] / BANKS);
           end
@@ -186,7 +186,7 @@
       t_slot[tag]       = slot;
       t_start[tag]      = cstart[c];
       t_bytes[tag]      = cbytes[c];
-      t_nblk[tag]       = nblk[c];
+      t_block_count[tag]       = block_count[c];
       t_recv[tag]       = 0;
       t_term[tag]       = 0;
       t_drop[tag]       = 0;
@@ -204,7 +204,7 @@
       rdctx.ctx_bytes    <= 10'(cbytes[c]);
       rdctx.ctx_addr     <= cstart[c][6:0];
       for (int i = 0; i < CHUNK_MAX_BLKS; i++) begin
-        rdctx.ctx_blocks[i] <= (i < nblk[c]) ? BLK_ID_W'(blks[c][i]) : '0;
+        rdctx.ctx_blocks[i] <= (i < block_count[c]) ? BLK_ID_W'(blks[c][i]) : '0;
       end
       @(posedge clk);
     end
@@ -264,13 +264,13 @@
     t_func[tag]     = f;
     t_start[tag]    = line_addr;
     t_bytes[tag]    = 64;
-    t_nblk[tag]     = 1;
+    t_block_count[tag]     = 1;
     t_recv[tag]     = 0;
     t_term[tag]     = 0;
     t_drop[tag]     = 0;
     t_err[tag]      = 0;
     t_nonce[tag]    = $urandom;
-    t_icpl_exp[tag] = 0;
+    t_icpl_expect[tag] = 0;
     itag_issued.push_back(tag);
     @(posedge clk);
     rdctx.ctx_valid    <= 1'b1;
@@ -302,7 +302,7 @@
   cpl_t beat_cpl       [SEGS];
   int   beat_piece     [SEGS];
   bit   beat_lane      [SEGS];
-  int   idle_pct = 10;
+  int   idle_percent = 10;
   bit   link_hold = 0;
 
   function automatic int pieces_of(cpl_t c);
@@ -363,7 +363,7 @@
   task automatic build_beat();
     beat_valid = 0;
     for (int s = 0; s < SEGS; s++) beat_lane[s] = 0;
-    if (!cur_busy && (link_hold || pool.size() == 0 || $urandom_range(0, 99) < idle_pct)) begin
+    if (!cur_busy && (link_hold || pool.size() == 0 || $urandom_range(0, 99) < idle_percent)) begin
       return;
     end
     for (int s = 0; s < SEGS; s++) begin

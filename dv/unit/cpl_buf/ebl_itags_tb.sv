@@ -11,7 +11,7 @@ module ebl_itags_tb
   localparam int NUM_TAGS = 512;
   localparam int POOL = (2 * NF > 64) ? (1 << $clog2(2 * NF)) : 64;
   localparam int ITAG_W = $clog2(POOL);
-  localparam int ICNT_W = $clog2(INT_TAG_CAP + 1);
+  localparam int INT_COUNT_W = $clog2(INT_TAG_CAP + 1);
 
   // ==========================================================================
   // Clock, reset and the unit
@@ -26,33 +26,33 @@ module ebl_itags_tb
 
   always @(posedge clk) cycle++;
 
-  logic [   1:0]             req_valid;
-  logic [   1:0]             req_prefetch;
-  logic [   1:0][FUNC_W-1:0] req_func;
-  logic [   1:0][       6:0] req_addr;
-  logic [   1:0]             gnt;
-  logic [TAG_W-1:0]          gnt_tag;
-  logic [  NF-1:0]           func_full;
-  logic [  NF-1:0]           func_pf_full;
-  logic [POOL-1:0]           pool_free;
-  logic                      take;
-  logic [ITAG_W-1:0]         take_index;
-  logic [TAG_W-1:0]          take_tag;
-  logic [FUNC_W-1:0]         take_func;
-  logic [1:0][TAG_W-1:0]     busy_tag;
-  logic                      cancel_valid;
-  logic [TAG_W-1:0]          cancel_tag;
-  logic                      ctx_valid;
-  logic [TAG_W-1:0]          ctx_tag;
-  ebl_itag_dest_e            ctx_dest;
-  logic [FUNC_W-1:0]         ctx_func;
-  logic [6:0]                ctx_addr;
-  logic [SEGS:0]             put_valid;
-  logic [SEGS:0][FUNC_W-1:0] put_func;
-  logic [SEGS-1:0]           rel_valid;
-  logic [SEGS-1:0][FUNC_W-1:0] rel_func;
-  logic [NF-1:0][ICNT_W-1:0] int_used;
-  logic [NF-1:0]             int_live_func;
+  logic           [       1:0]                  req_valid;
+  logic           [       1:0]                  req_prefetch;
+  logic           [       1:0][     FUNC_W-1:0] req_func;
+  logic           [       1:0][            6:0] req_addr;
+  logic           [       1:0]                  gnt;
+  logic           [ TAG_W-1:0]                  gnt_tag;
+  logic           [    NF-1:0]                  func_full;
+  logic           [    NF-1:0]                  func_pf_full;
+  logic           [  POOL-1:0]                  pool_free;
+  logic                                         take;
+  logic           [ITAG_W-1:0]                  take_index;
+  logic           [ TAG_W-1:0]                  take_tag;
+  logic           [FUNC_W-1:0]                  take_func;
+  logic           [       1:0][      TAG_W-1:0] busy_tag;
+  logic                                         cancel_valid;
+  logic           [ TAG_W-1:0]                  cancel_tag;
+  logic                                         ctx_valid;
+  logic           [ TAG_W-1:0]                  ctx_tag;
+  ebl_itag_dest_e                               ctx_dest;
+  logic           [FUNC_W-1:0]                  ctx_func;
+  logic           [       6:0]                  ctx_addr;
+  logic           [    SEGS:0]                  put_valid;
+  logic           [    SEGS:0][     FUNC_W-1:0] put_func;
+  logic           [  SEGS-1:0]                  rel_valid;
+  logic           [  SEGS-1:0][     FUNC_W-1:0] rel_func;
+  logic           [    NF-1:0][INT_COUNT_W-1:0] int_used;
+  logic           [    NF-1:0]                  int_live_func;
 
   ebl_dma_itags #(
       .NF      (NF),
@@ -154,12 +154,12 @@ module ebl_itags_tb
   always @(posedge clk) begin
     if (rst_n) begin
       if (free_tags() < holders_none())
-        fail($sformatf("%0d free tags for %0d functions that hold none", free_tags(),
-                       holders_none()));
+        fail($sformatf("%0d free tags for %0d functions that hold none", free_tags(), holders_none()
+             ));
       for (int f = 0; f < NF; f++)
-        if (held_by(f) > INT_TAG_CAP) fail($sformatf("function %0d holds %0d tags", f, held_by(f)));
+      if (held_by(f) > INT_TAG_CAP) fail($sformatf("function %0d holds %0d tags", f, held_by(f)));
       for (int u = 0; u < 2; u++)
-        if (gnt[u] && !req_valid[u]) fail($sformatf("grant to withdrawn request of user %0d", u));
+      if (gnt[u] && !req_valid[u]) fail($sformatf("grant to withdrawn request of user %0d", u));
     end
   end
 
@@ -191,7 +191,8 @@ module ebl_itags_tb
     for (int i = 0; i < POOL; i++) if (!pool_free[i]) give_back.push_back(i);
     while (give_back.size() != 0) @(posedge clk);
     repeat (4) @(posedge clk);
-    if (free_tags() != POOL) fail($sformatf("%0d of %0d tags free after release", free_tags(), POOL));
+    if (free_tags() != POOL)
+      fail($sformatf("%0d of %0d tags free after release", free_tags(), POOL));
   endtask
 
   // ==========================================================================
@@ -211,8 +212,8 @@ module ebl_itags_tb
     $display("reserve: %0d tags taken by %0d functions, %0d free, %0d functions hold none", taken,
              POOL / INT_TAG_CAP + 1, free_tags(), holders_none());
     if (free_tags() != holders_none())
-      fail($sformatf("holders stopped with %0d free for %0d empty functions", free_tags(),
-                     holders_none()));
+      fail($sformatf(
+           "holders stopped with %0d free for %0d empty functions", free_tags(), holders_none()));
 
     // a function that holds none still gets one, but no second
     ask(0, NF - 1, 0, 8, tag);
