@@ -17,21 +17,21 @@ module ebl_cpl_buf_order
     input logic [DMA_ID_W-1:0] open_id,
 
     // slot reserved or answered whole
-    input logic              arm_valid,
-    input logic [SLOT_W-1:0] arm_slot,
-    input logic [       5:0] arm_chunks,
-    input logic              arm_error,
+    input logic                      arm_valid,
+    input logic [        SLOT_W-1:0] arm_slot,
+    input logic [BURST_CHUNKS_W-1:0] arm_chunks,
+    input logic                      arm_error,
 
     // chunks finished, complete or retired
     input logic [DONE_SRCS-1:0]             done,
     input logic [DONE_SRCS-1:0][SLOT_W-1:0] done_slot,
 
     // slot handed to the drain
-    input  logic              pick_ready,
-    output logic              pick_valid,
-    output logic [SLOT_W-1:0] pick_slot,
-    output logic [       5:0] pick_chunks,
-    output logic              pick_error
+    input  logic                      pick_ready,
+    output logic                      pick_valid,
+    output logic [        SLOT_W-1:0] pick_slot,
+    output logic [BURST_CHUNKS_W-1:0] pick_chunks,
+    output logic                      pick_error
 );
 
   localparam int DONE_CNT_W = $clog2(DONE_SRCS + 1);
@@ -40,58 +40,52 @@ module ebl_cpl_buf_order
   // Slot state
   // ==========================================================================
 
-  logic [RD_SLOTS-1:0]               slot_head;
-  logic [RD_SLOTS-1:0]               slot_armed;
-  logic [RD_SLOTS-1:0]               slot_error;
-  logic [RD_SLOTS-1:0][         5:0] slot_chunks;
-  logic [RD_SLOTS-1:0][         5:0] slot_done;
-  logic [RD_SLOTS-1:0][DMA_ID_W-1:0] slot_id;
-  logic [RD_SLOTS-1:0][  SLOT_W-1:0] slot_next;
-  logic [     IDS-1:0][  SLOT_W-1:0] id_tail;
-  logic [     IDS-1:0]               id_busy;
-  logic [RD_SLOTS-1:0]               ready_q;
+  logic [RD_SLOTS-1:0]                     slot_head;
+  logic [RD_SLOTS-1:0]                     slot_armed;
+  logic [RD_SLOTS-1:0]                     slot_error;
+  logic [RD_SLOTS-1:0][BURST_CHUNKS_W-1:0] slot_chunks;
+  logic [RD_SLOTS-1:0][BURST_CHUNKS_W-1:0] slot_done;
+  logic [RD_SLOTS-1:0][      DMA_ID_W-1:0] slot_id;
+  logic [RD_SLOTS-1:0][        SLOT_W-1:0] slot_next;
+  logic [     IDS-1:0][        SLOT_W-1:0] id_tail;
+  logic [     IDS-1:0]                     id_busy;
+  logic [RD_SLOTS-1:0]                     ready_q;
 
   // ==========================================================================
   // Pick, in rounds of the heads that were ready when the round began
   // ==========================================================================
 
-  logic [RD_SLOTS-1:0]               pick_req;
+  logic [RD_SLOTS-1:0]                     pick_req;
   // the index is enough, the one-hot grant is left unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [RD_SLOTS-1:0]               pick_gnt;
+  logic [RD_SLOTS-1:0]                     pick_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              pick_found;
-  logic [  SLOT_W-1:0]               pick_idx;
-  logic                              pick_take;
-  logic [RD_SLOTS-1:0]               eligible;
-  logic [RD_SLOTS-1:0]               round_q;
-  logic [RD_SLOTS-1:0]               round_left;
-  logic                              round_over;
-  logic                              round_start;
-  logic                              round_idle_q;
+  logic                                    pick_found;
+  logic [  SLOT_W-1:0]                     pick_idx;
+  logic                                    pick_take;
+  logic [RD_SLOTS-1:0]                     eligible;
+  logic [RD_SLOTS-1:0]                     round_q;
+  logic [RD_SLOTS-1:0]                     round_left;
+  logic                                    round_over;
+  logic                                    round_start;
+  logic                                    round_idle_q;
 
   // ready_q is a cycle old. The head bit masks a slot picked last cycle and
   // the armed bit one opened again last cycle.
   assign eligible = ready_q & slot_head & slot_armed;
 
-  // A round holds every slot that was ready when it began, heads or not, and
-  // it serves them as they reach the head of their ID. It ends when none of
-  // them can go, and the next one takes every ready slot again. A ready slot
-  // therefore waits for the rest of the round under way and for its own
-  // round, never for a slot that became ready after its round began.
+  // A round holds every slot that was ready when it began and serves each as
+  // it reaches the head of its ID, so no slot waits for a later one.
   assign round_left = round_q & eligible;
   assign round_over = (round_left == '0);
   assign round_start = round_over && pick_ready && (eligible != '0);
 
-  // The pick looks only at whether the last cycle left no round, so the
-  // round's end stays off the arbiter. A round that ends while another
-  // starts costs one cycle without a pick.
+  // The pick sees only the registered idle flag, to keep the round's end off
+  // the arbiter. Back-to-back rounds cost one cycle without a pick.
   assign pick_req = eligible & (round_idle_q ? '1 : round_q) & {RD_SLOTS{pick_ready}};
 
-  // A new round also holds the slot picked as it begins, which is harmless
-  // because that slot is no longer a head from the next cycle. A round that
-  // ends with no successor is emptied, and a slot opened again leaves the
-  // round.
+  // The slot picked as a round begins also joins it, which is harmless
+  // because that slot is no longer a head from the next cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       round_q      <= '0;
@@ -208,7 +202,7 @@ module ebl_cpl_buf_order
           end
         end
         if (done[e]) begin
-          slot_done[done_slot[e]] <= slot_done[done_slot[e]] + 6'(hits);
+          slot_done[done_slot[e]] <= slot_done[done_slot[e]] + BURST_CHUNKS_W'(hits);
         end
       end
 
@@ -220,7 +214,7 @@ module ebl_cpl_buf_order
       if (arm_valid) begin
         slot_armed[arm_slot]  <= 1'b1;
         slot_error[arm_slot]  <= arm_error;
-        slot_chunks[arm_slot] <= arm_error ? 6'd0 : arm_chunks;
+        slot_chunks[arm_slot] <= arm_error ? '0 : arm_chunks;
       end
 
       for (int s = 0; s < RD_SLOTS; s++) begin

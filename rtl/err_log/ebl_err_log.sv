@@ -7,22 +7,22 @@ module ebl_err_log
 #(
     parameter int NF = 33
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-           ebl_func_if.unit               func,
-    output logic             [    NF-1:0] flr_ack,
-           ebl_reg_if.dev                 regs,
-           ebl_err_ev_if.dst              ev_rx0,
-           ebl_err_ev_if.dst              ev_rx1,
-           ebl_err_ev_if.dst              ev_mmio,
-           ebl_err_ev_if.dst              ev_cpl0,
-           ebl_err_ev_if.dst              ev_cpl1,
-           ebl_err_ev_if.dst              ev_tmo,
-    output logic                          err_valid,
-    input  logic                          err_ready,
-    output logic             [FUNC_W-1:0] err_func,
-    output logic             [       4:0] err_code,
-    output logic             [ HDR_W-1:0] err_hdr
+    input  logic                              clk,
+    input  logic                              rst_n,
+           ebl_func_if.unit                   func,
+    output logic             [        NF-1:0] flr_ack,
+           ebl_reg_if.dev                     regs,
+           ebl_err_ev_if.dst                  ev_rx0,
+           ebl_err_ev_if.dst                  ev_rx1,
+           ebl_err_ev_if.dst                  ev_mmio,
+           ebl_err_ev_if.dst                  ev_cpl0,
+           ebl_err_ev_if.dst                  ev_cpl1,
+           ebl_err_ev_if.dst                  ev_tmo,
+    output logic                              err_valid,
+    input  logic                              err_ready,
+    output logic             [    FUNC_W-1:0] err_func,
+    output logic             [ERR_CODE_W-1:0] err_code,
+    output logic             [     HDR_W-1:0] err_hdr
 );
 
   // ==========================================================================
@@ -34,7 +34,7 @@ module ebl_err_log
   localparam int SRC_SLOTS = 1 << SRC_W;
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
-  localparam int CODE_W = 5;
+  localparam int CODE_W = ERR_CODE_W;
   localparam int EVENT_W = FUNC_W + CODE_W + HDR_W;
   localparam int QUEUE_DEPTH = 4;
   // at least two rows, so the address has a bit
@@ -131,8 +131,8 @@ module ebl_err_log
   logic                                 req_write;
   logic [    FUNC_W-1:0]                req_func;
   logic [REG_ADDR_W-1:0]                req_addr;
-  logic [          31:0]                req_wdata;
-  logic [           3:0]                req_be;
+  logic [      DW_W-1:0]                req_wdata;
+  logic [      BE_W-1:0]                req_be;
   logic                                 req_start;
   logic                                 req_step;
 
@@ -181,7 +181,7 @@ module ebl_err_log
   end
 
   // byte enables as a bit mask
-  logic [31:0] req_mask;
+  logic [DW_W-1:0] req_mask;
   always_comb begin
     for (int b = 0; b < 4; b++) begin
       req_mask[8*b+:8] = {8{req_be[b]}};
@@ -320,7 +320,7 @@ module ebl_err_log
   // Read data and response
   // ==========================================================================
 
-  logic [         31:0] read_data;
+  logic [     DW_W-1:0] read_data;
   logic                 read_err;
   logic [    HDR_W-1:0] first_hdr;
   logic [   FUNC_W-1:0] view;
@@ -336,18 +336,18 @@ module ebl_err_log
     read_data = '0;
     read_err  = !req_func_ok;
     case (req_addr)
-      REG_ERR_STATUS: read_data = 32'(status_view);
+      REG_ERR_STATUS: read_data = DW_W'(status_view);
       REG_ERR_FIRST: begin
         if (snap_valid) begin
-          read_data                  = 32'(snap_code);
+          read_data                  = DW_W'(snap_code);
           read_data[FIRST_VALID_BIT] = 1'b1;
         end
       end
-      REG_ERR_LOST:   read_data = 32'(lost_view);
-      REG_ERR_HDR0:   read_data = first_hdr[0*32+:32];
-      REG_ERR_HDR1:   read_data = first_hdr[1*32+:32];
-      REG_ERR_HDR2:   read_data = first_hdr[2*32+:32];
-      REG_ERR_HDR3:   read_data = first_hdr[3*32+:32];
+      REG_ERR_LOST:   read_data = DW_W'(lost_view);
+      REG_ERR_HDR0:   read_data = first_hdr[0*DW_W+:DW_W];
+      REG_ERR_HDR1:   read_data = first_hdr[1*DW_W+:DW_W];
+      REG_ERR_HDR2:   read_data = first_hdr[2*DW_W+:DW_W];
+      REG_ERR_HDR3:   read_data = first_hdr[3*DW_W+:DW_W];
       default:        read_err = 1'b1;
     endcase
   end
