@@ -82,6 +82,7 @@ walker/ebl_walker_pasid_line.sv
 walker/ebl_walker_prefetch.sv
 walker/ebl_walker_reader.sv
 walker/ebl_walker_regs.sv
+walker/ebl_walker_slot_update.sv
 walker/ebl_walker_slots.sv
 walker/ebl_walker_upper.sv
 inval/ebl_inval.sv

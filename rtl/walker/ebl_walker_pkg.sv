@@ -7,6 +7,22 @@ package ebl_walker_pkg;
 
   localparam int TABLE_LINE_W = PA_W - 6;
 
+  // W_LOOK is the cache lookup of the start step, W_PASID and W_ADDR
+  // compute the PASID-table line, and W_ABORT waits for the reader to let
+  // go of the slot before a restart or a free
+  typedef enum logic [3:0] {
+    W_FREE,
+    W_START,
+    W_LOOK,
+    W_CTX,
+    W_PASID,
+    W_ADDR,
+    W_READ,
+    W_JOIN,
+    W_DONE,
+    W_ABORT
+  } slot_state_e;
+
   typedef struct packed {
     ebl_fault_e       fault;
     ebl_page_size_e   size;

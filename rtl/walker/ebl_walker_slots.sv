@@ -95,23 +95,6 @@ module ebl_walker_slots
 
   localparam int LINE_W = PA_W - 6;
 
-  // W_LOOK is the cache lookup of the start step, W_PASID and W_ADDR
-  // compute the PASID-table line, and W_ABORT waits for the reader to let
-  // go of the slot before a restart or a free
-  typedef enum logic [3:0] {
-    W_FREE,
-    W_START,
-    W_LOOK,
-    W_CTX,
-    W_PASID,
-    W_ADDR,
-    W_READ,
-    W_JOIN,
-    W_DONE,
-    W_ABORT
-  } slot_state_e;
-
-
   // fields of one slot, chosen by a slot number
   typedef struct packed {
     slot_state_e        state;
@@ -600,177 +583,67 @@ module ebl_walker_slots
   // Slot state
   // ==========================================================================
 
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      state_next[s] = state_q[s];
-      set_line[s]   = 1'b0;
-      new_line[s]   = line_q[s];
-      new_level[s]  = level_q[s];
-      new_top[s]    = top_q[s];
-      set_result[s] = 1'b0;
-      read_start[s] = 1'b0;
-
-      // a stale demand walk restarts, anything else of the slot is dropped
-      if ((killed[s] || stale[s]) && state_q[s] != W_ABORT) begin
-        state_next[s] = W_ABORT;
-      end else begin
-        case (state_q[s])
-          W_FREE: begin
-            if (accept && demand_free_index == SLOT_IDX_W'(s)) begin
-              state_next[s] = W_START;
-            end else if (launch_valid && launch_ready && prefetch_free_index == SLOT_IDX_W'(s)) begin
-              state_next[s] = W_START;
-            end
-          end
-
-          W_START: begin
-            if (start_pick && start_index == SLOT_IDX_W'(s)) begin
-              state_next[s] = W_LOOK;
-            end
-          end
-
-          W_LOOK: begin
-            if (look_valid_q && look_slot_q == SLOT_IDX_W'(s)) begin
-              state_next[s] = W_START;
-              if (look_live) begin
-                if (look_fault_bme || look_fault_range) begin
-                  state_next[s] = is_demand[s] ? W_DONE : W_FREE;
-                  set_result[s] = 1'b1;
-                  new_top[s]    = '0;
-                end else if (leaf_hit) begin
-                  state_next[s] = is_demand[s] ? W_DONE : W_FREE;
-                  set_result[s] = 1'b1;
-                  new_top[s]    = 3'd1;
-                end else if (look_inflight) begin
-                  state_next[s] = is_demand[s] ? W_JOIN : W_FREE;
-                end else if (upper_hit) begin
-                  state_next[s] = W_READ;
-                  read_start[s] = 1'b1;
-                  set_line[s]   = 1'b1;
-                  new_level[s]  = upper_hit_level - 1'b1;
-                  new_top[s]    = upper_hit_level - 1'b1;
-                  new_line[s]   = table_line(upper_hit_table, upper_hit_level - 1'b1, vpn_q[s]);
-                end else begin
-                  state_next[s] = is_demand[s] ? W_CTX : W_FREE;
-                  new_top[s]    = '0;
-                end
-              end
-            end
-          end
-
-          W_CTX: begin
-            if (ctx_live && ctx_slot == SLOT_IDX_W'(s)) begin
-              state_next[s] = W_READ;
-              if (ctx_good) begin
-                read_start[s] = 1'b1;
-                set_line[s]   = 1'b1;
-                new_level[s]  = 3'd4;
-                new_top[s]    = 3'd4;
-                new_line[s]   = table_line(ctx.rsp_entry[PTE_ADDR_HI:PTE_ADDR_LO], 3'd4, vpn_q[s]);
-              end else begin
-                state_next[s] = W_PASID;
-              end
-            end
-          end
-
-          W_PASID: begin
-            if (pasid_pick && pasid_index == SLOT_IDX_W'(s)) begin
-              state_next[s] = W_ADDR;
-            end
-          end
-
-          W_ADDR: begin
-            if (addr_valid && addr_slot == SLOT_IDX_W'(s)) begin
-              state_next[s] = W_READ;
-              read_start[s] = 1'b1;
-              set_line[s]   = 1'b1;
-              new_level[s]  = 3'd5;
-              new_line[s]   = addr_line;
-            end
-          end
-
-          W_READ: begin
-            if (done_live && done_slot == SLOT_IDX_W'(s)) begin
-              if (done_status != ICPL_OK) begin
-                state_next[s] = is_demand[s] ? W_DONE : W_FREE;
-                set_result[s] = 1'b1;
-              end else if (level_q[s] == 3'd5) begin
-                if (!done_entry[PTE_V] || (done_entry & PASID_RSVD) != '0) begin
-                  state_next[s] = W_DONE;
-                  set_result[s] = 1'b1;
-                end else begin
-                  read_start[s] = 1'b1;
-                  set_line[s]   = 1'b1;
-                  new_level[s]  = 3'd4;
-                  new_top[s]    = 3'd4;
-                  new_line[s]   = table_line(done_entry[PTE_ADDR_HI:PTE_ADDR_LO], 3'd4, vpn_q[s]);
-                end
-              end else if (done_check.fault != FLT_NONE || done_entry[PTE_LEAF]) begin
-                state_next[s] = is_demand[s] ? W_DONE : W_FREE;
-                set_result[s] = 1'b1;
-              end else begin
-                read_start[s] = 1'b1;
-                set_line[s] = 1'b1;
-                new_level[s] = level_q[s] - 1'b1;
-                new_line[s] =
-                    table_line(done_entry[PTE_ADDR_HI:PTE_ADDR_LO], level_q[s] - 1'b1, vpn_q[s]);
-              end
-            end
-          end
-
-          W_JOIN: begin
-            if (wake_joins) begin
-              state_next[s] = W_START;
-            end
-          end
-
-          W_DONE: begin
-            if (answer_taken[s]) begin
-              state_next[s] = W_FREE;
-            end
-          end
-
-          W_ABORT: begin
-            if (read_idle[s]) begin
-              if (restart_q[s] && !killed[s]) begin
-                state_next[s] = W_START;
-              end else if (answer_q[s] && !killed[s]) begin
-                state_next[s] = W_DONE;
-              end else begin
-                state_next[s] = W_FREE;
-              end
-            end
-          end
-
-          default: state_next[s] = W_FREE;
-        endcase
-
-        if (bme_stop[s]) begin
-          state_next[s] = W_ABORT;
-          new_top[s]    = '0;
-        end
-      end
-    end
-
-  end
-
-  // results of the start step and of a completion, for different slots
-  always_comb begin
-    if (look_fault_bme) begin
-      look_result = fault_result(FLT_BME);
-    end else if (look_fault_range) begin
-      look_result = fault_result(FLT_PASID_RANGE);
-    end else begin
-      look_result = leaf_result(look_check.fault, look_check.size, leaf_hit_pte);
-    end
-    if (done_status != ICPL_OK) begin
-      done_result = fault_result(FLT_READ_ERR);
-    end else if (done.level == 3'd5) begin
-      done_result = fault_result(done_entry[PTE_V] ? FLT_PASID_RSVD : FLT_PASID_INV);
-    end else begin
-      done_result = leaf_result(done_check.fault, done_check.size, done_entry);
-    end
-  end
+  ebl_walker_slot_update #(
+      .SLOTS(SLOTS)
+  ) u_update (
+      .state_q            (state_q),
+      .restart_q          (restart_q),
+      .answer_q           (answer_q),
+      .vpn_q              (vpn_q),
+      .level_q            (level_q),
+      .top_q              (top_q),
+      .line_q             (line_q),
+      .is_demand          (is_demand),
+      .killed             (killed),
+      .stale              (stale),
+      .bme_stop           (bme_stop),
+      .accept             (accept),
+      .demand_free_index  (demand_free_index),
+      .launch_valid       (launch_valid),
+      .launch_ready       (launch_ready),
+      .prefetch_free_index(prefetch_free_index),
+      .start_pick         (start_pick),
+      .start_index        (start_index),
+      .look_valid_q       (look_valid_q),
+      .look_slot_q        (look_slot_q),
+      .look_live          (look_live),
+      .look_fault_bme     (look_fault_bme),
+      .look_fault_range   (look_fault_range),
+      .look_inflight      (look_inflight),
+      .look_check         (look_check),
+      .leaf_hit           (leaf_hit),
+      .leaf_hit_pte       (leaf_hit_pte),
+      .upper_hit          (upper_hit),
+      .upper_hit_level    (upper_hit_level),
+      .upper_hit_table    (upper_hit_table),
+      .ctx_live           (ctx_live),
+      .ctx_slot           (ctx_slot),
+      .ctx_good           (ctx_good),
+      .ctx_table          (ctx.rsp_entry[PTE_ADDR_HI:PTE_ADDR_LO]),
+      .pasid_pick         (pasid_pick),
+      .pasid_index        (pasid_index),
+      .addr_valid         (addr_valid),
+      .addr_slot          (addr_slot),
+      .addr_line          (addr_line),
+      .done_live          (done_live),
+      .done_slot          (done_slot),
+      .done_status        (done_status),
+      .done_level         (done.level),
+      .done_entry         (done_entry),
+      .done_check         (done_check),
+      .wake_joins         (wake_joins),
+      .answer_taken       (answer_taken),
+      .read_idle          (read_idle),
+      .state_next         (state_next),
+      .read_start         (read_start),
+      .set_line           (set_line),
+      .new_line           (new_line),
+      .new_level          (new_level),
+      .new_top            (new_top),
+      .set_result         (set_result),
+      .look_result        (look_result),
+      .done_result        (done_result)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -30,6 +30,7 @@
 ../../../rtl/walker/ebl_walker_reader.sv
 ../../../rtl/walker/ebl_walker_check.sv
 ../../../rtl/walker/ebl_walker_pasid_line.sv
+../../../rtl/walker/ebl_walker_slot_update.sv
 ../../../rtl/walker/ebl_walker_slots.sv
 ../../../rtl/walker/ebl_walker.sv
 ../../../rtl/walker/ebl_walker_chk.sv
