@@ -91,6 +91,7 @@ inval/ebl_inval_fault.sv
 inval/ebl_inval_fetch.sv
 inval/ebl_inval_regs.sv
 inval/ebl_inval_txwr.sv
+tx_arb/ebl_tx_sources.sv
 tx_arb/ebl_tx_arb.sv
 tx_arb/ebl_tx_beat.sv
 tx_arb/ebl_tx_credit.sv

@@ -169,155 +169,37 @@ module ebl_tx_arb
   // Sources as arrays
   // ==========================================================================
 
-  assign src_rdy[TXS_DMA_RD] = src_dma_rd.rdy;
-  assign src_rdy[TXS_DMA_WR] = src_dma_wr.rdy;
-  assign src_rdy[TXS_WALK] = src_walk.rdy;
-  assign src_rdy[TXS_RING] = src_ring.rdy;
-  assign src_rdy[TXS_INV_WR] = src_inv_wr.rdy;
-  assign src_rdy[TXS_MSIX] = src_msix.rdy;
-
-  assign src_req_valid = {
-    src_msix.req_valid,
-    src_inv_wr.req_valid,
-    src_ring.req_valid,
-    src_walk.req_valid,
-    src_dma_wr.req_valid,
-    src_dma_rd.req_valid
-  };
-  assign src_req_write = {
-    src_msix.req_write,
-    src_inv_wr.req_write,
-    src_ring.req_write,
-    src_walk.req_write,
-    src_dma_wr.req_write,
-    src_dma_rd.req_write
-  };
-  assign src_req_func = {
-    src_msix.req_func,
-    src_inv_wr.req_func,
-    src_ring.req_func,
-    src_walk.req_func,
-    src_dma_wr.req_func,
-    src_dma_rd.req_func
-  };
-  assign src_req_addr = {
-    src_msix.req_addr,
-    src_inv_wr.req_addr,
-    src_ring.req_addr,
-    src_walk.req_addr,
-    src_dma_wr.req_addr,
-    src_dma_rd.req_addr
-  };
-  assign src_req_len = {
-    src_msix.req_len,
-    src_inv_wr.req_len,
-    src_ring.req_len,
-    src_walk.req_len,
-    src_dma_wr.req_len,
-    src_dma_rd.req_len
-  };
-  assign src_req_first_be = {
-    src_msix.req_first_be,
-    src_inv_wr.req_first_be,
-    src_ring.req_first_be,
-    src_walk.req_first_be,
-    src_dma_wr.req_first_be,
-    src_dma_rd.req_first_be
-  };
-  assign src_req_last_be = {
-    src_msix.req_last_be,
-    src_inv_wr.req_last_be,
-    src_ring.req_last_be,
-    src_walk.req_last_be,
-    src_dma_wr.req_last_be,
-    src_dma_rd.req_last_be
-  };
-  assign src_req_tag = {
-    src_msix.req_tag,
-    src_inv_wr.req_tag,
-    src_ring.req_tag,
-    src_walk.req_tag,
-    src_dma_wr.req_tag,
-    src_dma_rd.req_tag
-  };
-  assign src_req_ns = {
-    src_msix.req_ns,
-    src_inv_wr.req_ns,
-    src_ring.req_ns,
-    src_walk.req_ns,
-    src_dma_wr.req_ns,
-    src_dma_rd.req_ns
-  };
-  assign src_req_cookie = {
-    src_msix.req_cookie,
-    src_inv_wr.req_cookie,
-    src_ring.req_cookie,
-    src_walk.req_cookie,
-    src_dma_wr.req_cookie,
-    src_dma_rd.req_cookie
-  };
-  assign src_data_valid = {
-    src_msix.data_valid,
-    src_inv_wr.data_valid,
-    src_ring.data_valid,
-    src_walk.data_valid,
-    src_dma_wr.data_valid,
-    src_dma_rd.data_valid
-  };
-  assign src_data = {
-    src_msix.data, src_inv_wr.data, src_ring.data, src_walk.data, src_dma_wr.data, src_dma_rd.data
-  };
-  assign src_data_last = {
-    src_msix.data_last,
-    src_inv_wr.data_last,
-    src_ring.data_last,
-    src_walk.data_last,
-    src_dma_wr.data_last,
-    src_dma_rd.data_last
-  };
-
-  assign src_dma_rd.gnt = src_gnt[TXS_DMA_RD];
-  assign src_dma_wr.gnt = src_gnt[TXS_DMA_WR];
-  assign src_walk.gnt = src_gnt[TXS_WALK];
-  assign src_ring.gnt = src_gnt[TXS_RING];
-  assign src_inv_wr.gnt = src_gnt[TXS_INV_WR];
-  assign src_msix.gnt = src_gnt[TXS_MSIX];
-  assign src_dma_rd.gnt_func = pick_func;
-  assign src_dma_wr.gnt_func = pick_func;
-  assign src_walk.gnt_func = pick_func;
-  assign src_ring.gnt_func = pick_func;
-  assign src_inv_wr.gnt_func = pick_func;
-  assign src_msix.gnt_func = pick_func;
-  assign src_dma_rd.req_ready = src_req_ready[TXS_DMA_RD];
-  assign src_dma_wr.req_ready = src_req_ready[TXS_DMA_WR];
-  assign src_walk.req_ready = src_req_ready[TXS_WALK];
-  assign src_ring.req_ready = src_req_ready[TXS_RING];
-  assign src_inv_wr.req_ready = src_req_ready[TXS_INV_WR];
-  assign src_msix.req_ready = src_req_ready[TXS_MSIX];
-  assign src_dma_rd.data_ready = src_data_ready[TXS_DMA_RD];
-  assign src_dma_wr.data_ready = src_data_ready[TXS_DMA_WR];
-  assign src_walk.data_ready = src_data_ready[TXS_WALK];
-  assign src_ring.data_ready = src_data_ready[TXS_RING];
-  assign src_inv_wr.data_ready = src_data_ready[TXS_INV_WR];
-  assign src_msix.data_ready = src_data_ready[TXS_MSIX];
-  assign src_dma_rd.done = src_done[TXS_DMA_RD];
-  assign src_dma_wr.done = src_done[TXS_DMA_WR];
-  assign src_walk.done = src_done[TXS_WALK];
-  assign src_ring.done = src_done[TXS_RING];
-  assign src_inv_wr.done = src_done[TXS_INV_WR];
-  assign src_msix.done = src_done[TXS_MSIX];
-  assign src_dma_rd.done_cookie = done_cookie;
-  assign src_dma_wr.done_cookie = done_cookie;
-  assign src_walk.done_cookie = done_cookie;
-  assign src_ring.done_cookie = done_cookie;
-  assign src_inv_wr.done_cookie = done_cookie;
-  assign src_msix.done_cookie = done_cookie;
-  assign src_dma_rd.done_lost = done_lost;
-  assign src_dma_wr.done_lost = done_lost;
-  assign src_walk.done_lost = done_lost;
-  assign src_ring.done_lost = done_lost;
-  assign src_inv_wr.done_lost = done_lost;
-  assign src_msix.done_lost = done_lost;
+  ebl_tx_sources #(
+      .NF(NF)
+  ) u_sources (
+      .src_dma_rd  (src_dma_rd),
+      .src_dma_wr  (src_dma_wr),
+      .src_walk    (src_walk),
+      .src_ring    (src_ring),
+      .src_inv_wr  (src_inv_wr),
+      .src_msix    (src_msix),
+      .rdy         (src_rdy),
+      .req_valid   (src_req_valid),
+      .req_write   (src_req_write),
+      .req_func    (src_req_func),
+      .req_addr    (src_req_addr),
+      .req_len     (src_req_len),
+      .req_first_be(src_req_first_be),
+      .req_last_be (src_req_last_be),
+      .req_tag     (src_req_tag),
+      .req_ns      (src_req_ns),
+      .req_cookie  (src_req_cookie),
+      .data_valid  (src_data_valid),
+      .data        (src_data),
+      .data_last   (src_data_last),
+      .gnt         (src_gnt),
+      .gnt_func    (pick_func),
+      .req_ready   (src_req_ready),
+      .data_ready  (src_data_ready),
+      .done        (src_done),
+      .done_lost   (done_lost),
+      .done_cookie (done_cookie)
+  );
 
   // the function is taken from the grant order, the line count from the length
   logic unused_source_fields;

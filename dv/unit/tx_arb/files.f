@@ -13,6 +13,7 @@
 ../../../rtl/tx_arb/ebl_tx_drr.sv
 ../../../rtl/tx_arb/ebl_tx_packer.sv
 ../../../rtl/tx_arb/ebl_tx_beat.sv
+../../../rtl/tx_arb/ebl_tx_sources.sv
 ../../../rtl/tx_arb/ebl_tx_arb.sv
 ../../../rtl/tx_arb/ebl_tx_arb_chk.sv
 ../../../dv/unit/tx_arb/ebl_tx_arb_tb_pkg.sv
