@@ -4,11 +4,12 @@
 
 module ebl_walker_check
   import ebl_pkg::*;
+  import ebl_walker_pkg::*;
 (
-    input  logic           [ 2:0] level,
-    input  logic           [63:0] entry,
-    output ebl_fault_e            fault,
-    output ebl_page_size_e        size
+    input  logic           [LEVEL_W-1:0] level,
+    input  logic           [ENTRY_W-1:0] entry,
+    output ebl_fault_e                   fault,
+    output ebl_page_size_e               size
 );
 
   // the first failing check names the fault

@@ -4,6 +4,7 @@
 
 module ebl_walker_pasid_line
   import ebl_pkg::*;
+  import ebl_walker_pkg::*;
 #(
     parameter int NF         = 33,
     parameter int SLOTS      = 12,
@@ -22,9 +23,9 @@ module ebl_walker_pasid_line
     input logic [NF-1:0][PA_W-PAGE_SHIFT-1:0] pasid_base,
 
     // the line of the slot taken in the previous cycle
-    output logic                  line_valid,
-    output logic [SLOT_IDX_W-1:0] line_slot,
-    output logic [      PA_W-7:0] line
+    output logic                    line_valid,
+    output logic [  SLOT_IDX_W-1:0] line_slot,
+    output logic [TABLE_LINE_W-1:0] line
 );
 
   logic [PA_W-PAGE_SHIFT-1:0] base_q;
@@ -82,6 +83,6 @@ module ebl_walker_pasid_line
     end
   end
 
-  assign line = {base_q, 6'b000000} + (PA_W - 6)'(offset_q);
+  assign line = {base_q, BLK_SHIFT'(0)} + TABLE_LINE_W'(offset_q);
 
 endmodule

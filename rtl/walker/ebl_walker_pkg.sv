@@ -5,7 +5,13 @@
 package ebl_walker_pkg;
   import ebl_pkg::*;
 
-  localparam int TABLE_LINE_W = PA_W - 6;
+  localparam int TABLE_LINE_W = PA_W - BLK_SHIFT;
+  localparam int ENTRY_W = 64;
+  localparam int ENTRY_INDEX_W = 3;
+  localparam int PASID_SIZE_W = 5;
+
+  // levels 4 to 1 are the page tables, level 5 is the PASID table
+  localparam int LEVEL_W = 3;
 
   // W_LOOK is the cache lookup of the start step, W_PASID and W_ADDR
   // compute the PASID-table line, and W_ABORT waits for the reader to let
@@ -41,7 +47,8 @@ package ebl_walker_pkg;
   // line of a table that holds a page's entry at one level, and the entry in
   // it, each level taking its own bits of the page number
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [5:0] line_index(input logic [2:0] level, input logic [VPN_W-1:0] vpn);
+  function automatic logic [5:0] line_index(input logic [LEVEL_W-1:0] level,
+                                            input logic [VPN_W-1:0] vpn);
     case (level)
       3'd4:    return vpn[35:30];
       3'd3:    return vpn[26:21];
@@ -50,7 +57,8 @@ package ebl_walker_pkg;
     endcase
   endfunction
 
-  function automatic logic [2:0] entry_index(input logic [2:0] level, input logic [VPN_W-1:0] vpn);
+  function automatic logic [ENTRY_INDEX_W-1:0] entry_index(input logic [LEVEL_W-1:0] level,
+                                                           input logic [VPN_W-1:0] vpn);
     case (level)
       3'd4:    return vpn[29:27];
       3'd3:    return vpn[20:18];
@@ -60,13 +68,14 @@ package ebl_walker_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [TABLE_LINE_W-1:0] table_line(
-      input logic [PFN_W-1:0] table_pfn, input logic [2:0] level, input logic [VPN_W-1:0] vpn);
+  function automatic logic [TABLE_LINE_W-1:0] table_line(input logic [PFN_W-1:0] table_pfn,
+                                                         input logic [LEVEL_W-1:0] level,
+                                                         input logic [VPN_W-1:0] vpn);
     return TABLE_LINE_W'({table_pfn, line_index(level, vpn)});
   endfunction
 
   // VA bits that an entry read at this level covers, as a page number mask
-  function automatic logic [VPN_W-1:0] region_mask(input logic [2:0] level);
+  function automatic logic [VPN_W-1:0] region_mask(input logic [LEVEL_W-1:0] level);
     logic [VPN_W-1:0] mask;
     mask = '1;
     case (level)
@@ -79,7 +88,7 @@ package ebl_walker_pkg;
   endfunction
 
   function automatic result_t leaf_result(input ebl_fault_e fault, input ebl_page_size_e size,
-                                          input logic [63:0] entry);
+                                          input logic [ENTRY_W-1:0] entry);
     result_t result;
     result.fault = fault;
     result.size  = size;

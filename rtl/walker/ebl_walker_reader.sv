@@ -207,9 +207,9 @@ module ebl_walker_reader
   end
 
   assign itag.req_valid = ask_valid_q && !withdraw;
-  assign itag.req_func  = ask_func;
+  assign itag.req_func = ask_func;
   assign itag.req_prefetch = !demand_mask[ask_slot_q];
-  assign itag.req_addr  = {ask_line, 6'b000000};
+  assign itag.req_addr = {ask_line, BLK_SHIFT'(0)};
 
   // ==========================================================================
   // Transmit source
@@ -312,7 +312,7 @@ module ebl_walker_reader
   assign sent            = tx.req_valid && tx.req_ready;
   assign tx.req_write    = 1'b0;
   assign tx.req_func     = head_func;
-  assign tx.req_addr     = {head_line, 6'b000000};
+  assign tx.req_addr     = {head_line, BLK_SHIFT'(0)};
   assign tx.req_len      = LEN_W'(SEG_DW);
   assign tx.req_first_be = 4'hF;
   assign tx.req_last_be  = 4'hF;

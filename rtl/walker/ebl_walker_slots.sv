@@ -21,25 +21,25 @@ module ebl_walker_slots
     input logic [NF-1:0]                      bme,
     input logic [NF-1:0]                      quiesce,
     input logic [NF-1:0][PA_W-PAGE_SHIFT-1:0] pasid_base,
-    input logic [NF-1:0][                4:0] pasid_size,
+    input logic [NF-1:0][   PASID_SIZE_W-1:0] pasid_size,
 
     // upper-level cache
     output logic [ FUNC_W-1:0] upper_lookup_func,
     output logic [PASID_W-1:0] upper_lookup_pasid,
     output logic [  VPN_W-1:0] upper_lookup_vpn,
     input  logic               upper_hit,
-    input  logic [        2:0] upper_hit_level,
+    input  logic [LEVEL_W-1:0] upper_hit_level,
     input  logic [  PFN_W-1:0] upper_hit_table,
     output logic               upper_install_valid,
-    output logic [        2:0] upper_install_level,
+    output logic [LEVEL_W-1:0] upper_install_level,
     output logic [  PFN_W-1:0] upper_install_table,
 
     // leaf-line buffer
-    input  logic        leaf_hit,
-    input  logic [63:0] leaf_hit_pte,
-    output logic        leaf_mark_used,
-    output logic        leaf_install_valid,
-    output logic        leaf_install_used,
+    input  logic               leaf_hit,
+    input  logic [ENTRY_W-1:0] leaf_hit_pte,
+    output logic               leaf_mark_used,
+    output logic               leaf_install_valid,
+    output logic               leaf_install_used,
 
     // fields of the slot whose line is being installed
     output logic [ FUNC_W-1:0] install_func,
@@ -47,9 +47,9 @@ module ebl_walker_slots
     output logic [  VPN_W-4:0] install_line_number,
 
     // demand uses of a leaf line, whose other PTEs go to the TLB
-    output logic               nb_done_valid,
-    output logic [  VPN_W-1:0] nb_done_vpn,
-    output logic               nb_hit_valid,
+    output logic             nb_done_valid,
+    output logic [VPN_W-1:0] nb_done_vpn,
+    output logic             nb_hit_valid,
 
     // answers
     output logic           [SLOTS-1:0]              answer_want,
@@ -76,24 +76,22 @@ module ebl_walker_slots
     input  logic [  VPN_W-1:0] launch_vpn,
 
     // reader
-    output logic             [     SLOTS-1:0]             read_start,
-    output logic             [     SLOTS-1:0]             read_abort,
-    output logic             [     SLOTS-1:0][FUNC_W-1:0] slot_func,
-    output logic             [     SLOTS-1:0][  PA_W-7:0] slot_line,
-    input  logic             [     SLOTS-1:0]             read_idle,
-    input  logic             [     SLOTS-1:0]             read_tagged,
-    input  logic             [     SLOTS-1:0]             read_waiting,
-    output logic             [     SLOTS-1:0]             slot_halted,
-    input  logic                                          done_valid,
-    input  logic             [SLOT_IDX_W-1:0]             done_slot,
-    input  ebl_icpl_status_e                              done_status,
-    input  logic             [     SEG_W-1:0]             done_line,
+    output logic             [     SLOTS-1:0]                   read_start,
+    output logic             [     SLOTS-1:0]                   read_abort,
+    output logic             [     SLOTS-1:0][      FUNC_W-1:0] slot_func,
+    output logic             [     SLOTS-1:0][TABLE_LINE_W-1:0] slot_line,
+    input  logic             [     SLOTS-1:0]                   read_idle,
+    input  logic             [     SLOTS-1:0]                   read_tagged,
+    input  logic             [     SLOTS-1:0]                   read_waiting,
+    output logic             [     SLOTS-1:0]                   slot_halted,
+    input  logic                                                done_valid,
+    input  logic             [SLOT_IDX_W-1:0]                   done_slot,
+    input  ebl_icpl_status_e                                    done_status,
+    input  logic             [     SEG_W-1:0]                   done_line,
 
     // functions with a slot in use
     output logic [NF-1:0] func_active
 );
-
-  localparam int LINE_W = PA_W - 6;
 
   // fields of one slot, chosen by a slot number
   typedef struct packed {
@@ -104,7 +102,7 @@ module ebl_walker_slots
     logic [FUNC_W-1:0]  func;
     logic [PASID_W-1:0] pasid;
     logic [VPN_W-1:0]   vpn;
-    logic [2:0]         level;
+    logic [LEVEL_W-1:0] level;
     result_t            result;
   } view_t;
 
@@ -112,89 +110,89 @@ module ebl_walker_slots
   // Declarations
   // ==========================================================================
 
-  slot_state_e [     SLOTS-1:0]                 state_q;
-  slot_state_e [     SLOTS-1:0]                 state_next;
-  logic        [     SLOTS-1:0]                 restart_q;
-  logic        [     SLOTS-1:0]                 answer_q;
-  logic        [     SLOTS-1:0]                 halted_q;
-  logic        [     SLOTS-1:0]                 bme_fault_q;
-  logic        [     SLOTS-1:0][    FUNC_W-1:0] func_q;
-  logic        [     SLOTS-1:0][   PASID_W-1:0] pasid_q;
-  logic        [     SLOTS-1:0][     VPN_W-1:0] vpn_q;
-  logic        [     SLOTS-1:0][           2:0] level_q;
-  logic        [     SLOTS-1:0][           2:0] top_q;
-  logic        [     SLOTS-1:0][    LINE_W-1:0] line_q;
-  result_t     [     SLOTS-1:0]                 result_q;
+  slot_state_e [       SLOTS-1:0]                   state_q;
+  slot_state_e [       SLOTS-1:0]                   state_next;
+  logic        [       SLOTS-1:0]                   restart_q;
+  logic        [       SLOTS-1:0]                   answer_q;
+  logic        [       SLOTS-1:0]                   halted_q;
+  logic        [       SLOTS-1:0]                   bme_fault_q;
+  logic        [       SLOTS-1:0][      FUNC_W-1:0] func_q;
+  logic        [       SLOTS-1:0][     PASID_W-1:0] pasid_q;
+  logic        [       SLOTS-1:0][       VPN_W-1:0] vpn_q;
+  logic        [       SLOTS-1:0][     LEVEL_W-1:0] level_q;
+  logic        [       SLOTS-1:0][     LEVEL_W-1:0] top_q;
+  logic        [       SLOTS-1:0][TABLE_LINE_W-1:0] line_q;
+  result_t     [       SLOTS-1:0]                   result_q;
 
   // per-slot updates of this cycle
-  logic        [     SLOTS-1:0]                 set_line;
-  logic        [     SLOTS-1:0][    LINE_W-1:0] new_line;
-  logic        [     SLOTS-1:0][           2:0] new_level;
-  logic        [     SLOTS-1:0][           2:0] new_top;
-  logic        [     SLOTS-1:0]                 set_result;
-  result_t                                      look_result;
-  result_t                                      done_result;
-  logic        [     SLOTS-1:0]                 stale;
-  logic        [     SLOTS-1:0]                 killed;
-  logic        [     SLOTS-1:0]                 is_demand;
-  logic        [     SLOTS-1:0]                 bme_stop;
-  logic        [     VPN_W-1:0]                 range_mask;
+  logic        [       SLOTS-1:0]                   set_line;
+  logic        [       SLOTS-1:0][TABLE_LINE_W-1:0] new_line;
+  logic        [       SLOTS-1:0][     LEVEL_W-1:0] new_level;
+  logic        [       SLOTS-1:0][     LEVEL_W-1:0] new_top;
+  logic        [       SLOTS-1:0]                   set_result;
+  result_t                                          look_result;
+  result_t                                          done_result;
+  logic        [       SLOTS-1:0]                   stale;
+  logic        [       SLOTS-1:0]                   killed;
+  logic        [       SLOTS-1:0]                   is_demand;
+  logic        [       SLOTS-1:0]                   bme_stop;
+  logic        [       VPN_W-1:0]                   range_mask;
 
-  view_t       [     SLOTS-1:0]                 view;
+  view_t       [       SLOTS-1:0]                   view;
   // each user of a chosen slot reads only the fields it needs
   /* verilator lint_off UNUSEDSIGNAL */
-  view_t                                        look;
-  view_t                                        ctxv;
-  view_t                                        done;
+  view_t                                            look;
+  view_t                                            ctxv;
+  view_t                                            done;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // allocation
-  logic        [     SLOTS-1:0]                 slot_busy;
-  logic        [    FUNC_W-1:0]                 entry_func_q;
-  logic        [   PASID_W-1:0]                 entry_pasid_q;
-  logic        [     VPN_W-1:0]                 entry_vpn_q;
-  logic                                         accept;
-  logic        [SLOT_IDX_W-1:0]                 demand_free_index;
-  logic        [SLOT_IDX_W-1:0]                 prefetch_free_index;
+  logic        [       SLOTS-1:0]                   slot_busy;
+  logic        [      FUNC_W-1:0]                   entry_func_q;
+  logic        [     PASID_W-1:0]                   entry_pasid_q;
+  logic        [       VPN_W-1:0]                   entry_vpn_q;
+  logic                                             accept;
+  logic        [  SLOT_IDX_W-1:0]                   demand_free_index;
+  logic        [  SLOT_IDX_W-1:0]                   prefetch_free_index;
 
   // start step: pick, then look up the caches in the next cycle
-  logic        [     SLOTS-1:0]                 start_req;
-  logic                                         start_pick;
-  logic        [SLOT_IDX_W-1:0]                 start_index;
-  logic                                         look_valid_q;
-  logic        [SLOT_IDX_W-1:0]                 look_slot_q;
-  logic                                         look_live;
-  logic                                         look_demand;
-  logic                                         look_inflight;
-  logic                                         look_fault_bme;
-  logic                                         look_fault_range;
-  check_t                                       look_check;
-  logic        [     SLOTS-1:0]                 look_same_line;
+  logic        [       SLOTS-1:0]                   start_req;
+  logic                                             start_pick;
+  logic        [  SLOT_IDX_W-1:0]                   start_index;
+  logic                                             look_valid_q;
+  logic        [  SLOT_IDX_W-1:0]                   look_slot_q;
+  logic                                             look_live;
+  logic                                             look_demand;
+  logic                                             look_inflight;
+  logic                                             look_fault_bme;
+  logic                                             look_fault_range;
+  check_t                                           look_check;
+  logic        [       SLOTS-1:0]                   look_same_line;
 
   // context lookups answered two cycles later
-  logic                                         ctx_issue;
-  logic        [           1:0]                 ctx_valid_q;
-  logic        [           1:0][SLOT_IDX_W-1:0] ctx_slot_q;
-  logic                                         ctx_live;
-  logic                                         ctx_good;
-  logic        [SLOT_IDX_W-1:0]                 ctx_slot;
+  logic                                             ctx_issue;
+  logic        [             1:0]                   ctx_valid_q;
+  logic        [             1:0][  SLOT_IDX_W-1:0] ctx_slot_q;
+  logic                                             ctx_live;
+  logic                                             ctx_good;
+  logic        [  SLOT_IDX_W-1:0]                   ctx_slot;
 
   // PASID-table line address
-  logic        [     SLOTS-1:0]                 pasid_req;
-  logic                                         pasid_pick;
-  logic        [SLOT_IDX_W-1:0]                 pasid_index;
-  logic                                         addr_valid;
-  logic        [SLOT_IDX_W-1:0]                 addr_slot;
-  logic        [    LINE_W-1:0]                 addr_line;
+  logic        [       SLOTS-1:0]                   pasid_req;
+  logic                                             pasid_pick;
+  logic        [  SLOT_IDX_W-1:0]                   pasid_index;
+  logic                                             addr_valid;
+  logic        [  SLOT_IDX_W-1:0]                   addr_slot;
+  logic        [TABLE_LINE_W-1:0]                   addr_line;
 
   // completions
-  logic                                         done_live;
-  logic        [          63:0]                 done_entry;
-  check_t                                       done_check;
-  logic                                         wake_joins;
-  logic                                         wake_now;
-  logic                                         wake_q;
-  logic                                         look_used;
+  logic                                             done_live;
+  logic        [     ENTRY_W-1:0]                   done_entry;
+  check_t                                           done_check;
+  logic                                             wake_joins;
+  logic                                             wake_now;
+  logic                                             wake_q;
+  logic                                             look_used;
 
   // ==========================================================================
   // Helpers
@@ -244,9 +242,9 @@ module ebl_walker_slots
       view[s].level  = level_q[s];
       view[s].result = result_q[s];
     end
-    look   = select(view, look_slot_q);
-    ctxv   = select(view, ctx_slot);
-    done   = select(view, done_slot);
+    look = select(view, look_slot_q);
+    ctxv = select(view, ctx_slot);
+    done = select(view, done_slot);
   end
 
   // ==========================================================================
@@ -408,9 +406,9 @@ module ebl_walker_slots
   assign look_fault_bme = !func_bit(bme, look.func);
 
   always_comb begin
-    logic [        4:0] size;
+    logic [PASID_SIZE_W-1:0] size;
     logic [PASID_W-1:0] limit_mask;
-    size = 5'd0;
+    size = '0;
     for (int f = 0; f < NF; f++) begin
       if (look.func == FUNC_W'(f)) begin
         size = pasid_size[f];
@@ -418,7 +416,7 @@ module ebl_walker_slots
     end
     limit_mask = '1;
     for (int b = 0; b < PASID_W; b++) begin
-      if (5'(b) < size) begin
+      if (PASID_SIZE_W'(b) < size) begin
         limit_mask[b] = 1'b0;
       end
     end
@@ -489,9 +487,9 @@ module ebl_walker_slots
   assign done_live = done_valid && done.state == W_READ && !done.stale && !done.killed;
 
   always_comb begin
-    logic [2:0] index;
-    index = done.level == 3'd5 ? done.pasid[2:0] : entry_index(done.level, done.vpn);
-    done_entry = done_line[64*index+:64];
+    logic [ENTRY_INDEX_W-1:0] index;
+    index = done.level == 3'd5 ? done.pasid[ENTRY_INDEX_W-1:0] : entry_index(done.level, done.vpn);
+    done_entry = done_line[ENTRY_W*index+:ENTRY_W];
   end
 
   ebl_walker_check u_done_check (
@@ -524,7 +522,7 @@ module ebl_walker_slots
   // A finished leaf line read sends every joined walk back to its start.
   // The wake is repeated in the next cycle for a walk that joined a read in
   // the cycle the read ended.
-  assign wake_now   = done_valid || (|stale) || (|killed) || (|bme_stop);
+  assign wake_now = done_valid || (|stale) || (|killed) || (|bme_stop);
   assign wake_joins = wake_now || wake_q;
 
   always_ff @(posedge clk) begin
