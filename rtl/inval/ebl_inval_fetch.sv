@@ -208,16 +208,13 @@ module ebl_inval_fetch
       cmd_mask, FUNC_W'(req_func)
   );
 
-  // The manager may grant a request some cycles after taking it. After a
-  // request is withdrawn, no new one is made for GNT_LATENCY cycles, so a
-  // late grant is seen as stale and given back, never paired with the next
-  // request.
-  //
-  // A function at its cap, or held off by the pool reservation, gives up its
-  // turn so that the ring reads of other functions go ahead. It is picked
-  // again once it may take a tag. The next request is raised no earlier than
-  // GNT_LATENCY cycles after this one was last raised, so no quiet time is
-  // kept for it.
+  // A withdrawn request is not raised again for GNT_LATENCY cycles, because
+  // the manager may grant some cycles after taking a request and a late grant
+  // must be given back as stale rather than paired with the next request.
+  // A function at its tag cap, or held off by the pool reservation, gives up
+  // its turn to the ring reads of other functions until it may take a tag,
+  // and needs no quiet time because its next request comes GNT_LATENCY
+  // cycles after this one at the earliest.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_state <= TAGREQ_IDLE;

@@ -32,10 +32,16 @@ module ebl_tx_arb
   localparam int SRC_W = $clog2(TX_SOURCES);
   localparam int WEIGHT_W = 16;
   localparam int WEIGHT_MIN = 64;
+  localparam int WEIGHT_INDEX_W = 6;
+  localparam int WEIGHT_LANES = WEIGHT_W / 8;
+  localparam int REG_WORD_SHIFT = 2;
+  localparam int REG_BLOCK_SHIFT = REG_WORD_SHIFT + WEIGHT_INDEX_W;
+  localparam int REG_DATA_W = 32;
   localparam int DEFICIT_W = 20;
   localparam int BYTES_W = 13;
   localparam int ORDER_DEPTH = 8;
-  localparam int ORDER_W = SRC_W + FUNC_W + 3;
+  localparam int SIZE_W = $bits(ebl_size_code_t);
+  localparam int ORDER_W = SRC_W + FUNC_W + SIZE_W;
   localparam int GRANT_W = $clog2(GNT_DEPTH + 1);
   localparam int INFLIGHT_W = 6;
   localparam int OTHER_BYTES = 64;
@@ -99,12 +105,12 @@ module ebl_tx_arb
   logic [               FUNC_W-1:0]                 pick_func;
   logic [           TX_SOURCES-1:0]                 pick_source;
   logic [                SRC_W-1:0]                 pick_index;
-  logic [                      2:0]                 pick_size;
+  logic [               SIZE_W-1:0]                 pick_size;
   logic [                   NF-1:0][ DEFICIT_W-1:0] deficit;
   logic                                             pick_q;
   logic [               FUNC_W-1:0]                 pick_func_q;
   logic [                SRC_W-1:0]                 pick_index_q;
-  logic [                      2:0]                 pick_size_q;
+  logic [               SIZE_W-1:0]                 pick_size_q;
   logic [              BYTES_W-1:0]                 pick_reserved;
 
   // grant order
@@ -115,7 +121,7 @@ module ebl_tx_arb
   logic [$clog2(ORDER_DEPTH+1)-1:0]                 order_count;
   logic [                SRC_W-1:0]                 order_source;
   logic [               FUNC_W-1:0]                 order_func;
-  logic [                      2:0]                 order_size;
+  logic [               SIZE_W-1:0]                 order_size;
 
   // accepted request
   logic                                             accept;
@@ -156,7 +162,7 @@ module ebl_tx_arb
   // registers and function reset
   logic [                   NF-1:0][  WEIGHT_W-1:0] weight_q;
   logic [             WEIGHT_W-1:0]                 weight_merged;
-  logic [                      5:0]                 weight_index;
+  logic [       WEIGHT_INDEX_W-1:0]                 weight_index;
   logic                                             weight_hit;
   logic [                   NF-1:0][INFLIGHT_W-1:0] inflight_q;
 
@@ -238,14 +244,13 @@ module ebl_tx_arb
     end
   end
 
-  // Class passes. A function in credit whose TLPs of one class wait on a
-  // closed gate gets a pass for that class, which lets it be picked for that
-  // class out of credit until one of them is granted. Behind a gate that
-  // opens for one TLP at a time it would otherwise have spent its deficit on
-  // the other class whenever the gate opens, and the waiting class would be
-  // passed over for as long as the other has work. A pass is set in credit
-  // only, so it adds at most one TLP a round. The grant is taken from the
-  // registered pick to keep the pass off the pick path.
+  // class passes
+  // A function in credit whose TLPs of one class wait on a closed gate is
+  // given a pass, and may be picked for that class out of credit until one of
+  // them is granted. Without it a gate that opens for one TLP at a time lets
+  // the other class spend the deficit first, and the waiting class starves.
+  // The grant is taken from the registered pick to keep the pass off the
+  // pick path.
   always_comb begin
     for (int f = 0; f < NF; f++) begin
       granted_posted[f] = pick_q && pick_func_q == FUNC_W'(f) && SRC_POSTED[pick_index_q];
@@ -339,7 +344,7 @@ module ebl_tx_arb
   // A write reserves its MPS and a read the largest read the requester
   // sends, so the refund at acceptance is never negative.
   function automatic logic [BYTES_W-1:0] reserved_bytes(input logic [SRC_W-1:0] source,
-                                                        input logic [2:0] size);
+                                                        input logic [SIZE_W-1:0] size);
     if (source == SRC_W'(TXS_DMA_RD)) begin
       return BYTES_W'(READ_BYTES);
     end else if (source == SRC_W'(TXS_DMA_WR)) begin
@@ -579,8 +584,9 @@ module ebl_tx_arb
   logic run;
   logic reg_take;
 
-  assign weight_index = regs.req_addr[7:2];
-  assign weight_hit   = (regs.req_addr[REG_ADDR_W-1:8] == REG_DRR_WEIGHT[REG_ADDR_W-1:8]) &&
+  assign weight_index = regs.req_addr[REG_WORD_SHIFT+:WEIGHT_INDEX_W];
+  assign weight_hit   = (regs.req_addr[REG_ADDR_W-1:REG_BLOCK_SHIFT] ==
+      REG_DRR_WEIGHT[REG_ADDR_W-1:REG_BLOCK_SHIFT]) &&
       (int'(weight_index) < NF) && (regs.req_func == '0);
   assign regs.req_ready = rst_n && run;
   assign reg_take = regs.req_valid && run;
@@ -589,15 +595,14 @@ module ebl_tx_arb
   always_comb begin
     weight_merged = '0;
     for (int f = 0; f < NF; f++) begin
-      if (weight_index == 6'(f)) begin
+      if (weight_index == WEIGHT_INDEX_W'(f)) begin
         weight_merged = weight_q[f];
       end
     end
-    if (regs.req_be[0]) begin
-      weight_merged[7:0] = regs.req_wdata[7:0];
-    end
-    if (regs.req_be[1]) begin
-      weight_merged[15:8] = regs.req_wdata[15:8];
+    for (int lane = 0; lane < WEIGHT_LANES; lane++) begin
+      if (regs.req_be[lane]) begin
+        weight_merged[8*lane+:8] = regs.req_wdata[8*lane+:8];
+      end
     end
   end
 
@@ -609,7 +614,7 @@ module ebl_tx_arb
       end
     end else if (reg_take && regs.req_write && weight_hit) begin
       for (int f = 0; f < NF; f++) begin
-        if (weight_index == 6'(f)) begin
+        if (weight_index == WEIGHT_INDEX_W'(f)) begin
           weight_q[f] <= (weight_merged < WEIGHT_W'(WEIGHT_MIN)) ? WEIGHT_W'(WEIGHT_MIN) : weight_merged;
         end
       end
@@ -628,15 +633,19 @@ module ebl_tx_arb
       regs.rsp_err   <= reg_take && !weight_hit;
       regs.rsp_rdata <= '0;
       for (int f = 0; f < NF; f++) begin
-        if (reg_take && !regs.req_write && weight_hit && weight_index == 6'(f)) begin
-          regs.rsp_rdata <= 32'(weight_q[f]);
+        if (reg_take && !regs.req_write && weight_hit && weight_index == WEIGHT_INDEX_W'(f)) begin
+          regs.rsp_rdata <= REG_DATA_W'(weight_q[f]);
         end
       end
     end
   end
 
   logic unused_reg_fields;
-  assign unused_reg_fields = ^{regs.req_addr[1:0], regs.req_be[3:2], regs.req_wdata[31:16]};
+  assign unused_reg_fields = ^{
+    regs.req_addr[REG_WORD_SHIFT-1:0],
+    regs.req_be[REG_DATA_W/8-1:WEIGHT_LANES],
+    regs.req_wdata[REG_DATA_W-1:WEIGHT_W]
+  };
 
   // ==========================================================================
   // Function reset

@@ -71,14 +71,12 @@ module ebl_tx_drr
   // Function pick
   // ==========================================================================
 
-  // Functions whose deficit is not negative go first, and so does a function
-  // with a pass for a class whose gate held it back. When none of them has
-  // work, one of the others is served anyway and every deficit is
-  // replenished, and the next cycle waits for the new deficits. Work is
-  // judged on the backlog, which ignores the source masks and the credit
-  // gates. Otherwise a function in credit whose writes wait for credits
-  // would hand its turn, and a replenish, to the reads of functions that
-  // have spent their quantum.
+  // Functions in credit, and functions with a pass for a gated class, go
+  // first. When none of them has work, another function is served, every
+  // deficit is replenished and the next cycle waits for the new deficits.
+  // Work is judged on the backlog rather than the masked requests, because a
+  // function whose writes wait for credits would otherwise hand its turn to
+  // functions that have spent their quantum.
   always_comb begin
     for (int f = 0; f < NF; f++) begin
       busy[f]      = |rdy[f];
@@ -175,13 +173,11 @@ module ebl_tx_drr
     end
   end
 
-  // A replenish tops up a function in credit only to twice its weight, so an
-  // idle function never saves up more than two rounds. One round of headroom
-  // keeps what a busy function has left when its source stalls long enough
-  // to end the round. A debt deeper than four of the largest TLPs is cut
-  // back before the top-up. Only a function served
-  // alone, with a weight below its TLPs, runs that deep, and it would
-  // otherwise be shut out for long once others have work again.
+  // A replenish tops up a function in credit to twice its weight at most, so
+  // an idle function saves up two rounds and a busy one keeps what it had
+  // left when its source stalled. A debt deeper than four of the largest TLPs
+  // is cut back first, because a function served alone with a weight below
+  // its TLP size would otherwise be shut out for long once others have work.
   always_comb begin
     for (int f = 0; f < NF; f++) begin
       logic [DEFICIT_W-1:0] kept;
