@@ -74,22 +74,22 @@ module ebl_walker
   logic             [     SLOTS-1:0]                      slot_read;
   logic             [     SLOTS-1:0]                      slot_write;
   logic             [     SLOTS-1:0]                      slot_ns;
-  logic                                                   nb_done_valid;
-  logic             [     VPN_W-1:0]                      nb_done_vpn;
-  logic                                                   nb_hit_valid;
-  logic                                                   nb_valid;
-  logic                                                   nb_ready;
-  logic             [    FUNC_W-1:0]                      nb_func;
-  logic             [   PASID_W-1:0]                      nb_pasid;
-  logic             [     VPN_W-1:0]                      nb_vpn;
-  ebl_page_size_e                                         nb_size;
-  logic             [     PFN_W-1:0]                      nb_pfn;
-  logic                                                   nb_read;
-  logic                                                   nb_write;
-  logic                                                   nb_ns;
-  logic                                                   nb_lost;
-  logic             [          63:0]                      nb_pte;
-  logic             [        NF-1:0]                      nb_held;
+  logic                                                   neighbour_done_valid;
+  logic             [     VPN_W-1:0]                      neighbour_done_vpn;
+  logic                                                   neighbour_hit_valid;
+  logic                                                   neighbour_valid;
+  logic                                                   neighbour_ready;
+  logic             [    FUNC_W-1:0]                      neighbour_func;
+  logic             [   PASID_W-1:0]                      neighbour_pasid;
+  logic             [     VPN_W-1:0]                      neighbour_vpn;
+  ebl_page_size_e                                         neighbour_size;
+  logic             [     PFN_W-1:0]                      neighbour_pfn;
+  logic                                                   neighbour_read;
+  logic                                                   neighbour_write;
+  logic                                                   neighbour_ns;
+  logic                                                   neighbour_lost;
+  logic             [          63:0]                      neighbour_pte;
+  logic             [        NF-1:0]                      neighbour_held;
 
   // prefetch
   logic                                                   use_valid;
@@ -141,68 +141,68 @@ module ebl_walker
       .SLOTS  (SLOTS),
       .DEMANDS(WALKS)
   ) u_slots (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .walk               (walk),
-      .ctx                (ctx),
-      .inv                (inv),
-      .bme                (func.bme),
-      .quiesce            (func.quiesce),
-      .pasid_base         (pasid_base),
-      .pasid_size         (pasid_size),
-      .upper_lookup_func  (upper_lookup_func),
-      .upper_lookup_pasid (upper_lookup_pasid),
-      .upper_lookup_vpn   (upper_lookup_vpn),
-      .upper_hit          (upper_hit),
-      .upper_hit_level    (upper_hit_level),
-      .upper_hit_table    (upper_hit_table),
-      .upper_install_valid(upper_install_valid),
-      .upper_install_level(upper_install_level),
-      .upper_install_table(upper_install_table),
-      .leaf_hit           (leaf_hit),
-      .leaf_hit_pte       (leaf_hit_pte),
-      .leaf_mark_used     (leaf_mark_used),
-      .leaf_install_valid (leaf_install_valid),
-      .leaf_install_used  (leaf_install_used),
-      .install_func       (install_func),
-      .install_pasid      (install_pasid),
-      .install_line_number(install_line_number),
-      .nb_done_valid      (nb_done_valid),
-      .nb_done_vpn        (nb_done_vpn),
-      .nb_hit_valid       (nb_hit_valid),
-      .answer_want        (answer_want),
-      .answer_kill        (answer_kill),
-      .slot_pasid         (slot_pasid),
-      .slot_vpn           (slot_vpn),
-      .slot_fault         (slot_fault),
-      .slot_size          (slot_size),
-      .slot_pfn           (slot_pfn),
-      .slot_read          (slot_read),
-      .slot_write         (slot_write),
-      .slot_ns            (slot_ns),
-      .answer_taken       (answer_taken),
-      .use_valid          (use_valid),
-      .use_func           (use_func),
-      .use_pasid          (use_pasid),
-      .use_line_number    (use_line_number),
-      .launch_valid       (launch_valid),
-      .launch_ready       (launch_ready),
-      .launch_func        (launch_func),
-      .launch_pasid       (launch_pasid),
-      .launch_vpn         (launch_vpn),
-      .read_start         (read_start),
-      .read_abort         (read_abort),
-      .slot_func          (slot_func),
-      .slot_line          (slot_line),
-      .read_idle          (read_idle),
-      .read_tagged        (read_tagged),
-      .read_waiting       (read_waiting),
-      .slot_halted        (slot_halted),
-      .done_valid         (done_valid),
-      .done_slot          (done_slot),
-      .done_status        (done_status),
-      .done_line          (done_line),
-      .func_active        (func_active)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .walk                (walk),
+      .ctx                 (ctx),
+      .inv                 (inv),
+      .bme                 (func.bme),
+      .quiesce             (func.quiesce),
+      .pasid_base          (pasid_base),
+      .pasid_size          (pasid_size),
+      .upper_lookup_func   (upper_lookup_func),
+      .upper_lookup_pasid  (upper_lookup_pasid),
+      .upper_lookup_vpn    (upper_lookup_vpn),
+      .upper_hit           (upper_hit),
+      .upper_hit_level     (upper_hit_level),
+      .upper_hit_table     (upper_hit_table),
+      .upper_install_valid (upper_install_valid),
+      .upper_install_level (upper_install_level),
+      .upper_install_table (upper_install_table),
+      .leaf_hit            (leaf_hit),
+      .leaf_hit_pte        (leaf_hit_pte),
+      .leaf_mark_used      (leaf_mark_used),
+      .leaf_install_valid  (leaf_install_valid),
+      .leaf_install_used   (leaf_install_used),
+      .install_func        (install_func),
+      .install_pasid       (install_pasid),
+      .install_line_number (install_line_number),
+      .neighbour_done_valid(neighbour_done_valid),
+      .neighbour_done_vpn  (neighbour_done_vpn),
+      .neighbour_hit_valid (neighbour_hit_valid),
+      .answer_want         (answer_want),
+      .answer_kill         (answer_kill),
+      .slot_pasid          (slot_pasid),
+      .slot_vpn            (slot_vpn),
+      .slot_fault          (slot_fault),
+      .slot_size           (slot_size),
+      .slot_pfn            (slot_pfn),
+      .slot_read           (slot_read),
+      .slot_write          (slot_write),
+      .slot_ns             (slot_ns),
+      .answer_taken        (answer_taken),
+      .use_valid           (use_valid),
+      .use_func            (use_func),
+      .use_pasid           (use_pasid),
+      .use_line_number     (use_line_number),
+      .launch_valid        (launch_valid),
+      .launch_ready        (launch_ready),
+      .launch_func         (launch_func),
+      .launch_pasid        (launch_pasid),
+      .launch_vpn          (launch_vpn),
+      .read_start          (read_start),
+      .read_abort          (read_abort),
+      .slot_func           (slot_func),
+      .slot_line           (slot_line),
+      .read_idle           (read_idle),
+      .read_tagged         (read_tagged),
+      .read_waiting        (read_waiting),
+      .slot_halted         (slot_halted),
+      .done_valid          (done_valid),
+      .done_slot           (done_slot),
+      .done_status         (done_status),
+      .done_line           (done_line),
+      .func_active         (func_active)
   );
 
   // ==========================================================================
@@ -263,63 +263,63 @@ module ebl_walker
   ) u_neighbour (
       .clk          (clk),
       .rst_n        (rst_n),
-      .done_valid   (nb_done_valid),
+      .done_valid   (neighbour_done_valid),
       .done_func    (install_func),
       .done_pasid   (install_pasid),
-      .done_vpn     (nb_done_vpn),
+      .done_vpn     (neighbour_done_vpn),
       .done_line    (done_line),
-      .hit_valid    (nb_hit_valid),
+      .hit_valid    (neighbour_hit_valid),
       .hit_func     (upper_lookup_func),
       .hit_pasid    (upper_lookup_pasid),
       .hit_vpn      (upper_lookup_vpn),
       .hit_line     (leaf_hit_line),
-      .install_valid(nb_valid),
-      .install_ready(nb_ready),
-      .install_func (nb_func),
-      .install_pasid(nb_pasid),
-      .install_vpn  (nb_vpn),
-      .install_size (nb_size),
-      .install_pfn  (nb_pfn),
-      .install_read (nb_read),
-      .install_write(nb_write),
-      .install_ns   (nb_ns),
+      .install_valid(neighbour_valid),
+      .install_ready(neighbour_ready),
+      .install_func (neighbour_func),
+      .install_pasid(neighbour_pasid),
+      .install_vpn  (neighbour_vpn),
+      .install_size (neighbour_size),
+      .install_pfn  (neighbour_pfn),
+      .install_read (neighbour_read),
+      .install_write(neighbour_write),
+      .install_ns   (neighbour_ns),
       .inv          (inv),
       .clear_valid  (clear_valid),
       .clear_func   (clear_func),
       .quiesce      (func.quiesce),
-      .lost         (nb_lost),
-      .install_pte  (nb_pte),
-      .held         (nb_held)
+      .lost         (neighbour_lost),
+      .install_pte  (neighbour_pte),
+      .held         (neighbour_held)
   );
 
   ebl_walker_answer #(
       .SLOTS(SLOTS)
   ) u_answer (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .want      (answer_want),
-      .kill      (answer_kill),
-      .slot_func (slot_func),
-      .slot_pasid(slot_pasid),
-      .slot_vpn  (slot_vpn),
-      .slot_fault(slot_fault),
-      .slot_size (slot_size),
-      .slot_pfn  (slot_pfn),
-      .slot_read (slot_read),
-      .slot_write(slot_write),
-      .slot_ns   (slot_ns),
-      .taken     (answer_taken),
-      .nb_valid  (nb_valid),
-      .nb_ready  (nb_ready),
-      .nb_func   (nb_func),
-      .nb_pasid  (nb_pasid),
-      .nb_vpn    (nb_vpn),
-      .nb_size   (nb_size),
-      .nb_pfn    (nb_pfn),
-      .nb_read   (nb_read),
-      .nb_write  (nb_write),
-      .nb_ns     (nb_ns),
-      .walk      (walk)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .want           (answer_want),
+      .kill           (answer_kill),
+      .slot_func      (slot_func),
+      .slot_pasid     (slot_pasid),
+      .slot_vpn       (slot_vpn),
+      .slot_fault     (slot_fault),
+      .slot_size      (slot_size),
+      .slot_pfn       (slot_pfn),
+      .slot_read      (slot_read),
+      .slot_write     (slot_write),
+      .slot_ns        (slot_ns),
+      .taken          (answer_taken),
+      .neighbour_valid(neighbour_valid),
+      .neighbour_ready(neighbour_ready),
+      .neighbour_func (neighbour_func),
+      .neighbour_pasid(neighbour_pasid),
+      .neighbour_vpn  (neighbour_vpn),
+      .neighbour_size (neighbour_size),
+      .neighbour_pfn  (neighbour_pfn),
+      .neighbour_read (neighbour_read),
+      .neighbour_write(neighbour_write),
+      .neighbour_ns   (neighbour_ns),
+      .walk           (walk)
   );
 
   ebl_walker_prefetch #(

@@ -26,16 +26,16 @@ module ebl_walker_answer
     output logic           [SLOTS-1:0]              taken,
 
     // neighbour installs go in cycles without an answer
-    input  logic                         nb_valid,
-    output logic                         nb_ready,
-    input  logic           [ FUNC_W-1:0] nb_func,
-    input  logic           [PASID_W-1:0] nb_pasid,
-    input  logic           [  VPN_W-1:0] nb_vpn,
-    input  ebl_page_size_e               nb_size,
-    input  logic           [  PFN_W-1:0] nb_pfn,
-    input  logic                         nb_read,
-    input  logic                         nb_write,
-    input  logic                         nb_ns,
+    input  logic                         neighbour_valid,
+    output logic                         neighbour_ready,
+    input  logic           [ FUNC_W-1:0] neighbour_func,
+    input  logic           [PASID_W-1:0] neighbour_pasid,
+    input  logic           [  VPN_W-1:0] neighbour_vpn,
+    input  ebl_page_size_e               neighbour_size,
+    input  logic           [  PFN_W-1:0] neighbour_pfn,
+    input  logic                         neighbour_read,
+    input  logic                         neighbour_write,
+    input  logic                         neighbour_ns,
 
     ebl_walk_if.walker walk
 );
@@ -58,7 +58,7 @@ module ebl_walker_answer
   );
 
   assign taken    = pick ? gnt : '0;
-  assign nb_ready = !pick;
+  assign neighbour_ready = !pick;
 
   always_comb begin
     pick_kill = 1'b0;
@@ -73,7 +73,7 @@ module ebl_walker_answer
     if (!rst_n) begin
       walk.rsp_valid <= 1'b0;
     end else begin
-      walk.rsp_valid <= (pick && !pick_kill) || (!pick && nb_valid);
+      walk.rsp_valid <= (pick && !pick_kill) || (!pick && neighbour_valid);
     end
   end
 
@@ -93,17 +93,17 @@ module ebl_walker_answer
           walk.rsp_ns    <= slot_ns[s];
         end
       end
-    end else if (nb_valid) begin
+    end else if (neighbour_valid) begin
       walk.rsp_neighbour <= 1'b1;
-      walk.rsp_func      <= nb_func;
-      walk.rsp_pasid     <= nb_pasid;
-      walk.rsp_vpn       <= nb_vpn;
+      walk.rsp_func      <= neighbour_func;
+      walk.rsp_pasid     <= neighbour_pasid;
+      walk.rsp_vpn       <= neighbour_vpn;
       walk.rsp_fault     <= FLT_NONE;
-      walk.rsp_size      <= nb_size;
-      walk.rsp_pfn       <= nb_pfn;
-      walk.rsp_read      <= nb_read;
-      walk.rsp_write     <= nb_write;
-      walk.rsp_ns        <= nb_ns;
+      walk.rsp_size      <= neighbour_size;
+      walk.rsp_pfn       <= neighbour_pfn;
+      walk.rsp_read      <= neighbour_read;
+      walk.rsp_write     <= neighbour_write;
+      walk.rsp_ns        <= neighbour_ns;
     end
   end
 

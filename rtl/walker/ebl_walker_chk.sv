@@ -29,12 +29,12 @@ module ebl_walker_chk
     input logic               walk_rsp_neighbour,
 
     // neighbour installs and invalidations
-    input logic               nb_valid,
-    input logic               nb_ready,
-    input logic [ FUNC_W-1:0] nb_func,
-    input logic [       63:0] nb_pte,
-    input logic [     NF-1:0] nb_held,
-    input logic               nb_lost,
+    input logic               neighbour_valid,
+    input logic               neighbour_ready,
+    input logic [ FUNC_W-1:0] neighbour_func,
+    input logic [       63:0] neighbour_pte,
+    input logic [     NF-1:0] neighbour_held,
+    input logic               neighbour_lost,
     input logic               inv_valid,
     input logic [ FUNC_W-1:0] inv_func,
 
@@ -184,32 +184,32 @@ module ebl_walker_chk
   // Neighbour installs
   // ==========================================================================
 
-  ebl_fault_e nb_fault;
+  ebl_fault_e neighbour_fault;
 
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_walker_check u_nb_check (
       .level(3'd1),
-      .entry(nb_pte),
-      .fault(nb_fault),
+      .entry(neighbour_pte),
+      .fault(neighbour_fault),
       .size ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   a_nb_checked :
-  assert property (@(posedge clk) disable iff (!rst_n) nb_valid |-> nb_fault == FLT_NONE)
+  assert property (@(posedge clk) disable iff (!rst_n) neighbour_valid |-> neighbour_fault == FLT_NONE)
   else failed("a_nb_checked");
 
   a_nb_not_in_inv :
   assert property (@(posedge clk) disable iff (!rst_n)
-      nb_valid && nb_ready |-> !(inv_valid && inv_func == nb_func) && !func_bit(
-      quiesce, nb_func
+      neighbour_valid && neighbour_ready |-> !(inv_valid && inv_func == neighbour_func) && !func_bit(
+      quiesce, neighbour_func
   ))
   else failed("a_nb_not_in_inv");
 
   // nothing queued before an invalidation of the function survives it
   a_nb_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) inv_valid |=> !func_bit(
-      nb_held, $past(inv_func)
+      neighbour_held, $past(inv_func)
   ))
   else failed("a_nb_dropped");
 
@@ -258,7 +258,7 @@ module ebl_walker_chk
   else failed("a_leaf_cap");
 
   c_nb_lost :
-  cover property (@(posedge clk) disable iff (!rst_n) nb_lost);
+  cover property (@(posedge clk) disable iff (!rst_n) neighbour_lost);
 
   // ==========================================================================
   // Internal tags
@@ -336,48 +336,48 @@ endmodule
 bind ebl_walker ebl_walker_chk #(
     .NF(NF)
 ) u_walker_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .quiesce       (func.quiesce),
-    .bme           (func.bme),
-    .flr_ack       (flr_ack),
-    .func_active   (func_active),
-    .walk_req_valid(walk.req_valid),
-    .walk_req_ready(walk.req_ready),
-    .walk_req_func (walk.req_func),
-    .walk_req_pasid(walk.req_pasid),
-    .walk_req_vpn  (walk.req_vpn),
-    .func_busy     (walk.func_busy),
-    .walk_rsp_valid(walk.rsp_valid),
-    .walk_rsp_func (walk.rsp_func),
-    .walk_rsp_pasid(walk.rsp_pasid),
-    .walk_rsp_vpn  (walk.rsp_vpn),
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .quiesce           (func.quiesce),
+    .bme               (func.bme),
+    .flr_ack           (flr_ack),
+    .func_active       (func_active),
+    .walk_req_valid    (walk.req_valid),
+    .walk_req_ready    (walk.req_ready),
+    .walk_req_func     (walk.req_func),
+    .walk_req_pasid    (walk.req_pasid),
+    .walk_req_vpn      (walk.req_vpn),
+    .func_busy         (walk.func_busy),
+    .walk_rsp_valid    (walk.rsp_valid),
+    .walk_rsp_func     (walk.rsp_func),
+    .walk_rsp_pasid    (walk.rsp_pasid),
+    .walk_rsp_vpn      (walk.rsp_vpn),
     .walk_rsp_neighbour(walk.rsp_neighbour),
-    .nb_valid      (nb_valid),
-    .nb_ready      (nb_ready),
-    .nb_func       (nb_func),
-    .nb_pte        (nb_pte),
-    .nb_held       (nb_held),
-    .nb_lost       (nb_lost),
-    .inv_valid     (inv.valid),
-    .inv_func      (inv.func),
-    .leaf_valid    (leaf_line_valid),
-    .leaf_func     (leaf_line_func),
-    .leaf_place_valid(leaf_place_valid),
-    .leaf_place_target(leaf_place_target),
-    .tag_req_valid (itag.req_valid),
-    .tag_req_func  (itag.req_func),
-    .tag_req_addr  (itag.req_addr),
-    .tag_gnt       (itag.gnt),
-    .tag_drop_valid(itag.drop_valid),
-    .tag_drop_tag  (itag.drop_tag),
-    .tag_func_full (itag.func_full),
-    .cpl_valid     (icpl.valid),
-    .cpl_tag       (icpl.tag),
-    .tx_rdy        (tx.rdy),
-    .tx_gnt        (tx.gnt),
-    .tx_gnt_func   (tx.gnt_func),
-    .tx_req_valid  (tx.req_valid),
-    .tx_req_len    (tx.req_len),
-    .tx_req_offset (tx.req_addr[5:0])
+    .neighbour_valid   (neighbour_valid),
+    .neighbour_ready   (neighbour_ready),
+    .neighbour_func    (neighbour_func),
+    .neighbour_pte     (neighbour_pte),
+    .neighbour_held    (neighbour_held),
+    .neighbour_lost    (neighbour_lost),
+    .inv_valid         (inv.valid),
+    .inv_func          (inv.func),
+    .leaf_valid        (leaf_line_valid),
+    .leaf_func         (leaf_line_func),
+    .leaf_place_valid  (leaf_place_valid),
+    .leaf_place_target (leaf_place_target),
+    .tag_req_valid     (itag.req_valid),
+    .tag_req_func      (itag.req_func),
+    .tag_req_addr      (itag.req_addr),
+    .tag_gnt           (itag.gnt),
+    .tag_drop_valid    (itag.drop_valid),
+    .tag_drop_tag      (itag.drop_tag),
+    .tag_func_full     (itag.func_full),
+    .cpl_valid         (icpl.valid),
+    .cpl_tag           (icpl.tag),
+    .tx_rdy            (tx.rdy),
+    .tx_gnt            (tx.gnt),
+    .tx_gnt_func       (tx.gnt_func),
+    .tx_req_valid      (tx.req_valid),
+    .tx_req_len        (tx.req_len),
+    .tx_req_offset     (tx.req_addr[5:0])
 );

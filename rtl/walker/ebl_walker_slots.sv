@@ -47,9 +47,9 @@ module ebl_walker_slots
     output logic [  VPN_W-4:0] install_line_number,
 
     // demand uses of a leaf line, whose other PTEs go to the TLB
-    output logic             nb_done_valid,
-    output logic [VPN_W-1:0] nb_done_vpn,
-    output logic             nb_hit_valid,
+    output logic             neighbour_done_valid,
+    output logic [VPN_W-1:0] neighbour_done_vpn,
+    output logic             neighbour_hit_valid,
 
     // answers
     output logic           [SLOTS-1:0]              answer_want,
@@ -142,7 +142,7 @@ module ebl_walker_slots
   // each user of a chosen slot reads only the fields it needs
   /* verilator lint_off UNUSEDSIGNAL */
   view_t                                            look;
-  view_t                                            ctxv;
+  view_t                                            ctx_view;
   view_t                                            done;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -243,7 +243,7 @@ module ebl_walker_slots
       view[s].result = result_q[s];
     end
     look = select(view, look_slot_q);
-    ctxv = select(view, ctx_slot);
+    ctx_view = select(view, ctx_slot);
     done = select(view, done_slot);
   end
 
@@ -454,8 +454,8 @@ module ebl_walker_slots
   // the cache holds checked entries only, and one that fails the check again
   // is read from the table like a miss
   assign ctx_good = ctx.rsp_hit && ctx.rsp_entry[PTE_V] && (ctx.rsp_entry & PASID_RSVD) == '0;
-  assign ctx_live = ctx_valid_q[1] && ctx.rsp_valid && ctxv.state == W_CTX
-      && !ctxv.stale && !ctxv.killed;
+  assign ctx_live = ctx_valid_q[1] && ctx.rsp_valid && ctx_view.state == W_CTX
+      && !ctx_view.stale && !ctx_view.killed;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -537,9 +537,9 @@ module ebl_walker_slots
   // and the line's other PTEs are installed
   assign look_used = look_live && look_demand && leaf_hit && !look_fault_bme && !look_fault_range;
   assign leaf_mark_used = look_used;
-  assign nb_hit_valid = look_used;
-  assign nb_done_valid = done_live && done.demand && done.level == 3'd1 && done_status == ICPL_OK;
-  assign nb_done_vpn = done.vpn;
+  assign neighbour_hit_valid = look_used;
+  assign neighbour_done_valid = done_live && done.demand && done.level == 3'd1 && done_status == ICPL_OK;
+  assign neighbour_done_vpn = done.vpn;
 
   always_comb begin
     use_valid = 1'b0;

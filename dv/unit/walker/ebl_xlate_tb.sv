@@ -643,7 +643,7 @@ module ebl_xlate_tb;
         map(0, 6, 64'hA005, 64'hF005, 0, 1, 1);
         @(negedge clk);
         // the first invalidation is raised here so that the fence starts with it
-        if (!u_walker.nb_held[0]) fail("no neighbour install queued at the invalidation");
+        if (!u_walker.neighbour_held[0]) fail("no neighbour install queued at the invalidation");
         nb_fence = 1;
         nb_fence_func = 0;
         inv.valid = 1;
