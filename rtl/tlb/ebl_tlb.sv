@@ -23,6 +23,8 @@ module ebl_tlb
   // ==========================================================================
 
   localparam int CLEAR_W = (NF > 1) ? $clog2(NF) : 1;
+  localparam int PAGE_64K_BITS = 4;
+  localparam int PAGE_2M_BITS = 9;
 
   // lookup pipeline: request, compare and select stages
   logic                            compare_valid_q;
@@ -109,9 +111,9 @@ module ebl_tlb
     logic             match;
     mask = scope_mask;
     if (page_size == PAGE_64K) begin
-      mask[3:0] = '0;
+      mask[PAGE_64K_BITS-1:0] = '0;
     end else if (page_size == PAGE_2M) begin
-      mask[8:0] = '0;
+      mask[PAGE_2M_BITS-1:0] = '0;
     end
     match = scope_valid && page_func == scope_func;
     if (scope_kind == INV_PASID) begin
@@ -210,9 +212,9 @@ module ebl_tlb
     xlate.rsp_pfn[0]   = select_pfn;
     xlate.rsp_fault[0] = FLT_NONE;
     if (select_size == PAGE_64K) begin
-      xlate.rsp_pfn[0][3:0] = select_vpn_q[3:0];
+      xlate.rsp_pfn[0][PAGE_64K_BITS-1:0] = select_vpn_q[PAGE_64K_BITS-1:0];
     end else if (select_size == PAGE_2M) begin
-      xlate.rsp_pfn[0][8:0] = select_vpn_q[8:0];
+      xlate.rsp_pfn[0][PAGE_2M_BITS-1:0] = select_vpn_q[PAGE_2M_BITS-1:0];
     end
     if (!select_hit) begin
       xlate.rsp_status[0] = alloc_room ? XLATE_PARK : XLATE_RETRY;

@@ -51,33 +51,33 @@ module ebl_tlb_chk
     input logic [MISS_NUM-1:0][DESC_W-1:0] miss_desc,
 
     // installs and invalidations
-    input logic                      install_valid,
-    input logic                      install_neighbour,
-    input logic          [FUNC_W-1:0] install_func,
-    input ebl_fault_e                install_fault,
-    input logic                      inv_valid,
-    input logic          [FUNC_W-1:0] inv_func
+    input logic                    install_valid,
+    input logic                    install_neighbour,
+    input logic       [FUNC_W-1:0] install_func,
+    input ebl_fault_e              install_fault,
+    input logic                    inv_valid,
+    input logic       [FUNC_W-1:0] inv_func
 );
 
   localparam int DESCS = 1 << DESC_W;
-  localparam int CNT_W = $clog2(MISS_NUM + 1);
+  localparam int COUNT_W = $clog2(MISS_NUM + 1);
 
-  logic                               lookup_valid_q;
-  logic [      DESC_W-1:0]            lookup_desc_q;
-  logic                               answer_valid_q;
-  logic [      DESC_W-1:0]            answer_desc_q;
-  logic [      FUNC_W-1:0]            lookup_func_q;
-  logic [      FUNC_W-1:0]            answer_func_q;
-  logic [       DESCS-1:0]            parked_q;
-  logic [ TLB_ENTRIES-1:0]            overlap_new;
-  int                                 written_index;
-  logic [          NF-1:0][CNT_W-1:0] func_count;
-  logic [MISS_NUM-1:0]                desc_twice;
-  logic                               acked_entry_left;
-  logic [          NF-1:0]            epoch_q;
+  logic                                lookup_valid_q;
+  logic [     DESC_W-1:0]              lookup_desc_q;
+  logic                                answer_valid_q;
+  logic [     DESC_W-1:0]              answer_desc_q;
+  logic [     FUNC_W-1:0]              lookup_func_q;
+  logic [     FUNC_W-1:0]              answer_func_q;
+  logic [      DESCS-1:0]              parked_q;
+  logic [TLB_ENTRIES-1:0]              overlap_new;
+  int                                  written_index;
+  logic [         NF-1:0][COUNT_W-1:0] func_count;
+  logic [   MISS_NUM-1:0]              desc_twice;
+  logic                                acked_entry_left;
+  logic [         NF-1:0]              epoch_q;
 
   // failures are counted for the testbench's verdict
-  int                                 failures = 0;
+  int                                  failures = 0;
 
   function automatic void failed(string name);
     failures++;
@@ -241,12 +241,12 @@ module ebl_tlb_chk
 
   for (genvar f = 0; f < NF; f++) begin : g_func
     a_miss_cap :
-    assert property (@(posedge clk) disable iff (!rst_n) func_count[f] <= CNT_W'(MISS_CAP))
+    assert property (@(posedge clk) disable iff (!rst_n) func_count[f] <= COUNT_W'(MISS_CAP))
     else failed("a_miss_cap");
 
     a_miss_full :
     assert property (@(posedge clk) disable iff (!rst_n)
-        func_count[f] >= CNT_W'(MISS_CAP) |-> miss_full[f])
+        func_count[f] >= COUNT_W'(MISS_CAP) |-> miss_full[f])
 
     else failed("a_miss_full");
 
@@ -379,41 +379,41 @@ bind ebl_tlb ebl_tlb_chk #(
     .TLB_ENTRIES(TLB_ENTRIES),
     .MISS_NUM   (MISS_NUM)
 ) u_tlb_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .quiesce       (func.quiesce),
-    .flr_ack       (flr_ack),
-    .req_valid     (xlate.req_valid),
-    .req_desc      (xlate.req_desc),
-    .req_func      (xlate.req_func),
-    .rsp_valid     (xlate.rsp_valid),
-    .rsp_desc      (xlate.rsp_desc),
-    .rsp_status    (xlate.rsp_status),
-    .rsp_fault     (xlate.rsp_fault),
-    .cancel_valid  (xlate.cancel_valid),
-    .cancel_desc   (xlate.cancel_desc),
-    .miss_full     (xlate.miss_full),
-    .rsp_epoch     (xlate.rsp_epoch),
-    .epoch         (inv.epoch),
-    .walk_valid    (walk.req_valid),
-    .walk_ready    (walk.req_ready),
-    .walk_func     (walk.req_func),
-    .func_busy     (walk.func_busy),
-    .entry_valid   (u_array.valid_q),
-    .entry_func    (u_array.func_q),
-    .entry_pasid   (u_array.pasid_q),
-    .entry_vpn     (u_array.vpn_q),
-    .entry_skip_low(u_array.skip_low_q),
-    .entry_skip_mid(u_array.skip_mid_q),
-    .entry_written (u_array.overwritten_q),
-    .entry_hit     (u_array.hit_q),
-    .miss_state    (u_miss.state_q),
-    .miss_func     (u_miss.func_q),
-    .miss_desc     (u_miss.desc_q),
-    .install_valid (install_valid),
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .quiesce          (func.quiesce),
+    .flr_ack          (flr_ack),
+    .req_valid        (xlate.req_valid),
+    .req_desc         (xlate.req_desc),
+    .req_func         (xlate.req_func),
+    .rsp_valid        (xlate.rsp_valid),
+    .rsp_desc         (xlate.rsp_desc),
+    .rsp_status       (xlate.rsp_status),
+    .rsp_fault        (xlate.rsp_fault),
+    .cancel_valid     (xlate.cancel_valid),
+    .cancel_desc      (xlate.cancel_desc),
+    .miss_full        (xlate.miss_full),
+    .rsp_epoch        (xlate.rsp_epoch),
+    .epoch            (inv.epoch),
+    .walk_valid       (walk.req_valid),
+    .walk_ready       (walk.req_ready),
+    .walk_func        (walk.req_func),
+    .func_busy        (walk.func_busy),
+    .entry_valid      (u_array.valid_q),
+    .entry_func       (u_array.func_q),
+    .entry_pasid      (u_array.pasid_q),
+    .entry_vpn        (u_array.vpn_q),
+    .entry_skip_low   (u_array.skip_low_q),
+    .entry_skip_mid   (u_array.skip_mid_q),
+    .entry_written    (u_array.overwritten_q),
+    .entry_hit        (u_array.hit_q),
+    .miss_state       (u_miss.state_q),
+    .miss_func        (u_miss.func_q),
+    .miss_desc        (u_miss.desc_q),
+    .install_valid    (install_valid),
     .install_neighbour(result_neighbour_q),
-    .install_func  (result_func_q),
-    .install_fault (result_fault_q),
-    .inv_valid     (inv.valid),
-    .inv_func      (inv.func)
+    .install_func     (result_func_q),
+    .install_fault    (result_fault_q),
+    .inv_valid        (inv.valid),
+    .inv_func         (inv.func)
 );

@@ -60,7 +60,9 @@ module ebl_tlb_miss
     output logic [NF-1:0] miss_full
 );
 
-  localparam int CNT_W = $clog2(ENTRIES + 1);
+  localparam int COUNT_W = $clog2(ENTRIES + 1);
+  localparam int PAGE_64K_BITS = 4;
+  localparam int PAGE_2M_BITS = 9;
 
   // NEED waits for a walk request, WALK for an issued walk, READY for lane 1
   typedef enum logic [1:0] {
@@ -126,7 +128,7 @@ module ebl_tlb_miss
   logic        [  VPN_W-1:0]              pick_offset;
   result_t                                pick_result;
 
-  logic        [     NF-1:0][  CNT_W-1:0] func_count;
+  logic        [     NF-1:0][COUNT_W-1:0] func_count;
   logic                                   buffer_full;
   logic        [  VPN_W-1:0]              range_mask;
 
@@ -149,9 +151,9 @@ module ebl_tlb_miss
     logic [VPN_W-1:0] mask;
     mask = '1;
     if (size == PAGE_64K) begin
-      mask[3:0] = '0;
+      mask[PAGE_64K_BITS-1:0] = '0;
     end else if (size == PAGE_2M) begin
-      mask[8:0] = '0;
+      mask[PAGE_2M_BITS-1:0] = '0;
     end
     return mask;
   endfunction
@@ -220,7 +222,7 @@ module ebl_tlb_miss
 
   always_comb begin
     for (int f = 0; f < NF; f++) begin
-      miss_full[f] = buffer_full || func_count[f] >= CNT_W'(MISS_CAP);
+      miss_full[f] = buffer_full || func_count[f] >= COUNT_W'(MISS_CAP);
     end
   end
 
