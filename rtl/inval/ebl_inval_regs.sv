@@ -50,7 +50,18 @@ module ebl_inval_regs
   localparam int SIZE_W = 4;
   localparam logic [SIZE_W-1:0] SIZE_MIN = 4'd2;
   localparam logic [SIZE_W-1:0] SIZE_MAX = 4'd12;
-  localparam int BASE_LO_W = 32 - BLK_SHIFT;
+  localparam int REG_DATA_W = 32;
+  localparam int REG_LANES = REG_DATA_W / 8;
+  localparam int BASE_LO_W = REG_DATA_W - BLK_SHIFT;
+
+  // bit positions of the CMD_STATUS, CMD_CTRL and FLT_CTRL fields
+  localparam int CMD_STATUS_ERROR = 0;
+  localparam int CMD_STATUS_KIND = 1;
+  localparam int CMD_STATUS_PARKED = 8;
+  localparam int CMD_CTRL_ENABLE = 0;
+  localparam int FLT_CTRL_ENABLE = 0;
+  localparam int FLT_CTRL_IRQ_EN = 1;
+  localparam int FLT_CTRL_VECTOR = 8;
 
   function automatic logic [SIZE_W-1:0] size_clamp(input logic [SIZE_W-1:0] size);
     if (size < SIZE_MIN) begin
@@ -104,11 +115,11 @@ module ebl_inval_regs
   logic                        bus_write;
   logic       [    FUNC_W-1:0] bus_func;
   logic       [REG_ADDR_W-1:0] bus_addr;
-  logic       [          31:0] bus_wdata;
-  logic       [           3:0] bus_be;
+  logic       [REG_DATA_W-1:0] bus_wdata;
+  logic       [ REG_LANES-1:0] bus_be;
   logic                        bus_func_ok;
   logic                        bus_quiesced;
-  logic       [          31:0] bus_mask;
+  logic       [REG_DATA_W-1:0] bus_mask;
 
   assign regs.req_ready = rst_n && (bus_state == BUS_IDLE);
   assign bus_func_ok    = int'(bus_func) < NF;
@@ -123,7 +134,7 @@ module ebl_inval_regs
   end
 
   always_comb begin
-    for (int b = 0; b < 4; b++) begin
+    for (int b = 0; b < REG_LANES; b++) begin
       bus_mask[8*b+:8] = {8{bus_be[b]}};
     end
   end
@@ -221,30 +232,36 @@ module ebl_inval_regs
   // Decode and read data
   // ==========================================================================
 
-  logic [31:0] read_value;
-  logic        addr_hit;
-  logic [31:0] merged;
-  logic        write_ok;
+  logic [REG_DATA_W-1:0] read_value;
+  logic                  addr_hit;
+  logic [REG_DATA_W-1:0] merged;
+  logic                  write_ok;
 
   always_comb begin
     addr_hit   = 1'b1;
     read_value = '0;
     case (bus_addr)
-      REG_CMD_BASE_LO: read_value = {view_cmd_base[BASE_LO_W-1:0], 6'b0};
+      REG_CMD_BASE_LO: read_value = {view_cmd_base[BASE_LO_W-1:0], BLK_SHIFT'(0)};
       REG_CMD_BASE_HI: read_value = view_cmd_base[BASE_W-1:BASE_LO_W];
-      REG_CMD_SIZE:    read_value = 32'(view_cmd_size);
-      REG_CMD_HEAD:    read_value = 32'(view_cmd_head);
-      REG_CMD_TAIL:    read_value = 32'(view_cmd_tail);
-      REG_CMD_STATUS:  read_value = {23'b0, view_cmd_parked, 4'b0, view_cmd_kind, view_cmd_error};
-      REG_CMD_CTRL:    read_value = 32'(view_cmd_enable);
-      REG_FLT_BASE_LO: read_value = {view_flt_base[BASE_LO_W-1:0], 6'b0};
+      REG_CMD_SIZE:    read_value = REG_DATA_W'(view_cmd_size);
+      REG_CMD_HEAD:    read_value = REG_DATA_W'(view_cmd_head);
+      REG_CMD_TAIL:    read_value = REG_DATA_W'(view_cmd_tail);
+      REG_CMD_STATUS: begin
+        read_value[CMD_STATUS_ERROR]                      = view_cmd_error;
+        read_value[CMD_STATUS_KIND+:$bits(ebl_cmd_err_e)] = view_cmd_kind;
+        read_value[CMD_STATUS_PARKED]                     = view_cmd_parked;
+      end
+      REG_CMD_CTRL:    read_value = REG_DATA_W'(view_cmd_enable);
+      REG_FLT_BASE_LO: read_value = {view_flt_base[BASE_LO_W-1:0], BLK_SHIFT'(0)};
       REG_FLT_BASE_HI: read_value = view_flt_base[BASE_W-1:BASE_LO_W];
-      REG_FLT_SIZE:    read_value = 32'(view_flt_size);
-      REG_FLT_HEAD:    read_value = 32'(view_flt_head);
-      REG_FLT_TAIL:    read_value = 32'(view_flt_tail);
-      REG_FLT_STATUS:  read_value = 32'(view_flt_overflow);
+      REG_FLT_SIZE:    read_value = REG_DATA_W'(view_flt_size);
+      REG_FLT_HEAD:    read_value = REG_DATA_W'(view_flt_head);
+      REG_FLT_TAIL:    read_value = REG_DATA_W'(view_flt_tail);
+      REG_FLT_STATUS:  read_value = REG_DATA_W'(view_flt_overflow);
       REG_FLT_CTRL: begin
-        read_value = {20'b0, view_flt_vector, 6'b0, view_flt_irq_en, view_flt_enable};
+        read_value[FLT_CTRL_ENABLE]        = view_flt_enable;
+        read_value[FLT_CTRL_IRQ_EN]        = view_flt_irq_en;
+        read_value[FLT_CTRL_VECTOR+:VEC_W] = view_flt_vector;
       end
       default:         addr_hit = 1'b0;
     endcase
@@ -278,7 +295,7 @@ module ebl_inval_regs
   logic [NF-1:0] read_err_sel;
   logic          error_clear;
 
-  assign error_clear = bus_wdata[0] && bus_be[0];
+  assign error_clear = bus_wdata[CMD_STATUS_ERROR] && bus_be[CMD_STATUS_ERROR/8];
 
   always_comb begin
     for (int f = 0; f < NF; f++) begin
@@ -306,7 +323,7 @@ module ebl_inval_regs
         if (write_sel[f]) begin
           case (bus_addr)
             REG_CMD_BASE_LO: begin
-              cmd_base[f][BASE_LO_W-1:0] <= merged[31:BLK_SHIFT];
+              cmd_base[f][BASE_LO_W-1:0] <= merged[REG_DATA_W-1:BLK_SHIFT];
               line_flush[f]              <= 1'b1;
             end
             REG_CMD_BASE_HI: begin
@@ -319,7 +336,7 @@ module ebl_inval_regs
             end
             REG_CMD_TAIL: cmd_tail[f] <= merged[IDX_W-1:0] & cmd_mask[f];
             REG_CMD_CTRL: begin
-              cmd_enable[f] <= merged[0];
+              cmd_enable[f] <= merged[CMD_CTRL_ENABLE];
               line_flush[f] <= 1'b1;
             end
             REG_CMD_STATUS: begin
@@ -366,7 +383,7 @@ module ebl_inval_regs
       end else begin
         if (write_sel[f]) begin
           case (bus_addr)
-            REG_FLT_BASE_LO: flt_base[f][BASE_LO_W-1:0] <= merged[31:BLK_SHIFT];
+            REG_FLT_BASE_LO: flt_base[f][BASE_LO_W-1:0] <= merged[REG_DATA_W-1:BLK_SHIFT];
             REG_FLT_BASE_HI: flt_base[f][BASE_W-1:BASE_LO_W] <= merged;
             REG_FLT_SIZE:    flt_size[f] <= size_clamp(merged[SIZE_W-1:0]);
             REG_FLT_HEAD:    flt_head[f] <= merged[IDX_W-1:0] & flt_mask[f];
@@ -376,9 +393,9 @@ module ebl_inval_regs
               end
             end
             REG_FLT_CTRL: begin
-              flt_enable[f] <= merged[0];
-              flt_irq_en[f] <= merged[1];
-              flt_vector[f] <= merged[8+:VEC_W];
+              flt_enable[f] <= merged[FLT_CTRL_ENABLE];
+              flt_irq_en[f] <= merged[FLT_CTRL_IRQ_EN];
+              flt_vector[f] <= merged[FLT_CTRL_VECTOR+:VEC_W];
             end
             default: ;
           endcase
