@@ -16,6 +16,7 @@ module ebl_ctx_cache
 );
 
   localparam int CLEAR_W = (NF > 1) ? $clog2(NF) : 1;
+  localparam int ENTRY_W = 64;
 
   // ==========================================================================
   // Declarations
@@ -25,17 +26,17 @@ module ebl_ctx_cache
   logic [CTX_ENTRIES-1:0]              valid_q;
   logic [CTX_ENTRIES-1:0][ FUNC_W-1:0] func_q;
   logic [CTX_ENTRIES-1:0][PASID_W-1:0] pasid_q;
-  logic [CTX_ENTRIES-1:0][       63:0] entry_q;
+  logic [CTX_ENTRIES-1:0][ENTRY_W-1:0] entry_q;
 
   // lookup: request, compare and answer stages
   logic                                lookup_valid_q;
   logic [     FUNC_W-1:0]              lookup_func_q;
   logic [    PASID_W-1:0]              lookup_pasid_q;
   logic [CTX_ENTRIES-1:0]              lookup_hit;
-  logic [           63:0]              lookup_entry;
+  logic [    ENTRY_W-1:0]              lookup_entry;
   logic                                rsp_valid_q;
   logic                                rsp_hit_q;
-  logic [           63:0]              rsp_entry_q;
+  logic [    ENTRY_W-1:0]              rsp_entry_q;
 
   // install and invalidation
   logic [CTX_ENTRIES-1:0]              install_match;
@@ -48,7 +49,7 @@ module ebl_ctx_cache
   logic                                incoming_covered;
   logic [     FUNC_W-1:0]              install_func_q;
   logic [    PASID_W-1:0]              install_pasid_q;
-  logic [           63:0]              install_entry_q;
+  logic [    ENTRY_W-1:0]              install_entry_q;
   logic                                install_quiesced;
 
   // function reset, one function cleared a cycle
