@@ -12,4 +12,5 @@
 ../../../rtl/tlb/ebl_tlb_chk.sv
 ../../../dv/unit/tlb/ebl_tlb_ref_pkg.sv
 ../../../dv/unit/tlb/ebl_tlb_walk_bfm.sv
++incdir+.
 ../../../dv/unit/tlb/ebl_tlb_tb.sv
