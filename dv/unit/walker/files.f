@@ -34,4 +34,5 @@
 ../../../rtl/walker/ebl_walker_slots.sv
 ../../../rtl/walker/ebl_walker.sv
 ../../../rtl/walker/ebl_walker_chk.sv
++incdir+.
 ebl_xlate_tb.sv
