@@ -20,7 +20,7 @@
     rdata = regs.rsp_rdata;
     err   = regs.rsp_err;
 
-    // weights as the specification clamps them, for the bound
+    // clamped weights, for the bound
     if (write && func_index == 0 && addr >= int'(REG_DRR_WEIGHT) &&
         addr < int'(REG_DRR_WEIGHT) + 4 * NF) begin
       weight_of[(addr-int'(REG_DRR_WEIGHT))/4] = (wdata[15:0] < 16'd64) ? 64 : int'(wdata[15:0]);

@@ -59,7 +59,7 @@ package ebl_tx_arb_tb_pkg;
   endfunction
 
   // ==========================================================================
-  // Headers as the base specification draws them
+  // Reference headers
   // ==========================================================================
 
   function automatic logic [127:0] request_header(input request_t r, input logic [15:0] rid);

@@ -25,9 +25,9 @@ module ebl_tx_vectors_tb;
   // Scope of the packer
   // ==========================================================================
 
-  // Section 8.2 of the interface spec: memory requests only, TC 0, TD, EP,
-  // RO and IDO clear, 1 to 128 DWs, and a 4DW header exactly for addresses
-  // at or above 4 GB. The requester is the function's RID, set per vector.
+  // The packer sends memory requests only, with TC 0, with TD, EP, RO and
+  // IDO clear and 1 to 128 DWs, and a 4DW header for addresses at or above
+  // 4 GB only. The requester is the function's RID, set per vector.
   function automatic string out_of_scope(input tlp_vector_t v);
     int dws;
     dws = (v.length == '0) ? 1024 : int'(v.length);
