@@ -28,7 +28,7 @@ module ebl_ctx_cache
   logic [CTX_ENTRIES-1:0][PASID_W-1:0] pasid_q;
   logic [CTX_ENTRIES-1:0][ENTRY_W-1:0] entry_q;
 
-  // lookup: request, compare and answer stages
+  // lookup stages
   logic                                lookup_valid_q;
   logic [     FUNC_W-1:0]              lookup_func_q;
   logic [    PASID_W-1:0]              lookup_pasid_q;
@@ -52,7 +52,7 @@ module ebl_ctx_cache
   logic [    ENTRY_W-1:0]              install_entry_q;
   logic                                install_quiesced;
 
-  // function reset, one function cleared a cycle
+  // function reset
   logic [         NF-1:0]              cleared_q;
   logic                                clear_valid;
   logic [    CLEAR_W-1:0]              clear_index;

@@ -23,7 +23,7 @@ module ebl_inval_fault
     input logic [NF-1:0][IDX_W-1:0] flt_tail,
     input logic [NF-1:0]            flt_advance,
 
-    // head records for the write source
+    // head records
     output logic [    NF-1:0] flt_ready,
     input  logic              take_valid,
     input  logic [FIDX_W-1:0] take_func,

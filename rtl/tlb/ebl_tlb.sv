@@ -26,7 +26,7 @@ module ebl_tlb
   localparam int PAGE_64K_BITS = 4;
   localparam int PAGE_2M_BITS = 9;
 
-  // lookup pipeline: request, compare and select stages
+  // lookup pipeline
   logic                            compare_valid_q;
   logic              [ DESC_W-1:0] compare_desc_q;
   logic              [ FUNC_W-1:0] compare_func_q;
@@ -51,7 +51,7 @@ module ebl_tlb
   logic                            alloc_valid;
   logic                            alloc_room;
 
-  // walk results: registered, then installed and applied to parked misses
+  // walk results
   logic                            result_valid_q;
   logic                            result_early_stale_q;
   logic                            result_neighbour_q;
@@ -69,7 +69,7 @@ module ebl_tlb
   logic                            install_valid;
   logic              [  VPN_W-1:0] range_mask;
 
-  // function reset, one function cleared a cycle
+  // function reset
   logic              [     NF-1:0] cleared_q;
   logic              [     NF-1:0] clear_pending;
   logic                            clear_valid;

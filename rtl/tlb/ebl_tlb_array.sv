@@ -17,7 +17,7 @@ module ebl_tlb_array
     input logic [PASID_W-1:0] lookup_pasid,
     input logic [  VPN_W-1:0] lookup_vpn,
 
-    // select stage, the cycle after the compare
+    // select stage
     output logic                       select_hit,
     output ebl_page_size_e             select_size,
     output logic           [PFN_W-1:0] select_pfn,

@@ -21,7 +21,7 @@ module ebl_tlb_miss
     input  logic               alloc_write,
     output logic               alloc_room,
 
-    // walk result of the install stage
+    // install stage result
     input logic                         result_valid,
     input logic                         result_stale,
     input logic           [ FUNC_W-1:0] result_func,
@@ -48,7 +48,7 @@ module ebl_tlb_miss
     output logic [PASID_W-1:0] walk_pasid,
     output logic [  VPN_W-1:0] walk_vpn,
 
-    // wakeups, one a cycle from a register
+    // registered wakeups
     output logic                           wake_valid,
     output logic              [DESC_W-1:0] wake_desc,
     output logic              [FUNC_W-1:0] wake_func,

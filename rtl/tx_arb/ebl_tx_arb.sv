@@ -50,11 +50,11 @@ module ebl_tx_arb
   localparam int FUNC_IDX_W = (NF > 1) ? $clog2(NF) : 1;
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
 
-  // sources that send posted requests, the others send non-posted ones
+  // posted sources
   localparam logic [TX_SOURCES-1:0] SRC_POSTED =
       (TX_SOURCES'(1) << TXS_DMA_WR) | (TX_SOURCES'(1) << TXS_INV_WR) |
       (TX_SOURCES'(1) << TXS_MSIX);
-  // sources charged their byte count, the others a fixed amount
+  // sources charged by bytes
   localparam logic [TX_SOURCES-1:0] SRC_BYTES =
       (TX_SOURCES'(1) << TXS_DMA_RD) | (TX_SOURCES'(1) << TXS_DMA_WR);
 
@@ -166,7 +166,7 @@ module ebl_tx_arb
   logic                                             weight_hit;
   logic [                   NF-1:0][INFLIGHT_W-1:0] inflight_q;
 
-  // functions whose TLPs granted before a link down are still in flight
+  // link down marks
   logic [                   NF-1:0]                 stale_q;
   logic [                   NF-1:0]                 stale_next;
   logic                                             accept_stale;
@@ -275,7 +275,7 @@ module ebl_tx_arb
     end
   end
 
-  // out of credit, only the classes held by a pass are offered
+  // classes offered out of credit
   always_comb begin
     for (int f = 0; f < NF; f++) begin
       class_open[f][1] = in_credit[f] || posted_pass[f] || !nonposted_pass[f];
@@ -326,7 +326,7 @@ module ebl_tx_arb
 
   assign pick_size = ({1'b0, pick_func} < FUNC_LIMIT) ? func.mps[pick_func[FUNC_IDX_W-1:0]] : '0;
 
-  // reservation of the pick, charged in the next cycle
+  // registered pick
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_q <= 1'b0;
@@ -367,7 +367,7 @@ module ebl_tx_arb
     end
   end
 
-  // grants waiting for their request, per source
+  // open grants per source
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       waiting_q <= '0;
@@ -506,7 +506,7 @@ module ebl_tx_arb
   // Credits
   // ==========================================================================
 
-  // data credits of a write: 16 bytes each, length 0 meaning 1024 DWs
+  // write data credits
   always_comb begin
     accept_posted  = 1'b0;
     accept_counted = 1'b0;
@@ -591,7 +591,7 @@ module ebl_tx_arb
   assign regs.req_ready = rst_n && run;
   assign reg_take = regs.req_valid && run;
 
-  // byte lanes merged, then clamped to the smallest quantum
+  // byte lane merge
   always_comb begin
     weight_merged = '0;
     for (int f = 0; f < NF; f++) begin
@@ -651,7 +651,7 @@ module ebl_tx_arb
   // Function reset
   // ==========================================================================
 
-  // TLPs of a function between its pick and the acceptance of its header
+  // TLPs in flight per function
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       inflight_q <= '0;

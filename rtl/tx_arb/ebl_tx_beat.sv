@@ -11,7 +11,7 @@ module ebl_tx_beat
     input logic clk,
     input logic rst_n,
 
-    // link state, the port level and the registered copy
+    // link state
     input logic          link_up,
     input logic          link_down,
     input logic [NF-1:0] stale,

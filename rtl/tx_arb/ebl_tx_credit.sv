@@ -22,13 +22,13 @@ module ebl_tx_credit
     input logic       pick_posted,
     input logic [2:0] pick_size,
 
-    // exact cost of an accepted request
+    // accepted request cost
     input logic                 accept_valid,
     input logic                 accept_posted,
     input logic [          2:0] accept_size,
     input logic [FC_DATA_W-1:0] accept_data,
 
-    // MMIO completion taken by the packer
+    // taken MMIO completion
     input logic cpl_valid,
     input logic cpl_data,
 

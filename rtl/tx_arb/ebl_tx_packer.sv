@@ -33,12 +33,12 @@ module ebl_tx_packer
     output logic [TX_SOURCES-1:0]               data_ready,
     input  logic [TX_SOURCES-1:0][  BEAT_W-1:0] data,
 
-    // request taken from the head source
+    // head source request
     output logic           accept,
     output logic           accept_write,
     output logic [LEN_W:0] accept_dws,
 
-    // one or two segments towards the beat packer
+    // segments to the beat packer
     output logic                chunk_valid,
     input  logic                chunk_ready,
     output logic                chunk_two,
@@ -115,7 +115,7 @@ module ebl_tx_packer
 
   assign line_source = (busy_q && write_q) ? source_q : order_source;
 
-  // head request and line selected by source number
+  // head request and line
   always_comb begin
     head_valid    = 1'b0;
     head_write    = 1'b0;

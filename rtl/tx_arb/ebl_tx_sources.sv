@@ -14,7 +14,7 @@ module ebl_tx_sources
     ebl_tx_src_if.arb src_inv_wr,
     ebl_tx_src_if.arb src_msix,
 
-    // requests and payload, one element per source
+    // requests and payload
     output logic [TX_SOURCES-1:0][      NF-1:0] rdy,
     output logic [TX_SOURCES-1:0]               req_valid,
     output logic [TX_SOURCES-1:0]               req_write,

@@ -31,7 +31,7 @@ module ebl_walker
   logic             [        NF-1:0][PA_W-PAGE_SHIFT-1:0] pasid_base;
   logic             [        NF-1:0][                4:0] pasid_size;
 
-  // function reset, one function cleared a cycle
+  // function reset
   logic             [        NF-1:0]                      cleared_q;
   logic                                                   clear_valid;
   logic             [   CLEAR_W-1:0]                      clear_index;

@@ -11,7 +11,7 @@ module ebl_walker_answer
     input logic clk,
     input logic rst_n,
 
-    // finished demand walks, and those whose answer is no longer wanted
+    // finished demand walks
     input  logic           [SLOTS-1:0]              want,
     input  logic           [SLOTS-1:0]              kill,
     input  logic           [SLOTS-1:0][ FUNC_W-1:0] slot_func,

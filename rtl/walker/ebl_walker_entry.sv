@@ -17,23 +17,23 @@ module ebl_walker_entry
 
     input logic [NF-1:0] quiesce,
 
-    // slots in use and their functions
+    // busy slots
     input logic [SLOTS-1:0]             slot_busy,
     input logic [SLOTS-1:0][FUNC_W-1:0] slot_func,
 
-    // a walk that takes the free demand slot
+    // demand slot allocation
     output logic                  accept,
     output logic [SLOT_IDX_W-1:0] demand_index,
     output logic [   FUNC_W-1:0] entry_func,
     output logic [  PASID_W-1:0] entry_pasid,
     output logic [    VPN_W-1:0] entry_vpn,
 
-    // a prefetch launch that takes the free prefetch slot
+    // prefetch slot allocation
     input  logic                  launch_func_reset,
     output logic                  launch_ready,
     output logic [SLOT_IDX_W-1:0] prefetch_index,
 
-    // functions with a slot in use
+    // busy functions
     output logic [NF-1:0] func_active
 );
 

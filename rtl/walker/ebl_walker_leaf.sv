@@ -11,7 +11,7 @@ module ebl_walker_leaf
     input logic clk,
     input logic rst_n,
 
-    // the line that holds the PTE of one page
+    // page lookup
     input  logic [ FUNC_W-1:0] lookup_func,
     input  logic [PASID_W-1:0] lookup_pasid,
     input  logic [  VPN_W-1:0] lookup_vpn,
@@ -19,7 +19,7 @@ module ebl_walker_leaf
     output logic [       63:0] hit_pte,
     output logic [  SEG_W-1:0] hit_line,
 
-    // a demand walk takes its PTE from the line that hit
+    // demand use of a hit
     input logic mark_used,
 
     // a line read from a level 1 table, PTEs unchecked, used when a demand

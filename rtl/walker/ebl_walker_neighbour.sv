@@ -11,14 +11,14 @@ module ebl_walker_neighbour
     input logic clk,
     input logic rst_n,
 
-    // a demand walk took its PTE from a line it read
+    // demand line reads
     input logic               done_valid,
     input logic [ FUNC_W-1:0] done_func,
     input logic [PASID_W-1:0] done_pasid,
     input logic [  VPN_W-1:0] done_vpn,
     input logic [  SEG_W-1:0] done_line,
 
-    // a demand walk took its PTE from the leaf-line buffer
+    // leaf-line buffer hits
     input logic               hit_valid,
     input logic [ FUNC_W-1:0] hit_func,
     input logic [PASID_W-1:0] hit_pasid,
@@ -80,7 +80,7 @@ module ebl_walker_neighbour
   logic    [    63:0]                              done_demand;
   logic    [    63:0]                              hit_demand;
 
-  // queued lines, an entry is live while any of its PTEs waits
+  // queued lines
   logic    [LINES-1:0][           PTES-1:0]        mask_q;
   logic    [LINES-1:0][         FUNC_W-1:0]        func_q;
   logic    [LINES-1:0][        PASID_W-1:0]        pasid_q;
@@ -96,7 +96,7 @@ module ebl_walker_neighbour
   logic    [IDX_W-1:0]                             done_slot;
   logic    [IDX_W-1:0]                             hit_slot;
 
-  // the entries form a ring, oldest at the head
+  // entry ring
   logic    [IDX_W-1:0]                             head_q;
   logic    [IDX_W-1:0]                             tail_q;
   logic    [IDX_W:0]                               count_q;

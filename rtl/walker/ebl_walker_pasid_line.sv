@@ -13,7 +13,7 @@ module ebl_walker_pasid_line
     input logic clk,
     input logic rst_n,
 
-    // slots that need the line, and the one taken this cycle
+    // requesting slots
     input  logic [     SLOTS-1:0]              want,
     input  logic [     SLOTS-1:0][ FUNC_W-1:0] slot_func,
     input  logic [     SLOTS-1:0][PASID_W-1:0] slot_pasid,
@@ -22,7 +22,7 @@ module ebl_walker_pasid_line
 
     input logic [NF-1:0][PA_W-PAGE_SHIFT-1:0] pasid_base,
 
-    // the line of the slot taken in the previous cycle
+    // line of the previous pick
     output logic                    line_valid,
     output logic [  SLOT_IDX_W-1:0] line_slot,
     output logic [TABLE_LINE_W-1:0] line

@@ -38,7 +38,7 @@ package ebl_walker_pkg;
     logic             ns;
   } result_t;
 
-  // the outcome of checking one table entry
+  // entry check outcome
   typedef struct packed {
     ebl_fault_e     fault;
     ebl_page_size_e size;

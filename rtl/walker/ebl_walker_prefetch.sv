@@ -11,13 +11,13 @@ module ebl_walker_prefetch
     input logic clk,
     input logic rst_n,
 
-    // a demand walk took its PTE from this leaf line
+    // demand line uses
     input logic               use_valid,
     input logic [ FUNC_W-1:0] use_func,
     input logic [PASID_W-1:0] use_pasid,
     input logic [  VPN_W-4:0] use_line_number,
 
-    // one prefetch of a whole leaf line at a time
+    // prefetch launch
     output logic               launch_valid,
     input  logic               launch_ready,
     output logic [ FUNC_W-1:0] launch_func,

@@ -14,13 +14,13 @@ module ebl_walker_reader
     input logic clk,
     input logic rst_n,
 
-    // per slot: start a read of the line, or give it up
+    // read start and abort
     input logic [SLOTS-1:0]             start,
     input logic [SLOTS-1:0]             abort,
     input logic [SLOTS-1:0][FUNC_W-1:0] slot_func,
     input logic [SLOTS-1:0][  PA_W-7:0] slot_line,
 
-    // slots whose function has bus master enable clear, registered
+    // halted slots
     input logic [SLOTS-1:0] halted,
 
     // slots whose read holds no tag and owes no request, slots whose read
@@ -118,7 +118,7 @@ module ebl_walker_reader
     return bit_value;
   endfunction
 
-  // fields of the slots named by the tag request, the grant FIFO and the drop
+  // fields of the selected slots
   always_comb begin
     ask_func   = '0;
     ask_halted = 1'b0;

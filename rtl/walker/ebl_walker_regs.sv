@@ -16,7 +16,7 @@ module ebl_walker_regs
     input logic              clear_valid,
     input logic [FUNC_W-1:0] clear_func,
 
-    // table base, 4 KB aligned, and log2 of the number of entries
+    // PASID table base and size
     output logic [NF-1:0][PA_W-PAGE_SHIFT-1:0] pasid_base,
     output logic [NF-1:0][                4:0] pasid_size
 );

@@ -41,12 +41,12 @@ module ebl_walker_slots
     output logic               leaf_install_valid,
     output logic               leaf_install_used,
 
-    // fields of the slot whose line is being installed
+    // installing slot
     output logic [ FUNC_W-1:0] install_func,
     output logic [PASID_W-1:0] install_pasid,
     output logic [  VPN_W-4:0] install_line_number,
 
-    // demand uses of a leaf line, whose other PTEs go to the TLB
+    // neighbour installs
     output logic             neighbour_done_valid,
     output logic [VPN_W-1:0] neighbour_done_vpn,
     output logic             neighbour_hit_valid,
@@ -89,11 +89,11 @@ module ebl_walker_slots
     input  ebl_icpl_status_e                                    done_status,
     input  logic             [     SEG_W-1:0]                   done_line,
 
-    // functions with a slot in use
+    // busy functions
     output logic [NF-1:0] func_active
 );
 
-  // fields of one slot, chosen by a slot number
+  // slot fields
   typedef struct packed {
     slot_state_e        state;
     logic               killed;
@@ -124,7 +124,7 @@ module ebl_walker_slots
   logic        [       SLOTS-1:0][TABLE_LINE_W-1:0] line_q;
   result_t     [       SLOTS-1:0]                   result_q;
 
-  // per-slot updates of this cycle
+  // slot updates
   logic        [       SLOTS-1:0]                   set_line;
   logic        [       SLOTS-1:0][TABLE_LINE_W-1:0] new_line;
   logic        [       SLOTS-1:0][     LEVEL_W-1:0] new_level;
@@ -155,7 +155,7 @@ module ebl_walker_slots
   logic        [  SLOT_IDX_W-1:0]                   demand_free_index;
   logic        [  SLOT_IDX_W-1:0]                   prefetch_free_index;
 
-  // start step: pick, then look up the caches in the next cycle
+  // start step and lookup
   logic        [       SLOTS-1:0]                   start_req;
   logic                                             start_pick;
   logic        [  SLOT_IDX_W-1:0]                   start_index;
@@ -169,7 +169,7 @@ module ebl_walker_slots
   check_t                                           look_check;
   logic        [       SLOTS-1:0]                   look_same_line;
 
-  // context lookups answered two cycles later
+  // context lookups
   logic                                             ctx_issue;
   logic        [             1:0]                   ctx_valid_q;
   logic        [             1:0][  SLOT_IDX_W-1:0] ctx_slot_q;
@@ -499,7 +499,7 @@ module ebl_walker_slots
       .size (done_check.size)
   );
 
-  // installs come from the completion of this cycle
+  // installs
   assign install_func = done.func;
   assign install_pasid = done.pasid;
   assign install_line_number = done.vpn[VPN_W-1:3];

@@ -8,7 +8,7 @@ module ebl_walker_upper
     input logic clk,
     input logic rst_n,
 
-    // deepest pointer on the path of one page
+    // deepest pointer lookup
     input  logic [ FUNC_W-1:0] lookup_func,
     input  logic [PASID_W-1:0] lookup_pasid,
     input  logic [ VPN_W-10:0] lookup_prefix,
@@ -16,7 +16,7 @@ module ebl_walker_upper
     output logic [        2:0] hit_level,
     output logic [  PFN_W-1:0] hit_table,
 
-    // a checked pointer of a level 4, 3 or 2 entry
+    // pointer install
     input logic               install_valid,
     input logic [ FUNC_W-1:0] install_func,
     input logic [PASID_W-1:0] install_pasid,
