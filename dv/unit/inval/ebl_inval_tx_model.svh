@@ -18,20 +18,26 @@
     ebl_icpl_status_e status;
   } cpl_ev_t;
 
-  done_ev_t ring_done_q[$], wr_done_q[$];
+  done_ev_t ring_done_q[$];
+  done_ev_t wr_done_q[$];
   cpl_ev_t cpl_q[$];
   int mrd_count[NF];
 
   // grants
-  logic ring_last, wr_last;
-  int ring_waiting = 0, wr_waiting = 0;
-  int ring_start, wr_start;
-  logic ring_gnt_en, wr_gnt_en;
+  logic ring_last;
+  logic wr_last;
+  int ring_waiting = 0;
+  int wr_waiting = 0;
+  int ring_start;
+  int wr_start;
+  logic ring_gnt_en;
+  logic wr_gnt_en;
   function automatic int pick(logic [NF-1:0] rdy, int start);
     for (int i = 0; i < NF; i++) if (rdy[(start+i)%NF]) return (start + i) % NF;
     return -1;
   endfunction
-  int ring_pick, wr_pick;
+  int ring_pick;
+  int wr_pick;
   // functions whose ring reads get no grant, as behind closed non-posted credits
   logic [NF-1:0] ring_held = '0;
   always_comb begin
@@ -45,7 +51,9 @@
     tx_wr.gnt_func = FUNC_W'(wr_pick < 0 ? 0 : wr_pick);
   end
 
-  logic ring_ready_q, wr_ready_q, wr_data_ready_q;
+  logic ring_ready_q;
+  logic wr_ready_q;
+  logic wr_data_ready_q;
   assign tx_ring.req_ready = ring_ready_q;
   assign tx_ring.data_ready = 1'b0;
   assign tx_wr.req_ready = wr_ready_q;

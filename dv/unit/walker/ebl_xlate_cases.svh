@@ -39,7 +39,8 @@
     // Cold misses 2 MB apart, each one leaf line of its own, all at once.
     // A walk slot is one of the WALK_CAP walks the function may hold.
     if (SCATTER > 0) begin
-      longint start, stop;
+      longint start;
+      longint stop;
       int slot_cycles;
       for (int i = 0; i < SCATTER; i++) map(1, 9, 64'h80000 + 512 * i, 64'h90000 + i, 0, 1, 1);
       start = cycle;
@@ -59,7 +60,8 @@
     end
 
     if (SEQ_PAGES > 0) begin
-      longint start, stop;
+      longint start;
+      longint stop;
       for (int i = 0; i < SEQ_PAGES + 8; i++) map(1, 5, 64'h40000 + i, 64'h80000 + i, 0, 1, 1);
       start = cycle;
       for (int i = 0; i < SEQ_PAGES; i++) begin

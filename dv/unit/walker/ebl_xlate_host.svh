@@ -60,7 +60,8 @@
   typedef struct {
     ebl_fault_e fault;
     logic [39:0] pfn;
-    bit r, w;
+    bit r;
+    bit w;
   } ref_t;
   function automatic ref_t ref_walk(int f, int pasid, longint vpn, bit write);
     ref_t result;
