@@ -166,7 +166,7 @@ module ebl_tlb_miss
     return func_a == func_b && pasid_a == pasid_b && ((vpn_a ^ vpn_b) & mask) == '0;
   endfunction
 
-  // scope of an invalidation over one 4 KB page
+  // invalidation scope of a page
   function automatic logic in_scope(
       input logic scope_valid, input ebl_inv_kind_e scope_kind, input logic [FUNC_W-1:0] scope_func,
       input logic [PASID_W-1:0] scope_pasid, input logic [VPN_W-1:0] scope_vpn,

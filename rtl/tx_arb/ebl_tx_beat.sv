@@ -102,7 +102,7 @@ module ebl_tx_beat
   logic                       out_valid_q;
   logic     [       SEGS-1:0] out_active_q;
 
-  // starts dropped at a link down, and the rest of their TLPs
+  // starts dropped at a link down
   logic     [       SEGS-1:0] out_stale_q;
   logic     [       SEGS-1:0] stale_load;
   logic     [       SEGS-1:0] queue_marked;

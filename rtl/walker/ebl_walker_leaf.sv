@@ -73,7 +73,7 @@ module ebl_walker_leaf
   logic     [LINES-1:0]              inv_hit;
   logic     [ LINE_W-1:0]            range_mask;
 
-  // install request, registered ahead of the victim choice
+  // registered install request
   logic                              request_valid_q;
   request_t                          request_q;
   logic                              arrive_covered;

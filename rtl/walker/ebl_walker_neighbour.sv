@@ -45,7 +45,7 @@ module ebl_walker_neighbour
     // a used line whose neighbours found no queue entry
     output logic lost,
 
-    // for the checker, the installed PTE and the functions with installs held
+    // checker signals
     output logic [   63:0] install_pte,
     output logic [NF-1:0] held
 );

@@ -99,7 +99,7 @@ module ebl_walker_reader
   logic                                         drop_found;
   logic             [SLOT_IDX_W-1:0]            drop_index;
 
-  // answers that came before the read was sent
+  // early answers
   logic             [     SLOTS-1:0]            late_wanted;
   logic                                         late_found;
   logic             [     SLOTS-1:0]            answer_now;
@@ -489,7 +489,7 @@ module ebl_walker_reader
     end
   end
 
-  // answer of a read that was granted but not yet sent
+  // early answer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       early_q <= '0;
