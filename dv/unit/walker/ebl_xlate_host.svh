@@ -59,7 +59,7 @@
   // software walk as the table format states it
   typedef struct {
     ebl_fault_e fault;
-    logic [39:0] pfn;
+    logic [PFN_W-1:0] pfn;
     bit r;
     bit w;
   } ref_t;
@@ -184,7 +184,7 @@
     int tag;
     longint addr;
     int func;
-    logic [511:0] line;
+    logic [SEG_W-1:0] line;
   } cpl_t;
   cpl_t pending[$];
   int tag_func[int];

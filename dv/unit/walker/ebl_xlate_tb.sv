@@ -88,13 +88,13 @@ module ebl_xlate_tb;
   // Register writes
   // ==========================================================================
 
-  task automatic reg_write(int f, logic [12:0] a, logic [31:0] d);
+  task automatic reg_write(int f, logic [REG_ADDR_W-1:0] address, logic [31:0] data);
     @(negedge clk);
     regs.req_valid = 1;
     regs.req_write = 1;
     regs.req_func = FUNC_W'(f);
-    regs.req_addr = a;
-    regs.req_wdata = d;
+    regs.req_addr = address;
+    regs.req_wdata = data;
     regs.req_be = 4'hF;
     @(negedge clk);
     regs.req_valid = 0;
@@ -112,9 +112,11 @@ module ebl_xlate_tb;
     bit write;
     longint issued;
   } req_t;
+
   req_t live[int];
   int answered = 0;
   longint last_answer = 0;
+
   task automatic lookup(int d, int f, int pasid, longint vpn, bit write);
     @(negedge clk);
     xlate.req_valid = 1;
@@ -130,38 +132,39 @@ module ebl_xlate_tb;
 
   bit unchecked[int];
   ebl_fault_e expect_fault[int];
-  task automatic check(int d, ebl_xlate_status_e st, logic [39:0] pfn, ebl_fault_e fault);
-    automatic ref_t r = ref_walk(live[d].f, live[d].pasid, live[d].vpn, live[d].write);
+
+  task automatic check(int d, ebl_xlate_status_e status, logic [PFN_W-1:0] pfn, ebl_fault_e fault);
+    automatic ref_t expected = ref_walk(live[d].f, live[d].pasid, live[d].vpn, live[d].write);
     if (unchecked.exists(d)) begin
       unchecked.delete(d);
     end else if (expect_fault.exists(d)) begin
-      if (st != XLATE_FAULT || fault != expect_fault[d])
+      if (status != XLATE_FAULT || fault != expect_fault[d])
         fail($sformatf(
              "desc %0d vpn %h: expected fault %s got %s %s",
              d,
              live[d].vpn,
              expect_fault[d].name(),
-             st.name(),
+             status.name(),
              fault.name()
              ));
       expect_fault.delete(d);
-    end else if (r.fault != FLT_NONE) begin
-      if (st != XLATE_FAULT || fault != r.fault)
+    end else if (expected.fault != FLT_NONE) begin
+      if (status != XLATE_FAULT || fault != expected.fault)
         fail($sformatf(
              "desc %0d vpn %h: expected fault %s got %s %s",
              d,
              live[d].vpn,
-             r.fault.name(),
-             st.name(),
+             expected.fault.name(),
+             status.name(),
              fault.name()
              ));
-    end else if (st != XLATE_HIT || pfn != r.pfn) begin
+    end else if (status != XLATE_HIT || pfn != expected.pfn) begin
       fail($sformatf(
            "desc %0d vpn %h: expected pfn %h got %s %h %s",
            d,
            live[d].vpn,
-           r.pfn,
-           st.name(),
+           expected.pfn,
+           status.name(),
            pfn,
            fault.name()
            ));
@@ -174,6 +177,7 @@ module ebl_xlate_tb;
   bit retry[int];
   bit lane0_hit[int];
   longint inv_cycle[int];
+
   always @(posedge clk)
     if (rst_n) begin
       if (xlate.rsp_valid[0] && live.exists(int'(xlate.rsp_desc[0]))) begin
@@ -219,9 +223,9 @@ module ebl_xlate_tb;
       @(negedge clk);
       waited++;
       foreach (retry[d]) begin
-        req_t r = live[d];
+        req_t request = live[d];
         retry.delete(d);
-        lookup(d, r.f, r.pasid, r.vpn, r.write);
+        lookup(d, request.f, request.pasid, request.vpn, request.write);
         break;
       end
     end
@@ -236,12 +240,14 @@ module ebl_xlate_tb;
     int f;
     int pasid;
     longint vpn;
-    logic [39:0] pfn;
+    logic [PFN_W-1:0] pfn;
     longint at;
   } install_t;
+
   install_t neighbour_installs[$];
   bit neighbour_fence = 0;
   int neighbour_fence_func = 0;
+
   always @(posedge clk)
     if (rst_n && u_tlb.install_valid && u_tlb.result_neighbour_q) begin
       neighbour_installs.push_back('{int'(u_tlb.result_func_q), int'(u_tlb.result_pasid_q),
