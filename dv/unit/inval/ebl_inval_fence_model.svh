@@ -36,7 +36,7 @@
   always @(posedge clk) begin
     if (rst_n) begin
       for (int f = 0; f < NF; f++) begin
-        if (!quiesce[f] && $urandom_range(99) < lookup_pct) begin
+        if (!quiesce[f] && $urandom_range(99) < lookup_percent) begin
           lookup_t l;
           l.f = f;
           l.epoch = inv.epoch[f];

@@ -66,8 +66,8 @@ module ebl_inval_tb;
   assign func.rid = '0;
 
   // knobs
-  int            busy_pct = 30;  // backpressure on ready signals
-  int            lookup_pct = 10;  // DMA lookups per function per cycle
+  int            busy_percent = 30;  // backpressure on ready signals
+  int            lookup_percent = 10;  // DMA lookups per function per cycle
   int            hold_max = 60;  // cycles a translated request stays in flight
   logic [NF-1:0] force_full = '0;
   logic          take_hold = 1'b0;  // the manager takes no tag
@@ -79,14 +79,21 @@ module ebl_inval_tb;
 
   logic [   7:0] mem                                                           [logic [63:0]];
 
-  function automatic logic [7:0] mem_rd(logic [63:0] a);
-    return mem.exists(a) ? mem[a] : 8'h00;
+  function automatic logic [7:0] memory_read(logic [63:0] address);
+    return mem.exists(address) ? mem[address] : 8'h00;
   endfunction
-  function automatic logic [31:0] mem_rd32(logic [63:0] a);
-    return {mem_rd(a + 3), mem_rd(a + 2), mem_rd(a + 1), mem_rd(a)};
+
+  function automatic logic [31:0] memory_read32(logic [63:0] address);
+    return {
+      memory_read(address + 3),
+      memory_read(address + 2),
+      memory_read(address + 1),
+      memory_read(address)
+    };
   endfunction
-  task automatic mem_wr32(logic [63:0] a, logic [31:0] d);
-    for (int i = 0; i < 4; i++) mem[a+i] = d[8*i+:8];
+
+  task automatic memory_write32(logic [63:0] address, logic [31:0] data);
+    for (int i = 0; i < 4; i++) mem[address+i] = data[8*i+:8];
   endtask
 
   // ==========================================================================
@@ -95,8 +102,8 @@ module ebl_inval_tb;
 
   logic reg_valid = 0;
   logic reg_write;
-  logic [5:0] reg_func;
-  logic [12:0] reg_addr;
+  logic [FUNC_W-1:0] reg_func;
+  logic [REG_ADDR_W-1:0] reg_addr;
   logic [31:0] reg_wdata;
   assign regs.req_valid = reg_valid;
   assign regs.req_write = reg_write;
@@ -107,34 +114,37 @@ module ebl_inval_tb;
 
   semaphore reg_lock = new(1);
 
-  task automatic reg_access(input bit wr, input int f, input logic [12:0] a, input logic [31:0] d,
-                            output logic [31:0] rd, output logic err);
+  task automatic reg_access(input bit write, input int f, input logic [REG_ADDR_W-1:0] address,
+                            input logic [31:0] data, output logic [31:0] read_data,
+                            output logic error);
     reg_lock.get();
     @(negedge clk);
     reg_valid = 1;
-    reg_write = wr;
-    reg_func  = 6'(f);
-    reg_addr  = a;
-    reg_wdata = d;
+    reg_write = write;
+    reg_func  = FUNC_W'(f);
+    reg_addr  = address;
+    reg_wdata = data;
     do @(posedge clk); while (!regs.req_ready);
     @(negedge clk);
     reg_valid = 0;
     while (!regs.rsp_valid) @(posedge clk);
-    rd  = regs.rsp_rdata;
-    err = regs.rsp_err;
+    read_data = regs.rsp_rdata;
+    error = regs.rsp_err;
     @(negedge clk);
     reg_lock.put();
   endtask
-  task automatic wr_reg(int f, logic [12:0] a, logic [31:0] d);
-    logic [31:0] rd;
-    logic err;
-    reg_access(1, f, a, d, rd, err);
-    `CHECK(!err, $sformatf("write error f%0d a%h", f, a))
+
+  task automatic write_register(int f, logic [REG_ADDR_W-1:0] address, logic [31:0] data);
+    logic [31:0] read_data;
+    logic error;
+    reg_access(1, f, address, data, read_data, error);
+    `CHECK(!error, $sformatf("write error f%0d address %h", f, address))
   endtask
-  task automatic rd_reg(int f, logic [12:0] a, output logic [31:0] d);
-    logic err;
-    reg_access(0, f, a, 0, d, err);
-    `CHECK(!err, $sformatf("read error f%0d a%h", f, a))
+
+  task automatic read_register(int f, logic [REG_ADDR_W-1:0] address, output logic [31:0] data);
+    logic error;
+    reg_access(0, f, address, 0, data, error);
+    `CHECK(!error, $sformatf("read error f%0d address %h", f, address))
   endtask
 
   // ==========================================================================
@@ -170,7 +180,7 @@ module ebl_inval_tb;
     if (itag.drop_valid && $test$plusargs("tagtrace"))
       $display("t=%0d drop tag %0d", cycle, itag.drop_tag);
     if (icpl.valid && $test$plusargs("tagtrace")) $display("t=%0d cpl tag %0d", cycle, icpl.tag);
-    gnt_en <= ($urandom_range(99) >= busy_pct);
+    gnt_en <= ($urandom_range(99) >= busy_percent);
     gnt_pipe <= {gnt_pipe[0], 1'b0};
     take_tag[1] <= take_tag[0];
     take_func[1] <= take_func[0];
@@ -234,25 +244,25 @@ module ebl_inval_tb;
 
   task automatic put_cmd(int f, cmd_t c, bit expect_ok = 1);
     logic [63:0] a = ring_base(f) + 16 * cmd_tail_sw[f];
-    mem_wr32(a, {c.pasid, c.vec, 3'b0, c.irq, 4'(c.op)});
-    mem_wr32(a + 4, c.dw1);
-    mem_wr32(a + 8, c.addr[31:0]);
-    mem_wr32(a + 12, c.addr[63:32]);
+    memory_write32(a, {c.pasid, c.vec, 3'b0, c.irq, 4'(c.op)});
+    memory_write32(a + 4, c.dw1);
+    memory_write32(a + 8, c.addr[31:0]);
+    memory_write32(a + 12, c.addr[63:32]);
     if (expect_ok) expect_cmds[f].push_back(c);
     cmd_tail_sw[f] = (cmd_tail_sw[f] + 1) % (1 << cmd_size_sw[f]);
   endtask
   task automatic ring_kick(int f);
-    wr_reg(f, REG_CMD_TAIL, cmd_tail_sw[f]);
+    write_register(f, REG_CMD_TAIL, cmd_tail_sw[f]);
   endtask
   task automatic ring_setup(int f, int size);
     cmd_size_sw[f] = size;
     cmd_tail_sw[f] = 0;
-    wr_reg(f, REG_CMD_CTRL, 0);
-    wr_reg(f, REG_CMD_BASE_LO, ring_base(f) [31:0]);
-    wr_reg(f, REG_CMD_BASE_HI, ring_base(f) [63:32]);
-    wr_reg(f, REG_CMD_SIZE, size);
-    wr_reg(f, REG_CMD_TAIL, 0);
-    wr_reg(f, REG_CMD_CTRL, 1);
+    write_register(f, REG_CMD_CTRL, 0);
+    write_register(f, REG_CMD_BASE_LO, ring_base(f) [31:0]);
+    write_register(f, REG_CMD_BASE_HI, ring_base(f) [63:32]);
+    write_register(f, REG_CMD_SIZE, size);
+    write_register(f, REG_CMD_TAIL, 0);
+    write_register(f, REG_CMD_CTRL, 1);
   endtask
 
   function automatic cmd_t mk_inv(int op, logic [19:0] pasid, logic [63:0] addr = 0, int order = 0);
@@ -346,7 +356,7 @@ module ebl_inval_tb;
   logic irq_ready_q;
   assign irq.ready = irq_ready_q;
   always @(posedge clk) begin
-    irq_ready_q <= ($urandom_range(99) >= busy_pct);
+    irq_ready_q <= ($urandom_range(99) >= busy_percent);
     if (irq.valid && irq.ready) begin
       automatic bit found = 0;
       irq_count++;
@@ -453,7 +463,7 @@ module ebl_inval_tb;
   task automatic check_head(int f);
     logic [31:0] d;
     wait_cycles(8);
-    rd_reg(f, REG_CMD_HEAD, d);
+    read_register(f, REG_CMD_HEAD, d);
     `CHECK(d == cmd_tail_sw[f], $sformatf("f%0d CMD_HEAD %0d want %0d", f, d, cmd_tail_sw[f]))
   endtask
 

@@ -7,18 +7,18 @@
   // --------------------------------------------------------------------------
   task automatic put_cmd_at(int f, int idx, cmd_t c);
     logic [63:0] a = ring_base(f) + 16 * idx;
-    mem_wr32(a, {c.pasid, c.vec, 3'b0, c.irq, 4'(c.op)});
-    mem_wr32(a + 4, c.dw1);
-    mem_wr32(a + 8, c.addr[31:0]);
-    mem_wr32(a + 12, c.addr[63:32]);
+    memory_write32(a, {c.pasid, c.vec, 3'b0, c.irq, 4'(c.op)});
+    memory_write32(a + 4, c.dw1);
+    memory_write32(a + 8, c.addr[31:0]);
+    memory_write32(a + 12, c.addr[63:32]);
   endtask
 
   task automatic expect_error(int f, int kind, int head);
     logic [31:0] d;
     wait_cycles(150);
-    rd_reg(f, REG_CMD_STATUS, d);
+    read_register(f, REG_CMD_STATUS, d);
     `CHECK(d[0] == 1 && d[3:1] == kind, $sformatf("f%0d CMD_STATUS %h, want kind %0d", f, d, kind))
-    rd_reg(f, REG_CMD_HEAD, d);
+    read_register(f, REG_CMD_HEAD, d);
     `CHECK(d == head, $sformatf("f%0d CMD_HEAD %0d at error, want %0d", f, d, head))
   endtask
 
@@ -60,7 +60,7 @@
     int t0;
     $display("[%0d] INV, INV, WAIT with a held request", cycle);
     ring_setup(0, 4);
-    lookup_pct = 0;
+    lookup_percent = 0;
     wait_cycles(hold_max + 10);
     stale_request(0, 500);
     wait_cycles(4);
@@ -71,12 +71,12 @@
     ring_kick(0);
     wait_cycles(200);
     `CHECK(inv_cnt[0] >= 1 && expect_cmds[0].size() == 2, "second INV did not wait for the fence")
-    rd_reg(0, REG_CMD_STATUS, d);
+    read_register(0, REG_CMD_STATUS, d);
     `CHECK(d[8] == 1, "ring not shown parked")
     wait_empty(0, 1000);
     `CHECK(cycle - t0 >= 500, "WAIT finished before the held request retired")
     check_head(0);
-    lookup_pct = 10;
+    lookup_percent = 10;
   endtask
 
   task automatic test_r3();
@@ -117,18 +117,18 @@
     expect_error(3, 1, at);
     put_cmd_at(3, at, mk_inv(CMD_INV_FUNC, 0));
     expect_cmds[3].push_back(mk_inv(CMD_INV_FUNC, 0));
-    wr_reg(3, REG_CMD_STATUS, 1);
+    write_register(3, REG_CMD_STATUS, 1);
     wait_empty(3, 300);
     // reserved bit
     at = cmd_tail_sw[3];
     c = mk_inv(CMD_INV_PASID, 3);
     put_cmd(3, c, 0);
-    mem_wr32(ring_base(3) + 16 * at, mem_rd32(ring_base(3) + 16 * at) | 32'h20);
+    memory_write32(ring_base(3) + 16 * at, memory_read32(ring_base(3) + 16 * at) | 32'h20);
     ring_kick(3);
     expect_error(3, 2, at);
     put_cmd_at(3, at, c);
     expect_cmds[3].push_back(c);
-    wr_reg(3, REG_CMD_STATUS, 1);
+    write_register(3, REG_CMD_STATUS, 1);
     wait_empty(3, 300);
     // misaligned range
     at = cmd_tail_sw[3];
@@ -138,7 +138,7 @@
     c = mk_inv(CMD_INV_RANGE, 3, 64'h0000_4000, 2);
     put_cmd_at(3, at, c);
     expect_cmds[3].push_back(c);
-    wr_reg(3, REG_CMD_STATUS, 1);
+    write_register(3, REG_CMD_STATUS, 1);
     wait_empty(3, 300);
     // misaligned WAIT address
     at = cmd_tail_sw[3];
@@ -150,7 +150,7 @@
     c.addr[0] = 1'b0;
     put_cmd_at(3, at, c);
     expect_cmds[3].push_back(c);
-    wr_reg(3, REG_CMD_STATUS, 1);
+    write_register(3, REG_CMD_STATUS, 1);
     wait_empty(3, 300);
     // failed line read
     at = cmd_tail_sw[3];
@@ -159,23 +159,23 @@
     ring_kick(3);
     expect_error(3, 3, at);
     bad_line = '1;
-    wr_reg(3, REG_CMD_STATUS, 1);
+    write_register(3, REG_CMD_STATUS, 1);
     wait_empty(3, 300);
-    rd_reg(3, REG_CMD_STATUS, d);
+    read_register(3, REG_CMD_STATUS, d);
     `CHECK(d == 0, $sformatf("CMD_STATUS %h after recovery", d))
     check_head(3);
   endtask
 
   task automatic flt_setup(int f, int size, bit irq_on, logic [3:0] vec);
     logic [31:0] tail;
-    wr_reg(f, REG_FLT_BASE_LO, flt_ring_base(f)[31:0]);
-    wr_reg(f, REG_FLT_BASE_HI, flt_ring_base(f)[63:32]);
-    wr_reg(f, REG_FLT_SIZE, size);
+    write_register(f, REG_FLT_BASE_LO, flt_ring_base(f)[31:0]);
+    write_register(f, REG_FLT_BASE_HI, flt_ring_base(f)[63:32]);
+    write_register(f, REG_FLT_SIZE, size);
     flt_size_sw[f] = size;
-    wr_reg(f, REG_FLT_CTRL, {20'b0, vec, 6'b0, irq_on, 1'b1});
+    write_register(f, REG_FLT_CTRL, {20'b0, vec, 6'b0, irq_on, 1'b1});
     flt_irq_on[f] = irq_on;
     flt_vec[f] = vec;
-    rd_reg(f, REG_FLT_TAIL, tail);
+    read_register(f, REG_FLT_TAIL, tail);
     flt_tail_sw[f] = tail;
   endtask
 
@@ -200,15 +200,15 @@
     accept_hold[1] = 0;
     flt_tail_sw[1] = 3;
     wait_cycles(100);
-    rd_reg(1, REG_FLT_STATUS, d);
+    read_register(1, REG_FLT_STATUS, d);
     `CHECK(d[0] == 1, "full ring did not set overflow")
-    rd_reg(1, REG_FLT_TAIL, d);
+    read_register(1, REG_FLT_TAIL, d);
     `CHECK(d == 3, $sformatf("FLT_TAIL %0d", d))
-    wr_reg(1, REG_FLT_STATUS, 1);
-    wr_reg(1, REG_FLT_HEAD, 3);
+    write_register(1, REG_FLT_STATUS, 1);
+    write_register(1, REG_FLT_HEAD, 3);
     send_fault(1, mk_fault(4));
     wait_cycles(100);
-    rd_reg(1, REG_FLT_TAIL, d);
+    read_register(1, REG_FLT_TAIL, d);
     `CHECK(d == 0, $sformatf("FLT_TAIL %0d after wrap", d))
     // ordering gate
     retire_hold[1] = 1;
@@ -220,31 +220,31 @@
     wait_cycles(300);
     `CHECK(flt_expect[1].size() == 0, "record stuck behind the gate")
     // queue full while gated: four wait, the fifth is dropped
-    wr_reg(1, REG_FLT_HEAD, 1);
-    wr_reg(1, REG_FLT_SIZE, 4);
+    write_register(1, REG_FLT_HEAD, 1);
+    write_register(1, REG_FLT_SIZE, 4);
     flt_size_sw[1] = 4;
     flt_tail_sw[1] = 1;
-    rd_reg(1, REG_FLT_TAIL, d);
+    read_register(1, REG_FLT_TAIL, d);
     `CHECK(d == 1, $sformatf("FLT_TAIL %0d", d))
-    wr_reg(1, REG_FLT_HEAD, 1);
+    write_register(1, REG_FLT_HEAD, 1);
     retire_hold[1] = 1;
     while (accepted[1] == retired[1]) @(posedge clk);
     for (int i = 0; i < 5; i++) send_fault(1, mk_fault(10 + i), i < 4);
     wait_cycles(50);
-    rd_reg(1, REG_FLT_STATUS, d);
+    read_register(1, REG_FLT_STATUS, d);
     `CHECK(d[0] == 1, "queue overflow not flagged")
     retire_hold[1] = 0;
     wait_cycles(600);
     `CHECK(flt_expect[1].size() == 0, "queued records not written")
     // disabled ring
     flt_setup(2, 3, 0, 0);
-    wr_reg(2, REG_FLT_CTRL, 0);
+    write_register(2, REG_FLT_CTRL, 0);
     send_fault(2, mk_fault(20), 0);
     wait_cycles(50);
-    rd_reg(2, REG_FLT_STATUS, d);
+    read_register(2, REG_FLT_STATUS, d);
     `CHECK(d[0] == 1, "disabled ring did not set overflow")
-    wr_reg(2, REG_FLT_STATUS, 1);
-    rd_reg(2, REG_FLT_STATUS, d);
+    write_register(2, REG_FLT_STATUS, 1);
+    read_register(2, REG_FLT_STATUS, d);
     `CHECK(d[0] == 0, "overflow did not clear")
   endtask
 
@@ -301,7 +301,7 @@
     int mrd0;
     int t0;
     $display("[%0d] ring read beside a function held off the tag pool", cycle);
-    busy_pct = 0;
+    busy_percent = 0;
     ring_setup(HELD, 4);
     read_latency(OTHER, alone);
     wait_empty(OTHER, 400);
@@ -331,7 +331,7 @@
     wait_empty(HELD, 400);
     check_head(HELD);
     check_head(OTHER);
-    busy_pct = 30;
+    busy_percent = 30;
   endtask
 
   task automatic do_flr(int f);
@@ -377,13 +377,13 @@
     do_flr(0);
     retire_hold[0] = 0;
     wait_empty(1, 600);
-    rd_reg(0, REG_CMD_SIZE, d);
+    read_register(0, REG_CMD_SIZE, d);
     `CHECK(d == 2, "CMD_SIZE not reset")
-    rd_reg(0, REG_CMD_CTRL, d);
+    read_register(0, REG_CMD_CTRL, d);
     `CHECK(d == 0, "CMD_CTRL not reset")
-    rd_reg(0, REG_CMD_TAIL, d);
+    read_register(0, REG_CMD_TAIL, d);
     `CHECK(d == 0, "CMD_TAIL not reset")
-    rd_reg(0, REG_FLT_CTRL, d);
+    read_register(0, REG_FLT_CTRL, d);
     `CHECK(d == 0, "FLT_CTRL not reset")
     // the function works again
     wait_cycles(2100);
@@ -439,7 +439,7 @@
     wait_cycles(200);
     `CHECK(mrd_count[F] == mrd0, $sformatf("%0d ring reads after the timeout", mrd_count[F] - mrd0))
 
-    wr_reg(F, REG_CMD_STATUS, 32'h1);
+    write_register(F, REG_CMD_STATUS, 32'h1);
     wait_empty(F, 1000);
     check_head(F);
     `CHECK(mrd_count[F] - mrd0 == 1, $sformatf("%0d ring reads after the error was cleared",
@@ -451,13 +451,13 @@
     for (int f = 0; f < NF; f++) begin
       ring_setup(f, $urandom_range(2, 5));
       flt_setup(f, $urandom_range(3, 6), $urandom_range(1), 4'($urandom_range(15)));
-      wr_reg(f, REG_FLT_STATUS, 1);
+      write_register(f, REG_FLT_STATUS, 1);
     end
     for (int r = 0; r < rounds; r++) begin
       int f = $urandom_range(NF - 1);
       int n = $urandom_range(1, 3);
       int used = (cmd_tail_sw[f] + (1 << cmd_size_sw[f]) - 0) % (1 << cmd_size_sw[f]);
-      busy_pct = $urandom_range(0, 60);
+      busy_percent = $urandom_range(0, 60);
       if (expect_cmds[f].size() + n < (1 << cmd_size_sw[f]) - 1) begin
         for (int i = 0; i < n; i++) begin
           case ($urandom_range(3))
@@ -473,15 +473,15 @@
       if ($urandom_range(2) == 0) begin
         logic [31:0] tail;
         logic [31:0] head;
-        rd_reg(f, REG_FLT_TAIL, tail);
+        read_register(f, REG_FLT_TAIL, tail);
         // software consumes everything written so far, so the ring never fills
-        wr_reg(f, REG_FLT_HEAD, tail);
+        write_register(f, REG_FLT_HEAD, tail);
         if (flt_expect[f].size() < 2) send_fault(f, mk_fault(r));
       end
       wait_cycles($urandom_range(0, 40));
       if (used < 0) $display("unreachable");
     end
-    busy_pct = 30;
+    busy_percent = 30;
     for (int f = 0; f < NF; f++) wait_empty(f, 3000);
     wait_cycles(800);
     for (int f = 0; f < NF; f++) begin

@@ -82,11 +82,11 @@
   always @(posedge clk) begin
     ring_start <= $urandom_range(NF - 1);
     wr_start <= $urandom_range(NF - 1);
-    ring_gnt_en <= ($urandom_range(99) >= busy_pct);
-    wr_gnt_en <= ($urandom_range(99) >= busy_pct);
-    ring_ready_q <= ($urandom_range(99) >= busy_pct);
-    wr_ready_q <= ($urandom_range(99) >= busy_pct);
-    wr_data_ready_q <= ($urandom_range(99) >= busy_pct);
+    ring_gnt_en <= ($urandom_range(99) >= busy_percent);
+    wr_gnt_en <= ($urandom_range(99) >= busy_percent);
+    ring_ready_q <= ($urandom_range(99) >= busy_percent);
+    wr_ready_q <= ($urandom_range(99) >= busy_percent);
+    wr_data_ready_q <= ($urandom_range(99) >= busy_percent);
     ring_last <= tx_ring.gnt;
     wr_last <= tx_wr.gnt;
     ring_waiting <= ring_waiting + int'(tx_ring.gnt) - int'(tx_ring.req_valid && tx_ring.req_ready);
@@ -104,7 +104,7 @@
       c.at   = cycle + $urandom_range(8, 40);
       c.tag  = tx_ring.req_tag;
       c.addr = tx_ring.req_addr;
-      for (int i = 0; i < 64; i++) c.data[8*i+:8] = mem_rd(tx_ring.req_addr + i);
+      for (int i = 0; i < 64; i++) c.data[8*i+:8] = memory_read(tx_ring.req_addr + i);
       c.status = (tx_ring.req_addr == bad_line) ? ICPL_UR : ICPL_OK;
       cpl_q.push_back(c);
       mrd_count[tx_ring.req_func]++;
@@ -136,7 +136,7 @@
       for (int i = 0; i < w.len; i++) begin
         automatic logic [63:0] a = w.addr + 4 * i;
         l.dw[i] = line[32*a[6:2]+:32];
-        mem_wr32(a, l.dw[i]);
+        memory_write32(a, l.dw[i]);
       end
       link_writes.push_back(l);
       write_seen(l);
