@@ -82,6 +82,7 @@ walker/ebl_walker_pasid_line.sv
 walker/ebl_walker_prefetch.sv
 walker/ebl_walker_reader.sv
 walker/ebl_walker_regs.sv
+walker/ebl_walker_slot_update.sv
 walker/ebl_walker_slots.sv
 walker/ebl_walker_upper.sv
 inval/ebl_inval.sv
@@ -90,6 +91,7 @@ inval/ebl_inval_fault.sv
 inval/ebl_inval_fetch.sv
 inval/ebl_inval_regs.sv
 inval/ebl_inval_txwr.sv
+tx_arb/ebl_tx_sources.sv
 tx_arb/ebl_tx_arb.sv
 tx_arb/ebl_tx_beat.sv
 tx_arb/ebl_tx_credit.sv

@@ -21,7 +21,7 @@ module ebl_tlb_miss
     input  logic               alloc_write,
     output logic               alloc_room,
 
-    // walk result of the install stage
+    // install stage result
     input logic                         result_valid,
     input logic                         result_stale,
     input logic           [ FUNC_W-1:0] result_func,
@@ -48,7 +48,7 @@ module ebl_tlb_miss
     output logic [PASID_W-1:0] walk_pasid,
     output logic [  VPN_W-1:0] walk_vpn,
 
-    // wakeups, one a cycle from a register
+    // registered wakeups
     output logic                           wake_valid,
     output logic              [DESC_W-1:0] wake_desc,
     output logic              [FUNC_W-1:0] wake_func,
@@ -60,7 +60,9 @@ module ebl_tlb_miss
     output logic [NF-1:0] miss_full
 );
 
-  localparam int CNT_W = $clog2(ENTRIES + 1);
+  localparam int COUNT_W = $clog2(ENTRIES + 1);
+  localparam int PAGE_64K_BITS = 4;
+  localparam int PAGE_2M_BITS = 9;
 
   // NEED waits for a walk request, WALK for an issued walk, READY for lane 1
   typedef enum logic [1:0] {
@@ -126,7 +128,7 @@ module ebl_tlb_miss
   logic        [  VPN_W-1:0]              pick_offset;
   result_t                                pick_result;
 
-  logic        [     NF-1:0][  CNT_W-1:0] func_count;
+  logic        [     NF-1:0][COUNT_W-1:0] func_count;
   logic                                   buffer_full;
   logic        [  VPN_W-1:0]              range_mask;
 
@@ -149,9 +151,9 @@ module ebl_tlb_miss
     logic [VPN_W-1:0] mask;
     mask = '1;
     if (size == PAGE_64K) begin
-      mask[3:0] = '0;
+      mask[PAGE_64K_BITS-1:0] = '0;
     end else if (size == PAGE_2M) begin
-      mask[8:0] = '0;
+      mask[PAGE_2M_BITS-1:0] = '0;
     end
     return mask;
   endfunction
@@ -164,7 +166,7 @@ module ebl_tlb_miss
     return func_a == func_b && pasid_a == pasid_b && ((vpn_a ^ vpn_b) & mask) == '0;
   endfunction
 
-  // scope of an invalidation over one 4 KB page
+  // invalidation scope of a page
   function automatic logic in_scope(
       input logic scope_valid, input ebl_inv_kind_e scope_kind, input logic [FUNC_W-1:0] scope_func,
       input logic [PASID_W-1:0] scope_pasid, input logic [VPN_W-1:0] scope_vpn,
@@ -220,7 +222,7 @@ module ebl_tlb_miss
 
   always_comb begin
     for (int f = 0; f < NF; f++) begin
-      miss_full[f] = buffer_full || func_count[f] >= CNT_W'(MISS_CAP);
+      miss_full[f] = buffer_full || func_count[f] >= COUNT_W'(MISS_CAP);
     end
   end
 

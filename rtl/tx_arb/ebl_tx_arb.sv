@@ -32,10 +32,16 @@ module ebl_tx_arb
   localparam int SRC_W = $clog2(TX_SOURCES);
   localparam int WEIGHT_W = 16;
   localparam int WEIGHT_MIN = 64;
+  localparam int WEIGHT_INDEX_W = 6;
+  localparam int WEIGHT_LANES = WEIGHT_W / 8;
+  localparam int REG_WORD_SHIFT = 2;
+  localparam int REG_BLOCK_SHIFT = REG_WORD_SHIFT + WEIGHT_INDEX_W;
+  localparam int REG_DATA_W = 32;
   localparam int DEFICIT_W = 20;
   localparam int BYTES_W = 13;
   localparam int ORDER_DEPTH = 8;
-  localparam int ORDER_W = SRC_W + FUNC_W + 3;
+  localparam int SIZE_W = $bits(ebl_size_code_t);
+  localparam int ORDER_W = SRC_W + FUNC_W + SIZE_W;
   localparam int GRANT_W = $clog2(GNT_DEPTH + 1);
   localparam int INFLIGHT_W = 6;
   localparam int OTHER_BYTES = 64;
@@ -44,11 +50,11 @@ module ebl_tx_arb
   localparam int FUNC_IDX_W = (NF > 1) ? $clog2(NF) : 1;
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
 
-  // sources that send posted requests, the others send non-posted ones
+  // posted sources
   localparam logic [TX_SOURCES-1:0] SRC_POSTED =
       (TX_SOURCES'(1) << TXS_DMA_WR) | (TX_SOURCES'(1) << TXS_INV_WR) |
       (TX_SOURCES'(1) << TXS_MSIX);
-  // sources charged their byte count, the others a fixed amount
+  // sources charged by bytes
   localparam logic [TX_SOURCES-1:0] SRC_BYTES =
       (TX_SOURCES'(1) << TXS_DMA_RD) | (TX_SOURCES'(1) << TXS_DMA_WR);
 
@@ -99,12 +105,12 @@ module ebl_tx_arb
   logic [               FUNC_W-1:0]                 pick_func;
   logic [           TX_SOURCES-1:0]                 pick_source;
   logic [                SRC_W-1:0]                 pick_index;
-  logic [                      2:0]                 pick_size;
+  logic [               SIZE_W-1:0]                 pick_size;
   logic [                   NF-1:0][ DEFICIT_W-1:0] deficit;
   logic                                             pick_q;
   logic [               FUNC_W-1:0]                 pick_func_q;
   logic [                SRC_W-1:0]                 pick_index_q;
-  logic [                      2:0]                 pick_size_q;
+  logic [               SIZE_W-1:0]                 pick_size_q;
   logic [              BYTES_W-1:0]                 pick_reserved;
 
   // grant order
@@ -115,7 +121,7 @@ module ebl_tx_arb
   logic [$clog2(ORDER_DEPTH+1)-1:0]                 order_count;
   logic [                SRC_W-1:0]                 order_source;
   logic [               FUNC_W-1:0]                 order_func;
-  logic [                      2:0]                 order_size;
+  logic [               SIZE_W-1:0]                 order_size;
 
   // accepted request
   logic                                             accept;
@@ -156,11 +162,11 @@ module ebl_tx_arb
   // registers and function reset
   logic [                   NF-1:0][  WEIGHT_W-1:0] weight_q;
   logic [             WEIGHT_W-1:0]                 weight_merged;
-  logic [                      5:0]                 weight_index;
+  logic [       WEIGHT_INDEX_W-1:0]                 weight_index;
   logic                                             weight_hit;
   logic [                   NF-1:0][INFLIGHT_W-1:0] inflight_q;
 
-  // functions whose TLPs granted before a link down are still in flight
+  // link down marks
   logic [                   NF-1:0]                 stale_q;
   logic [                   NF-1:0]                 stale_next;
   logic                                             accept_stale;
@@ -169,155 +175,37 @@ module ebl_tx_arb
   // Sources as arrays
   // ==========================================================================
 
-  assign src_rdy[TXS_DMA_RD] = src_dma_rd.rdy;
-  assign src_rdy[TXS_DMA_WR] = src_dma_wr.rdy;
-  assign src_rdy[TXS_WALK] = src_walk.rdy;
-  assign src_rdy[TXS_RING] = src_ring.rdy;
-  assign src_rdy[TXS_INV_WR] = src_inv_wr.rdy;
-  assign src_rdy[TXS_MSIX] = src_msix.rdy;
-
-  assign src_req_valid = {
-    src_msix.req_valid,
-    src_inv_wr.req_valid,
-    src_ring.req_valid,
-    src_walk.req_valid,
-    src_dma_wr.req_valid,
-    src_dma_rd.req_valid
-  };
-  assign src_req_write = {
-    src_msix.req_write,
-    src_inv_wr.req_write,
-    src_ring.req_write,
-    src_walk.req_write,
-    src_dma_wr.req_write,
-    src_dma_rd.req_write
-  };
-  assign src_req_func = {
-    src_msix.req_func,
-    src_inv_wr.req_func,
-    src_ring.req_func,
-    src_walk.req_func,
-    src_dma_wr.req_func,
-    src_dma_rd.req_func
-  };
-  assign src_req_addr = {
-    src_msix.req_addr,
-    src_inv_wr.req_addr,
-    src_ring.req_addr,
-    src_walk.req_addr,
-    src_dma_wr.req_addr,
-    src_dma_rd.req_addr
-  };
-  assign src_req_len = {
-    src_msix.req_len,
-    src_inv_wr.req_len,
-    src_ring.req_len,
-    src_walk.req_len,
-    src_dma_wr.req_len,
-    src_dma_rd.req_len
-  };
-  assign src_req_first_be = {
-    src_msix.req_first_be,
-    src_inv_wr.req_first_be,
-    src_ring.req_first_be,
-    src_walk.req_first_be,
-    src_dma_wr.req_first_be,
-    src_dma_rd.req_first_be
-  };
-  assign src_req_last_be = {
-    src_msix.req_last_be,
-    src_inv_wr.req_last_be,
-    src_ring.req_last_be,
-    src_walk.req_last_be,
-    src_dma_wr.req_last_be,
-    src_dma_rd.req_last_be
-  };
-  assign src_req_tag = {
-    src_msix.req_tag,
-    src_inv_wr.req_tag,
-    src_ring.req_tag,
-    src_walk.req_tag,
-    src_dma_wr.req_tag,
-    src_dma_rd.req_tag
-  };
-  assign src_req_ns = {
-    src_msix.req_ns,
-    src_inv_wr.req_ns,
-    src_ring.req_ns,
-    src_walk.req_ns,
-    src_dma_wr.req_ns,
-    src_dma_rd.req_ns
-  };
-  assign src_req_cookie = {
-    src_msix.req_cookie,
-    src_inv_wr.req_cookie,
-    src_ring.req_cookie,
-    src_walk.req_cookie,
-    src_dma_wr.req_cookie,
-    src_dma_rd.req_cookie
-  };
-  assign src_data_valid = {
-    src_msix.data_valid,
-    src_inv_wr.data_valid,
-    src_ring.data_valid,
-    src_walk.data_valid,
-    src_dma_wr.data_valid,
-    src_dma_rd.data_valid
-  };
-  assign src_data = {
-    src_msix.data, src_inv_wr.data, src_ring.data, src_walk.data, src_dma_wr.data, src_dma_rd.data
-  };
-  assign src_data_last = {
-    src_msix.data_last,
-    src_inv_wr.data_last,
-    src_ring.data_last,
-    src_walk.data_last,
-    src_dma_wr.data_last,
-    src_dma_rd.data_last
-  };
-
-  assign src_dma_rd.gnt = src_gnt[TXS_DMA_RD];
-  assign src_dma_wr.gnt = src_gnt[TXS_DMA_WR];
-  assign src_walk.gnt = src_gnt[TXS_WALK];
-  assign src_ring.gnt = src_gnt[TXS_RING];
-  assign src_inv_wr.gnt = src_gnt[TXS_INV_WR];
-  assign src_msix.gnt = src_gnt[TXS_MSIX];
-  assign src_dma_rd.gnt_func = pick_func;
-  assign src_dma_wr.gnt_func = pick_func;
-  assign src_walk.gnt_func = pick_func;
-  assign src_ring.gnt_func = pick_func;
-  assign src_inv_wr.gnt_func = pick_func;
-  assign src_msix.gnt_func = pick_func;
-  assign src_dma_rd.req_ready = src_req_ready[TXS_DMA_RD];
-  assign src_dma_wr.req_ready = src_req_ready[TXS_DMA_WR];
-  assign src_walk.req_ready = src_req_ready[TXS_WALK];
-  assign src_ring.req_ready = src_req_ready[TXS_RING];
-  assign src_inv_wr.req_ready = src_req_ready[TXS_INV_WR];
-  assign src_msix.req_ready = src_req_ready[TXS_MSIX];
-  assign src_dma_rd.data_ready = src_data_ready[TXS_DMA_RD];
-  assign src_dma_wr.data_ready = src_data_ready[TXS_DMA_WR];
-  assign src_walk.data_ready = src_data_ready[TXS_WALK];
-  assign src_ring.data_ready = src_data_ready[TXS_RING];
-  assign src_inv_wr.data_ready = src_data_ready[TXS_INV_WR];
-  assign src_msix.data_ready = src_data_ready[TXS_MSIX];
-  assign src_dma_rd.done = src_done[TXS_DMA_RD];
-  assign src_dma_wr.done = src_done[TXS_DMA_WR];
-  assign src_walk.done = src_done[TXS_WALK];
-  assign src_ring.done = src_done[TXS_RING];
-  assign src_inv_wr.done = src_done[TXS_INV_WR];
-  assign src_msix.done = src_done[TXS_MSIX];
-  assign src_dma_rd.done_cookie = done_cookie;
-  assign src_dma_wr.done_cookie = done_cookie;
-  assign src_walk.done_cookie = done_cookie;
-  assign src_ring.done_cookie = done_cookie;
-  assign src_inv_wr.done_cookie = done_cookie;
-  assign src_msix.done_cookie = done_cookie;
-  assign src_dma_rd.done_lost = done_lost;
-  assign src_dma_wr.done_lost = done_lost;
-  assign src_walk.done_lost = done_lost;
-  assign src_ring.done_lost = done_lost;
-  assign src_inv_wr.done_lost = done_lost;
-  assign src_msix.done_lost = done_lost;
+  ebl_tx_sources #(
+      .NF(NF)
+  ) u_sources (
+      .src_dma_rd  (src_dma_rd),
+      .src_dma_wr  (src_dma_wr),
+      .src_walk    (src_walk),
+      .src_ring    (src_ring),
+      .src_inv_wr  (src_inv_wr),
+      .src_msix    (src_msix),
+      .rdy         (src_rdy),
+      .req_valid   (src_req_valid),
+      .req_write   (src_req_write),
+      .req_func    (src_req_func),
+      .req_addr    (src_req_addr),
+      .req_len     (src_req_len),
+      .req_first_be(src_req_first_be),
+      .req_last_be (src_req_last_be),
+      .req_tag     (src_req_tag),
+      .req_ns      (src_req_ns),
+      .req_cookie  (src_req_cookie),
+      .data_valid  (src_data_valid),
+      .data        (src_data),
+      .data_last   (src_data_last),
+      .gnt         (src_gnt),
+      .gnt_func    (pick_func),
+      .req_ready   (src_req_ready),
+      .data_ready  (src_data_ready),
+      .done        (src_done),
+      .done_lost   (done_lost),
+      .done_cookie (done_cookie)
+  );
 
   // the function is taken from the grant order, the line count from the length
   logic unused_source_fields;
@@ -356,14 +244,13 @@ module ebl_tx_arb
     end
   end
 
-  // Class passes. A function in credit whose TLPs of one class wait on a
-  // closed gate gets a pass for that class, which lets it be picked for that
-  // class out of credit until one of them is granted. Behind a gate that
-  // opens for one TLP at a time it would otherwise have spent its deficit on
-  // the other class whenever the gate opens, and the waiting class would be
-  // passed over for as long as the other has work. A pass is set in credit
-  // only, so it adds at most one TLP a round. The grant is taken from the
-  // registered pick to keep the pass off the pick path.
+  // class passes
+  // A function in credit whose TLPs of one class wait on a closed gate is
+  // given a pass, and may be picked for that class out of credit until one of
+  // them is granted. Without it a gate that opens for one TLP at a time lets
+  // the other class spend the deficit first, and the waiting class starves.
+  // The grant is taken from the registered pick to keep the pass off the
+  // pick path.
   always_comb begin
     for (int f = 0; f < NF; f++) begin
       granted_posted[f] = pick_q && pick_func_q == FUNC_W'(f) && SRC_POSTED[pick_index_q];
@@ -388,7 +275,7 @@ module ebl_tx_arb
     end
   end
 
-  // out of credit, only the classes held by a pass are offered
+  // classes offered out of credit
   always_comb begin
     for (int f = 0; f < NF; f++) begin
       class_open[f][1] = in_credit[f] || posted_pass[f] || !nonposted_pass[f];
@@ -439,7 +326,7 @@ module ebl_tx_arb
 
   assign pick_size = ({1'b0, pick_func} < FUNC_LIMIT) ? func.mps[pick_func[FUNC_IDX_W-1:0]] : '0;
 
-  // reservation of the pick, charged in the next cycle
+  // registered pick
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_q <= 1'b0;
@@ -457,7 +344,7 @@ module ebl_tx_arb
   // A write reserves its MPS and a read the largest read the requester
   // sends, so the refund at acceptance is never negative.
   function automatic logic [BYTES_W-1:0] reserved_bytes(input logic [SRC_W-1:0] source,
-                                                        input logic [2:0] size);
+                                                        input logic [SIZE_W-1:0] size);
     if (source == SRC_W'(TXS_DMA_RD)) begin
       return BYTES_W'(READ_BYTES);
     end else if (source == SRC_W'(TXS_DMA_WR)) begin
@@ -480,7 +367,7 @@ module ebl_tx_arb
     end
   end
 
-  // grants waiting for their request, per source
+  // open grants per source
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       waiting_q <= '0;
@@ -619,7 +506,7 @@ module ebl_tx_arb
   // Credits
   // ==========================================================================
 
-  // data credits of a write: 16 bytes each, length 0 meaning 1024 DWs
+  // write data credits
   always_comb begin
     accept_posted  = 1'b0;
     accept_counted = 1'b0;
@@ -697,25 +584,25 @@ module ebl_tx_arb
   logic run;
   logic reg_take;
 
-  assign weight_index = regs.req_addr[7:2];
-  assign weight_hit   = (regs.req_addr[REG_ADDR_W-1:8] == REG_DRR_WEIGHT[REG_ADDR_W-1:8]) &&
+  assign weight_index = regs.req_addr[REG_WORD_SHIFT+:WEIGHT_INDEX_W];
+  assign weight_hit   = (regs.req_addr[REG_ADDR_W-1:REG_BLOCK_SHIFT] ==
+      REG_DRR_WEIGHT[REG_ADDR_W-1:REG_BLOCK_SHIFT]) &&
       (int'(weight_index) < NF) && (regs.req_func == '0);
   assign regs.req_ready = rst_n && run;
   assign reg_take = regs.req_valid && run;
 
-  // byte lanes merged, then clamped to the smallest quantum
+  // byte lane merge
   always_comb begin
     weight_merged = '0;
     for (int f = 0; f < NF; f++) begin
-      if (weight_index == 6'(f)) begin
+      if (weight_index == WEIGHT_INDEX_W'(f)) begin
         weight_merged = weight_q[f];
       end
     end
-    if (regs.req_be[0]) begin
-      weight_merged[7:0] = regs.req_wdata[7:0];
-    end
-    if (regs.req_be[1]) begin
-      weight_merged[15:8] = regs.req_wdata[15:8];
+    for (int lane = 0; lane < WEIGHT_LANES; lane++) begin
+      if (regs.req_be[lane]) begin
+        weight_merged[8*lane+:8] = regs.req_wdata[8*lane+:8];
+      end
     end
   end
 
@@ -727,7 +614,7 @@ module ebl_tx_arb
       end
     end else if (reg_take && regs.req_write && weight_hit) begin
       for (int f = 0; f < NF; f++) begin
-        if (weight_index == 6'(f)) begin
+        if (weight_index == WEIGHT_INDEX_W'(f)) begin
           weight_q[f] <= (weight_merged < WEIGHT_W'(WEIGHT_MIN)) ? WEIGHT_W'(WEIGHT_MIN) : weight_merged;
         end
       end
@@ -746,21 +633,25 @@ module ebl_tx_arb
       regs.rsp_err   <= reg_take && !weight_hit;
       regs.rsp_rdata <= '0;
       for (int f = 0; f < NF; f++) begin
-        if (reg_take && !regs.req_write && weight_hit && weight_index == 6'(f)) begin
-          regs.rsp_rdata <= 32'(weight_q[f]);
+        if (reg_take && !regs.req_write && weight_hit && weight_index == WEIGHT_INDEX_W'(f)) begin
+          regs.rsp_rdata <= REG_DATA_W'(weight_q[f]);
         end
       end
     end
   end
 
   logic unused_reg_fields;
-  assign unused_reg_fields = ^{regs.req_addr[1:0], regs.req_be[3:2], regs.req_wdata[31:16]};
+  assign unused_reg_fields = ^{
+    regs.req_addr[REG_WORD_SHIFT-1:0],
+    regs.req_be[REG_DATA_W/8-1:WEIGHT_LANES],
+    regs.req_wdata[REG_DATA_W-1:WEIGHT_W]
+  };
 
   // ==========================================================================
   // Function reset
   // ==========================================================================
 
-  // TLPs of a function between its pick and the acceptance of its header
+  // TLPs in flight per function
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       inflight_q <= '0;

@@ -14,13 +14,13 @@ module ebl_walker_reader
     input logic clk,
     input logic rst_n,
 
-    // per slot: start a read of the line, or give it up
+    // read start and abort
     input logic [SLOTS-1:0]             start,
     input logic [SLOTS-1:0]             abort,
     input logic [SLOTS-1:0][FUNC_W-1:0] slot_func,
     input logic [SLOTS-1:0][  PA_W-7:0] slot_line,
 
-    // slots whose function has bus master enable clear, registered
+    // halted slots
     input logic [SLOTS-1:0] halted,
 
     // slots whose read holds no tag and owes no request, slots whose read
@@ -99,7 +99,7 @@ module ebl_walker_reader
   logic                                         drop_found;
   logic             [SLOT_IDX_W-1:0]            drop_index;
 
-  // answers that came before the read was sent
+  // early answers
   logic             [     SLOTS-1:0]            late_wanted;
   logic                                         late_found;
   logic             [     SLOTS-1:0]            answer_now;
@@ -118,7 +118,7 @@ module ebl_walker_reader
     return bit_value;
   endfunction
 
-  // fields of the slots named by the tag request, the grant FIFO and the drop
+  // fields of the selected slots
   always_comb begin
     ask_func   = '0;
     ask_halted = 1'b0;
@@ -207,9 +207,9 @@ module ebl_walker_reader
   end
 
   assign itag.req_valid = ask_valid_q && !withdraw;
-  assign itag.req_func  = ask_func;
+  assign itag.req_func = ask_func;
   assign itag.req_prefetch = !demand_mask[ask_slot_q];
-  assign itag.req_addr  = {ask_line, 6'b000000};
+  assign itag.req_addr = {ask_line, BLK_SHIFT'(0)};
 
   // ==========================================================================
   // Transmit source
@@ -312,7 +312,7 @@ module ebl_walker_reader
   assign sent            = tx.req_valid && tx.req_ready;
   assign tx.req_write    = 1'b0;
   assign tx.req_func     = head_func;
-  assign tx.req_addr     = {head_line, 6'b000000};
+  assign tx.req_addr     = {head_line, BLK_SHIFT'(0)};
   assign tx.req_len      = LEN_W'(SEG_DW);
   assign tx.req_first_be = 4'hF;
   assign tx.req_last_be  = 4'hF;
@@ -489,7 +489,7 @@ module ebl_walker_reader
     end
   end
 
-  // answer of a read that was granted but not yet sent
+  // early answer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       early_q <= '0;

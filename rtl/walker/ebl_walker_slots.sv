@@ -21,35 +21,35 @@ module ebl_walker_slots
     input logic [NF-1:0]                      bme,
     input logic [NF-1:0]                      quiesce,
     input logic [NF-1:0][PA_W-PAGE_SHIFT-1:0] pasid_base,
-    input logic [NF-1:0][                4:0] pasid_size,
+    input logic [NF-1:0][   PASID_SIZE_W-1:0] pasid_size,
 
     // upper-level cache
     output logic [ FUNC_W-1:0] upper_lookup_func,
     output logic [PASID_W-1:0] upper_lookup_pasid,
     output logic [  VPN_W-1:0] upper_lookup_vpn,
     input  logic               upper_hit,
-    input  logic [        2:0] upper_hit_level,
+    input  logic [LEVEL_W-1:0] upper_hit_level,
     input  logic [  PFN_W-1:0] upper_hit_table,
     output logic               upper_install_valid,
-    output logic [        2:0] upper_install_level,
+    output logic [LEVEL_W-1:0] upper_install_level,
     output logic [  PFN_W-1:0] upper_install_table,
 
     // leaf-line buffer
-    input  logic        leaf_hit,
-    input  logic [63:0] leaf_hit_pte,
-    output logic        leaf_mark_used,
-    output logic        leaf_install_valid,
-    output logic        leaf_install_used,
+    input  logic               leaf_hit,
+    input  logic [ENTRY_W-1:0] leaf_hit_pte,
+    output logic               leaf_mark_used,
+    output logic               leaf_install_valid,
+    output logic               leaf_install_used,
 
-    // fields of the slot whose line is being installed
+    // installing slot
     output logic [ FUNC_W-1:0] install_func,
     output logic [PASID_W-1:0] install_pasid,
     output logic [  VPN_W-4:0] install_line_number,
 
-    // demand uses of a leaf line, whose other PTEs go to the TLB
-    output logic               nb_done_valid,
-    output logic [  VPN_W-1:0] nb_done_vpn,
-    output logic               nb_hit_valid,
+    // neighbour installs
+    output logic             neighbour_done_valid,
+    output logic [VPN_W-1:0] neighbour_done_vpn,
+    output logic             neighbour_hit_valid,
 
     // answers
     output logic           [SLOTS-1:0]              answer_want,
@@ -76,43 +76,24 @@ module ebl_walker_slots
     input  logic [  VPN_W-1:0] launch_vpn,
 
     // reader
-    output logic             [     SLOTS-1:0]             read_start,
-    output logic             [     SLOTS-1:0]             read_abort,
-    output logic             [     SLOTS-1:0][FUNC_W-1:0] slot_func,
-    output logic             [     SLOTS-1:0][  PA_W-7:0] slot_line,
-    input  logic             [     SLOTS-1:0]             read_idle,
-    input  logic             [     SLOTS-1:0]             read_tagged,
-    input  logic             [     SLOTS-1:0]             read_waiting,
-    output logic             [     SLOTS-1:0]             slot_halted,
-    input  logic                                          done_valid,
-    input  logic             [SLOT_IDX_W-1:0]             done_slot,
-    input  ebl_icpl_status_e                              done_status,
-    input  logic             [     SEG_W-1:0]             done_line,
+    output logic             [     SLOTS-1:0]                   read_start,
+    output logic             [     SLOTS-1:0]                   read_abort,
+    output logic             [     SLOTS-1:0][      FUNC_W-1:0] slot_func,
+    output logic             [     SLOTS-1:0][TABLE_LINE_W-1:0] slot_line,
+    input  logic             [     SLOTS-1:0]                   read_idle,
+    input  logic             [     SLOTS-1:0]                   read_tagged,
+    input  logic             [     SLOTS-1:0]                   read_waiting,
+    output logic             [     SLOTS-1:0]                   slot_halted,
+    input  logic                                                done_valid,
+    input  logic             [SLOT_IDX_W-1:0]                   done_slot,
+    input  ebl_icpl_status_e                                    done_status,
+    input  logic             [     SEG_W-1:0]                   done_line,
 
-    // functions with a slot in use
+    // busy functions
     output logic [NF-1:0] func_active
 );
 
-  localparam int LINE_W = PA_W - 6;
-
-  // W_LOOK is the cache lookup of the start step, W_PASID and W_ADDR
-  // compute the PASID-table line, and W_ABORT waits for the reader to let
-  // go of the slot before a restart or a free
-  typedef enum logic [3:0] {
-    W_FREE,
-    W_START,
-    W_LOOK,
-    W_CTX,
-    W_PASID,
-    W_ADDR,
-    W_READ,
-    W_JOIN,
-    W_DONE,
-    W_ABORT
-  } slot_state_e;
-
-
-  // fields of one slot, chosen by a slot number
+  // slot fields
   typedef struct packed {
     slot_state_e        state;
     logic               killed;
@@ -121,7 +102,7 @@ module ebl_walker_slots
     logic [FUNC_W-1:0]  func;
     logic [PASID_W-1:0] pasid;
     logic [VPN_W-1:0]   vpn;
-    logic [2:0]         level;
+    logic [LEVEL_W-1:0] level;
     result_t            result;
   } view_t;
 
@@ -129,89 +110,89 @@ module ebl_walker_slots
   // Declarations
   // ==========================================================================
 
-  slot_state_e [     SLOTS-1:0]                 state_q;
-  slot_state_e [     SLOTS-1:0]                 state_next;
-  logic        [     SLOTS-1:0]                 restart_q;
-  logic        [     SLOTS-1:0]                 answer_q;
-  logic        [     SLOTS-1:0]                 halted_q;
-  logic        [     SLOTS-1:0]                 bme_fault_q;
-  logic        [     SLOTS-1:0][    FUNC_W-1:0] func_q;
-  logic        [     SLOTS-1:0][   PASID_W-1:0] pasid_q;
-  logic        [     SLOTS-1:0][     VPN_W-1:0] vpn_q;
-  logic        [     SLOTS-1:0][           2:0] level_q;
-  logic        [     SLOTS-1:0][           2:0] top_q;
-  logic        [     SLOTS-1:0][    LINE_W-1:0] line_q;
-  result_t     [     SLOTS-1:0]                 result_q;
+  slot_state_e [       SLOTS-1:0]                   state_q;
+  slot_state_e [       SLOTS-1:0]                   state_next;
+  logic        [       SLOTS-1:0]                   restart_q;
+  logic        [       SLOTS-1:0]                   answer_q;
+  logic        [       SLOTS-1:0]                   halted_q;
+  logic        [       SLOTS-1:0]                   bme_fault_q;
+  logic        [       SLOTS-1:0][      FUNC_W-1:0] func_q;
+  logic        [       SLOTS-1:0][     PASID_W-1:0] pasid_q;
+  logic        [       SLOTS-1:0][       VPN_W-1:0] vpn_q;
+  logic        [       SLOTS-1:0][     LEVEL_W-1:0] level_q;
+  logic        [       SLOTS-1:0][     LEVEL_W-1:0] top_q;
+  logic        [       SLOTS-1:0][TABLE_LINE_W-1:0] line_q;
+  result_t     [       SLOTS-1:0]                   result_q;
 
-  // per-slot updates of this cycle
-  logic        [     SLOTS-1:0]                 set_line;
-  logic        [     SLOTS-1:0][    LINE_W-1:0] new_line;
-  logic        [     SLOTS-1:0][           2:0] new_level;
-  logic        [     SLOTS-1:0][           2:0] new_top;
-  logic        [     SLOTS-1:0]                 set_result;
-  result_t                                      look_result;
-  result_t                                      done_result;
-  logic        [     SLOTS-1:0]                 stale;
-  logic        [     SLOTS-1:0]                 killed;
-  logic        [     SLOTS-1:0]                 is_demand;
-  logic        [     SLOTS-1:0]                 bme_stop;
-  logic        [     VPN_W-1:0]                 range_mask;
+  // slot updates
+  logic        [       SLOTS-1:0]                   set_line;
+  logic        [       SLOTS-1:0][TABLE_LINE_W-1:0] new_line;
+  logic        [       SLOTS-1:0][     LEVEL_W-1:0] new_level;
+  logic        [       SLOTS-1:0][     LEVEL_W-1:0] new_top;
+  logic        [       SLOTS-1:0]                   set_result;
+  result_t                                          look_result;
+  result_t                                          done_result;
+  logic        [       SLOTS-1:0]                   stale;
+  logic        [       SLOTS-1:0]                   killed;
+  logic        [       SLOTS-1:0]                   is_demand;
+  logic        [       SLOTS-1:0]                   bme_stop;
+  logic        [       VPN_W-1:0]                   range_mask;
 
-  view_t       [     SLOTS-1:0]                 view;
+  view_t       [       SLOTS-1:0]                   view;
   // each user of a chosen slot reads only the fields it needs
   /* verilator lint_off UNUSEDSIGNAL */
-  view_t                                        look;
-  view_t                                        ctxv;
-  view_t                                        done;
+  view_t                                            look;
+  view_t                                            ctx_view;
+  view_t                                            done;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // allocation
-  logic        [     SLOTS-1:0]                 slot_busy;
-  logic        [    FUNC_W-1:0]                 entry_func_q;
-  logic        [   PASID_W-1:0]                 entry_pasid_q;
-  logic        [     VPN_W-1:0]                 entry_vpn_q;
-  logic                                         accept;
-  logic        [SLOT_IDX_W-1:0]                 demand_free_index;
-  logic        [SLOT_IDX_W-1:0]                 prefetch_free_index;
+  logic        [       SLOTS-1:0]                   slot_busy;
+  logic        [      FUNC_W-1:0]                   entry_func_q;
+  logic        [     PASID_W-1:0]                   entry_pasid_q;
+  logic        [       VPN_W-1:0]                   entry_vpn_q;
+  logic                                             accept;
+  logic        [  SLOT_IDX_W-1:0]                   demand_free_index;
+  logic        [  SLOT_IDX_W-1:0]                   prefetch_free_index;
 
-  // start step: pick, then look up the caches in the next cycle
-  logic        [     SLOTS-1:0]                 start_req;
-  logic                                         start_pick;
-  logic        [SLOT_IDX_W-1:0]                 start_index;
-  logic                                         look_valid_q;
-  logic        [SLOT_IDX_W-1:0]                 look_slot_q;
-  logic                                         look_live;
-  logic                                         look_demand;
-  logic                                         look_inflight;
-  logic                                         look_fault_bme;
-  logic                                         look_fault_range;
-  check_t                                       look_check;
-  logic        [     SLOTS-1:0]                 look_same_line;
+  // start step and lookup
+  logic        [       SLOTS-1:0]                   start_req;
+  logic                                             start_pick;
+  logic        [  SLOT_IDX_W-1:0]                   start_index;
+  logic                                             look_valid_q;
+  logic        [  SLOT_IDX_W-1:0]                   look_slot_q;
+  logic                                             look_live;
+  logic                                             look_demand;
+  logic                                             look_inflight;
+  logic                                             look_fault_bme;
+  logic                                             look_fault_range;
+  check_t                                           look_check;
+  logic        [       SLOTS-1:0]                   look_same_line;
 
-  // context lookups answered two cycles later
-  logic                                         ctx_issue;
-  logic        [           1:0]                 ctx_valid_q;
-  logic        [           1:0][SLOT_IDX_W-1:0] ctx_slot_q;
-  logic                                         ctx_live;
-  logic                                         ctx_good;
-  logic        [SLOT_IDX_W-1:0]                 ctx_slot;
+  // context lookups
+  logic                                             ctx_issue;
+  logic        [             1:0]                   ctx_valid_q;
+  logic        [             1:0][  SLOT_IDX_W-1:0] ctx_slot_q;
+  logic                                             ctx_live;
+  logic                                             ctx_good;
+  logic        [  SLOT_IDX_W-1:0]                   ctx_slot;
 
   // PASID-table line address
-  logic        [     SLOTS-1:0]                 pasid_req;
-  logic                                         pasid_pick;
-  logic        [SLOT_IDX_W-1:0]                 pasid_index;
-  logic                                         addr_valid;
-  logic        [SLOT_IDX_W-1:0]                 addr_slot;
-  logic        [    LINE_W-1:0]                 addr_line;
+  logic        [       SLOTS-1:0]                   pasid_req;
+  logic                                             pasid_pick;
+  logic        [  SLOT_IDX_W-1:0]                   pasid_index;
+  logic                                             addr_valid;
+  logic        [  SLOT_IDX_W-1:0]                   addr_slot;
+  logic        [TABLE_LINE_W-1:0]                   addr_line;
 
   // completions
-  logic                                         done_live;
-  logic        [          63:0]                 done_entry;
-  check_t                                       done_check;
-  logic                                         wake_joins;
-  logic                                         wake_now;
-  logic                                         wake_q;
-  logic                                         look_used;
+  logic                                             done_live;
+  logic        [     ENTRY_W-1:0]                   done_entry;
+  check_t                                           done_check;
+  logic                                             wake_joins;
+  logic                                             wake_now;
+  logic                                             wake_q;
+  logic                                             look_used;
 
   // ==========================================================================
   // Helpers
@@ -261,9 +242,9 @@ module ebl_walker_slots
       view[s].level  = level_q[s];
       view[s].result = result_q[s];
     end
-    look   = select(view, look_slot_q);
-    ctxv   = select(view, ctx_slot);
-    done   = select(view, done_slot);
+    look = select(view, look_slot_q);
+    ctx_view = select(view, ctx_slot);
+    done = select(view, done_slot);
   end
 
   // ==========================================================================
@@ -425,9 +406,9 @@ module ebl_walker_slots
   assign look_fault_bme = !func_bit(bme, look.func);
 
   always_comb begin
-    logic [        4:0] size;
+    logic [PASID_SIZE_W-1:0] size;
     logic [PASID_W-1:0] limit_mask;
-    size = 5'd0;
+    size = '0;
     for (int f = 0; f < NF; f++) begin
       if (look.func == FUNC_W'(f)) begin
         size = pasid_size[f];
@@ -435,7 +416,7 @@ module ebl_walker_slots
     end
     limit_mask = '1;
     for (int b = 0; b < PASID_W; b++) begin
-      if (5'(b) < size) begin
+      if (PASID_SIZE_W'(b) < size) begin
         limit_mask[b] = 1'b0;
       end
     end
@@ -473,8 +454,8 @@ module ebl_walker_slots
   // the cache holds checked entries only, and one that fails the check again
   // is read from the table like a miss
   assign ctx_good = ctx.rsp_hit && ctx.rsp_entry[PTE_V] && (ctx.rsp_entry & PASID_RSVD) == '0;
-  assign ctx_live = ctx_valid_q[1] && ctx.rsp_valid && ctxv.state == W_CTX
-      && !ctxv.stale && !ctxv.killed;
+  assign ctx_live = ctx_valid_q[1] && ctx.rsp_valid && ctx_view.state == W_CTX
+      && !ctx_view.stale && !ctx_view.killed;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -506,9 +487,9 @@ module ebl_walker_slots
   assign done_live = done_valid && done.state == W_READ && !done.stale && !done.killed;
 
   always_comb begin
-    logic [2:0] index;
-    index = done.level == 3'd5 ? done.pasid[2:0] : entry_index(done.level, done.vpn);
-    done_entry = done_line[64*index+:64];
+    logic [ENTRY_INDEX_W-1:0] index;
+    index = done.level == 3'd5 ? done.pasid[ENTRY_INDEX_W-1:0] : entry_index(done.level, done.vpn);
+    done_entry = done_line[ENTRY_W*index+:ENTRY_W];
   end
 
   ebl_walker_check u_done_check (
@@ -518,7 +499,7 @@ module ebl_walker_slots
       .size (done_check.size)
   );
 
-  // installs come from the completion of this cycle
+  // installs
   assign install_func = done.func;
   assign install_pasid = done.pasid;
   assign install_line_number = done.vpn[VPN_W-1:3];
@@ -541,7 +522,7 @@ module ebl_walker_slots
   // A finished leaf line read sends every joined walk back to its start.
   // The wake is repeated in the next cycle for a walk that joined a read in
   // the cycle the read ended.
-  assign wake_now   = done_valid || (|stale) || (|killed) || (|bme_stop);
+  assign wake_now = done_valid || (|stale) || (|killed) || (|bme_stop);
   assign wake_joins = wake_now || wake_q;
 
   always_ff @(posedge clk) begin
@@ -556,9 +537,9 @@ module ebl_walker_slots
   // and the line's other PTEs are installed
   assign look_used = look_live && look_demand && leaf_hit && !look_fault_bme && !look_fault_range;
   assign leaf_mark_used = look_used;
-  assign nb_hit_valid = look_used;
-  assign nb_done_valid = done_live && done.demand && done.level == 3'd1 && done_status == ICPL_OK;
-  assign nb_done_vpn = done.vpn;
+  assign neighbour_hit_valid = look_used;
+  assign neighbour_done_valid = done_live && done.demand && done.level == 3'd1 && done_status == ICPL_OK;
+  assign neighbour_done_vpn = done.vpn;
 
   always_comb begin
     use_valid = 1'b0;
@@ -600,177 +581,67 @@ module ebl_walker_slots
   // Slot state
   // ==========================================================================
 
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      state_next[s] = state_q[s];
-      set_line[s]   = 1'b0;
-      new_line[s]   = line_q[s];
-      new_level[s]  = level_q[s];
-      new_top[s]    = top_q[s];
-      set_result[s] = 1'b0;
-      read_start[s] = 1'b0;
-
-      // a stale demand walk restarts, anything else of the slot is dropped
-      if ((killed[s] || stale[s]) && state_q[s] != W_ABORT) begin
-        state_next[s] = W_ABORT;
-      end else begin
-        case (state_q[s])
-          W_FREE: begin
-            if (accept && demand_free_index == SLOT_IDX_W'(s)) begin
-              state_next[s] = W_START;
-            end else if (launch_valid && launch_ready && prefetch_free_index == SLOT_IDX_W'(s)) begin
-              state_next[s] = W_START;
-            end
-          end
-
-          W_START: begin
-            if (start_pick && start_index == SLOT_IDX_W'(s)) begin
-              state_next[s] = W_LOOK;
-            end
-          end
-
-          W_LOOK: begin
-            if (look_valid_q && look_slot_q == SLOT_IDX_W'(s)) begin
-              state_next[s] = W_START;
-              if (look_live) begin
-                if (look_fault_bme || look_fault_range) begin
-                  state_next[s] = is_demand[s] ? W_DONE : W_FREE;
-                  set_result[s] = 1'b1;
-                  new_top[s]    = '0;
-                end else if (leaf_hit) begin
-                  state_next[s] = is_demand[s] ? W_DONE : W_FREE;
-                  set_result[s] = 1'b1;
-                  new_top[s]    = 3'd1;
-                end else if (look_inflight) begin
-                  state_next[s] = is_demand[s] ? W_JOIN : W_FREE;
-                end else if (upper_hit) begin
-                  state_next[s] = W_READ;
-                  read_start[s] = 1'b1;
-                  set_line[s]   = 1'b1;
-                  new_level[s]  = upper_hit_level - 1'b1;
-                  new_top[s]    = upper_hit_level - 1'b1;
-                  new_line[s]   = table_line(upper_hit_table, upper_hit_level - 1'b1, vpn_q[s]);
-                end else begin
-                  state_next[s] = is_demand[s] ? W_CTX : W_FREE;
-                  new_top[s]    = '0;
-                end
-              end
-            end
-          end
-
-          W_CTX: begin
-            if (ctx_live && ctx_slot == SLOT_IDX_W'(s)) begin
-              state_next[s] = W_READ;
-              if (ctx_good) begin
-                read_start[s] = 1'b1;
-                set_line[s]   = 1'b1;
-                new_level[s]  = 3'd4;
-                new_top[s]    = 3'd4;
-                new_line[s]   = table_line(ctx.rsp_entry[PTE_ADDR_HI:PTE_ADDR_LO], 3'd4, vpn_q[s]);
-              end else begin
-                state_next[s] = W_PASID;
-              end
-            end
-          end
-
-          W_PASID: begin
-            if (pasid_pick && pasid_index == SLOT_IDX_W'(s)) begin
-              state_next[s] = W_ADDR;
-            end
-          end
-
-          W_ADDR: begin
-            if (addr_valid && addr_slot == SLOT_IDX_W'(s)) begin
-              state_next[s] = W_READ;
-              read_start[s] = 1'b1;
-              set_line[s]   = 1'b1;
-              new_level[s]  = 3'd5;
-              new_line[s]   = addr_line;
-            end
-          end
-
-          W_READ: begin
-            if (done_live && done_slot == SLOT_IDX_W'(s)) begin
-              if (done_status != ICPL_OK) begin
-                state_next[s] = is_demand[s] ? W_DONE : W_FREE;
-                set_result[s] = 1'b1;
-              end else if (level_q[s] == 3'd5) begin
-                if (!done_entry[PTE_V] || (done_entry & PASID_RSVD) != '0) begin
-                  state_next[s] = W_DONE;
-                  set_result[s] = 1'b1;
-                end else begin
-                  read_start[s] = 1'b1;
-                  set_line[s]   = 1'b1;
-                  new_level[s]  = 3'd4;
-                  new_top[s]    = 3'd4;
-                  new_line[s]   = table_line(done_entry[PTE_ADDR_HI:PTE_ADDR_LO], 3'd4, vpn_q[s]);
-                end
-              end else if (done_check.fault != FLT_NONE || done_entry[PTE_LEAF]) begin
-                state_next[s] = is_demand[s] ? W_DONE : W_FREE;
-                set_result[s] = 1'b1;
-              end else begin
-                read_start[s] = 1'b1;
-                set_line[s] = 1'b1;
-                new_level[s] = level_q[s] - 1'b1;
-                new_line[s] =
-                    table_line(done_entry[PTE_ADDR_HI:PTE_ADDR_LO], level_q[s] - 1'b1, vpn_q[s]);
-              end
-            end
-          end
-
-          W_JOIN: begin
-            if (wake_joins) begin
-              state_next[s] = W_START;
-            end
-          end
-
-          W_DONE: begin
-            if (answer_taken[s]) begin
-              state_next[s] = W_FREE;
-            end
-          end
-
-          W_ABORT: begin
-            if (read_idle[s]) begin
-              if (restart_q[s] && !killed[s]) begin
-                state_next[s] = W_START;
-              end else if (answer_q[s] && !killed[s]) begin
-                state_next[s] = W_DONE;
-              end else begin
-                state_next[s] = W_FREE;
-              end
-            end
-          end
-
-          default: state_next[s] = W_FREE;
-        endcase
-
-        if (bme_stop[s]) begin
-          state_next[s] = W_ABORT;
-          new_top[s]    = '0;
-        end
-      end
-    end
-
-  end
-
-  // results of the start step and of a completion, for different slots
-  always_comb begin
-    if (look_fault_bme) begin
-      look_result = fault_result(FLT_BME);
-    end else if (look_fault_range) begin
-      look_result = fault_result(FLT_PASID_RANGE);
-    end else begin
-      look_result = leaf_result(look_check.fault, look_check.size, leaf_hit_pte);
-    end
-    if (done_status != ICPL_OK) begin
-      done_result = fault_result(FLT_READ_ERR);
-    end else if (done.level == 3'd5) begin
-      done_result = fault_result(done_entry[PTE_V] ? FLT_PASID_RSVD : FLT_PASID_INV);
-    end else begin
-      done_result = leaf_result(done_check.fault, done_check.size, done_entry);
-    end
-  end
+  ebl_walker_slot_update #(
+      .SLOTS(SLOTS)
+  ) u_update (
+      .state_q            (state_q),
+      .restart_q          (restart_q),
+      .answer_q           (answer_q),
+      .vpn_q              (vpn_q),
+      .level_q            (level_q),
+      .top_q              (top_q),
+      .line_q             (line_q),
+      .is_demand          (is_demand),
+      .killed             (killed),
+      .stale              (stale),
+      .bme_stop           (bme_stop),
+      .accept             (accept),
+      .demand_free_index  (demand_free_index),
+      .launch_valid       (launch_valid),
+      .launch_ready       (launch_ready),
+      .prefetch_free_index(prefetch_free_index),
+      .start_pick         (start_pick),
+      .start_index        (start_index),
+      .look_valid_q       (look_valid_q),
+      .look_slot_q        (look_slot_q),
+      .look_live          (look_live),
+      .look_fault_bme     (look_fault_bme),
+      .look_fault_range   (look_fault_range),
+      .look_inflight      (look_inflight),
+      .look_check         (look_check),
+      .leaf_hit           (leaf_hit),
+      .leaf_hit_pte       (leaf_hit_pte),
+      .upper_hit          (upper_hit),
+      .upper_hit_level    (upper_hit_level),
+      .upper_hit_table    (upper_hit_table),
+      .ctx_live           (ctx_live),
+      .ctx_slot           (ctx_slot),
+      .ctx_good           (ctx_good),
+      .ctx_table          (ctx.rsp_entry[PTE_ADDR_HI:PTE_ADDR_LO]),
+      .pasid_pick         (pasid_pick),
+      .pasid_index        (pasid_index),
+      .addr_valid         (addr_valid),
+      .addr_slot          (addr_slot),
+      .addr_line          (addr_line),
+      .done_live          (done_live),
+      .done_slot          (done_slot),
+      .done_status        (done_status),
+      .done_level         (done.level),
+      .done_entry         (done_entry),
+      .done_check         (done_check),
+      .wake_joins         (wake_joins),
+      .answer_taken       (answer_taken),
+      .read_idle          (read_idle),
+      .state_next         (state_next),
+      .read_start         (read_start),
+      .set_line           (set_line),
+      .new_line           (new_line),
+      .new_level          (new_level),
+      .new_top            (new_top),
+      .set_result         (set_result),
+      .look_result        (look_result),
+      .done_result        (done_result)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -66,35 +66,44 @@ module ebl_inval_tb;
   assign func.rid = '0;
 
   // knobs
-  int            busy_pct = 30;  // backpressure on ready signals
-  int            lookup_pct = 10;  // DMA lookups per function per cycle
+  int            busy_percent = 30;  // backpressure on ready signals
+  int            lookup_percent = 10;  // DMA lookups per function per cycle
   int            hold_max = 60;  // cycles a translated request stays in flight
   logic [NF-1:0] force_full = '0;
   logic          take_hold = 1'b0;  // the manager takes no tag
   logic [  63:0] bad_line = '1;  // command line whose read fails
 
   // ==========================================================================
-  // host memory
+  // Host memory
   // ==========================================================================
+
   logic [   7:0] mem                                                           [logic [63:0]];
 
-  function automatic logic [7:0] mem_rd(logic [63:0] a);
-    return mem.exists(a) ? mem[a] : 8'h00;
+  function automatic logic [7:0] memory_read(logic [63:0] address);
+    return mem.exists(address) ? mem[address] : 8'h00;
   endfunction
-  function automatic logic [31:0] mem_rd32(logic [63:0] a);
-    return {mem_rd(a + 3), mem_rd(a + 2), mem_rd(a + 1), mem_rd(a)};
+
+  function automatic logic [31:0] memory_read32(logic [63:0] address);
+    return {
+      memory_read(address + 3),
+      memory_read(address + 2),
+      memory_read(address + 1),
+      memory_read(address)
+    };
   endfunction
-  task automatic mem_wr32(logic [63:0] a, logic [31:0] d);
-    for (int i = 0; i < 4; i++) mem[a+i] = d[8*i+:8];
+
+  task automatic memory_write32(logic [63:0] address, logic [31:0] data);
+    for (int i = 0; i < 4; i++) mem[address+i] = data[8*i+:8];
   endtask
 
   // ==========================================================================
-  // register bus
+  // Register bus
   // ==========================================================================
+
   logic reg_valid = 0;
   logic reg_write;
-  logic [5:0] reg_func;
-  logic [12:0] reg_addr;
+  logic [FUNC_W-1:0] reg_func;
+  logic [REG_ADDR_W-1:0] reg_addr;
   logic [31:0] reg_wdata;
   assign regs.req_valid = reg_valid;
   assign regs.req_write = reg_write;
@@ -105,39 +114,43 @@ module ebl_inval_tb;
 
   semaphore reg_lock = new(1);
 
-  task automatic reg_access(input bit wr, input int f, input logic [12:0] a, input logic [31:0] d,
-                            output logic [31:0] rd, output logic err);
+  task automatic reg_access(input bit write, input int f, input logic [REG_ADDR_W-1:0] address,
+                            input logic [31:0] data, output logic [31:0] read_data,
+                            output logic error);
     reg_lock.get();
     @(negedge clk);
     reg_valid = 1;
-    reg_write = wr;
-    reg_func  = 6'(f);
-    reg_addr  = a;
-    reg_wdata = d;
+    reg_write = write;
+    reg_func  = FUNC_W'(f);
+    reg_addr  = address;
+    reg_wdata = data;
     do @(posedge clk); while (!regs.req_ready);
     @(negedge clk);
     reg_valid = 0;
     while (!regs.rsp_valid) @(posedge clk);
-    rd  = regs.rsp_rdata;
-    err = regs.rsp_err;
+    read_data = regs.rsp_rdata;
+    error = regs.rsp_err;
     @(negedge clk);
     reg_lock.put();
   endtask
-  task automatic wr_reg(int f, logic [12:0] a, logic [31:0] d);
-    logic [31:0] rd;
-    logic err;
-    reg_access(1, f, a, d, rd, err);
-    `CHECK(!err, $sformatf("write error f%0d a%h", f, a))
+
+  task automatic write_register(int f, logic [REG_ADDR_W-1:0] address, logic [31:0] data);
+    logic [31:0] read_data;
+    logic error;
+    reg_access(1, f, address, data, read_data, error);
+    `CHECK(!error, $sformatf("write error f%0d address %h", f, address))
   endtask
-  task automatic rd_reg(int f, logic [12:0] a, output logic [31:0] d);
-    logic err;
-    reg_access(0, f, a, 0, d, err);
-    `CHECK(!err, $sformatf("read error f%0d a%h", f, a))
+
+  task automatic read_register(int f, logic [REG_ADDR_W-1:0] address, output logic [31:0] data);
+    logic error;
+    reg_access(0, f, address, 0, data, error);
+    `CHECK(!error, $sformatf("read error f%0d address %h", f, address))
   endtask
 
   // ==========================================================================
-  // internal tag manager
+  // Internal tag manager
   // ==========================================================================
+
   logic [63:0] tag_busy = '0;
   int tag_func_of[64];
   int held[NF];
@@ -167,7 +180,7 @@ module ebl_inval_tb;
     if (itag.drop_valid && $test$plusargs("tagtrace"))
       $display("t=%0d drop tag %0d", cycle, itag.drop_tag);
     if (icpl.valid && $test$plusargs("tagtrace")) $display("t=%0d cpl tag %0d", cycle, icpl.tag);
-    gnt_en <= ($urandom_range(99) >= busy_pct);
+    gnt_en <= ($urandom_range(99) >= busy_percent);
     gnt_pipe <= {gnt_pipe[0], 1'b0};
     take_tag[1] <= take_tag[0];
     take_func[1] <= take_func[0];
@@ -192,251 +205,14 @@ module ebl_inval_tb;
     end
   end
 
-  // ==========================================================================
-  // transmit arbiter model, one per source
-  // ==========================================================================
-  typedef struct {
-    int at;
-    logic [COOKIE_W-1:0] cookie;
-  } done_ev_t;
-  typedef struct {
-    int at;
-    logic [TAG_W-1:0] tag;
-    logic [63:0] addr;
-    logic [511:0] data;
-    ebl_icpl_status_e status;
-  } cpl_ev_t;
+  `include "ebl_inval_tx_model.svh"
 
-  done_ev_t ring_done_q[$], wr_done_q[$];
-  cpl_ev_t cpl_q[$];
-  int mrd_count[NF];
-
-  // grants
-  logic ring_last, wr_last;
-  int ring_waiting = 0, wr_waiting = 0;
-  int ring_start, wr_start;
-  logic ring_gnt_en, wr_gnt_en;
-  function automatic int pick(logic [NF-1:0] rdy, int start);
-    for (int i = 0; i < NF; i++) if (rdy[(start+i)%NF]) return (start + i) % NF;
-    return -1;
-  endfunction
-  int ring_pick, wr_pick;
-  // functions whose ring reads get no grant, as behind closed non-posted credits
-  logic [NF-1:0] ring_held = '0;
-  always_comb begin
-    ring_pick = pick(tx_ring.rdy & ~ring_held, ring_start);
-    wr_pick = pick(tx_wr.rdy, wr_start);
-    tx_ring.gnt = ring_gnt_en && !ring_last && (ring_waiting < GNT_DEPTH) && (ring_pick >= 0)
-        && bme[ring_pick < 0 ? 0 : ring_pick] && !quiesce[ring_pick < 0 ? 0 : ring_pick];
-    tx_ring.gnt_func = FUNC_W'(ring_pick < 0 ? 0 : ring_pick);
-    tx_wr.gnt = wr_gnt_en && !wr_last && (wr_waiting < GNT_DEPTH) && (wr_pick >= 0)
-        && bme[wr_pick < 0 ? 0 : wr_pick] && !quiesce[wr_pick < 0 ? 0 : wr_pick];
-    tx_wr.gnt_func = FUNC_W'(wr_pick < 0 ? 0 : wr_pick);
-  end
-
-  logic ring_ready_q, wr_ready_q, wr_data_ready_q;
-  assign tx_ring.req_ready = ring_ready_q;
-  assign tx_ring.data_ready = 1'b0;
-  assign tx_wr.req_ready = wr_ready_q;
-  assign tx_wr.data_ready = wr_data_ready_q;
-
-  // write requests and data pair up in order
-  typedef struct {
-    logic [FUNC_W-1:0] f;
-    logic [63:0] addr;
-    logic [LEN_W-1:0] len;
-    logic [COOKIE_W-1:0] cookie;
-  } wreq_t;
-  wreq_t wreq_q[$];
-  logic [BEAT_W-1:0] wdata_q[$];
-
-  // writes seen at the link, for the checks below
-  typedef struct {
-    int f;
-    logic [63:0] addr;
-    logic [31:0] dw[4];
-    int len;
-    bit is_wait;
-  } wlog_t;
-  wlog_t link_writes[$];
-
-  always @(posedge clk) begin
-    ring_start <= $urandom_range(NF - 1);
-    wr_start <= $urandom_range(NF - 1);
-    ring_gnt_en <= ($urandom_range(99) >= busy_pct);
-    wr_gnt_en <= ($urandom_range(99) >= busy_pct);
-    ring_ready_q <= ($urandom_range(99) >= busy_pct);
-    wr_ready_q <= ($urandom_range(99) >= busy_pct);
-    wr_data_ready_q <= ($urandom_range(99) >= busy_pct);
-    ring_last <= tx_ring.gnt;
-    wr_last <= tx_wr.gnt;
-    ring_waiting <= ring_waiting + int'(tx_ring.gnt) - int'(tx_ring.req_valid && tx_ring.req_ready);
-    wr_waiting <= wr_waiting + int'(tx_wr.gnt) - int'(tx_wr.req_valid && tx_wr.req_ready);
-
-    // ring reads
-    if (tx_ring.req_valid && tx_ring.req_ready) begin
-      cpl_ev_t  c;
-      done_ev_t d;
-      `CHECK(!tx_ring.req_write && tx_ring.req_len == 16 && tx_ring.req_addr[5:0] == 0,
-             "bad ring read form")
-      d.at = cycle + $urandom_range(1, 3);
-      d.cookie = tx_ring.req_cookie;
-      ring_done_q.push_back(d);
-      c.at   = cycle + $urandom_range(8, 40);
-      c.tag  = tx_ring.req_tag;
-      c.addr = tx_ring.req_addr;
-      for (int i = 0; i < 64; i++) c.data[8*i+:8] = mem_rd(tx_ring.req_addr + i);
-      c.status = (tx_ring.req_addr == bad_line) ? ICPL_UR : ICPL_OK;
-      cpl_q.push_back(c);
-      mrd_count[tx_ring.req_func]++;
-    end
-
-    // writes
-    if (tx_wr.req_valid && tx_wr.req_ready) begin
-      wreq_t w;
-      w.f = tx_wr.req_func;
-      w.addr = tx_wr.req_addr;
-      w.len = tx_wr.req_len;
-      w.cookie = tx_wr.req_cookie;
-      `CHECK(tx_wr.req_write, "write source sent a read")
-      wreq_q.push_back(w);
-    end
-    if (tx_wr.data_valid && tx_wr.data_ready) begin
-      `CHECK(tx_wr.data_last, "data_last missing")
-      wdata_q.push_back(tx_wr.data);
-    end
-    if (wreq_q.size() > 0 && wdata_q.size() > 0) begin
-      automatic wreq_t w = wreq_q.pop_front();
-      automatic logic [BEAT_W-1:0] line = wdata_q.pop_front();
-      done_ev_t d;
-      wlog_t l;
-      l.f = w.f;
-      l.addr = w.addr;
-      l.len = w.len;
-      l.is_wait = w.cookie[COOKIE_W-1];
-      for (int i = 0; i < w.len; i++) begin
-        automatic logic [63:0] a = w.addr + 4 * i;
-        l.dw[i] = line[32*a[6:2]+:32];
-        mem_wr32(a, l.dw[i]);
-      end
-      link_writes.push_back(l);
-      write_seen(l);
-      d.at = cycle + $urandom_range(0, 3);
-      d.cookie = w.cookie;
-      wr_done_q.push_back(d);
-    end
-  end
-
-  // done pulses, up to two per cycle, and completions, one per cycle
-  always @(posedge clk) begin
-    tx_ring.done <= '0;
-    tx_wr.done   <= '0;
-    icpl.valid   <= 1'b0;
-    for (int s = 0; s < SEGS; s++) begin
-      if (ring_done_q.size() > 0 && ring_done_q[0].at <= cycle) begin
-        tx_ring.done[s] <= 1'b1;
-        tx_ring.done_cookie[s] <= ring_done_q.pop_front().cookie;
-      end
-      if (wr_done_q.size() > 0 && wr_done_q[0].at <= cycle) begin
-        tx_wr.done[s] <= 1'b1;
-        tx_wr.done_cookie[s] <= wr_done_q[0].cookie;
-        wr_done_seen(wr_done_q.pop_front().cookie);
-      end
-    end
-    for (int i = 0; i < cpl_q.size(); i++) begin
-      if (itag.drop_valid && itag.drop_tag == cpl_q[i].tag) begin
-        cpl_q.delete(i);
-        break;
-      end
-      if (cpl_q[i].at <= cycle && tag_busy[int'(cpl_q[i].tag)-NUM_TAGS]) begin
-        icpl.valid <= 1'b1;
-        icpl.tag <= cpl_q[i].tag;
-        icpl.status <= cpl_q[i].status;
-        icpl.data <= cpl_q[i].data;
-        tag_busy[int'(cpl_q[i].tag)-NUM_TAGS] <= 0;
-        held[tag_func_of[int'(cpl_q[i].tag)-NUM_TAGS]]--;
-        cpl_q.delete(i);
-        break;
-      end else if (!tag_busy[int'(cpl_q[i].tag)-NUM_TAGS]) begin
-        // dropped: no answer
-        cpl_q.delete(i);
-        break;
-      end
-    end
-  end
+  `include "ebl_inval_fence_model.svh"
 
   // ==========================================================================
-  // fence model: lookups sample the epoch and are counted two cycles later
+  // Expected command outcomes per function
   // ==========================================================================
-  typedef struct {
-    int f;
-    bit epoch;
-    int gen;
-    int count_at;
-    int retire_at;
-    bit counted;
-  } lookup_t;
-  lookup_t lookups[$];
-  int cnt[NF][2];
-  int gen[NF];
-  int count_delay = 2;
-  initial if (!$value$plusargs("count_delay=%d", count_delay)) count_delay = 2;
-  always_comb for (int f = 0; f < NF; f++) fence.noncur_idle[f] = (cnt[f][!inv.epoch[f]] == 0);
 
-  task automatic stale_request(int f, int hold);
-    lookup_t l;
-    l.f = f;
-    l.epoch = inv.epoch[f];
-    l.gen = gen[f];
-    l.count_at = cycle + count_delay;
-    l.retire_at = cycle + count_delay + hold;
-    l.counted = 0;
-    lookups.push_back(l);
-  endtask
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int f = 0; f < NF; f++) begin
-        if (!quiesce[f] && $urandom_range(99) < lookup_pct) begin
-          lookup_t l;
-          l.f = f;
-          l.epoch = inv.epoch[f];
-          l.gen = gen[f];
-          l.count_at = cycle + count_delay;
-          l.retire_at = cycle + count_delay + $urandom_range(1, hold_max);
-          l.counted = 0;
-          lookups.push_back(l);
-        end
-      end
-      for (int i = lookups.size() - 1; i >= 0; i--) begin
-        if (!lookups[i].counted && lookups[i].count_at <= cycle) begin
-          cnt[lookups[i].f][lookups[i].epoch]++;
-          lookups[i].counted = 1;
-        end
-        if (lookups[i].counted && lookups[i].retire_at <= cycle) begin
-          cnt[lookups[i].f][lookups[i].epoch]--;
-          lookups.delete(i);
-        end
-      end
-      if (inv.valid) begin
-        // R2: an epoch flip with a request of the generation before still in flight
-        foreach (lookups[i])
-        if (lookups[i].f == inv.func)
-          `CHECK(lookups[i].gen >= gen[inv.func], $sformatf(
-                 "flip of f%0d with a request of gen %0d in flight (now %0d)",
-                 inv.func,
-                 lookups[i].gen,
-                 gen[inv.func]
-                 ))
-        gen[inv.func]++;
-        inv_seen();
-      end
-    end
-  end
-
-  // ==========================================================================
-  // expected command outcomes per function
-  // ==========================================================================
   typedef struct {
     int op;
     logic [19:0] pasid;
@@ -468,25 +244,25 @@ module ebl_inval_tb;
 
   task automatic put_cmd(int f, cmd_t c, bit expect_ok = 1);
     logic [63:0] a = ring_base(f) + 16 * cmd_tail_sw[f];
-    mem_wr32(a, {c.pasid, c.vec, 3'b0, c.irq, 4'(c.op)});
-    mem_wr32(a + 4, c.dw1);
-    mem_wr32(a + 8, c.addr[31:0]);
-    mem_wr32(a + 12, c.addr[63:32]);
+    memory_write32(a, {c.pasid, c.vec, 3'b0, c.irq, 4'(c.op)});
+    memory_write32(a + 4, c.dw1);
+    memory_write32(a + 8, c.addr[31:0]);
+    memory_write32(a + 12, c.addr[63:32]);
     if (expect_ok) expect_cmds[f].push_back(c);
     cmd_tail_sw[f] = (cmd_tail_sw[f] + 1) % (1 << cmd_size_sw[f]);
   endtask
   task automatic ring_kick(int f);
-    wr_reg(f, REG_CMD_TAIL, cmd_tail_sw[f]);
+    write_register(f, REG_CMD_TAIL, cmd_tail_sw[f]);
   endtask
   task automatic ring_setup(int f, int size);
     cmd_size_sw[f] = size;
     cmd_tail_sw[f] = 0;
-    wr_reg(f, REG_CMD_CTRL, 0);
-    wr_reg(f, REG_CMD_BASE_LO, ring_base(f) [31:0]);
-    wr_reg(f, REG_CMD_BASE_HI, ring_base(f) [63:32]);
-    wr_reg(f, REG_CMD_SIZE, size);
-    wr_reg(f, REG_CMD_TAIL, 0);
-    wr_reg(f, REG_CMD_CTRL, 1);
+    write_register(f, REG_CMD_CTRL, 0);
+    write_register(f, REG_CMD_BASE_LO, ring_base(f) [31:0]);
+    write_register(f, REG_CMD_BASE_HI, ring_base(f) [63:32]);
+    write_register(f, REG_CMD_SIZE, size);
+    write_register(f, REG_CMD_TAIL, 0);
+    write_register(f, REG_CMD_CTRL, 1);
   endtask
 
   function automatic cmd_t mk_inv(int op, logic [19:0] pasid, logic [63:0] addr = 0, int order = 0);
@@ -580,7 +356,7 @@ module ebl_inval_tb;
   logic irq_ready_q;
   assign irq.ready = irq_ready_q;
   always @(posedge clk) begin
-    irq_ready_q <= ($urandom_range(99) >= busy_pct);
+    irq_ready_q <= ($urandom_range(99) >= busy_percent);
     if (irq.valid && irq.ready) begin
       automatic bit found = 0;
       irq_count++;
@@ -597,8 +373,9 @@ module ebl_inval_tb;
   end
 
   // ==========================================================================
-  // faults and write order
+  // Faults and write order
   // ==========================================================================
+
   logic [15:0] accepted[NF], retired[NF];
   always_comb
     for (int f = 0; f < NF; f++) begin
@@ -671,8 +448,9 @@ module ebl_inval_tb;
   endfunction
 
   // ==========================================================================
-  // helpers
+  // Helpers
   // ==========================================================================
+
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
   endtask
@@ -685,7 +463,7 @@ module ebl_inval_tb;
   task automatic check_head(int f);
     logic [31:0] d;
     wait_cycles(8);
-    rd_reg(f, REG_CMD_HEAD, d);
+    read_register(f, REG_CMD_HEAD, d);
     `CHECK(d == cmd_tail_sw[f], $sformatf("f%0d CMD_HEAD %0d want %0d", f, d, cmd_tail_sw[f]))
   endtask
 
