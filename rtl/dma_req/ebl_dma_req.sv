@@ -35,25 +35,43 @@ module ebl_dma_req
   // ==========================================================================
 
   localparam int BLK_NUM = RDBUF_BYTES / BLK_BYTES;
-  localparam int DESC_D_W = VA_W + PASID_W + AXI_LEN_W + 8;
-  localparam int XRES_W = PFN_W + 1 + 4;
-  localparam int WINFO_W = WLINE_W + 7 + 7 + 2;
-  localparam int MRD_W = PFN_W + 12 + 10 + 8 + 1;
+  localparam int STATUS_W = 32;
+  localparam int DESC_COUNT_W = $clog2(DESC_NUM + 1);
+  localparam int LINE_COUNT_W = $clog2(WLINES + 1);
+  localparam int BLK_COUNT_W = 13;
+  localparam int BURST_TAGS_W = $clog2(BURST_MAX_TAGS + 1);
+  localparam int BURST_BLKS_W = $clog2(BURST_MAX_BLKS + 1);
+  localparam int CHUNK_BLKS_W = $clog2(CHUNK_MAX_BLKS + 1);
+  localparam int LINE_OFFSET_W = $clog2(DMA_STRB_W);
+  localparam int BE_W = 4;
+
+  // descriptor data, translation result, write line info, read request
+  localparam int DESC_D_W = VA_W + PASID_W + AXI_LEN_W + SLOT_W;
+  localparam int XRES_W = PFN_W + 1 + $bits(ebl_fault_e);
+  localparam int WINFO_W = WLINE_W + 2 * LINE_OFFSET_W + 2;
+  localparam int MRD_W = PFN_W + PAGE_SHIFT + LEN_W + 2 * BE_W + 1;
+
+  // lookup lanes and stages, internal tag users, write releases
+  localparam int XLATE_LANES = 2;
+  localparam int LOOK_STAGES = 3;
+  localparam int ITAG_USERS = 2;
+  localparam int WR_RELEASES = 3;
+  localparam int FENCE_RELEASES = WR_RELEASES + SEGS + 1;
 
   // ==========================================================================
   // Registers and tick
   // ==========================================================================
 
-  logic [        NF-1:0][     31:0] status;
-  logic [        NF-1:0][      8:0] desc_quota;
-  logic [        NF-1:0][TAG_W-1:0] tag_quota;
-  logic [        NF-1:0][     12:0] blk_quota;
-  logic [        NF-1:0][      8:0] wline_quota;
-  logic                             quota_write;
-  logic [TICK_CNT_W-1:0]            tick_count;
-  logic                             tick_step;
-  logic [TICK_CNT_W-1:0]            quar_count;
-  logic                             reset_quar;
+  logic [        NF-1:0][    STATUS_W-1:0] status;
+  logic [        NF-1:0][DESC_COUNT_W-1:0] desc_quota;
+  logic [        NF-1:0][       TAG_W-1:0] tag_quota;
+  logic [        NF-1:0][ BLK_COUNT_W-1:0] blk_quota;
+  logic [        NF-1:0][LINE_COUNT_W-1:0] wline_quota;
+  logic                                    quota_write;
+  logic [TICK_CNT_W-1:0]                   tick_count;
+  logic                                    tick_step;
+  logic [TICK_CNT_W-1:0]                   quar_count;
+  logic                                    reset_quar;
 
   ebl_dma_regs #(
       .NF      (NF),
@@ -85,127 +103,40 @@ module ebl_dma_req
   );
 
   // ==========================================================================
-  // Address acceptance
+  // Accepted requests
   // ==========================================================================
 
-  logic                       desc_found;
-  logic [    DESC_W-1:0]      desc_index;
-  logic                       desc_alloc;
-  logic [    FUNC_W-1:0]      desc_alloc_func;
-  logic [        NF-1:0][8:0] desc_used;
-  logic                       acc_valid;
-  logic [    DESC_W-1:0]      acc_desc;
-  logic [    FUNC_W-1:0]      acc_func;
-  logic                       acc_write;
-  logic                       acc_err;
-  logic [TICK_CNT_W-1:0]      acc_stamp;
-  logic [  DESC_D_W-1:0]      acc_data;
-  logic                       reject_arm;
-  logic                       reject_room;
-  logic                       wq_push;
-  logic [    DESC_W-1:0]      wq_desc;
-  logic [ AXI_LEN_W-1:0]      wq_len;
-  logic [           6:0]      wq_offset;
-  logic                       wq_sink;
-  logic                       wq_reject;
-  logic [  DMA_ID_W-1:0]      wq_id;
-  logic                       wq_room;
-  logic                       lrsv_valid;
-  logic [    FUNC_W-1:0]      lrsv_func;
-  logic [           8:0]      lrsv_count;
-  logic [        NF-1:0][8:0] wline_rsv;
-  logic [           8:0]      wline_rsv_total;
-  logic                       bdone_valid;
-  logic [  DMA_ID_W-1:0]      bdone_id;
-  logic                       bdone_reject;
-
-  ebl_dma_front #(
-      .NF      (NF),
-      .NUM_VFS (NUM_VFS),
-      .DESC_D_W(DESC_D_W)
-  ) u_front (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .arvalid        (axi.arvalid),
-      .arready        (axi.arready),
-      .arid           (axi.arid),
-      .araddr         (axi.araddr),
-      .arlen          (axi.arlen),
-      .arsize         (axi.arsize),
-      .arburst        (axi.arburst),
-      .aruser         (axi.aruser),
-      .awvalid        (axi.awvalid),
-      .awready        (axi.awready),
-      .awid           (axi.awid),
-      .awaddr         (axi.awaddr),
-      .awlen          (axi.awlen),
-      .awsize         (axi.awsize),
-      .awburst        (axi.awburst),
-      .awuser         (axi.awuser),
-      .rd_avail       (axi.rd_avail),
-      .wr_avail       (axi.wr_avail),
-      .bme            (func.bme),
-      .quiesce        (func.quiesce),
-      .reset_quar     (reset_quar),
-      .tick_count     (tick_count),
-      .desc_quota     (desc_quota),
-      .desc_used      (desc_used),
-      .desc_found     (desc_found),
-      .desc_index     (desc_index),
-      .wline_quota    (wline_quota),
-      .wline_rsv      (wline_rsv),
-      .wline_rsv_total(wline_rsv_total),
-      .wq_room        (wq_room),
-      .reject_room    (reject_room),
-      .bdone_valid    (bdone_valid),
-      .bdone_id       (bdone_id),
-      .bdone_reject   (bdone_reject),
-      .slot_free_valid(rdctx.slot_free_valid),
-      .slot_free      (rdctx.slot_free),
-      .desc_alloc     (desc_alloc),
-      .desc_alloc_func(desc_alloc_func),
-      .acc_valid      (acc_valid),
-      .acc_desc       (acc_desc),
-      .acc_func       (acc_func),
-      .acc_write      (acc_write),
-      .acc_err        (acc_err),
-      .acc_stamp      (acc_stamp),
-      .acc_data       (acc_data),
-      .open_valid     (rdctx.open_valid),
-      .open_slot      (rdctx.open_slot),
-      .open_id        (rdctx.open_id),
-      .open_len       (rdctx.open_len),
-      .open_addr      (rdctx.open_addr),
-      .open_func      (rdctx.open_func),
-      .reject_arm     (reject_arm),
-      .wq_push        (wq_push),
-      .wq_desc        (wq_desc),
-      .wq_len         (wq_len),
-      .wq_offset      (wq_offset),
-      .wq_sink        (wq_sink),
-      .wq_reject      (wq_reject),
-      .wq_id          (wq_id),
-      .lrsv_valid     (lrsv_valid),
-      .lrsv_func      (lrsv_func),
-      .lrsv_count     (lrsv_count),
-      .wr_accepted    (wr_order.accepted)
-  );
+  logic                                     desc_found;
+  logic [     DESC_W-1:0]                   desc_index;
+  logic                                     desc_alloc;
+  logic [     FUNC_W-1:0]                   desc_alloc_func;
+  logic [         NF-1:0][DESC_COUNT_W-1:0] desc_used;
+  logic                                     acc_valid;
+  logic [     DESC_W-1:0]                   acc_desc;
+  logic [     FUNC_W-1:0]                   acc_func;
+  logic                                     acc_write;
+  logic                                     acc_err;
+  logic [ TICK_CNT_W-1:0]                   acc_stamp;
+  logic [   DESC_D_W-1:0]                   acc_data;
+  logic                                     reject_arm;
+  logic                                     reject_room;
+  logic [         NF-1:0][LINE_COUNT_W-1:0] wline_rsv;
 
   // ==========================================================================
   // Translation scheduling
   // ==========================================================================
 
-  logic [         1:0]             res_valid;
-  logic [         1:0][DESC_W-1:0] res_desc;
-  logic [         1:0]             res_hit;
-  logic [         1:0]             res_epoch;
-  logic [         1:0][XRES_W-1:0] res_data;
-  logic [DESC_NUM-1:0]             x_done;
-  logic [DESC_NUM-1:0]             x_idle;
-  logic [         1:0]             ret_valid;
-  logic [         1:0][DESC_W-1:0] ret_desc;
-  logic [         2:0]             look_valid;
-  logic [         2:0][FUNC_W-1:0] look_func;
+  logic [XLATE_LANES-1:0]                   res_valid;
+  logic [XLATE_LANES-1:0][      DESC_W-1:0] res_desc;
+  logic [XLATE_LANES-1:0]                   res_hit;
+  logic [XLATE_LANES-1:0]                   res_epoch;
+  logic [XLATE_LANES-1:0][      XRES_W-1:0] res_data;
+  logic [   DESC_NUM-1:0]                   x_done;
+  logic [   DESC_NUM-1:0]                   x_idle;
+  logic [XLATE_LANES-1:0]                   ret_valid;
+  logic [XLATE_LANES-1:0][      DESC_W-1:0] ret_desc;
+  logic [LOOK_STAGES-1:0]                   look_valid;
+  logic [LOOK_STAGES-1:0][      FUNC_W-1:0] look_func;
 
   ebl_dma_xsched #(
       .NF    (NF),
@@ -254,31 +185,31 @@ module ebl_dma_req
   // Descriptors and function queues
   // ==========================================================================
 
-  logic                              dd_valid;
-  logic [    DESC_W-1:0]             dd_desc;
-  logic [   WINFO_W-1:0]             dd_info;
-  logic [           1:0]             fence_inc;
-  logic [           1:0][FUNC_W-1:0] fence_inc_func;
-  logic                              rd_engine_free;
-  logic                              rd_pop;
-  logic                              rd_return;
-  logic                              rd_yield;
-  logic                              rd_urgent_wait;
-  logic [    FUNC_W-1:0]             rd_done_func;
-  logic [        NF-1:0]             tags_freed;
-  logic                              rd_pick_valid;
-  logic                              wr_pick_valid;
-  logic [        NF-1:0]             wr_idle;
-  logic [    FUNC_W-1:0]             pick_func;
-  logic                              pick_err;
-  logic                              pick_xdone;
-  logic [TICK_CNT_W-1:0]             pick_stamp;
-  logic                              pick_epoch;
-  logic                              pick_counted;
-  logic [  DESC_D_W-1:0]             pick_data;
-  logic [    XRES_W-1:0]             pick_xres;
-  logic [   WINFO_W-1:0]             pick_winfo;
-  logic [        NF-1:0]             queues_empty;
+  logic                               dd_valid;
+  logic [     DESC_W-1:0]             dd_desc;
+  logic [    WINFO_W-1:0]             dd_info;
+  logic [XLATE_LANES-1:0]             fence_inc;
+  logic [XLATE_LANES-1:0][FUNC_W-1:0] fence_inc_func;
+  logic                               rd_engine_free;
+  logic                               rd_pop;
+  logic                               rd_return;
+  logic                               rd_yield;
+  logic                               rd_urgent_wait;
+  logic [     FUNC_W-1:0]             rd_done_func;
+  logic [         NF-1:0]             tags_freed;
+  logic                               rd_pick_valid;
+  logic                               wr_pick_valid;
+  logic [         NF-1:0]             wr_idle;
+  logic [     FUNC_W-1:0]             pick_func;
+  logic                               pick_err;
+  logic                               pick_xdone;
+  logic [ TICK_CNT_W-1:0]             pick_stamp;
+  logic                               pick_epoch;
+  logic                               pick_counted;
+  logic [   DESC_D_W-1:0]             pick_data;
+  logic [     XRES_W-1:0]             pick_xres;
+  logic [    WINFO_W-1:0]             pick_winfo;
+  logic [         NF-1:0]             queues_empty;
 
   ebl_dma_desc #(
       .NF      (NF),
@@ -343,134 +274,136 @@ module ebl_dma_req
   // Tags
   // ==========================================================================
 
-  logic           [       TAG_W:0]               dtag_avail;
-  logic                                          rsv_commit;
-  logic           [           5:0]               rsv_tags;
-  logic           [           6:0]               rsv_blocks;
-  logic                                          tag_alloc;
-  logic           [    FUNC_W-1:0]               tag_alloc_func;
-  logic           [           3:0]               tag_alloc_blocks;
-  logic           [TICK_CNT_W-1:0]               tag_alloc_stamp;
-  logic                                          tag_alloc_epoch;
-  logic           [     TAG_W-1:0]               tag_alloc_tag;
-  logic                                          sent_valid;
-  logic           [     TAG_W-1:0]               sent_tag;
-  logic                                          flush_valid;
-  logic           [     TAG_W-1:0]               flush_tag;
-  logic                                          list_push;
-  logic           [     TAG_W-1:0]               list_push_tag;
-  logic                                          stale_valid;
-  logic           [     TAG_W-1:0]               stale_tag;
-  logic                                          int_ctx_valid;
-  logic           [     TAG_W-1:0]               int_ctx_tag;
-  ebl_itag_dest_e                                int_ctx_dest;
-  logic           [    FUNC_W-1:0]               int_ctx_func;
-  logic           [           6:0]               int_ctx_addr;
-  logic           [           1:0]               int_gnt;
-  logic           [     TAG_W-1:0]               int_gnt_tag;
-  logic           [        NF-1:0]               int_func_full;
-  logic           [        NF-1:0]               int_func_pf_full;
-  logic           [int_pool(NF)-1:0]             int_due;
-  logic           [      SEGS-1:0]               tag_fence_dec;
-  logic           [      SEGS-1:0][  FUNC_W-1:0] tag_fence_func;
-  logic           [      SEGS-1:0]               tag_fence_epoch;
-  logic           [        NF-1:0][   TAG_W-1:0] tags_used;
-  logic           [        NF-1:0][        12:0] blocks_used;
-  logic           [        NF-1:0]               tags_busy;
+  logic           [          TAG_W:0]                  dtag_avail;
+  logic                                                rsv_commit;
+  logic           [ BURST_TAGS_W-1:0]                  rsv_tags;
+  logic           [ BURST_BLKS_W-1:0]                  rsv_blocks;
+  logic                                                tag_alloc;
+  logic           [       FUNC_W-1:0]                  tag_alloc_func;
+  logic           [ CHUNK_BLKS_W-1:0]                  tag_alloc_blocks;
+  logic           [   TICK_CNT_W-1:0]                  tag_alloc_stamp;
+  logic                                                tag_alloc_epoch;
+  logic           [        TAG_W-1:0]                  tag_alloc_tag;
+  logic                                                sent_valid;
+  logic           [        TAG_W-1:0]                  sent_tag;
+  logic                                                flush_valid;
+  logic           [        TAG_W-1:0]                  flush_tag;
+  logic                                                list_push;
+  logic           [        TAG_W-1:0]                  list_push_tag;
+  logic                                                stale_valid;
+  logic           [        TAG_W-1:0]                  stale_tag;
+  logic                                                int_ctx_valid;
+  logic           [        TAG_W-1:0]                  int_ctx_tag;
+  ebl_itag_dest_e                                      int_ctx_dest;
+  logic           [       FUNC_W-1:0]                  int_ctx_func;
+  logic           [LINE_OFFSET_W-1:0]                  int_ctx_addr;
+  logic           [   ITAG_USERS-1:0]                  int_gnt;
+  logic           [        TAG_W-1:0]                  int_gnt_tag;
+  logic           [           NF-1:0]                  int_func_full;
+  logic           [           NF-1:0]                  int_func_pf_full;
+  logic           [ int_pool(NF)-1:0]                  int_due;
+  logic           [         SEGS-1:0]                  tag_fence_dec;
+  logic           [         SEGS-1:0][     FUNC_W-1:0] tag_fence_func;
+  logic           [         SEGS-1:0]                  tag_fence_epoch;
+  logic           [           NF-1:0][      TAG_W-1:0] tags_used;
+  logic           [           NF-1:0][BLK_COUNT_W-1:0] blocks_used;
+  logic           [           NF-1:0]                  tags_busy;
 
   ebl_dma_tags #(
       .NF      (NF),
       .NUM_TAGS(NUM_TAGS)
   ) u_tags (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .tick_count    (tick_count),
-      .quar_count    (quar_count),
-      .reset_quar    (reset_quar),
-      .quiesce       (func.quiesce),
-      .rsv_commit    (rsv_commit),
-      .rsv_func      (rd_done_func),
-      .rsv_tags      (rsv_tags),
-      .rsv_blocks    (rsv_blocks),
-      .dtag_avail    (dtag_avail),
-      .alloc_valid   (tag_alloc),
-      .alloc_func    (tag_alloc_func),
-      .alloc_stamp   (tag_alloc_stamp),
-      .alloc_epoch   (tag_alloc_epoch),
-      .alloc_blocks  (tag_alloc_blocks),
-      .alloc_tag     (tag_alloc_tag),
-      .sent_valid    (sent_valid),
-      .sent_tag      (sent_tag),
-      .flush_valid   (flush_valid),
-      .flush_tag     (flush_tag),
-      .push_valid    (list_push),
-      .push_tag      (list_push_tag),
-      .stale_valid   (stale_valid),
-      .stale_tag     (stale_tag),
-      .issue_valid   (tag_issue.valid),
-      .issue_drop    (tag_issue.drop),
-      .issue_tag     (tag_issue.tag),
-      .release_valid (rdctx.release_valid),
-      .release_tag   (rdctx.release_tag),
-      .release_quar  (rdctx.release_quarantine),
-      .int_req_valid ({itag_inval.req_valid, itag_walk.req_valid}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .tick_count(tick_count),
+      .quar_count(quar_count),
+      .reset_quar(reset_quar),
+      .quiesce(func.quiesce),
+      .rsv_commit(rsv_commit),
+      .rsv_func(rd_done_func),
+      .rsv_tags(rsv_tags),
+      .rsv_blocks(rsv_blocks),
+      .dtag_avail(dtag_avail),
+      .alloc_valid(tag_alloc),
+      .alloc_func(tag_alloc_func),
+      .alloc_stamp(tag_alloc_stamp),
+      .alloc_epoch(tag_alloc_epoch),
+      .alloc_blocks(tag_alloc_blocks),
+      .alloc_tag(tag_alloc_tag),
+      .sent_valid(sent_valid),
+      .sent_tag(sent_tag),
+      .flush_valid(flush_valid),
+      .flush_tag(flush_tag),
+      .push_valid(list_push),
+      .push_tag(list_push_tag),
+      .stale_valid(stale_valid),
+      .stale_tag(stale_tag),
+      .issue_valid(tag_issue.valid),
+      .issue_drop(tag_issue.drop),
+      .issue_tag(tag_issue.tag),
+      .release_valid(rdctx.release_valid),
+      .release_tag(rdctx.release_tag),
+      .release_quar(rdctx.release_quarantine),
+      .int_req_valid({itag_inval.req_valid, itag_walk.req_valid}),
       .int_req_prefetch({itag_inval.req_prefetch, itag_walk.req_prefetch}),
-      .int_req_func  ({itag_inval.req_func, itag_walk.req_func}),
-      .int_req_addr  ({itag_inval.req_addr[6:0], itag_walk.req_addr[6:0]}),
-      .int_gnt       (int_gnt),
-      .int_gnt_tag   (int_gnt_tag),
+      .int_req_func({itag_inval.req_func, itag_walk.req_func}),
+      .int_req_addr({
+        itag_inval.req_addr[LINE_OFFSET_W-1:0], itag_walk.req_addr[LINE_OFFSET_W-1:0]
+      }),
+      .int_gnt(int_gnt),
+      .int_gnt_tag(int_gnt_tag),
       .int_drop_valid({itag_inval.drop_valid, itag_walk.drop_valid}),
-      .int_drop_tag  ({itag_inval.drop_tag, itag_walk.drop_tag}),
-      .int_func_full (int_func_full),
+      .int_drop_tag({itag_inval.drop_tag, itag_walk.drop_tag}),
+      .int_func_full(int_func_full),
       .int_func_pf_full(int_func_pf_full),
       .int_tx_gnt_valid({itag_inval.tx_gnt_valid, itag_walk.tx_gnt_valid}),
       .int_tx_gnt_tag({itag_inval.tx_gnt_tag, itag_walk.tx_gnt_tag}),
-      .int_due       (int_due),
-      .int_ctx_valid (int_ctx_valid),
-      .int_ctx_tag   (int_ctx_tag),
-      .int_ctx_dest  (int_ctx_dest),
-      .int_ctx_func  (int_ctx_func),
-      .int_ctx_addr  (int_ctx_addr),
-      .retire_valid  (rdctx.retire_valid),
-      .retire_tag    (rdctx.retire_tag),
-      .retire_reason (rdctx.retire_reason),
-      .fence_dec     (tag_fence_dec),
-      .fence_func    (tag_fence_func),
-      .fence_epoch   (tag_fence_epoch),
-      .tags_used     (tags_used),
-      .blocks_used   (blocks_used),
-      .tags_busy     (tags_busy),
-      .tags_freed    (tags_freed)
+      .int_due(int_due),
+      .int_ctx_valid(int_ctx_valid),
+      .int_ctx_tag(int_ctx_tag),
+      .int_ctx_dest(int_ctx_dest),
+      .int_ctx_func(int_ctx_func),
+      .int_ctx_addr(int_ctx_addr),
+      .retire_valid(rdctx.retire_valid),
+      .retire_tag(rdctx.retire_tag),
+      .retire_reason(rdctx.retire_reason),
+      .fence_dec(tag_fence_dec),
+      .fence_func(tag_fence_func),
+      .fence_epoch(tag_fence_epoch),
+      .tags_used(tags_used),
+      .blocks_used(blocks_used),
+      .tags_busy(tags_busy),
+      .tags_freed(tags_freed)
   );
 
-  assign itag_walk.gnt        = int_gnt[0];
-  assign itag_walk.gnt_tag    = int_gnt_tag;
-  assign itag_walk.func_full  = int_func_full;
-  assign itag_walk.func_pf_full = int_func_pf_full;
-  assign itag_inval.gnt       = int_gnt[1];
-  assign itag_inval.gnt_tag   = int_gnt_tag;
-  assign itag_inval.func_full = int_func_full;
+  assign itag_walk.gnt           = int_gnt[0];
+  assign itag_walk.gnt_tag       = int_gnt_tag;
+  assign itag_walk.func_full     = int_func_full;
+  assign itag_walk.func_pf_full  = int_func_pf_full;
+  assign itag_inval.gnt          = int_gnt[1];
+  assign itag_inval.gnt_tag      = int_gnt_tag;
+  assign itag_inval.func_full    = int_func_full;
   assign itag_inval.func_pf_full = int_func_pf_full;
-  assign itag_walk.due        = int_due;
-  assign itag_inval.due       = int_due;
+  assign itag_walk.due           = int_due;
+  assign itag_inval.due          = int_due;
 
   // ==========================================================================
   // Read engine and issue lists
   // ==========================================================================
 
-  logic                     rd_fault_valid;
-  logic                     rd_fault_ack;
-  logic       [ FUNC_W-1:0] rd_fault_func;
-  logic       [     NF-1:0] rd_err_busy;
-  logic       [PASID_W-1:0] rd_fault_pasid;
-  logic       [   VA_W-1:0] rd_fault_va;
-  ebl_fault_e               rd_fault_code;
-  logic                     rd_fence_add;
-  logic       [        5:0] rd_fence_add_count;
-  logic                     rd_fence_dec;
-  logic       [ FUNC_W-1:0] rd_fence_func;
-  logic                     rd_fence_epoch;
-  logic       [     NF-1:0] lists_empty;
+  logic                          rd_fault_valid;
+  logic                          rd_fault_ack;
+  logic       [      FUNC_W-1:0] rd_fault_func;
+  logic       [          NF-1:0] rd_err_busy;
+  logic       [     PASID_W-1:0] rd_fault_pasid;
+  logic       [        VA_W-1:0] rd_fault_va;
+  ebl_fault_e                    rd_fault_code;
+  logic                          rd_fence_add;
+  logic       [BURST_TAGS_W-1:0] rd_fence_add_count;
+  logic                          rd_fence_dec;
+  logic       [      FUNC_W-1:0] rd_fence_func;
+  logic                          rd_fence_epoch;
+  logic       [          NF-1:0] lists_empty;
 
   ebl_dma_rd_path #(
       .NF      (NF),
@@ -567,58 +500,60 @@ module ebl_dma_req
   );
 
   // ==========================================================================
-  // Write data and write engine
+  // AXI ports and write path
   // ==========================================================================
 
-  logic       [        NF-1:0]              wr_busy;
+  logic       [         NF-1:0]             wr_busy;
   logic                                     wr_fault_valid;
   logic                                     wr_fault_ack;
-  logic       [    FUNC_W-1:0]              wr_fault_func;
-  logic       [   PASID_W-1:0]              wr_fault_pasid;
-  logic       [      VA_W-1:0]              wr_fault_va;
+  logic       [     FUNC_W-1:0]             wr_fault_func;
+  logic       [    PASID_W-1:0]             wr_fault_pasid;
+  logic       [       VA_W-1:0]             wr_fault_va;
   ebl_fault_e                               wr_fault_code;
-  logic       [           2:0]              wr_fence_dec;
-  logic       [           2:0][ FUNC_W-1:0] wr_fence_func;
-  logic       [           2:0]              wr_fence_epoch;
+  logic       [WR_RELEASES-1:0]             wr_fence_dec;
+  logic       [WR_RELEASES-1:0][FUNC_W-1:0] wr_fence_func;
+  logic       [WR_RELEASES-1:0]             wr_fence_epoch;
 
-  ebl_dma_wr_path #(
+  ebl_dma_axi #(
       .NF      (NF),
+      .NUM_VFS (NUM_VFS),
       .DESC_D_W(DESC_D_W),
       .XRES_W  (XRES_W),
       .WINFO_W (WINFO_W)
-  ) u_wr_path (
+  ) u_axi (
       .clk            (clk),
       .rst_n          (rst_n),
+      .axi            (axi),
       .bme            (func.bme),
       .quiesce        (func.quiesce),
       .mps            (func.mps),
+      .reset_quar     (reset_quar),
       .tick_count     (tick_count),
       .tick_step      (tick_step),
-      .wvalid         (axi.wvalid),
-      .wready         (axi.wready),
-      .wdata          (axi.wdata),
-      .wstrb          (axi.wstrb),
-      .wlast          (axi.wlast),
-      .bvalid         (axi.bvalid),
-      .bready         (axi.bready),
-      .bid            (axi.bid),
-      .bresp          (axi.bresp),
-      .wq_push        (wq_push),
-      .wq_desc        (wq_desc),
-      .wq_len         (wq_len),
-      .wq_offset      (wq_offset),
-      .wq_sink        (wq_sink),
-      .wq_reject      (wq_reject),
-      .wq_id          (wq_id),
-      .wq_room        (wq_room),
-      .lrsv_valid     (lrsv_valid),
-      .lrsv_func      (lrsv_func),
-      .lrsv_count     (lrsv_count),
-      .wline_rsv      (wline_rsv),
-      .wline_rsv_total(wline_rsv_total),
-      .bdone_valid    (bdone_valid),
-      .bdone_id       (bdone_id),
-      .bdone_reject   (bdone_reject),
+      .desc_quota     (desc_quota),
+      .wline_quota    (wline_quota),
+      .desc_used      (desc_used),
+      .desc_found     (desc_found),
+      .desc_index     (desc_index),
+      .desc_alloc     (desc_alloc),
+      .desc_alloc_func(desc_alloc_func),
+      .acc_valid      (acc_valid),
+      .acc_desc       (acc_desc),
+      .acc_func       (acc_func),
+      .acc_write      (acc_write),
+      .acc_err        (acc_err),
+      .acc_stamp      (acc_stamp),
+      .acc_data       (acc_data),
+      .reject_room    (reject_room),
+      .slot_free_valid(rdctx.slot_free_valid),
+      .slot_free      (rdctx.slot_free),
+      .open_valid     (rdctx.open_valid),
+      .open_slot      (rdctx.open_slot),
+      .open_id        (rdctx.open_id),
+      .open_len       (rdctx.open_len),
+      .open_addr      (rdctx.open_addr),
+      .open_func      (rdctx.open_func),
+      .reject_arm     (reject_arm),
       .dd_valid       (dd_valid),
       .dd_desc        (dd_desc),
       .dd_info        (dd_info),
@@ -634,8 +569,9 @@ module ebl_dma_req
       .pick_winfo     (pick_winfo),
       .wr_idle        (wr_idle),
       .wr_busy        (wr_busy),
+      .wline_rsv      (wline_rsv),
       .tx_wr          (tx_wr),
-      .wr_retired     (wr_order.retired),
+      .wr_order       (wr_order),
       .fault_valid    (wr_fault_valid),
       .fault_ack      (wr_fault_ack),
       .fault_func     (wr_fault_func),
@@ -651,14 +587,14 @@ module ebl_dma_req
   // Fault reports, reads first
   // ==========================================================================
 
-  assign fault.valid     = rd_fault_valid || wr_fault_valid;
-  assign fault.func      = rd_fault_valid ? rd_fault_func : wr_fault_func;
-  assign fault.pasid     = rd_fault_valid ? rd_fault_pasid : wr_fault_pasid;
-  assign fault.va        = rd_fault_valid ? rd_fault_va : wr_fault_va;
-  assign fault.code      = rd_fault_valid ? rd_fault_code : wr_fault_code;
-  assign fault.write     = !rd_fault_valid;
-  assign rd_fault_ack    = rd_fault_valid && fault.ready;
-  assign wr_fault_ack    = !rd_fault_valid && wr_fault_valid && fault.ready;
+  assign fault.valid  = rd_fault_valid || wr_fault_valid;
+  assign fault.func   = rd_fault_valid ? rd_fault_func : wr_fault_func;
+  assign fault.pasid  = rd_fault_valid ? rd_fault_pasid : wr_fault_pasid;
+  assign fault.va     = rd_fault_valid ? rd_fault_va : wr_fault_va;
+  assign fault.code   = rd_fault_valid ? rd_fault_code : wr_fault_code;
+  assign fault.write  = !rd_fault_valid;
+  assign rd_fault_ack = rd_fault_valid && fault.ready;
+  assign wr_fault_ack = !rd_fault_valid && wr_fault_valid && fault.ready;
 
   // ==========================================================================
   // Fence counts
@@ -666,7 +602,7 @@ module ebl_dma_req
 
   ebl_dma_fence #(
       .NF   (NF),
-      .DEC_N(6)
+      .DEC_N(FENCE_RELEASES)
   ) u_fence (
       .clk        (clk),
       .rst_n      (rst_n),

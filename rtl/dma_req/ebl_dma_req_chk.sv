@@ -357,8 +357,8 @@ module ebl_dma_req_chk
     // read when its tag is issued.
     for (genvar s = 0; s < SEGS; s++) begin : g_seg
       a_fence_write_held :
-      assert property (u_wr_path.u_wr.done[s] && u_wr_path.u_wr.done_ck[s].func == FUNC_W'(f)
-          |-> u_fence.count[f][u_wr_path.u_wr.done_ck[s].epoch] != '0);
+      assert property (u_axi.u_wr_path.u_wr.done[s] && u_axi.u_wr_path.u_wr.done_ck[s].func == FUNC_W'(f)
+          |-> u_fence.count[f][u_axi.u_wr_path.u_wr.done_ck[s].epoch] != '0);
 
       a_fence_read_held :
       assert property (u_tags.issue_valid[s] && int'(u_tags.issue_tag[s]) < NUM_TAGS
@@ -372,20 +372,20 @@ module ebl_dma_req_chk
     // room limit, so idle is judged in the cycle of the take. The queue keeps
     // a spare entry for that pick. The write fence proof assumes the same.
     a_wr_pick_idle :
-    assert property (u_wr_path.u_wr.pick_valid && u_wr_path.u_wr.pick_func == FUNC_W'(f) |-> $past(
-        u_wr_path.u_wr.wr_idle[f]
+    assert property (u_axi.u_wr_path.u_wr.pick_valid && u_axi.u_wr_path.u_wr.pick_func == FUNC_W'(f) |-> $past(
+        u_axi.u_wr_path.u_wr.wr_idle[f]
     ));
   end
 
   a_wr_fault_room :
-  assert property (u_wr_path.u_wr.fault_push |-> u_wr_path.u_wr.fault_count < 3'd4);
+  assert property (u_axi.u_wr_path.u_wr.fault_push |-> u_axi.u_wr_path.u_wr.fault_count < 3'd4);
 
   // A write whose translation hit is counted, and the controller takes the
   // memory writes of a function in the order they were requested, lane 0
   // first. Both are assumed by the proof of the write release.
   a_wr_pick_counted :
-  assert property (u_wr_path.u_wr.pick_valid && u_wr_path.u_wr.pick_xdone
-      && u_wr_path.u_wr.x_fault == FLT_NONE |-> u_wr_path.u_wr.pick_counted);
+  assert property (u_axi.u_wr_path.u_wr.pick_valid && u_axi.u_wr_path.u_wr.pick_xdone
+      && u_axi.u_wr_path.u_wr.x_fault == FLT_NONE |-> u_axi.u_wr_path.u_wr.pick_counted);
 
   // A read whose translation hit is counted, and one without an error lies in
   // one page, as assumed by dv/formal/ebl_xfence_rd_formal.sv.
@@ -740,21 +740,21 @@ module ebl_dma_req_chk
       end
     end else begin
       for (int s = 0; s < SEGS; s++) begin
-        if (u_wr_path.u_wr.done[s]) begin
+        if (u_axi.u_wr_path.u_wr.done[s]) begin
           int f;
-          f = int'(u_wr_path.u_wr.done_ck[s].func);
+          f = int'(u_axi.u_wr_path.u_wr.done_ck[s].func);
           a_wr_done_order :
           assert (f < NF && wr_sent[f].size() != 0
-                  && wr_sent[f][0] == u_wr_path.u_wr.done_cookie[s]);
+                  && wr_sent[f][0] == u_axi.u_wr_path.u_wr.done_cookie[s]);
           if (f < NF && wr_sent[f].size() != 0) begin
             void'(wr_sent[f].pop_front());
           end
         end
       end
       for (int f = 0; f < NF; f++) begin
-        if (u_wr_path.u_wr.req_valid && u_wr_path.u_wr.req_ready
-            && u_wr_path.u_wr.req_func == FUNC_W'(f)) begin
-          wr_sent[f].push_back(u_wr_path.u_wr.req_cookie);
+        if (u_axi.u_wr_path.u_wr.req_valid && u_axi.u_wr_path.u_wr.req_ready
+            && u_axi.u_wr_path.u_wr.req_func == FUNC_W'(f)) begin
+          wr_sent[f].push_back(u_axi.u_wr_path.u_wr.req_cookie);
         end
       end
     end
@@ -779,9 +779,9 @@ bind ebl_dma_req ebl_dma_req_chk #(
     .desc_alloc(desc_alloc),
     .desc_in_use(u_desc.in_use[desc_index]),
     .desc_used(desc_used),
-    .line_take(u_wr_path.u_wbuf.line_take),
-    .line_found(u_wr_path.u_wbuf.line_found),
-    .wline_rsv_total(wline_rsv_total),
+    .line_take(u_axi.u_wr_path.u_wbuf.line_take),
+    .line_found(u_axi.u_wr_path.u_wbuf.line_found),
+    .wline_rsv_total(u_axi.wline_rsv_total),
     .tag_alloc(tag_alloc),
     .tag_alloc_found(u_tags.alloc_found),
     .tag_alloc_free(u_tags.dma_free[u_tags.dma_index]),
@@ -834,13 +834,13 @@ bind ebl_dma_req ebl_dma_req_chk #(
     .wr_req_addr(tx_wr.req_addr),
     .rd_req_push(u_rd_path.u_rd_issue.grant_q),
     .rd_req_fifo_full(u_rd_path.u_rd_issue.u_req_fifo.full),
-    .wr_req_push(u_wr_path.u_wr.g1_valid),
-    .wr_req_fifo_full(u_wr_path.u_wr.u_req_fifo.full),
-    .job_fifo_full(u_wr_path.u_wr.u_job_fifo.full),
-    .job_push(u_wr_path.u_wr.job_push),
-    .bq_count(u_wr_path.u_wr.bq_count),
-    .wq_full(u_wr_path.u_wbuf.u_wq_fifo.full),
-    .wq_push(wq_push),
+    .wr_req_push(u_axi.u_wr_path.u_wr.g1_valid),
+    .wr_req_fifo_full(u_axi.u_wr_path.u_wr.u_req_fifo.full),
+    .job_fifo_full(u_axi.u_wr_path.u_wr.u_job_fifo.full),
+    .job_push(u_axi.u_wr_path.u_wr.job_push),
+    .bq_count(u_axi.u_wr_path.u_wr.bq_count),
+    .wq_full(u_axi.u_wr_path.u_wbuf.u_wq_fifo.full),
+    .wq_push(u_axi.wq_push),
     .cancel_valid(xlate.cancel_valid),
     .rsp_valid(xlate.rsp_valid),
     .rsp_desc(xlate.rsp_desc),
