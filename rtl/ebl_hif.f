@@ -42,6 +42,7 @@ mmio/ebl_mmio_queue.sv
 mmio/ebl_mmio_cpl.sv
 msix/ebl_msix.sv
 err_log/ebl_err_log.sv
+dma_req/ebl_dma_pkg.sv
 dma_req/ebl_dma_axi.sv
 dma_req/ebl_dma_blk.sv
 dma_req/ebl_dma_desc.sv

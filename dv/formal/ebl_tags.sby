@@ -19,12 +19,13 @@ prove: smtbmc yices
 cover: btor btormc
 
 [script]
-prove: read_slang ebl_pkg.sv ebl_ffs2.sv ebl_dma_itags.sv ebl_dma_tags.sv ebl_tags_formal.sv --top ebl_tags_formal
-cover: read_slang -D COVER ebl_pkg.sv ebl_ffs2.sv ebl_dma_itags.sv ebl_dma_tags.sv ebl_tags_formal.sv --top ebl_tags_formal
+prove: read_slang ebl_pkg.sv ebl_dma_pkg.sv ebl_ffs2.sv ebl_dma_itags.sv ebl_dma_tags.sv ebl_tags_formal.sv --top ebl_tags_formal
+cover: read_slang -D COVER ebl_pkg.sv ebl_dma_pkg.sv ebl_ffs2.sv ebl_dma_itags.sv ebl_dma_tags.sv ebl_tags_formal.sv --top ebl_tags_formal
 prep -top ebl_tags_formal
 
 [files]
 ../../rtl/pkg/ebl_pkg.sv
+../../rtl/dma_req/ebl_dma_pkg.sv
 ../../rtl/lib/ebl_ffs2.sv
 ../../rtl/dma_req/ebl_dma_itags.sv
 ../../rtl/dma_req/ebl_dma_tags.sv

@@ -4,17 +4,13 @@
 
 module ebl_dma_axi
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
-    parameter  int NF            = 33,
-    parameter  int NUM_VFS       = 32,
-    parameter  int DESC_D_W      = 84,
-    parameter  int XRES_W        = 45,
-    parameter  int WINFO_W       = 24,
-    localparam int MPS_W         = 3,
-    localparam int DESC_COUNT_W  = $clog2(DESC_NUM + 1),
-    localparam int LINE_COUNT_W  = $clog2(WLINES + 1),
-    localparam int LINE_OFFSET_W = $clog2(DMA_STRB_W),
-    localparam int WR_RELEASES   = 3
+    parameter int NF       = 33,
+    parameter int NUM_VFS  = 32,
+    parameter int DESC_D_W = 84,
+    parameter int XRES_W   = 45,
+    parameter int WINFO_W  = 24
 ) (
     input logic clk,
     input logic rst_n,

@@ -4,6 +4,7 @@
 
 module ebl_dma_front
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
     parameter int NF       = 33,
     parameter int NUM_VFS  = 32,
@@ -33,19 +34,19 @@ module ebl_dma_front
     output logic [        NF-1:0] wr_avail,
 
     // function state and limits
-    input logic [        NF-1:0]      bme,
-    input logic [        NF-1:0]      quiesce,
-    input logic                       reset_quar,
-    input logic [TICK_CNT_W-1:0]      tick_count,
-    input logic [        NF-1:0][8:0] desc_quota,
-    input logic [        NF-1:0][8:0] desc_used,
-    input logic                       desc_found,
-    input logic [    DESC_W-1:0]      desc_index,
-    input logic [        NF-1:0][8:0] wline_quota,
-    input logic [        NF-1:0][8:0] wline_rsv,
-    input logic [           8:0]      wline_rsv_total,
-    input logic                       wq_room,
-    input logic                       reject_room,
+    input logic [          NF-1:0]                   bme,
+    input logic [          NF-1:0]                   quiesce,
+    input logic                                      reset_quar,
+    input logic [  TICK_CNT_W-1:0]                   tick_count,
+    input logic [          NF-1:0][DESC_COUNT_W-1:0] desc_quota,
+    input logic [          NF-1:0][DESC_COUNT_W-1:0] desc_used,
+    input logic                                      desc_found,
+    input logic [      DESC_W-1:0]                   desc_index,
+    input logic [          NF-1:0][LINE_COUNT_W-1:0] wline_quota,
+    input logic [          NF-1:0][LINE_COUNT_W-1:0] wline_rsv,
+    input logic [LINE_COUNT_W-1:0]                   wline_rsv_total,
+    input logic                                      wq_room,
+    input logic                                      reject_room,
 
     // responses given back
     input logic                bdone_valid,
@@ -66,28 +67,28 @@ module ebl_dma_front
     output logic [  DESC_D_W-1:0] acc_data,
 
     // read slot opened at the buffer
-    output logic                 open_valid,
-    output logic [   SLOT_W-1:0] open_slot,
-    output logic [ DMA_ID_W-1:0] open_id,
-    output logic [AXI_LEN_W-1:0] open_len,
-    output logic [          6:0] open_addr,
-    output logic [   FUNC_W-1:0] open_func,
-    output logic                 reject_arm,
+    output logic                     open_valid,
+    output logic [       SLOT_W-1:0] open_slot,
+    output logic [     DMA_ID_W-1:0] open_id,
+    output logic [    AXI_LEN_W-1:0] open_len,
+    output logic [LINE_OFFSET_W-1:0] open_addr,
+    output logic [       FUNC_W-1:0] open_func,
+    output logic                     reject_arm,
 
     // write data order and line reservation
-    output logic                 wq_push,
-    output logic [   DESC_W-1:0] wq_desc,
-    output logic [AXI_LEN_W-1:0] wq_len,
-    output logic [          6:0] wq_offset,
-    output logic                 wq_sink,
-    output logic                 wq_reject,
-    output logic [ DMA_ID_W-1:0] wq_id,
-    output logic                 lrsv_valid,
-    output logic [   FUNC_W-1:0] lrsv_func,
-    output logic [          8:0] lrsv_count,
+    output logic                     wq_push,
+    output logic [       DESC_W-1:0] wq_desc,
+    output logic [    AXI_LEN_W-1:0] wq_len,
+    output logic [LINE_OFFSET_W-1:0] wq_offset,
+    output logic                     wq_sink,
+    output logic                     wq_reject,
+    output logic [     DMA_ID_W-1:0] wq_id,
+    output logic                     lrsv_valid,
+    output logic [       FUNC_W-1:0] lrsv_func,
+    output logic [ LINE_COUNT_W-1:0] lrsv_count,
 
     // write order counters
-    output logic [NF-1:0][15:0] wr_accepted
+    output logic [NF-1:0][ORDER_COUNT_W-1:0] wr_accepted
 );
 
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;

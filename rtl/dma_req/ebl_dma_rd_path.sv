@@ -4,6 +4,7 @@
 
 module ebl_dma_rd_path
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
     parameter int NF       = 33,
     parameter int NUM_TAGS = 512,
@@ -16,13 +17,13 @@ module ebl_dma_rd_path
     input logic clk,
     input logic rst_n,
 
-    input logic [        NF-1:0]            bme,
-    input logic [        NF-1:0]            quiesce,
-    input logic [        NF-1:0][      2:0] mrrs,
-    input logic [TICK_CNT_W-1:0]            tick_count,
-    input logic                             tick_step,
-    input logic [        NF-1:0][TAG_W-1:0] tag_quota,
-    input logic [        NF-1:0][     12:0] blk_quota,
+    input logic [        NF-1:0]                  bme,
+    input logic [        NF-1:0]                  quiesce,
+    input logic [        NF-1:0][     MRRS_W-1:0] mrrs,
+    input logic [TICK_CNT_W-1:0]                  tick_count,
+    input logic                                   tick_step,
+    input logic [        NF-1:0][      TAG_W-1:0] tag_quota,
+    input logic [        NF-1:0][BLK_COUNT_W-1:0] blk_quota,
 
     // picked read heads
     input  logic                  pick_valid,
@@ -43,34 +44,34 @@ module ebl_dma_rd_path
     output logic [        NF-1:0] err_busy,
 
     // tag manager
-    input  logic [        NF-1:0][TAG_W-1:0] tags_used,
-    input  logic [        NF-1:0][     12:0] blocks_used,
-    input  logic [       TAG_W:0]            dtag_avail,
-    output logic                             rsv_commit,
-    output logic [           5:0]            rsv_tags,
-    output logic [           6:0]            rsv_blocks,
-    output logic                             tag_alloc,
-    output logic [    FUNC_W-1:0]            tag_alloc_func,
-    output logic [           3:0]            tag_alloc_blocks,
-    output logic [TICK_CNT_W-1:0]            tag_alloc_stamp,
-    output logic                             tag_alloc_epoch,
-    input  logic [     TAG_W-1:0]            tag_alloc_tag,
-    output logic                             sent_valid,
-    output logic [     TAG_W-1:0]            sent_tag,
-    output logic                             flush_valid,
-    output logic [     TAG_W-1:0]            flush_tag,
-    output logic                             push_valid,
-    output logic [     TAG_W-1:0]            push_tag,
-    input  logic                             stale_valid,
-    input  logic [     TAG_W-1:0]            stale_tag,
-    output logic [        NF-1:0]            lists_empty,
+    input  logic [          NF-1:0][      TAG_W-1:0] tags_used,
+    input  logic [          NF-1:0][BLK_COUNT_W-1:0] blocks_used,
+    input  logic [         TAG_W:0]                  dtag_avail,
+    output logic                                     rsv_commit,
+    output logic [BURST_TAGS_W-1:0]                  rsv_tags,
+    output logic [BURST_BLKS_W-1:0]                  rsv_blocks,
+    output logic                                     tag_alloc,
+    output logic [      FUNC_W-1:0]                  tag_alloc_func,
+    output logic [CHUNK_BLKS_W-1:0]                  tag_alloc_blocks,
+    output logic [  TICK_CNT_W-1:0]                  tag_alloc_stamp,
+    output logic                                     tag_alloc_epoch,
+    input  logic [       TAG_W-1:0]                  tag_alloc_tag,
+    output logic                                     sent_valid,
+    output logic [       TAG_W-1:0]                  sent_tag,
+    output logic                                     flush_valid,
+    output logic [       TAG_W-1:0]                  flush_tag,
+    output logic                                     push_valid,
+    output logic [       TAG_W-1:0]                  push_tag,
+    input  logic                                     stale_valid,
+    input  logic [       TAG_W-1:0]                  stale_tag,
+    output logic [          NF-1:0]                  lists_empty,
 
     // internal tag contexts go first on the context port
-    input logic                        int_ctx_valid,
-    input logic           [ TAG_W-1:0] int_ctx_tag,
-    input ebl_itag_dest_e              int_ctx_dest,
-    input logic           [FUNC_W-1:0] int_ctx_func,
-    input logic           [       6:0] int_ctx_addr,
+    input logic                               int_ctx_valid,
+    input logic           [        TAG_W-1:0] int_ctx_tag,
+    input ebl_itag_dest_e                     int_ctx_dest,
+    input logic           [       FUNC_W-1:0] int_ctx_func,
+    input logic           [LINE_OFFSET_W-1:0] int_ctx_addr,
 
     // slots answered without a request
     input  logic              reject_arm,
@@ -84,14 +85,14 @@ module ebl_dma_rd_path
     output ebl_itag_dest_e                                    ctx_dest,
     output logic           [        FUNC_W-1:0]               ctx_func,
     output logic           [        SLOT_W-1:0]               ctx_slot,
-    output logic           [               4:0]               ctx_chunk,
-    output logic           [              11:0]               ctx_offset,
-    output logic           [               9:0]               ctx_bytes,
-    output logic           [               6:0]               ctx_addr,
+    output logic           [ CHUNK_INDEX_W-1:0]               ctx_chunk,
+    output logic           [    PAGE_SHIFT-1:0]               ctx_offset,
+    output logic           [ CHUNK_BYTES_W-1:0]               ctx_bytes,
+    output logic           [ LINE_OFFSET_W-1:0]               ctx_addr,
     output logic           [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blocks,
     output logic                                              arm_valid,
     output logic           [        SLOT_W-1:0]               arm_slot,
-    output logic           [               5:0]               arm_chunks,
+    output logic           [  BURST_TAGS_W-1:0]               arm_chunks,
     output logic                                              arm_error,
     input  logic           [          SEGS-1:0]               free_valid,
     input  logic           [          SEGS-1:0][BLK_ID_W-1:0] free_block,
@@ -108,11 +109,11 @@ module ebl_dma_rd_path
     output ebl_fault_e               fault_code,
 
     // fence counts
-    output logic              fence_add,
-    output logic [       5:0] fence_add_count,
-    output logic              fence_dec,
-    output logic [FUNC_W-1:0] fence_func,
-    output logic              fence_epoch
+    output logic                    fence_add,
+    output logic [BURST_TAGS_W-1:0] fence_add_count,
+    output logic                    fence_dec,
+    output logic [      FUNC_W-1:0] fence_func,
+    output logic                    fence_epoch
 );
 
   // ==========================================================================

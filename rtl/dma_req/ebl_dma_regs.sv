@@ -4,6 +4,7 @@
 
 module ebl_dma_regs
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
     parameter int NF       = 33,
     parameter int NUM_TAGS = 512,
@@ -18,21 +19,21 @@ module ebl_dma_regs
     input  logic                  req_write,
     input  logic [    FUNC_W-1:0] req_func,
     input  logic [REG_ADDR_W-1:0] req_addr,
-    input  logic [          31:0] req_wdata,
-    input  logic [           3:0] req_be,
+    input  logic [  STATUS_W-1:0] req_wdata,
+    input  logic [      BE_W-1:0] req_be,
     output logic                  rsp_valid,
-    output logic [          31:0] rsp_rdata,
+    output logic [  STATUS_W-1:0] rsp_rdata,
     output logic                  rsp_err,
 
     // per-function status words
-    input logic [NF-1:0][31:0] status,
+    input logic [NF-1:0][STATUS_W-1:0] status,
 
     // quotas, clamped
-    output logic [NF-1:0][      8:0] desc_quota,
-    output logic [NF-1:0][TAG_W-1:0] tag_quota,
-    output logic [NF-1:0][     12:0] blk_quota,
-    output logic [NF-1:0][      8:0] wline_quota,
-    output logic                     quota_write,
+    output logic [NF-1:0][DESC_COUNT_W-1:0] desc_quota,
+    output logic [NF-1:0][       TAG_W-1:0] tag_quota,
+    output logic [NF-1:0][ BLK_COUNT_W-1:0] blk_quota,
+    output logic [NF-1:0][LINE_COUNT_W-1:0] wline_quota,
+    output logic                            quota_write,
 
     // deadline and quarantine ticks
     output logic [TICK_CNT_W-1:0] tick_count,
@@ -133,9 +134,9 @@ module ebl_dma_regs
   logic [31:0] new_value;
   logic        do_write;
 
-  assign req_ready    = 1'b1;
+  assign req_ready = 1'b1;
   assign timeout_next = (new_value < CPL_TIMEOUT_MIN) ? CPL_TIMEOUT_MIN : {new_value[31:3], 3'b000};
-  assign do_write  = req_valid && req_write;
+  assign do_write = req_valid && req_write;
 
   always_comb begin
     old_value = '0;

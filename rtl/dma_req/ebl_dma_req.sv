@@ -4,6 +4,7 @@
 
 module ebl_dma_req
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
     parameter int NF          = 33,
     parameter int NUM_VFS     = 32,
@@ -35,28 +36,12 @@ module ebl_dma_req
   // ==========================================================================
 
   localparam int BLK_NUM = RDBUF_BYTES / BLK_BYTES;
-  localparam int STATUS_W = 32;
-  localparam int DESC_COUNT_W = $clog2(DESC_NUM + 1);
-  localparam int LINE_COUNT_W = $clog2(WLINES + 1);
-  localparam int BLK_COUNT_W = 13;
-  localparam int BURST_TAGS_W = $clog2(BURST_MAX_TAGS + 1);
-  localparam int BURST_BLKS_W = $clog2(BURST_MAX_BLKS + 1);
-  localparam int CHUNK_BLKS_W = $clog2(CHUNK_MAX_BLKS + 1);
-  localparam int LINE_OFFSET_W = $clog2(DMA_STRB_W);
-  localparam int BE_W = 4;
 
   // descriptor data, translation result, write line info, read request
   localparam int DESC_D_W = VA_W + PASID_W + AXI_LEN_W + SLOT_W;
   localparam int XRES_W = PFN_W + 1 + $bits(ebl_fault_e);
   localparam int WINFO_W = WLINE_W + 2 * LINE_OFFSET_W + 2;
   localparam int MRD_W = PFN_W + PAGE_SHIFT + LEN_W + 2 * BE_W + 1;
-
-  // lookup lanes and stages, internal tag users, write releases
-  localparam int XLATE_LANES = 2;
-  localparam int LOOK_STAGES = 3;
-  localparam int ITAG_USERS = 2;
-  localparam int WR_RELEASES = 3;
-  localparam int FENCE_RELEASES = WR_RELEASES + SEGS + 1;
 
   // ==========================================================================
   // Registers and tick

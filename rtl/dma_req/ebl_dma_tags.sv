@@ -4,6 +4,7 @@
 
 module ebl_dma_tags
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
     parameter int NF       = 33,
     parameter int NUM_TAGS = 512,
@@ -18,19 +19,19 @@ module ebl_dma_tags
     input logic [        NF-1:0] quiesce,
 
     // whole-burst reservation
-    input  logic              rsv_commit,
-    input  logic [FUNC_W-1:0] rsv_func,
-    input  logic [       5:0] rsv_tags,
-    input  logic [       6:0] rsv_blocks,
-    output logic [   TAG_W:0] dtag_avail,
+    input  logic                    rsv_commit,
+    input  logic [      FUNC_W-1:0] rsv_func,
+    input  logic [BURST_TAGS_W-1:0] rsv_tags,
+    input  logic [BURST_BLKS_W-1:0] rsv_blocks,
+    output logic [         TAG_W:0] dtag_avail,
 
     // DMA tag allocation, one per cycle, always covered by a reservation
-    input  logic                  alloc_valid,
-    input  logic [    FUNC_W-1:0] alloc_func,
-    input  logic [TICK_CNT_W-1:0] alloc_stamp,
-    input  logic                  alloc_epoch,
-    input  logic [           3:0] alloc_blocks,
-    output logic [     TAG_W-1:0] alloc_tag,
+    input  logic                    alloc_valid,
+    input  logic [      FUNC_W-1:0] alloc_func,
+    input  logic [  TICK_CNT_W-1:0] alloc_stamp,
+    input  logic                    alloc_epoch,
+    input  logic [CHUNK_BLKS_W-1:0] alloc_blocks,
+    output logic [       TAG_W-1:0] alloc_tag,
 
     // issue list hand-off and flush
     input logic             sent_valid,
@@ -55,26 +56,26 @@ module ebl_dma_tags
     input logic [SEGS-1:0]            release_quar,
 
     // internal tag users, walker first
-    input  logic [      1:0]             int_req_valid,
-    input  logic [      1:0]             int_req_prefetch,
-    input  logic [      1:0][FUNC_W-1:0] int_req_func,
-    input  logic [      1:0][       6:0] int_req_addr,
-    output logic [      1:0]             int_gnt,
-    output logic [TAG_W-1:0]             int_gnt_tag,
-    input  logic [      1:0]             int_drop_valid,
-    input  logic [      1:0][ TAG_W-1:0] int_drop_tag,
-    output logic [   NF-1:0]             int_func_full,
-    output logic [   NF-1:0]             int_func_pf_full,
-    input  logic [      1:0]             int_tx_gnt_valid,
-    input  logic [      1:0][ TAG_W-1:0] int_tx_gnt_tag,
-    output logic [ITAGS-1:0]             int_due,
+    input  logic [ITAG_USERS-1:0]                    int_req_valid,
+    input  logic [ITAG_USERS-1:0]                    int_req_prefetch,
+    input  logic [ITAG_USERS-1:0][       FUNC_W-1:0] int_req_func,
+    input  logic [ITAG_USERS-1:0][LINE_OFFSET_W-1:0] int_req_addr,
+    output logic [ITAG_USERS-1:0]                    int_gnt,
+    output logic [     TAG_W-1:0]                    int_gnt_tag,
+    input  logic [ITAG_USERS-1:0]                    int_drop_valid,
+    input  logic [ITAG_USERS-1:0][        TAG_W-1:0] int_drop_tag,
+    output logic [        NF-1:0]                    int_func_full,
+    output logic [        NF-1:0]                    int_func_pf_full,
+    input  logic [ITAG_USERS-1:0]                    int_tx_gnt_valid,
+    input  logic [ITAG_USERS-1:0][        TAG_W-1:0] int_tx_gnt_tag,
+    output logic [     ITAGS-1:0]                    int_due,
 
     // internal tag context, ahead of the read engine on the context port
-    output logic                        int_ctx_valid,
-    output logic           [ TAG_W-1:0] int_ctx_tag,
-    output ebl_itag_dest_e              int_ctx_dest,
-    output logic           [FUNC_W-1:0] int_ctx_func,
-    output logic           [       6:0] int_ctx_addr,
+    output logic                               int_ctx_valid,
+    output logic           [        TAG_W-1:0] int_ctx_tag,
+    output ebl_itag_dest_e                     int_ctx_dest,
+    output logic           [       FUNC_W-1:0] int_ctx_func,
+    output logic           [LINE_OFFSET_W-1:0] int_ctx_addr,
 
     // retire lane
     output logic                    retire_valid,
@@ -87,10 +88,10 @@ module ebl_dma_tags
     output logic [SEGS-1:0]             fence_epoch,
 
     // per-function usage
-    output logic [NF-1:0][TAG_W-1:0] tags_used,
-    output logic [NF-1:0][     12:0] blocks_used,
-    output logic [NF-1:0]            tags_busy,
-    output logic [NF-1:0]            tags_freed
+    output logic [NF-1:0][      TAG_W-1:0] tags_used,
+    output logic [NF-1:0][BLK_COUNT_W-1:0] blocks_used,
+    output logic [NF-1:0]                  tags_busy,
+    output logic [NF-1:0]                  tags_freed
 );
 
   // ==========================================================================

@@ -4,6 +4,7 @@
 
 module ebl_dma_wr_path
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
     parameter int NF       = 33,
     parameter int DESC_D_W = 84,
@@ -13,11 +14,11 @@ module ebl_dma_wr_path
     input logic clk,
     input logic rst_n,
 
-    input logic [        NF-1:0]      bme,
-    input logic [        NF-1:0]      quiesce,
-    input logic [        NF-1:0][2:0] mps,
-    input logic [TICK_CNT_W-1:0]      tick_count,
-    input logic                       tick_step,
+    input logic [        NF-1:0]            bme,
+    input logic [        NF-1:0]            quiesce,
+    input logic [        NF-1:0][MPS_W-1:0] mps,
+    input logic [TICK_CNT_W-1:0]            tick_count,
+    input logic                             tick_step,
 
     // W and B channels
     input  logic                  wvalid,
@@ -31,22 +32,22 @@ module ebl_dma_wr_path
     output logic [           1:0] bresp,
 
     // accepted writes and their line reservations
-    input  logic                      wq_push,
-    input  logic [   DESC_W-1:0]      wq_desc,
-    input  logic [AXI_LEN_W-1:0]      wq_len,
-    input  logic [          6:0]      wq_offset,
-    input  logic                      wq_sink,
-    input  logic                      wq_reject,
-    input  logic [ DMA_ID_W-1:0]      wq_id,
-    output logic                      wq_room,
-    input  logic                      lrsv_valid,
-    input  logic [   FUNC_W-1:0]      lrsv_func,
-    input  logic [          8:0]      lrsv_count,
-    output logic [       NF-1:0][8:0] wline_rsv,
-    output logic [          8:0]      wline_rsv_total,
-    output logic                      bdone_valid,
-    output logic [ DMA_ID_W-1:0]      bdone_id,
-    output logic                      bdone_reject,
+    input  logic                                       wq_push,
+    input  logic [       DESC_W-1:0]                   wq_desc,
+    input  logic [    AXI_LEN_W-1:0]                   wq_len,
+    input  logic [LINE_OFFSET_W-1:0]                   wq_offset,
+    input  logic                                       wq_sink,
+    input  logic                                       wq_reject,
+    input  logic [     DMA_ID_W-1:0]                   wq_id,
+    output logic                                       wq_room,
+    input  logic                                       lrsv_valid,
+    input  logic [       FUNC_W-1:0]                   lrsv_func,
+    input  logic [ LINE_COUNT_W-1:0]                   lrsv_count,
+    output logic [           NF-1:0][LINE_COUNT_W-1:0] wline_rsv,
+    output logic [ LINE_COUNT_W-1:0]                   wline_rsv_total,
+    output logic                                       bdone_valid,
+    output logic [     DMA_ID_W-1:0]                   bdone_id,
+    output logic                                       bdone_reject,
 
     // write data stored, picked write heads
     output logic                  dd_valid,
@@ -69,16 +70,16 @@ module ebl_dma_wr_path
     ebl_tx_src_if.src tx_wr,
 
     // retired writes, fault reports and fence counts
-    output logic       [     NF-1:0][      15:0] wr_retired,
-    output logic                                 fault_valid,
-    input  logic                                 fault_ack,
-    output logic       [ FUNC_W-1:0]             fault_func,
-    output logic       [PASID_W-1:0]             fault_pasid,
-    output logic       [   VA_W-1:0]             fault_va,
-    output ebl_fault_e                           fault_code,
-    output logic       [        2:0]             fence_dec,
-    output logic       [        2:0][FUNC_W-1:0] fence_func,
-    output logic       [        2:0]             fence_epoch
+    output logic       [         NF-1:0][ORDER_COUNT_W-1:0] wr_retired,
+    output logic                                            fault_valid,
+    input  logic                                            fault_ack,
+    output logic       [     FUNC_W-1:0]                    fault_func,
+    output logic       [    PASID_W-1:0]                    fault_pasid,
+    output logic       [       VA_W-1:0]                    fault_va,
+    output ebl_fault_e                                      fault_code,
+    output logic       [WR_RELEASES-1:0]                    fence_dec,
+    output logic       [WR_RELEASES-1:0][       FUNC_W-1:0] fence_func,
+    output logic       [WR_RELEASES-1:0]                    fence_epoch
 );
 
   // ==========================================================================

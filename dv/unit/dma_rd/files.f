@@ -17,6 +17,7 @@
 ../../../rtl/lib/ebl_ram_1rw.sv
 ../../../rtl/lib/ebl_rr_arb.sv
 ../../../rtl/lib/ebl_sync_fifo.sv
+../../../rtl/dma_req/ebl_dma_pkg.sv
 ../../../rtl/dma_req/ebl_dma_axi.sv
 ../../../rtl/dma_req/ebl_dma_blk.sv
 ../../../rtl/dma_req/ebl_dma_desc.sv

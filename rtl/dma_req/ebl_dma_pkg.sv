@@ -1,0 +1,42 @@
+// ============================================================================
+// ebl_dma_pkg.sv : widths and fields of the DMA requester
+// ============================================================================
+
+package ebl_dma_pkg;
+  import ebl_pkg::*;
+
+  // ==========================================================================
+  // Counts
+  // ==========================================================================
+
+  localparam int STATUS_W = 32;
+  localparam int DESC_COUNT_W = $clog2(DESC_NUM + 1);
+  localparam int LINE_COUNT_W = $clog2(WLINES + 1);
+  localparam int BLK_COUNT_W = 13;
+  localparam int BURST_TAGS_W = $clog2(BURST_MAX_TAGS + 1);
+  localparam int BURST_BLKS_W = $clog2(BURST_MAX_BLKS + 1);
+  localparam int CHUNK_BLKS_W = $clog2(CHUNK_MAX_BLKS + 1);
+  localparam int ORDER_COUNT_W = 16;
+  localparam int CHUNK_INDEX_W = $clog2(BURST_MAX_TAGS);
+  localparam int CHUNK_BYTES_W = $clog2(MAX_READ_BYTES) + 1;
+
+  // ==========================================================================
+  // Fields
+  // ==========================================================================
+
+  localparam int LINE_OFFSET_W = $clog2(DMA_STRB_W);
+  localparam int MPS_W = 3;
+  localparam int MRRS_W = 3;
+  localparam int BE_W = 4;
+
+  // ==========================================================================
+  // Lanes and stages
+  // ==========================================================================
+
+  localparam int XLATE_LANES = 2;
+  localparam int LOOK_STAGES = 3;
+  localparam int ITAG_USERS = 2;
+  localparam int WR_RELEASES = 3;
+  localparam int FENCE_RELEASES = WR_RELEASES + SEGS + 1;
+
+endpackage
