@@ -17,11 +17,12 @@ timeout 1200
 smtbmc boolector
 
 [script]
-read_slang ebl_pkg.sv ebl_ffs2.sv ebl_sync_fifo.sv ebl_dma_wr.sv ebl_xfence_wr_formal.sv --top ebl_xfence_wr_formal
+read_slang ebl_pkg.sv ebl_dma_pkg.sv ebl_ffs2.sv ebl_sync_fifo.sv ebl_dma_wr.sv ebl_xfence_wr_formal.sv --top ebl_xfence_wr_formal
 prep -top ebl_xfence_wr_formal
 
 [files]
 ../../rtl/pkg/ebl_pkg.sv
+../../rtl/dma_req/ebl_dma_pkg.sv
 ../../rtl/lib/ebl_ffs2.sv
 ../../rtl/lib/ebl_sync_fifo.sv
 ../../rtl/dma_req/ebl_dma_wr.sv

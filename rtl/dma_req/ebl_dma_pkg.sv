@@ -19,6 +19,7 @@ package ebl_dma_pkg;
   localparam int ORDER_COUNT_W = 16;
   localparam int CHUNK_INDEX_W = $clog2(BURST_MAX_TAGS);
   localparam int CHUNK_BYTES_W = $clog2(MAX_READ_BYTES) + 1;
+  localparam int PAGE_LINES_W = $clog2((1 << PAGE_SHIFT) / DMA_STRB_W + 1);
 
   // ==========================================================================
   // Fields

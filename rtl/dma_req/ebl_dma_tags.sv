@@ -110,23 +110,23 @@ module ebl_dma_tags
     TS_QUAR
   } tag_state_e;
 
-  tag_state_e  [    TAGS-1:0]                 state;
-  logic        [    TAGS-1:0]                 retired;
-  logic        [    TAGS-1:0]                 pending;
-  logic        [    TAGS-1:0]                 listed;
-  logic        [    TAGS-1:0]                 pushed;
-  logic        [    TAGS-1:0]                 told;
-  logic        [    TAGS-1:0]                 held;
-  logic        [    TAGS-1:0]                 dropped;
-  logic        [    TAGS-1:0]                 aged;
-  logic        [    TAGS-1:0]                 quar_aged;
-  ebl_retire_e [    TAGS-1:0]                 reason;
-  logic        [    TAGS-1:0][    FUNC_W-1:0] owner;
-  logic        [NUM_TAGS-1:0][TICK_CNT_W-1:0] accept_stamp;
-  logic        [    TAGS-1:0][TICK_CNT_W-1:0] issue_stamp;
-  logic        [   ITAGS-1:0][TICK_CNT_W-1:0] int_stamp;
-  logic        [NUM_TAGS-1:0]                 epoch;
-  logic        [NUM_TAGS-1:0][           3:0] nblocks;
+  tag_state_e  [    TAGS-1:0]                   state;
+  logic        [    TAGS-1:0]                   retired;
+  logic        [    TAGS-1:0]                   pending;
+  logic        [    TAGS-1:0]                   listed;
+  logic        [    TAGS-1:0]                   pushed;
+  logic        [    TAGS-1:0]                   told;
+  logic        [    TAGS-1:0]                   held;
+  logic        [    TAGS-1:0]                   dropped;
+  logic        [    TAGS-1:0]                   aged;
+  logic        [    TAGS-1:0]                   quar_aged;
+  ebl_retire_e [    TAGS-1:0]                   reason;
+  logic        [    TAGS-1:0][      FUNC_W-1:0] owner;
+  logic        [NUM_TAGS-1:0][  TICK_CNT_W-1:0] accept_stamp;
+  logic        [    TAGS-1:0][  TICK_CNT_W-1:0] issue_stamp;
+  logic        [   ITAGS-1:0][  TICK_CNT_W-1:0] int_stamp;
+  logic        [NUM_TAGS-1:0]                   epoch;
+  logic        [NUM_TAGS-1:0][CHUNK_BLKS_W-1:0] nblocks;
 
   localparam int TIDX_W = $clog2(TAGS);
   localparam logic [TAGS-1:0] DMA_TAGS = {{ITAGS{1'b0}}, {NUM_TAGS{1'b1}}};
@@ -187,19 +187,19 @@ module ebl_dma_tags
   // Internal allocation
   // ==========================================================================
 
-  logic                          int_take;
-  logic [ TAG_W-1:0]             int_tag;
-  logic [FUNC_W-1:0]             int_take_func;
-  logic                          int_cancel;
-  logic [       1:0][ TAG_W-1:0] int_busy_tag;
-  logic [       1:0]             int_busy_live;
-  logic [ TAG_W-1:0]             int_cancel_tag;
-  logic [    SEGS:0]             int_put;
-  logic [    SEGS:0][FUNC_W-1:0] int_put_func;
-  logic [  SEGS-1:0]             int_rel;
-  logic [  SEGS-1:0][FUNC_W-1:0] int_rel_func;
-  logic [    NF-1:0][ICNT_W-1:0] int_used;
-  logic [    NF-1:0]             int_live_func;
+  logic                              int_take;
+  logic [     TAG_W-1:0]             int_tag;
+  logic [    FUNC_W-1:0]             int_take_func;
+  logic                              int_cancel;
+  logic [ITAG_USERS-1:0][ TAG_W-1:0] int_busy_tag;
+  logic [ITAG_USERS-1:0]             int_busy_live;
+  logic [     TAG_W-1:0]             int_cancel_tag;
+  logic [        SEGS:0]             int_put;
+  logic [        SEGS:0][FUNC_W-1:0] int_put_func;
+  logic [      SEGS-1:0]             int_rel;
+  logic [      SEGS-1:0][FUNC_W-1:0] int_rel_func;
+  logic [        NF-1:0][ICNT_W-1:0] int_used;
+  logic [        NF-1:0]             int_live_func;
 
   ebl_dma_itags #(
       .NF      (NF),
@@ -260,10 +260,11 @@ module ebl_dma_tags
   // after it sees the tag due and reports a grant two cycles after it, so a
   // pending internal tag waits three cycles before its retire can be picked.
   // By then every grant given before the user saw it due has listed it.
-  localparam logic [1:0] SETTLED = 2'd3;
+  localparam int SETTLE_W = 2;
+  localparam logic [SETTLE_W-1:0] SETTLED = SETTLE_W'(3);
 
-  logic [ITAGS-1:0][1:0] settle;
-  logic [ TAGS-1:0]      settled;
+  logic [ITAGS-1:0][SETTLE_W-1:0] settle;
+  logic [ TAGS-1:0]               settled;
 
   for (genvar i = 0; i < ITAGS; i++) begin : g_settle
     always_ff @(posedge clk) begin
@@ -418,7 +419,7 @@ module ebl_dma_tags
 
   logic [SEGS-1:0] release_free;
   logic [SEGS-1:0] release_hold;
-  logic [     1:0] int_report;
+  logic [ITAG_USERS-1:0] int_report;
 
   // A tag whose retire is still on its way to the buffer, or may be picked
   // in this cycle, is held back from the free pool until the retire has
@@ -718,10 +719,10 @@ module ebl_dma_tags
     end else begin
       dtag_avail <= dtag_avail + dma_freed - (rsv_commit ? (TAG_W + 1)'(rsv_tags) : '0);
       for (int f = 0; f < NF; f++) begin
-        logic [TAG_W-1:0] used_next;
-        logic [TAG_W-1:0] live_next;
-        logic [     12:0] blocks_next;
-        logic             freed;
+        logic [      TAG_W-1:0] used_next;
+        logic [      TAG_W-1:0] live_next;
+        logic [BLK_COUNT_W-1:0] blocks_next;
+        logic                   freed;
         used_next   = tags_used[f];
         live_next   = tags_live[f];
         blocks_next = blocks_used[f];
@@ -729,14 +730,14 @@ module ebl_dma_tags
         if (rsv_commit && rsv_func == FUNC_W'(f)) begin
           used_next   = used_next + TAG_W'(rsv_tags);
           live_next   = live_next + TAG_W'(rsv_tags);
-          blocks_next = blocks_next + 13'(rsv_blocks);
+          blocks_next = blocks_next + BLK_COUNT_W'(rsv_blocks);
         end
         for (int s = 0; s < SEGS; s++) begin
           if (release_valid[s] && owner[ti(release_tag[s])] == FUNC_W'(f)) begin
             freed = 1'b1;
             if (int'(release_tag[s]) < NUM_TAGS) begin
               live_next   = live_next - 1'b1;
-              blocks_next = blocks_next - 13'(nblocks[release_tag[s][DTAG_W-1:0]]);
+              blocks_next = blocks_next - BLK_COUNT_W'(nblocks[release_tag[s][DTAG_W-1:0]]);
               if (release_free[s]) begin
                 used_next = used_next - 1'b1;
               end

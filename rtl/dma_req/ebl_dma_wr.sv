@@ -4,6 +4,7 @@
 
 module ebl_dma_wr
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
     parameter int NF       = 33,
     parameter int DESC_D_W = 84,
@@ -13,11 +14,11 @@ module ebl_dma_wr
     input logic clk,
     input logic rst_n,
 
-    input logic [        NF-1:0]      bme,
-    input logic [        NF-1:0]      quiesce,
-    input logic [        NF-1:0][2:0] mps,
-    input logic [TICK_CNT_W-1:0]      tick_count,
-    input logic                       tick_step,
+    input logic [        NF-1:0]            bme,
+    input logic [        NF-1:0]            quiesce,
+    input logic [        NF-1:0][MPS_W-1:0] mps,
+    input logic [TICK_CNT_W-1:0]            tick_count,
+    input logic                             tick_step,
 
     // picked write head
     input  logic                  pick_valid,
@@ -42,8 +43,8 @@ module ebl_dma_wr
     output logic [  FUNC_W-1:0]               req_func,
     output logic [    PA_W-1:0]               req_addr,
     output logic [   LEN_W-1:0]               req_len,
-    output logic [         3:0]               req_first_be,
-    output logic [         3:0]               req_last_be,
+    output logic [    BE_W-1:0]               req_first_be,
+    output logic [    BE_W-1:0]               req_last_be,
     output logic                              req_ns,
     output logic [COOKIE_W-1:0]               req_cookie,
     output logic                              data_valid,
@@ -85,10 +86,10 @@ module ebl_dma_wr
     output ebl_fault_e               fault_code,
 
     // write order and fence counts
-    output logic [NF-1:0][      15:0] wr_retired,
-    output logic [   2:0]             fence_dec,
-    output logic [   2:0][FUNC_W-1:0] fence_func,
-    output logic [   2:0]             fence_epoch
+    output logic [         NF-1:0][ORDER_COUNT_W-1:0] wr_retired,
+    output logic [WR_RELEASES-1:0]                    fence_dec,
+    output logic [WR_RELEASES-1:0][       FUNC_W-1:0] fence_func,
+    output logic [WR_RELEASES-1:0]                    fence_epoch
 );
 
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
@@ -123,59 +124,61 @@ module ebl_dma_wr
   } cookie_t;
 
   typedef struct packed {
-    logic [FUNC_W-1:0]  func;
-    logic               first;
-    logic [WLINE_W-1:0] first_line;
-    logic [5:0]         lines;
-    logic               discard;
+    logic [FUNC_W-1:0]       func;
+    logic                    first;
+    logic [WLINE_W-1:0]      first_line;
+    logic [PAGE_LINES_W-1:0] lines;
+    logic                    discard;
   } job_t;
 
   localparam int JOB_W = $bits(job_t);
   localparam int JOB_D = 8;
-  localparam int FLT_W = FUNC_W + PASID_W + VA_W + 4;
-  localparam int MREQ_W = FUNC_W + PA_W + LEN_W + 8 + 1 + COOKIE_W;
+  localparam int FLT_W = FUNC_W + PASID_W + VA_W + $bits(ebl_fault_e);
+  localparam int MREQ_W = FUNC_W + PA_W + LEN_W + 2 * BE_W + 1 + COOKIE_W;
+  localparam int SHIFT_W = $clog2(PAGE_SHIFT + 1);
 
-  wr_mode_e   [       NF-1:0]                 mode;
-  logic       [       NF-1:0][     PFN_W-1:0] pfn;
-  logic       [       NF-1:0]                 ns;
-  logic       [       NF-1:0][          11:0] cur;
-  logic       [       NF-1:0][          11:0] last_byte;
-  logic       [       NF-1:0][  DMA_ID_W-1:0] wid;
-  logic       [       NF-1:0]                 epoch;
-  logic       [       NF-1:0]                 counted;
-  logic       [       NF-1:0][           5:0] mwr_left;
-  logic       [       NF-1:0]                 first_pending;
-  logic       [       NF-1:0][TICK_CNT_W-1:0] stamp;
-  logic       [       NF-1:0]                 late;
-  logic       [       NF-1:0][   WLINE_W-1:0] first_line;
-  logic       [       NF-1:0][           5:0] nlines;
-  logic       [       NF-1:0][           3:0] shift;
-  logic       [       NF-1:0][           7:0] mwr_out;
+  wr_mode_e   [           NF-1:0]                   mode;
+  logic       [           NF-1:0][       PFN_W-1:0] pfn;
+  logic       [           NF-1:0]                   ns;
+  logic       [           NF-1:0][  PAGE_SHIFT-1:0] cur;
+  logic       [           NF-1:0][  PAGE_SHIFT-1:0] last_byte;
+  logic       [           NF-1:0][    DMA_ID_W-1:0] wid;
+  logic       [           NF-1:0]                   epoch;
+  logic       [           NF-1:0]                   counted;
+  logic       [           NF-1:0][PAGE_LINES_W-1:0] mwr_left;
+  logic       [           NF-1:0]                   first_pending;
+  logic       [           NF-1:0][  TICK_CNT_W-1:0] stamp;
+  logic       [           NF-1:0]                   late;
+  logic       [           NF-1:0][     WLINE_W-1:0] first_line;
+  logic       [           NF-1:0][PAGE_LINES_W-1:0] nlines;
+  logic       [           NF-1:0][     SHIFT_W-1:0] shift;
+  logic       [           NF-1:0][             7:0] mwr_out;
 
   // ==========================================================================
   // Activation of a picked head
   // ==========================================================================
 
-  logic       [     VA_W-1:0]                 va;
-  logic       [  PASID_W-1:0]                 pasid;
-  logic       [AXI_LEN_W-1:0]                 len;
-  logic       [ DMA_ID_W-1:0]                 id;
-  logic       [    PFN_W-1:0]                 x_pfn;
-  logic                                       x_ns;
-  ebl_fault_e                                 x_fault;
-  logic       [  WLINE_W-1:0]                 w_first;
-  logic       [          6:0]                 w_start;
-  logic       [          6:0]                 w_end;
-  logic                                       w_serr;
-  logic                                       w_lines;
-  logic                                       bad;
-  logic       [         11:0]                 act_start;
-  logic       [         11:0]                 act_last;
-  logic       [          3:0]                 act_shift;
-  logic       [          5:0]                 act_count;
-  logic                                       fault_push;
-  logic                                       fault_room;
-  logic       [          2:0]                 fault_count;
+  logic       [         VA_W-1:0]                   va;
+  logic       [      PASID_W-1:0]                   pasid;
+  logic       [    AXI_LEN_W-1:0]                   len;
+  logic       [     DMA_ID_W-1:0]                   id;
+  logic       [        PFN_W-1:0]                   x_pfn;
+  logic                                             x_ns;
+  ebl_fault_e                                       x_fault;
+  logic       [      WLINE_W-1:0]                   w_first;
+  logic       [LINE_OFFSET_W-1:0]                   w_start;
+  logic       [LINE_OFFSET_W-1:0]                   w_end;
+  logic                                             w_serr;
+  logic                                             w_lines;
+  logic                                             bad;
+  logic       [   PAGE_SHIFT-1:0]                   act_start;
+  logic       [   PAGE_SHIFT-1:0]                   act_last;
+  logic       [        MPS_W-1:0]                   pick_mps;
+  logic       [      SHIFT_W-1:0]                   act_shift;
+  logic       [ PAGE_LINES_W-1:0]                   act_count;
+  logic                                             fault_push;
+  logic                                             fault_room;
+  logic       [              2:0]                   fault_count;
 
   assign {va, pasid, len, id} = pick_data;
   assign {x_pfn, x_ns, x_fault} = pick_xres;
@@ -186,10 +189,11 @@ module ebl_dma_wr
   ) || !fbit(
       bme, pick_func
   ) || ((tick_count - pick_stamp) >= TICK_CNT_W'(TIMEOUT_TICKS));
-  assign act_start = {va[11:7], w_start};
-  assign act_last = 12'({va[11:7], w_end} + {len, 7'h00});
-  assign act_shift = 4'd7 + ((mps[fi(pick_func)] > 3'd5) ? 4'd5 : 4'(mps[fi(pick_func)]));
-  assign act_count = 6'((act_last >> act_shift) - (act_start >> act_shift)) + 6'd1;
+  assign act_start = {va[PAGE_SHIFT-1:LINE_OFFSET_W], w_start};
+  assign act_last = PAGE_SHIFT'({va[PAGE_SHIFT-1:LINE_OFFSET_W], w_end} + {len, LINE_OFFSET_W'(0)});
+  assign pick_mps = mps[fi(pick_func)];
+  assign act_shift = SHIFT_W'(LINE_OFFSET_W) + ((pick_mps > MPS_W'(5)) ? SHIFT_W'(5) : SHIFT_W'(pick_mps));
+  assign act_count = PAGE_LINES_W'((act_last >> act_shift) - (act_start >> act_shift)) + PAGE_LINES_W'(1);
   assign fault_push = pick_valid && pick_xdone && x_fault != FLT_NONE;
 
   // ==========================================================================
@@ -200,20 +204,20 @@ module ebl_dma_wr
   logic    [         FUNC_W-1:0] g1_func;
   logic    [          PFN_W-1:0] g1_pfn;
   logic                          g1_ns;
-  logic    [               11:0] g1_cur;
-  logic    [               11:0] g1_last_byte;
+  logic    [     PAGE_SHIFT-1:0] g1_cur;
+  logic    [     PAGE_SHIFT-1:0] g1_last_byte;
   logic    [       DMA_ID_W-1:0] g1_id;
   logic                          g1_epoch;
   logic                          g1_last;
   logic                          g1_first;
   logic    [        WLINE_W-1:0] g1_first_line;
-  logic    [                3:0] g1_shift;
-  logic    [               11:0] g1_boundary;
-  logic    [               11:0] g1_end;
-  logic    [                9:0] g1_dwords;
-  logic    [                3:0] g1_first_be;
-  logic    [                3:0] g1_last_be;
-  logic    [                5:0] g1_lines;
+  logic    [        SHIFT_W-1:0] g1_shift;
+  logic    [     PAGE_SHIFT-1:0] g1_boundary;
+  logic    [     PAGE_SHIFT-1:0] g1_end;
+  logic    [          LEN_W-1:0] g1_dwords;
+  logic    [           BE_W-1:0] g1_first_be;
+  logic    [           BE_W-1:0] g1_last_be;
+  logic    [   PAGE_LINES_W-1:0] g1_lines;
   cookie_t                       g1_cookie;
   logic                          job_room;
   logic    [$clog2(JOB_D+1)-1:0] job_count;
@@ -235,7 +239,7 @@ module ebl_dma_wr
       g1_last_byte  <= last_byte[fi(gnt_func)];
       g1_id         <= wid[fi(gnt_func)];
       g1_epoch      <= fbit(epoch, gnt_func);
-      g1_last       <= (mwr_left[fi(gnt_func)] == 6'd1);
+      g1_last       <= (mwr_left[fi(gnt_func)] == PAGE_LINES_W'(1));
       g1_first      <= fbit(first_pending, gnt_func);
       g1_first_line <= first_line[fi(gnt_func)];
       g1_shift      <= shift[fi(gnt_func)];
@@ -245,14 +249,14 @@ module ebl_dma_wr
   always_comb begin
     g1_boundary = ((g1_cur >> g1_shift) + 1'b1) << g1_shift;
     g1_end      = g1_last ? g1_last_byte : g1_boundary - 1'b1;
-    g1_dwords   = 10'((g1_end >> 2) - (g1_cur >> 2)) + 10'd1;
+    g1_dwords   = LEN_W'((g1_end >> 2) - (g1_cur >> 2)) + LEN_W'(1);
     g1_first_be = 4'b1111 << g1_cur[1:0];
     g1_last_be  = 4'b1111 >> (2'd3 - g1_end[1:0]);
     if ((g1_end >> 2) == (g1_cur >> 2)) begin
       g1_first_be = g1_first_be & g1_last_be;
       g1_last_be  = 4'b0000;
     end
-    g1_lines  = 6'((g1_end >> 7) - (g1_cur >> 7)) + 6'd1;
+    g1_lines  = PAGE_LINES_W'((g1_end >> LINE_OFFSET_W) - (g1_cur >> LINE_OFFSET_W)) + PAGE_LINES_W'(1);
     g1_cookie = '{g1_last, g1_epoch, g1_func, g1_id};
   end
 
@@ -327,8 +331,8 @@ module ebl_dma_wr
       wr_retired <= '0;
     end else begin
       for (int f = 0; f < NF; f++) begin
-        logic [ 7:0] out_next;
-        logic [15:0] ret_next;
+        logic [7:0] out_next;
+        logic [ORDER_COUNT_W-1:0] ret_next;
         out_next = mwr_out[f];
         ret_next = wr_retired[f];
 
@@ -346,7 +350,7 @@ module ebl_dma_wr
           first_pending[f] <= 1'b1;
           stamp[f]         <= pick_stamp;
           first_line[f]    <= w_first;
-          nlines[f]        <= w_lines ? 6'(len) + 6'd1 : 6'd0;
+          nlines[f]        <= w_lines ? PAGE_LINES_W'(len) + PAGE_LINES_W'(1) : '0;
           shift[f]         <= act_shift;
         end
 
@@ -354,7 +358,7 @@ module ebl_dma_wr
         if (gnt && gnt_func == FUNC_W'(f)) begin
           mwr_left[f] <= mwr_left[f] - 1'b1;
           out_next = out_next + 1'b1;
-          if (mwr_left[f] == 6'd1) begin
+          if (mwr_left[f] == PAGE_LINES_W'(1)) begin
             mode[f] <= WM_IDLE;
           end
         end
@@ -366,8 +370,8 @@ module ebl_dma_wr
         // A write cut off by BME, reset or its deadline drains its remaining
         // lines. The deadline covers a write held at the link by credits.
         if (abort[f]) begin
-          mode[f]   <= WM_SLVERR;
-          nlines[f] <= 6'((last_byte[f] >> 7) - (cur[f] >> 7)) + 6'd1;
+          mode[f] <= WM_SLVERR;
+          nlines[f] <= PAGE_LINES_W'((last_byte[f] >> LINE_OFFSET_W) - (cur[f] >> LINE_OFFSET_W)) + PAGE_LINES_W'(1);
         end
 
         // retirement
@@ -473,18 +477,18 @@ module ebl_dma_wr
   // room for every grant the arbiter may still make
   assign job_room = (int'(job_count) <= JOB_D - GNT_DEPTH - 2);
 
-  logic [     NF-1:0][WLINE_W-1:0] cur_line;
-  logic                            line_active;
-  logic [WLINE_W-1:0]              line;
-  logic [        5:0]              line_left;
-  logic [ FUNC_W-1:0]              line_func;
-  logic                            line_discard;
-  logic                            line_step;
-  logic                            read_q;
-  logic                            read_last_q;
-  logic [        1:0]              out_count;
-  logic                            out_empty;
-  logic                            out_room;
+  logic [          NF-1:0][WLINE_W-1:0] cur_line;
+  logic                                 line_active;
+  logic [     WLINE_W-1:0]              line;
+  logic [PAGE_LINES_W-1:0]              line_left;
+  logic [      FUNC_W-1:0]              line_func;
+  logic                                 line_discard;
+  logic                                 line_step;
+  logic                                 read_q;
+  logic                                 read_last_q;
+  logic [             1:0]              out_count;
+  logic                                 out_empty;
+  logic                                 out_room;
 
   assign job_pop   = !line_active && !job_empty;
   assign out_room  = (3'(out_count) + 3'(read_q)) < (3'd2 + 3'(data_valid && data_ready));
@@ -507,7 +511,7 @@ module ebl_dma_wr
       end else if (line_step) begin
         line      <= line_next[line];
         line_left <= line_left - 1'b1;
-        if (line_left == 6'd1) begin
+        if (line_left == PAGE_LINES_W'(1)) begin
           line_active             <= 1'b0;
           cur_line[fi(line_func)] <= line_next[line];
         end
@@ -516,7 +520,7 @@ module ebl_dma_wr
   end
 
   always_ff @(posedge clk) begin
-    read_last_q <= (line_left == 6'd1);
+    read_last_q <= (line_left == PAGE_LINES_W'(1));
   end
 
   assign lfree_valid = line_step;
