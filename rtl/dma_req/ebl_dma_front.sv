@@ -111,6 +111,14 @@ module ebl_dma_front
   // The handshake is the acceptance. A request that cannot be taken waits on
   // the channel with its ready low, so its deadline starts when it is taken.
   localparam int REJ_MAX = 4;
+  localparam int IDS = 1 << DMA_ID_W;
+  localparam int READ_COUNT_W = $clog2(RD_SLOTS + 1);
+  localparam int WRITE_COUNT_W = $clog2(WR_SLOTS + 1);
+  localparam int REJECT_COUNT_W = $clog2(REJ_MAX + 1);
+  localparam int LINE_INDEX_W = PAGE_SHIFT - LINE_OFFSET_W;
+  localparam int PAGE_LINES = 1 << LINE_INDEX_W;
+  localparam int LINE_SUM_W = LINE_COUNT_W + 1;
+  localparam int DESC_SUM_W = DESC_COUNT_W + 1;
 
   typedef struct packed {
     logic [DMA_ID_W-1:0]   id;
@@ -137,16 +145,16 @@ module ebl_dma_front
   // ID ownership and slots
   // ==========================================================================
 
-  logic [RD_SLOTS-1:0]               slot_map;
-  logic                              slot_found;
-  logic [  SLOT_W-1:0]               slot_index;
-  logic [RD_SLOTS-1:0][DMA_ID_W-1:0] slot_id;
-  logic [       255:0][         8:0] rd_id_count;
-  logic [       255:0][  FUNC_W-1:0] rd_id_func;
-  logic [       255:0][         8:0] wr_id_count;
-  logic [       255:0][  FUNC_W-1:0] wr_id_func;
-  logic [         8:0]               wr_out;
-  logic [         2:0]               reject_out;
+  logic [      RD_SLOTS-1:0]                    slot_map;
+  logic                                         slot_found;
+  logic [        SLOT_W-1:0]                    slot_index;
+  logic [      RD_SLOTS-1:0][     DMA_ID_W-1:0] slot_id;
+  logic [           IDS-1:0][ READ_COUNT_W-1:0] rd_id_count;
+  logic [           IDS-1:0][       FUNC_W-1:0] rd_id_func;
+  logic [           IDS-1:0][WRITE_COUNT_W-1:0] wr_id_count;
+  logic [           IDS-1:0][       FUNC_W-1:0] wr_id_func;
+  logic [ WRITE_COUNT_W-1:0]                    wr_out;
+  logic [REJECT_COUNT_W-1:0]                    reject_out;
 
   ebl_ffs2 #(
       .N    (RD_SLOTS),
@@ -162,52 +170,56 @@ module ebl_dma_front
   // ==========================================================================
 
   // a burst of 128-byte beats must stay inside its 4 KB page
-  function automatic logic shape_bad(input logic [4:0] line, input logic [AXI_LEN_W-1:0] len,
-                                     input logic [2:0] size, input logic [1:0] burst);
-    return burst != BURST_INCR || size != 3'(DMA_SIZE) || (9'(line) + 9'(len)) > 9'd31;
+  function automatic logic shape_bad(input logic [LINE_INDEX_W-1:0] line,
+                                     input logic [AXI_LEN_W-1:0] len, input logic [2:0] size,
+                                     input logic [1:0] burst);
+    return burst != BURST_INCR || size != 3'(DMA_SIZE) || (LINE_COUNT_W'(line) + LINE_COUNT_W'(len)) > LINE_COUNT_W'(PAGE_LINES - 1);
   endfunction
 
-  logic [FUNC_W-1:0] ar_func;
-  logic [FUNC_W-1:0] aw_func;
-  logic              ar_known;
-  logic              aw_known;
-  logic              ar_reject;
-  logic              aw_reject;
-  logic              ar_err;
-  logic              aw_err;
-  logic              ar_id_ok;
-  logic              aw_id_ok;
-  logic              ar_desc_ok;
-  logic              aw_desc_ok;
-  logic              aw_lines_ok;
-  logic              ar_ready;
-  logic              aw_ready;
-  logic              prefer_aw;
-  logic [       8:0] aw_lines;
+  logic [      FUNC_W-1:0] ar_func;
+  logic [      FUNC_W-1:0] aw_func;
+  logic                    ar_known;
+  logic                    aw_known;
+  logic                    ar_reject;
+  logic                    aw_reject;
+  logic                    ar_err;
+  logic                    aw_err;
+  logic                    ar_id_ok;
+  logic                    aw_id_ok;
+  logic                    ar_desc_ok;
+  logic                    aw_desc_ok;
+  logic                    aw_lines_ok;
+  logic                    ar_ready;
+  logic                    aw_ready;
+  logic                    prefer_aw;
+  logic [LINE_COUNT_W-1:0] aw_lines;
 
   assign ar_func  = ar.user[DMA_USER_W-1-:FUNC_W];
   assign aw_func  = aw.user[DMA_USER_W-1-:FUNC_W];
   assign ar_known = (int'(ar_func) <= NUM_VFS);
   assign aw_known = (int'(aw_func) <= NUM_VFS);
-  assign aw_lines = 9'(aw.len) + 1'b1;
+  assign aw_lines = LINE_COUNT_W'(aw.len) + 1'b1;
 
   always_comb begin
     ar_reject = !ar_known || fbit(quiesce, ar_func);
     aw_reject = !aw_known || fbit(quiesce, aw_func);
-    ar_err = shape_bad(ar.addr[11:7], ar.len, ar.size, ar.burst) || !fbit(bme, ar_func);
-    aw_err = shape_bad(aw.addr[11:7], aw.len, aw.size, aw.burst) || !fbit(bme, aw_func);
+    ar_err = shape_bad(ar.addr[PAGE_SHIFT-1:LINE_OFFSET_W], ar.len, ar.size, ar.burst) ||
+        !fbit(bme, ar_func);
+    aw_err = shape_bad(aw.addr[PAGE_SHIFT-1:LINE_OFFSET_W], aw.len, aw.size, aw.burst) ||
+        !fbit(bme, aw_func);
 
     ar_id_ok = (rd_id_count[ar.id] == '0) || (rd_id_func[ar.id] == ar_func);
     aw_id_ok = (wr_id_count[aw.id] == '0) || (!aw_reject && wr_id_func[aw.id] == aw_func);
     ar_desc_ok = desc_found && (desc_used[fi(ar_func)] < desc_quota[fi(ar_func)]);
     aw_desc_ok = desc_found && (desc_used[fi(aw_func)] < desc_quota[fi(aw_func)]);
     aw_lines_ok = aw_err ||
-        ((10'(wline_rsv[fi(aw_func)]) + 10'(aw_lines) <= 10'(wline_quota[fi(aw_func)])) &&
-         (10'(wline_rsv_total) + 10'(aw_lines) <= 10'(WLINES)));
+        ((LINE_SUM_W'(wline_rsv[fi(aw_func)]) + LINE_SUM_W'(aw_lines) <=
+          LINE_SUM_W'(wline_quota[fi(aw_func)])) &&
+         (LINE_SUM_W'(wline_rsv_total) + LINE_SUM_W'(aw_lines) <= LINE_SUM_W'(WLINES)));
 
     ar_ready = open && arvalid && slot_found && ar_id_ok && (ar_reject ? reject_room : ar_desc_ok);
-    aw_ready = open && awvalid && wq_room && aw_id_ok && (wr_out < 9'(WR_SLOTS))
-            && (aw_reject ? (reject_out < 3'(REJ_MAX)) : (aw_desc_ok && aw_lines_ok));
+    aw_ready = open && awvalid && wq_room && aw_id_ok && (wr_out < WRITE_COUNT_W'(WR_SLOTS))
+            && (aw_reject ? (reject_out < REJECT_COUNT_W'(REJ_MAX)) : (aw_desc_ok && aw_lines_ok));
 
     ar_take = ar_ready && (!aw_ready || !prefer_aw);
     aw_take = aw_ready && !ar_take;
@@ -260,8 +272,8 @@ module ebl_dma_front
       if (bdone_valid && !(aw_take && bdone_id == aw.id)) begin
         wr_id_count[bdone_id] <= wr_id_count[bdone_id] - 1'b1;
       end
-      wr_out     <= wr_out + 9'(aw_take) - 9'(bdone_valid);
-      reject_out <= reject_out + 3'(aw_take && aw_reject) - 3'(bdone_valid && bdone_reject);
+      wr_out <= wr_out + WRITE_COUNT_W'(aw_take) - WRITE_COUNT_W'(bdone_valid);
+      reject_out <= reject_out + REJECT_COUNT_W'(aw_take && aw_reject) - REJECT_COUNT_W'(bdone_valid && bdone_reject);
 
       for (int f = 0; f < NF; f++) begin
         if (aw_take && !aw_reject && aw_func == FUNC_W'(f)) begin
@@ -295,7 +307,7 @@ module ebl_dma_front
       open_slot <= slot_index;
       open_id   <= ar.id;
       open_len  <= ar.len;
-      open_addr <= ar.addr[6:0];
+      open_addr <= ar.addr[LINE_OFFSET_W-1:0];
       open_func <= ar_func;
     end else if (aw_take) begin
       acc_desc  <= desc_index;
@@ -311,7 +323,7 @@ module ebl_dma_front
   assign wq_push    = aw_take;
   assign wq_desc    = desc_index;
   assign wq_len     = aw.len;
-  assign wq_offset  = aw.addr[6:0];
+  assign wq_offset  = aw.addr[LINE_OFFSET_W-1:0];
   assign wq_sink    = aw_reject || aw_err;
   assign wq_reject  = aw_reject;
   assign wq_id      = aw.id;
@@ -329,8 +341,8 @@ module ebl_dma_front
   logic wr_shared_room;
 
   assign rd_shared_room = open && desc_found && slot_found;
-  assign wr_shared_room = open && desc_found && wq_room && (wr_out < 9'(WR_SLOTS))
-                       && (10'(wline_rsv_total) + 10'(BURST_MAX_TAGS) <= 10'(WLINES));
+  assign wr_shared_room = open && desc_found && wq_room && (wr_out < WRITE_COUNT_W'(WR_SLOTS))
+                       && (LINE_SUM_W'(wline_rsv_total) + LINE_SUM_W'(BURST_MAX_TAGS) <= LINE_SUM_W'(WLINES));
 
   always_comb begin
     for (int f = 0; f < NF; f++) begin
@@ -341,9 +353,9 @@ module ebl_dma_front
       logic ar_offered;
       logic aw_offered;
       desc_one = (desc_used[f] < desc_quota[f]);
-      desc_two = (10'(desc_used[f]) + 10'd1 < 10'(desc_quota[f]));
-      lines_one = (10'(wline_rsv[f]) + 10'(BURST_MAX_TAGS) <= 10'(wline_quota[f]));
-      lines_two = (10'(wline_rsv[f]) + 10'(2 * BURST_MAX_TAGS) <= 10'(wline_quota[f]));
+      desc_two = (DESC_SUM_W'(desc_used[f]) + DESC_SUM_W'(1) < DESC_SUM_W'(desc_quota[f]));
+      lines_one = (LINE_SUM_W'(wline_rsv[f]) + LINE_SUM_W'(BURST_MAX_TAGS) <= LINE_SUM_W'(wline_quota[f]));
+      lines_two = (LINE_SUM_W'(wline_rsv[f]) + LINE_SUM_W'(2 * BURST_MAX_TAGS) <= LINE_SUM_W'(wline_quota[f]));
       ar_offered = arvalid && (ar_func == FUNC_W'(f));
       aw_offered = awvalid && (aw_func == FUNC_W'(f));
       rd_avail[f] = rd_shared_room && !quiesce[f] && desc_one && (!ar_offered || desc_two);
