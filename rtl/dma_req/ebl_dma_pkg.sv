@@ -9,7 +9,8 @@ package ebl_dma_pkg;
   // Counts
   // ==========================================================================
 
-  localparam int STATUS_W = 32;
+  localparam int REG_W = 32;
+  localparam int STATUS_W = REG_W;
   localparam int DESC_COUNT_W = $clog2(DESC_NUM + 1);
   localparam int LINE_COUNT_W = $clog2(WLINES + 1);
   localparam int BLK_COUNT_W = 13;

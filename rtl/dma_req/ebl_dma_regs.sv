@@ -19,10 +19,10 @@ module ebl_dma_regs
     input  logic                  req_write,
     input  logic [    FUNC_W-1:0] req_func,
     input  logic [REG_ADDR_W-1:0] req_addr,
-    input  logic [  STATUS_W-1:0] req_wdata,
+    input  logic [     REG_W-1:0] req_wdata,
     input  logic [      BE_W-1:0] req_be,
     output logic                  rsp_valid,
-    output logic [  STATUS_W-1:0] rsp_rdata,
+    output logic [     REG_W-1:0] rsp_rdata,
     output logic                  rsp_err,
 
     // per-function status words
@@ -69,7 +69,12 @@ module ebl_dma_regs
   localparam int BLK_RST = BLK_NUM / 4;
   localparam int WLINE_RST = WLINES / 4;
 
-  localparam int PERIOD_W = 29;
+  localparam int TICK_SHIFT = 3;
+  localparam int PERIOD_W = REG_W - TICK_SHIFT;
+  localparam int TAG_FIELD_W = 10;
+  localparam int BLK_FIELD_W = 12;
+  localparam int DESC_FIELD_W = 9;
+  localparam int LINE_FIELD_W = 9;
 
   logic quar_tick;
   localparam int QCOUNT_W = 5;
@@ -84,12 +89,13 @@ module ebl_dma_regs
     SEL_WLINE
   } reg_sel_e;
 
-  function automatic logic [31:0] clamp(input logic [31:0] value, input int lo, input int hi);
-    if (value < 32'(lo)) begin
-      return 32'(lo);
+  function automatic logic [REG_W-1:0] clamp(input logic [REG_W-1:0] value, input int lo,
+                                             input int hi);
+    if (value < REG_W'(lo)) begin
+      return REG_W'(lo);
     end
-    if (value > 32'(hi)) begin
-      return 32'(hi);
+    if (value > REG_W'(hi)) begin
+      return REG_W'(hi);
     end
     return value;
   endfunction
@@ -128,14 +134,14 @@ module ebl_dma_regs
   // Registers
   // ==========================================================================
 
-  logic [31:0] timeout;
-  logic [31:0] timeout_next;
-  logic [31:0] old_value;
-  logic [31:0] new_value;
-  logic        do_write;
+  logic [REG_W-1:0] timeout;
+  logic [REG_W-1:0] timeout_next;
+  logic [REG_W-1:0] old_value;
+  logic [REG_W-1:0] new_value;
+  logic             do_write;
 
   assign req_ready = 1'b1;
-  assign timeout_next = (new_value < CPL_TIMEOUT_MIN) ? CPL_TIMEOUT_MIN : {new_value[31:3], 3'b000};
+  assign timeout_next = (new_value < CPL_TIMEOUT_MIN) ? CPL_TIMEOUT_MIN : {new_value[REG_W-1:TICK_SHIFT], TICK_SHIFT'(0)};
   assign do_write = req_valid && req_write;
 
   always_comb begin
@@ -143,16 +149,16 @@ module ebl_dma_regs
     unique case (sel)
       SEL_STATUS:  old_value = status[fi(req_func)];
       SEL_TIMEOUT: old_value = timeout;
-      SEL_TAG:     old_value = 32'(tag_quota[fi(index)]);
-      SEL_BLK:     old_value = 32'(blk_quota[fi(index)]);
-      SEL_DESC:    old_value = 32'(desc_quota[fi(index)]);
-      SEL_WLINE:   old_value = 32'(wline_quota[fi(index)]);
+      SEL_TAG:     old_value = REG_W'(tag_quota[fi(index)]);
+      SEL_BLK:     old_value = REG_W'(blk_quota[fi(index)]);
+      SEL_DESC:    old_value = REG_W'(desc_quota[fi(index)]);
+      SEL_WLINE:   old_value = REG_W'(wline_quota[fi(index)]);
       default:     old_value = '0;
     endcase
   end
 
   always_comb begin
-    for (int b = 0; b < 4; b++) begin
+    for (int b = 0; b < BE_W; b++) begin
       new_value[8*b+:8] = req_be[b] ? req_wdata[8*b+:8] : old_value[8*b+:8];
     end
   end
@@ -164,10 +170,10 @@ module ebl_dma_regs
       timeout     <= CPL_TIMEOUT_RESET;
       quota_write <= 1'b0;
       for (int f = 0; f < NF; f++) begin
-        desc_quota[f]  <= 9'(DESC_RST);
+        desc_quota[f]  <= DESC_COUNT_W'(DESC_RST);
         tag_quota[f]   <= TAG_W'(TAG_RST);
-        blk_quota[f]   <= 13'(BLK_RST);
-        wline_quota[f] <= 9'(WLINE_RST);
+        blk_quota[f]   <= BLK_COUNT_W'(BLK_RST);
+        wline_quota[f] <= LINE_COUNT_W'(WLINE_RST);
       end
     end else begin
       quota_write <= 1'b0;
@@ -177,20 +183,36 @@ module ebl_dma_regs
             timeout <= timeout_next;
           end
           SEL_TAG: begin
-            tag_quota[fi(index)] <= TAG_W'(clamp(32'(new_value[9:0]), TAG_MIN, TAG_MAX));
-            quota_write          <= 1'b1;
+            tag_quota[fi(
+                index
+            )] <= TAG_W'(clamp(
+                REG_W'(new_value[TAG_FIELD_W-1:0]), TAG_MIN, TAG_MAX
+            ));
+            quota_write <= 1'b1;
           end
           SEL_BLK: begin
-            blk_quota[fi(index)] <= 13'(clamp(32'(new_value[11:0]), BLK_MIN, BLK_MAX));
-            quota_write          <= 1'b1;
+            blk_quota[fi(
+                index
+            )] <= BLK_COUNT_W'(clamp(
+                REG_W'(new_value[BLK_FIELD_W-1:0]), BLK_MIN, BLK_MAX
+            ));
+            quota_write <= 1'b1;
           end
           SEL_DESC: begin
-            desc_quota[fi(index)] <= 9'(clamp(32'(new_value[8:0]), DESC_MIN, DESC_MAX));
-            quota_write           <= 1'b1;
+            desc_quota[fi(
+                index
+            )] <= DESC_COUNT_W'(clamp(
+                REG_W'(new_value[DESC_FIELD_W-1:0]), DESC_MIN, DESC_MAX
+            ));
+            quota_write <= 1'b1;
           end
           SEL_WLINE: begin
-            wline_quota[fi(index)] <= 9'(clamp(32'(new_value[8:0]), WLINE_MIN, WLINE_MAX));
-            quota_write            <= 1'b1;
+            wline_quota[fi(
+                index
+            )] <= LINE_COUNT_W'(clamp(
+                REG_W'(new_value[LINE_FIELD_W-1:0]), WLINE_MIN, WLINE_MAX
+            ));
+            quota_write <= 1'b1;
           end
           default: begin
           end
@@ -223,12 +245,12 @@ module ebl_dma_regs
   logic [PERIOD_W-1:0] divider;
   logic                restart;
 
-  assign period  = timeout[31:3];
+  assign period  = timeout[REG_W-1:TICK_SHIFT];
   assign restart = do_write && (sel == SEL_TIMEOUT);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      divider    <= CPL_TIMEOUT_RESET[31:3] - 1'b1;
+      divider    <= CPL_TIMEOUT_RESET[REG_W-1:TICK_SHIFT] - 1'b1;
       tick_step  <= 1'b0;
       tick_count <= '0;
     end else begin
@@ -263,13 +285,13 @@ module ebl_dma_regs
   logic [QCOUNT_W-1:0] hold_ticks;
   logic                hold;
 
-  assign period_next = timeout_next[31:3];
+  assign period_next = timeout_next[REG_W-1:TICK_SHIFT];
   assign hold = (hold_ticks < QCOUNT_W'(QUAR_TICKS));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      quar_period  <= CPL_TIMEOUT_RESET[31:3];
-      quar_divider <= CPL_TIMEOUT_RESET[31:3] - 1'b1;
+      quar_period  <= CPL_TIMEOUT_RESET[REG_W-1:TICK_SHIFT];
+      quar_divider <= CPL_TIMEOUT_RESET[REG_W-1:TICK_SHIFT] - 1'b1;
       quar_tick    <= 1'b0;
       quar_count   <= '0;
       hold_ticks   <= QCOUNT_W'(QUAR_TICKS);
