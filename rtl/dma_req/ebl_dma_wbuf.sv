@@ -4,6 +4,7 @@
 
 module ebl_dma_wbuf
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
     parameter int NF      = 33,
     parameter int WINFO_W = 24
@@ -19,24 +20,24 @@ module ebl_dma_wbuf
     input  logic                  wlast,
 
     // accepted writes in AW order
-    input  logic                 wq_push,
-    input  logic [   DESC_W-1:0] wq_desc,
-    input  logic [AXI_LEN_W-1:0] wq_len,
-    input  logic [          6:0] wq_offset,
-    input  logic                 wq_sink,
-    input  logic                 wq_reject,
-    input  logic [ DMA_ID_W-1:0] wq_id,
-    output logic                 wq_room,
+    input  logic                     wq_push,
+    input  logic [       DESC_W-1:0] wq_desc,
+    input  logic [    AXI_LEN_W-1:0] wq_len,
+    input  logic [LINE_OFFSET_W-1:0] wq_offset,
+    input  logic                     wq_sink,
+    input  logic                     wq_reject,
+    input  logic [     DMA_ID_W-1:0] wq_id,
+    output logic                     wq_room,
 
     // line reservation at AW and lines given back
-    input  logic                    lrsv_valid,
-    input  logic [ FUNC_W-1:0]      lrsv_func,
-    input  logic [        8:0]      lrsv_count,
-    input  logic                    lfree_valid,
-    input  logic [WLINE_W-1:0]      lfree_line,
-    input  logic [ FUNC_W-1:0]      lfree_func,
-    output logic [     NF-1:0][8:0] wline_rsv,
-    output logic [        8:0]      wline_rsv_total,
+    input  logic                                      lrsv_valid,
+    input  logic [      FUNC_W-1:0]                   lrsv_func,
+    input  logic [LINE_COUNT_W-1:0]                   lrsv_count,
+    input  logic                                      lfree_valid,
+    input  logic [     WLINE_W-1:0]                   lfree_line,
+    input  logic [      FUNC_W-1:0]                   lfree_func,
+    output logic [          NF-1:0][LINE_COUNT_W-1:0] wline_rsv,
+    output logic [LINE_COUNT_W-1:0]                   wline_rsv_total,
 
     // line reads for the write engine
     input  logic                               rd_en,
@@ -65,12 +66,12 @@ module ebl_dma_wbuf
   localparam int POS_W = 7;
 
   typedef struct packed {
-    logic [DESC_W-1:0]    desc;
-    logic [AXI_LEN_W-1:0] len;
-    logic [6:0]           offset;
-    logic                 sink;
-    logic                 reject;
-    logic [DMA_ID_W-1:0]  id;
+    logic [DESC_W-1:0]        desc;
+    logic [AXI_LEN_W-1:0]     len;
+    logic [LINE_OFFSET_W-1:0] offset;
+    logic                     sink;
+    logic                     reject;
+    logic [DMA_ID_W-1:0]      id;
   } wq_t;
 
   wq_t                           wq_head;
@@ -145,10 +146,10 @@ module ebl_dma_wbuf
       end
       for (int f = 0; f < NF; f++) begin
         wline_rsv[f] <= wline_rsv[f]
-                      + ((lrsv_valid && lrsv_func == FUNC_W'(f)) ? lrsv_count : 9'd0)
-                      - 9'(lfree_valid && lfree_func == FUNC_W'(f));
+                      + ((lrsv_valid && lrsv_func == FUNC_W'(f)) ? lrsv_count : '0)
+                      - LINE_COUNT_W'(lfree_valid && lfree_func == FUNC_W'(f));
       end
-      wline_rsv_total <= wline_rsv_total + (lrsv_valid ? lrsv_count : 9'd0) - 9'(lfree_valid);
+      wline_rsv_total <= wline_rsv_total + (lrsv_valid ? lrsv_count : '0) - LINE_COUNT_W'(lfree_valid);
     end
   end
 
@@ -156,19 +157,19 @@ module ebl_dma_wbuf
   // Beat register
   // ==========================================================================
 
-  logic                  w1_valid;
-  logic                  w1_first;
-  logic                  w1_last;
-  logic                  w1_wlast;
-  logic [DMA_DATA_W-1:0] w1_data;
-  logic [DMA_STRB_W-1:0] w1_strb;
-  logic [   WLINE_W-1:0] w1_line;
-  logic [    DESC_W-1:0] w1_desc;
-  logic [           6:0] w1_offset;
-  logic                  w1_sink;
-  logic                  w1_reject;
-  logic [  DMA_ID_W-1:0] w1_id;
-  logic                  w1_store;
+  logic                     w1_valid;
+  logic                     w1_first;
+  logic                     w1_last;
+  logic                     w1_wlast;
+  logic [   DMA_DATA_W-1:0] w1_data;
+  logic [   DMA_STRB_W-1:0] w1_strb;
+  logic [      WLINE_W-1:0] w1_line;
+  logic [       DESC_W-1:0] w1_desc;
+  logic [LINE_OFFSET_W-1:0] w1_offset;
+  logic                     w1_sink;
+  logic                     w1_reject;
+  logic [     DMA_ID_W-1:0] w1_id;
+  logic                     w1_store;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -348,12 +349,14 @@ module ebl_dma_wbuf
 
   // A stored beat has its bank first, and a line read waits a cycle on the
   // same bank.
-  logic [1:0][DMA_DATA_W-1:0] bank_rdata;
-  logic                       rd_bank_q;
+  localparam int LINE_BANKS = 2;
+
+  logic [LINE_BANKS-1:0][DMA_DATA_W-1:0] bank_rdata;
+  logic                                  rd_bank_q;
 
   assign rd_grant = rd_en && !(w1_store && w1_line[0] == rd_line[0]);
 
-  for (genvar b = 0; b < 2; b++) begin : g_bank
+  for (genvar b = 0; b < LINE_BANKS; b++) begin : g_bank
     logic write_here;
     logic read_here;
     assign write_here = w1_store && w1_line[0] == 1'(b);
@@ -361,7 +364,7 @@ module ebl_dma_wbuf
 
     ebl_ram_1rw #(
         .WIDTH(DMA_DATA_W),
-        .DEPTH(WLINES / 2)
+        .DEPTH(WLINES / LINE_BANKS)
     ) u_line_ram (
         .clk  (clk),
         .en   (write_here || read_here),

@@ -4,6 +4,7 @@
 
 module ebl_dma_xsched
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
     parameter int NF         = 33,
     parameter int XRES_W     = 45,
@@ -25,39 +26,39 @@ module ebl_dma_xsched
     input logic [     VPN_W-1:0] acc_vpn,
 
     // descriptors that left their queue
-    input logic [1:0]                 ret_valid,
-    input logic [1:0][DESC_IDX_W-1:0] ret_desc,
+    input logic [XLATE_LANES-1:0]                 ret_valid,
+    input logic [XLATE_LANES-1:0][DESC_IDX_W-1:0] ret_desc,
 
     // lookups to the TLB
-    output logic                                               req_valid,
-    output logic              [DESC_IDX_W-1:0]                 req_desc,
-    output logic              [    FUNC_W-1:0]                 req_func,
-    output logic              [   PASID_W-1:0]                 req_pasid,
-    output logic              [     VPN_W-1:0]                 req_vpn,
-    output logic                                               req_write,
-    input  logic              [           1:0]                 rsp_valid,
-    input  logic              [           1:0][DESC_IDX_W-1:0] rsp_desc,
-    input  ebl_xlate_status_e [           1:0]                 rsp_status,
-    input  logic              [           1:0][     PFN_W-1:0] rsp_pfn,
-    input  logic              [           1:0]                 rsp_ns,
-    input  ebl_fault_e        [           1:0]                 rsp_fault,
-    input  logic              [           1:0]                 rsp_epoch,
-    output logic                                               cancel_valid,
-    output logic              [DESC_IDX_W-1:0]                 cancel_desc,
-    input  logic              [        NF-1:0]                 miss_full,
+    output logic                                                req_valid,
+    output logic              [ DESC_IDX_W-1:0]                 req_desc,
+    output logic              [     FUNC_W-1:0]                 req_func,
+    output logic              [    PASID_W-1:0]                 req_pasid,
+    output logic              [      VPN_W-1:0]                 req_vpn,
+    output logic                                                req_write,
+    input  logic              [XLATE_LANES-1:0]                 rsp_valid,
+    input  logic              [XLATE_LANES-1:0][DESC_IDX_W-1:0] rsp_desc,
+    input  ebl_xlate_status_e [XLATE_LANES-1:0]                 rsp_status,
+    input  logic              [XLATE_LANES-1:0][     PFN_W-1:0] rsp_pfn,
+    input  logic              [XLATE_LANES-1:0]                 rsp_ns,
+    input  ebl_fault_e        [XLATE_LANES-1:0]                 rsp_fault,
+    input  logic              [XLATE_LANES-1:0]                 rsp_epoch,
+    output logic                                                cancel_valid,
+    output logic              [ DESC_IDX_W-1:0]                 cancel_desc,
+    input  logic              [         NF-1:0]                 miss_full,
 
     // results into the descriptors
-    output logic [          1:0]                 res_valid,
-    output logic [          1:0][DESC_IDX_W-1:0] res_desc,
-    output logic [          1:0]                 res_hit,
-    output logic [          1:0]                 res_epoch,
-    output logic [          1:0][    XRES_W-1:0] res_data,
-    output logic [NUM_DESCS-1:0]                 x_done,
-    output logic [NUM_DESCS-1:0]                 x_idle,
+    output logic [XLATE_LANES-1:0]                 res_valid,
+    output logic [XLATE_LANES-1:0][DESC_IDX_W-1:0] res_desc,
+    output logic [XLATE_LANES-1:0]                 res_hit,
+    output logic [XLATE_LANES-1:0]                 res_epoch,
+    output logic [XLATE_LANES-1:0][    XRES_W-1:0] res_data,
+    output logic [  NUM_DESCS-1:0]                 x_done,
+    output logic [  NUM_DESCS-1:0]                 x_idle,
 
     // lookups in the TLB pipeline, for the fence
-    output logic [2:0]             look_valid,
-    output logic [2:0][FUNC_W-1:0] look_func
+    output logic [LOOK_STAGES-1:0]             look_valid,
+    output logic [LOOK_STAGES-1:0][FUNC_W-1:0] look_func
 );
 
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
@@ -101,14 +102,14 @@ module ebl_dma_xsched
   // Untranslated lists
   // ==========================================================================
 
-  logic [        NF-1:0][DESC_IDX_W-1:0] uhead;
-  logic [        NF-1:0][DESC_IDX_W-1:0] utail;
-  logic [        NF-1:0][           8:0] ucount;
-  logic [        NF-1:0]                 ucand;
-  logic                                  pick_valid;
-  logic [    FUNC_W-1:0]                 pick_func;
-  logic [DESC_IDX_W-1:0]                 pick_desc;
-  logic [    FIDX_W-1:0]                 pick_index;
+  logic [        NF-1:0][  DESC_IDX_W-1:0] uhead;
+  logic [        NF-1:0][  DESC_IDX_W-1:0] utail;
+  logic [        NF-1:0][DESC_COUNT_W-1:0] ucount;
+  logic [        NF-1:0]                   ucand;
+  logic                                    pick_valid;
+  logic [    FUNC_W-1:0]                   pick_func;
+  logic [DESC_IDX_W-1:0]                   pick_desc;
+  logic [    FIDX_W-1:0]                   pick_index;
 
   assign pick_func = FUNC_W'(pick_index);
   logic pick_drop;
@@ -166,11 +167,11 @@ module ebl_dma_xsched
     acc_index   = fi(acc_func);
     retry_pop   = pick_valid && pick_func == retry_func_q;
     retry_first = push_new && acc_func == retry_func_q;
-    retry_rest  = ucount[retry_index] != 9'(retry_pop);
+    retry_rest  = ucount[retry_index] != DESC_COUNT_W'(retry_pop);
     retry_head  = uhead[retry_index];
     retry_link  = !retry_rest ? acc_desc : (retry_pop ? unext[retry_head] : retry_head);
     acc_pop     = pick_valid && pick_func == acc_func;
-    acc_rest    = ucount[acc_index] != 9'(acc_pop);
+    acc_rest    = ucount[acc_index] != DESC_COUNT_W'(acc_pop);
   end
 
   always_ff @(posedge clk) begin
@@ -187,15 +188,15 @@ module ebl_dma_xsched
       ucount <= '0;
     end else begin
       for (int f = 0; f < NF; f++) begin
-        logic       popping;
-        logic       first;
-        logic       second;
-        logic [8:0] remain;
+        logic                    popping;
+        logic                    first;
+        logic                    second;
+        logic [DESC_COUNT_W-1:0] remain;
         popping = pick_valid && pick_func == FUNC_W'(f);
         first   = push_new && acc_func == FUNC_W'(f);
         second  = retry_valid && retry_func_q == FUNC_W'(f);
-        remain  = ucount[f] - 9'(popping);
-        ucount[f] <= remain + 9'(first) + 9'(second);
+        remain  = ucount[f] - DESC_COUNT_W'(popping);
+        ucount[f] <= remain + DESC_COUNT_W'(first) + DESC_COUNT_W'(second);
 
         // head, a retry goes back to the front of its list
         if (second) begin
@@ -284,8 +285,8 @@ module ebl_dma_xsched
   // Results
   // ==========================================================================
 
-  logic [1:0] rsp_live;
-  logic [1:0] rsp_final;
+  logic [XLATE_LANES-1:0] rsp_live;
+  logic [XLATE_LANES-1:0] rsp_final;
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
