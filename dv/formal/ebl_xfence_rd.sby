@@ -17,11 +17,12 @@ timeout 1200
 smtbmc yices
 
 [script]
-read_slang ebl_pkg.sv ebl_sync_fifo.sv ebl_dma_rd_split.sv ebl_dma_rd.sv ebl_xfence_rd_formal.sv --top ebl_xfence_rd_formal
+read_slang ebl_pkg.sv ebl_dma_pkg.sv ebl_sync_fifo.sv ebl_dma_rd_split.sv ebl_dma_rd.sv ebl_xfence_rd_formal.sv --top ebl_xfence_rd_formal
 prep -top ebl_xfence_rd_formal
 
 [files]
 ../../rtl/pkg/ebl_pkg.sv
+../../rtl/dma_req/ebl_dma_pkg.sv
 ../../rtl/lib/ebl_sync_fifo.sv
 ../../rtl/dma_req/ebl_dma_rd_split.sv
 ../../rtl/dma_req/ebl_dma_rd.sv

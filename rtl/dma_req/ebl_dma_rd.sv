@@ -4,6 +4,7 @@
 
 module ebl_dma_rd
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
     parameter int NF       = 33,
     parameter int BLK_ID_W = 11,
@@ -14,13 +15,13 @@ module ebl_dma_rd
     input logic clk,
     input logic rst_n,
 
-    input logic [        NF-1:0]            bme,
-    input logic [        NF-1:0]            quiesce,
-    input logic [        NF-1:0][      2:0] mrrs,
-    input logic [TICK_CNT_W-1:0]            tick_count,
-    input logic                             tick_step,
-    input logic [        NF-1:0][TAG_W-1:0] tag_quota,
-    input logic [        NF-1:0][     12:0] blk_quota,
+    input logic [        NF-1:0]                  bme,
+    input logic [        NF-1:0]                  quiesce,
+    input logic [        NF-1:0][     MRRS_W-1:0] mrrs,
+    input logic [TICK_CNT_W-1:0]                  tick_count,
+    input logic                                   tick_step,
+    input logic [        NF-1:0][      TAG_W-1:0] tag_quota,
+    input logic [        NF-1:0][BLK_COUNT_W-1:0] blk_quota,
 
     // picked read heads
     input  logic                  pick_valid,
@@ -41,30 +42,30 @@ module ebl_dma_rd
     output logic [        NF-1:0] err_busy,
 
     // tag and block pools
-    input  logic [            NF-1:0][   TAG_W-1:0] tags_used,
-    input  logic [            NF-1:0][        12:0] blocks_used,
-    input  logic [           TAG_W:0]               dtag_avail,
-    output logic                                    rsv_commit,
-    output logic [               5:0]               rsv_tags,
-    output logic [               6:0]               rsv_blocks,
-    input  logic                                    blk_fits,
-    output logic [               3:0]               blk_alloc_num,
-    input  logic                                    blk_ready,
-    output logic                                    blk_alloc_go,
-    input  logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] blk_alloc,
-    output logic                                    tag_alloc,
-    output logic [        FUNC_W-1:0]               tag_alloc_func,
-    output logic [               3:0]               tag_alloc_blocks,
-    output logic [    TICK_CNT_W-1:0]               tag_alloc_stamp,
-    output logic                                    tag_alloc_epoch,
-    input  logic [         TAG_W-1:0]               tag_alloc_tag,
+    input  logic [            NF-1:0][      TAG_W-1:0] tags_used,
+    input  logic [            NF-1:0][BLK_COUNT_W-1:0] blocks_used,
+    input  logic [           TAG_W:0]                  dtag_avail,
+    output logic                                       rsv_commit,
+    output logic [  BURST_TAGS_W-1:0]                  rsv_tags,
+    output logic [  BURST_BLKS_W-1:0]                  rsv_blocks,
+    input  logic                                       blk_fits,
+    output logic [  CHUNK_BLKS_W-1:0]                  blk_alloc_num,
+    input  logic                                       blk_ready,
+    output logic                                       blk_alloc_go,
+    input  logic [CHUNK_MAX_BLKS-1:0][   BLK_ID_W-1:0] blk_alloc,
+    output logic                                       tag_alloc,
+    output logic [        FUNC_W-1:0]                  tag_alloc_func,
+    output logic [  CHUNK_BLKS_W-1:0]                  tag_alloc_blocks,
+    output logic [    TICK_CNT_W-1:0]                  tag_alloc_stamp,
+    output logic                                       tag_alloc_epoch,
+    input  logic [         TAG_W-1:0]                  tag_alloc_tag,
 
     // internal tag contexts go first on the context port
-    input logic                        int_ctx_valid,
-    input logic           [ TAG_W-1:0] int_ctx_tag,
-    input ebl_itag_dest_e              int_ctx_dest,
-    input logic           [FUNC_W-1:0] int_ctx_func,
-    input logic           [       6:0] int_ctx_addr,
+    input logic                               int_ctx_valid,
+    input logic           [        TAG_W-1:0] int_ctx_tag,
+    input ebl_itag_dest_e                     int_ctx_dest,
+    input logic           [       FUNC_W-1:0] int_ctx_func,
+    input logic           [LINE_OFFSET_W-1:0] int_ctx_addr,
 
     // slots answered without a request
     input  logic              reject_arm,
@@ -78,14 +79,14 @@ module ebl_dma_rd
     output ebl_itag_dest_e                                    ctx_dest,
     output logic           [        FUNC_W-1:0]               ctx_func,
     output logic           [        SLOT_W-1:0]               ctx_slot,
-    output logic           [               4:0]               ctx_chunk,
-    output logic           [              11:0]               ctx_offset,
-    output logic           [               9:0]               ctx_bytes,
-    output logic           [               6:0]               ctx_addr,
+    output logic           [ CHUNK_INDEX_W-1:0]               ctx_chunk,
+    output logic           [    PAGE_SHIFT-1:0]               ctx_offset,
+    output logic           [ CHUNK_BYTES_W-1:0]               ctx_bytes,
+    output logic           [ LINE_OFFSET_W-1:0]               ctx_addr,
     output logic           [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blocks,
     output logic                                              arm_valid,
     output logic           [        SLOT_W-1:0]               arm_slot,
-    output logic           [               5:0]               arm_chunks,
+    output logic           [  BURST_TAGS_W-1:0]               arm_chunks,
     output logic                                              arm_error,
 
     // reads to the issue lists
@@ -103,14 +104,16 @@ module ebl_dma_rd
     output ebl_fault_e               fault_code,
 
     // fence counts
-    output logic              fence_add,
-    output logic [       5:0] fence_add_count,
-    output logic              fence_dec,
-    output logic [FUNC_W-1:0] fence_func,
-    output logic              fence_epoch
+    output logic                    fence_add,
+    output logic [BURST_TAGS_W-1:0] fence_add_count,
+    output logic                    fence_dec,
+    output logic [      FUNC_W-1:0] fence_func,
+    output logic                    fence_epoch
 );
 
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
+  localparam int SHIFT_W = $clog2(PAGE_SHIFT + 1);
+  localparam int LINE_INDEX_W = PAGE_SHIFT - LINE_OFFSET_W;
 
   // upper function bits are zero for a valid function
   /* verilator lint_off UNUSEDSIGNAL */
@@ -123,13 +126,13 @@ module ebl_dma_rd
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [3:0] chunk_shift(input logic [2:0] size);
-    return 4'd7 + ((size > 3'd2) ? 4'd2 : 4'(size));
+  function automatic logic [SHIFT_W-1:0] chunk_shift(input logic [MRRS_W-1:0] size);
+    return SHIFT_W'(LINE_OFFSET_W) + ((size > MRRS_W'(2)) ? SHIFT_W'(2) : SHIFT_W'(size));
   endfunction
 
-  function automatic logic [11:0] end_byte(input logic [4:0] line,
-                                           input logic [AXI_LEN_W-1:0] beats);
-    return 12'({line, 7'h7F} + {beats, 7'h00});
+  function automatic logic [PAGE_SHIFT-1:0] end_byte(input logic [LINE_INDEX_W-1:0] line,
+                                                     input logic [AXI_LEN_W-1:0] beats);
+    return PAGE_SHIFT'({line, {LINE_OFFSET_W{1'b1}}} + {beats, LINE_OFFSET_W'(0)});
   endfunction
 
   // ==========================================================================
@@ -137,31 +140,31 @@ module ebl_dma_rd
   // ==========================================================================
 
   typedef struct packed {
-    logic [FUNC_W-1:0]     func;
-    logic                  err;
-    logic                  xdone;
-    logic [TICK_CNT_W-1:0] stamp;
-    logic                  epoch;
-    logic                  counted;
-    logic [VA_W-1:0]       va;
-    logic [PASID_W-1:0]    pasid;
-    logic [SLOT_W-1:0]     slot;
-    logic [PFN_W-1:0]      pfn;
-    logic                  ns;
-    ebl_fault_e            fault;
-    logic [3:0]            shift;
-    logic [11:0]           last;
-    logic [5:0]            chunks;
-    logic [6:0]            blocks;
-    logic [11:0]           first_last;
-    logic [3:0]            first_blocks;
-    logic                  first_only;
+    logic [FUNC_W-1:0]       func;
+    logic                    err;
+    logic                    xdone;
+    logic [TICK_CNT_W-1:0]   stamp;
+    logic                    epoch;
+    logic                    counted;
+    logic [VA_W-1:0]         va;
+    logic [PASID_W-1:0]      pasid;
+    logic [SLOT_W-1:0]       slot;
+    logic [PFN_W-1:0]        pfn;
+    logic                    ns;
+    ebl_fault_e              fault;
+    logic [SHIFT_W-1:0]      shift;
+    logic [PAGE_SHIFT-1:0]   last;
+    logic [BURST_TAGS_W-1:0] chunks;
+    logic [BURST_BLKS_W-1:0] blocks;
+    logic [PAGE_SHIFT-1:0]   first_last;
+    logic [CHUNK_BLKS_W-1:0] first_blocks;
+    logic                    first_only;
   } head_t;
 
-  head_t                 in_head;
-  logic  [AXI_LEN_W-1:0] in_len;
-  logic  [         11:0] in_start;
-  logic  [         12:0] in_bound;
+  head_t                  in_head;
+  logic  [ AXI_LEN_W-1:0] in_len;
+  logic  [PAGE_SHIFT-1:0] in_start;
+  logic  [  PAGE_SHIFT:0] in_bound;
 
   // The chunk geometry is fixed here, from the MRRS seen at the pick.
   always_comb begin
@@ -175,15 +178,15 @@ module ebl_dma_rd
     in_head.counted = pick_counted;
     in_head.shift = chunk_shift(mrrs[fi(pick_func)]);
 
-    in_start = in_head.va[11:0];
-    in_head.last = end_byte(in_head.va[11:7], in_len);
-    in_head.chunks = 6'((in_head.last >> in_head.shift) - (in_start >> in_head.shift)) + 6'd1;
-    in_head.blocks = 7'((in_head.last >> BLK_SHIFT) - (in_start >> BLK_SHIFT)) + 7'd1;
+    in_start = in_head.va[PAGE_SHIFT-1:0];
+    in_head.last = end_byte(in_head.va[PAGE_SHIFT-1:LINE_OFFSET_W], in_len);
+    in_head.chunks = BURST_TAGS_W'((in_head.last >> in_head.shift) - (in_start >> in_head.shift)) + BURST_TAGS_W'(1);
+    in_head.blocks = BURST_BLKS_W'((in_head.last >> BLK_SHIFT) - (in_start >> BLK_SHIFT)) + BURST_BLKS_W'(1);
 
-    in_bound = 13'((13'(in_start >> in_head.shift) + 13'd1) << in_head.shift);
+    in_bound = (PAGE_SHIFT + 1)'(((PAGE_SHIFT + 1)'(in_start >> in_head.shift) + 1'b1) << in_head.shift);
     in_head.first_only = (in_bound > {1'b0, in_head.last});
-    in_head.first_last = in_head.first_only ? in_head.last : 12'(in_bound - 13'd1);
-    in_head.first_blocks = 4'((in_head.first_last >> BLK_SHIFT) - (in_start >> BLK_SHIFT)) + 4'd1;
+    in_head.first_last = in_head.first_only ? in_head.last : PAGE_SHIFT'(in_bound - 1'b1);
+    in_head.first_blocks = CHUNK_BLKS_W'((in_head.first_last >> BLK_SHIFT) - (in_start >> BLK_SHIFT)) + CHUNK_BLKS_W'(1);
   end
 
   // ==========================================================================
@@ -193,17 +196,18 @@ module ebl_dma_rd
   // Three entries cover a pick in flight and the head in the check, so the
   // pick needs only registered state to go ahead every cycle.
   localparam int IQ_DEPTH = 3;
+  localparam int IQ_COUNT_W = $clog2(IQ_DEPTH + 1);
 
-  head_t [IQ_DEPTH-1:0] iq;
-  logic  [IQ_DEPTH-1:0] iq_live;
-  logic  [         1:0] iq_count;
-  logic                 kill;
-  logic                 kill_q;
-  logic  [  FUNC_W-1:0] kill_func_q;
-  logic                 in_push;
-  logic                 iq_pop;
-  head_t                head;
-  logic                 head_live;
+  head_t [  IQ_DEPTH-1:0] iq;
+  logic  [  IQ_DEPTH-1:0] iq_live;
+  logic  [IQ_COUNT_W-1:0] iq_count;
+  logic                   kill;
+  logic                   kill_q;
+  logic  [    FUNC_W-1:0] kill_func_q;
+  logic                   in_push;
+  logic                   iq_pop;
+  head_t                  head;
+  logic                   head_live;
 
   assign engine_free = (32'(iq_count) + 32'(pick_valid)) < IQ_DEPTH;
   assign head = iq[0];
@@ -221,7 +225,7 @@ module ebl_dma_rd
       kill_q   <= 1'b0;
     end else begin
       logic [IQ_DEPTH:0] live;
-      logic [       1:0] kept;
+      logic [IQ_COUNT_W-1:0] kept;
 
       kill_q <= kill;
       live = {1'b0, iq_live};
@@ -230,14 +234,14 @@ module ebl_dma_rd
           live[i] = 1'b0;
         end
       end
-      kept = iq_count - 2'(iq_pop);
+      kept = iq_count - IQ_COUNT_W'(iq_pop);
       for (int i = 0; i < IQ_DEPTH; i++) begin
         iq_live[i] <= iq_pop ? live[i+1] : live[i];
-        if (in_push && 2'(i) == kept) begin
+        if (in_push && IQ_COUNT_W'(i) == kept) begin
           iq_live[i] <= 1'b1;
         end
       end
-      iq_count <= kept + 2'(in_push);
+      iq_count <= kept + IQ_COUNT_W'(in_push);
     end
   end
 
@@ -247,10 +251,10 @@ module ebl_dma_rd
   assign iq_pad = {head_t'(0), iq};
 
   always_ff @(posedge clk) begin
-    logic [1:0] kept;
-    kept = iq_count - 2'(iq_pop);
+    logic [IQ_COUNT_W-1:0] kept;
+    kept = iq_count - IQ_COUNT_W'(iq_pop);
     for (int i = 0; i < IQ_DEPTH; i++) begin
-      if (in_push && 2'(i) == kept) begin
+      if (in_push && IQ_COUNT_W'(i) == kept) begin
         iq[i] <= in_head;
       end else if (iq_pop) begin
         iq[i] <= iq_pad[i+1];
@@ -276,11 +280,11 @@ module ebl_dma_rd
       late_held    <= '0;
       late_stepped <= '0;
     end else begin
-      logic [           1:0] kept;
+      logic [IQ_COUNT_W-1:0] kept;
       logic [TICK_CNT_W-1:0] stamp_next;
-      kept = iq_count - 2'(iq_pop);
+      kept = iq_count - IQ_COUNT_W'(iq_pop);
       for (int i = 0; i < IQ_DEPTH; i++) begin
-        if (in_push && 2'(i) == kept) begin
+        if (in_push && IQ_COUNT_W'(i) == kept) begin
           stamp_next = in_head.stamp;
         end else if (iq_pop) begin
           stamp_next = iq_pad[i+1].stamp;
@@ -303,12 +307,12 @@ module ebl_dma_rd
   // the counts trail a reservation by one more. The reservation of the
   // previous cycle is therefore added here, and anything older is already
   // in the counts. Releases only widen the headroom, so their lag is safe.
-  logic [    NF-1:0][TAG_W-1:0] tag_room;
-  logic [    NF-1:0][     12:0] blk_room;
-  logic                         prev_commit;
-  logic [FUNC_W-1:0]            prev_func;
-  logic [       5:0]            prev_chunks;
-  logic [       6:0]            prev_blocks;
+  logic [          NF-1:0][      TAG_W-1:0] tag_room;
+  logic [          NF-1:0][BLK_COUNT_W-1:0] blk_room;
+  logic                                     prev_commit;
+  logic [      FUNC_W-1:0]                  prev_func;
+  logic [BURST_TAGS_W-1:0]                  prev_chunks;
+  logic [BURST_BLKS_W-1:0]                  prev_blocks;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -340,15 +344,15 @@ module ebl_dma_rd
   // Check and reservation
   // ==========================================================================
 
-  logic       bad;
-  logic       same;
-  logic [6:0] tag_need;
-  logic [7:0] blk_need;
-  logic       quota_ok;
-  logic       pool_ok;
-  logic       split_room;
-  logic       err_free;
-  logic       to_err;
+  logic                  bad;
+  logic                  same;
+  logic [BURST_TAGS_W:0] tag_need;
+  logic [BURST_BLKS_W:0] blk_need;
+  logic                  quota_ok;
+  logic                  pool_ok;
+  logic                  split_room;
+  logic                  err_free;
+  logic                  to_err;
 
   function automatic logic head_bad(input logic err, input logic xdone, input ebl_fault_e fault,
                                     input logic expired, input logic in_reset, input logic master);
@@ -382,11 +386,11 @@ module ebl_dma_rd
 
   assign bad = head_bad(head.err, head.xdone, head.fault, late[0], entry_reset[0], entry_master[0]);
   assign same = prev_commit && (prev_func == head.func);
-  assign tag_need = 7'(head.chunks) + (same ? 7'(prev_chunks) : 7'd0);
-  assign blk_need = 8'(head.blocks) + (same ? 8'(prev_blocks) : 8'd0);
+  assign tag_need = (BURST_TAGS_W + 1)'(head.chunks) + (same ? (BURST_TAGS_W + 1)'(prev_chunks) : '0);
+  assign blk_need = (BURST_BLKS_W + 1)'(head.blocks) + (same ? (BURST_BLKS_W + 1)'(prev_blocks) : '0);
   assign quota_ok = (TAG_W'(tag_need) <= tag_room[fi(
       head.func
-  )]) && (13'(blk_need) <= blk_room[fi(
+  )]) && (BLK_COUNT_W'(blk_need) <= blk_room[fi(
       head.func
   )]);
   assign pool_ok = (dtag_avail >= (TAG_W + 1)'(head.chunks)) && blk_fits;
@@ -419,10 +423,10 @@ module ebl_dma_rd
   // Splitter
   // ==========================================================================
 
-  logic              good_arm;
-  logic [SLOT_W-1:0] good_arm_slot;
-  logic [       5:0] good_arm_chunks;
-  logic              arm_hold;
+  logic                    good_arm;
+  logic [      SLOT_W-1:0] good_arm_slot;
+  logic [BURST_TAGS_W-1:0] good_arm_chunks;
+  logic                    arm_hold;
 
   ebl_dma_rd_split #(
       .BLK_ID_W(BLK_ID_W),
@@ -438,7 +442,7 @@ module ebl_dma_rd
       .push_pfn        (head.pfn),
       .push_ns         (head.ns),
       .push_shift      (head.shift),
-      .push_start      (head.va[11:0]),
+      .push_start      (head.va[PAGE_SHIFT-1:0]),
       .push_last       (head.last),
       .push_first_last (head.first_last),
       .push_first_blks (head.first_blocks),
@@ -544,16 +548,19 @@ module ebl_dma_rd
   // Arm port
   // ==========================================================================
 
-  logic              reject_empty;
-  logic [SLOT_W-1:0] reject_head;
-  logic [       2:0] reject_count;
-  logic              reject_pop;
+  localparam int REJECT_DEPTH = 4;
+  localparam int REJECT_COUNT_W = $clog2(REJECT_DEPTH + 1);
+
+  logic                      reject_empty;
+  logic [        SLOT_W-1:0] reject_head;
+  logic [REJECT_COUNT_W-1:0] reject_count;
+  logic                      reject_pop;
 
   // unused outputs of the library block are left open
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_sync_fifo #(
       .WIDTH(SLOT_W),
-      .DEPTH(4)
+      .DEPTH(REJECT_DEPTH)
   ) u_reject_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -568,7 +575,7 @@ module ebl_dma_rd
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign reject_room = (reject_count < 3'd3);
+  assign reject_room = (reject_count < REJECT_COUNT_W'(REJECT_DEPTH - 1));
 
   // A burst arms as its last context leaves, and that cannot wait. Error
   // and reject arms take the free cycles, and one that loses makes the
