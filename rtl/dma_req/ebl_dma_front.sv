@@ -115,7 +115,6 @@ module ebl_dma_front
   localparam int READ_COUNT_W = $clog2(RD_SLOTS + 1);
   localparam int WRITE_COUNT_W = $clog2(WR_SLOTS + 1);
   localparam int REJECT_COUNT_W = $clog2(REJ_MAX + 1);
-  localparam int LINE_INDEX_W = PAGE_SHIFT - LINE_OFFSET_W;
   localparam int PAGE_LINES = 1 << LINE_INDEX_W;
   localparam int LINE_SUM_W = LINE_COUNT_W + 1;
   localparam int DESC_SUM_W = DESC_COUNT_W + 1;

@@ -27,6 +27,8 @@ package ebl_dma_pkg;
   // ==========================================================================
 
   localparam int LINE_OFFSET_W = $clog2(DMA_STRB_W);
+  localparam int LINE_INDEX_W = PAGE_SHIFT - LINE_OFFSET_W;
+  localparam int SHIFT_W = $clog2(PAGE_SHIFT + 1);
   localparam int MPS_W = 3;
   localparam int MRRS_W = 3;
   localparam int BE_W = 4;

@@ -112,8 +112,6 @@ module ebl_dma_rd
 );
 
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
-  localparam int SHIFT_W = $clog2(PAGE_SHIFT + 1);
-  localparam int LINE_INDEX_W = PAGE_SHIFT - LINE_OFFSET_W;
 
   // upper function bits are zero for a valid function
   /* verilator lint_off UNUSEDSIGNAL */

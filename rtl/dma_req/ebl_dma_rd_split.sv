@@ -4,6 +4,7 @@
 
 module ebl_dma_rd_split
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
     parameter int BLK_ID_W = 11,
     parameter int MRD_W    = 71
@@ -12,40 +13,40 @@ module ebl_dma_rd_split
     input logic rst_n,
 
     // reserved bursts
-    input  logic                  push,
-    input  logic [    FUNC_W-1:0] push_func,
-    input  logic [    SLOT_W-1:0] push_slot,
-    input  logic [TICK_CNT_W-1:0] push_stamp,
-    input  logic                  push_epoch,
-    input  logic [     PFN_W-1:0] push_pfn,
-    input  logic                  push_ns,
-    input  logic [           3:0] push_shift,
-    input  logic [          11:0] push_start,
-    input  logic [          11:0] push_last,
-    input  logic [          11:0] push_first_last,
-    input  logic [           3:0] push_first_blks,
-    input  logic                  push_first_only,
-    output logic                  room,
-    input  logic                  arm_hold,
+    input  logic                    push,
+    input  logic [      FUNC_W-1:0] push_func,
+    input  logic [      SLOT_W-1:0] push_slot,
+    input  logic [  TICK_CNT_W-1:0] push_stamp,
+    input  logic                    push_epoch,
+    input  logic [       PFN_W-1:0] push_pfn,
+    input  logic                    push_ns,
+    input  logic [     SHIFT_W-1:0] push_shift,
+    input  logic [  PAGE_SHIFT-1:0] push_start,
+    input  logic [  PAGE_SHIFT-1:0] push_last,
+    input  logic [  PAGE_SHIFT-1:0] push_first_last,
+    input  logic [CHUNK_BLKS_W-1:0] push_first_blks,
+    input  logic                    push_first_only,
+    output logic                    room,
+    input  logic                    arm_hold,
 
     // blocks and tags, one chunk a cycle
-    output logic [               3:0]               blk_alloc_num,
+    output logic [  CHUNK_BLKS_W-1:0]               blk_alloc_num,
     input  logic                                    blk_ready,
     output logic                                    blk_alloc_go,
     input  logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] blk_alloc,
     output logic                                    tag_alloc,
     output logic [        FUNC_W-1:0]               tag_alloc_func,
-    output logic [               3:0]               tag_alloc_blocks,
+    output logic [  CHUNK_BLKS_W-1:0]               tag_alloc_blocks,
     output logic [    TICK_CNT_W-1:0]               tag_alloc_stamp,
     output logic                                    tag_alloc_epoch,
     input  logic [         TAG_W-1:0]               tag_alloc_tag,
 
     // internal tag contexts go first on the context port
-    input logic                        int_ctx_valid,
-    input logic           [ TAG_W-1:0] int_ctx_tag,
-    input ebl_itag_dest_e              int_ctx_dest,
-    input logic           [FUNC_W-1:0] int_ctx_func,
-    input logic           [       6:0] int_ctx_addr,
+    input logic                               int_ctx_valid,
+    input logic           [        TAG_W-1:0] int_ctx_tag,
+    input ebl_itag_dest_e                     int_ctx_dest,
+    input logic           [       FUNC_W-1:0] int_ctx_func,
+    input logic           [LINE_OFFSET_W-1:0] int_ctx_addr,
 
     // contexts to the buffer
     output logic                                              ctx_valid,
@@ -54,10 +55,10 @@ module ebl_dma_rd_split
     output ebl_itag_dest_e                                    ctx_dest,
     output logic           [        FUNC_W-1:0]               ctx_func,
     output logic           [        SLOT_W-1:0]               ctx_slot,
-    output logic           [               4:0]               ctx_chunk,
-    output logic           [              11:0]               ctx_offset,
-    output logic           [               9:0]               ctx_bytes,
-    output logic           [               6:0]               ctx_addr,
+    output logic           [ CHUNK_INDEX_W-1:0]               ctx_chunk,
+    output logic           [    PAGE_SHIFT-1:0]               ctx_offset,
+    output logic           [ CHUNK_BYTES_W-1:0]               ctx_bytes,
+    output logic           [ LINE_OFFSET_W-1:0]               ctx_addr,
     output logic           [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blocks,
 
     // reads to the issue lists
@@ -67,9 +68,9 @@ module ebl_dma_rd_split
     output logic [ MRD_W-1:0] issue_info,
 
     // slot armed as its last context leaves
-    output logic              arm_valid,
-    output logic [SLOT_W-1:0] arm_slot,
-    output logic [       5:0] arm_chunks
+    output logic                    arm_valid,
+    output logic [      SLOT_W-1:0] arm_slot,
+    output logic [BURST_TAGS_W-1:0] arm_chunks
 );
 
   // ==========================================================================
@@ -77,25 +78,28 @@ module ebl_dma_rd_split
   // ==========================================================================
 
   typedef struct packed {
-    logic [FUNC_W-1:0]     func;
-    logic [SLOT_W-1:0]     slot;
-    logic [TICK_CNT_W-1:0] stamp;
-    logic                  epoch;
-    logic [PFN_W-1:0]      pfn;
-    logic                  ns;
-    logic [3:0]            shift;
-    logic [11:0]           start;
-    logic [11:0]           last;
-    logic [11:0]           first_last;
-    logic [3:0]            first_blks;
-    logic                  first_only;
+    logic [FUNC_W-1:0]       func;
+    logic [SLOT_W-1:0]       slot;
+    logic [TICK_CNT_W-1:0]   stamp;
+    logic                    epoch;
+    logic [PFN_W-1:0]        pfn;
+    logic                    ns;
+    logic [SHIFT_W-1:0]      shift;
+    logic [PAGE_SHIFT-1:0]   start;
+    logic [PAGE_SHIFT-1:0]   last;
+    logic [PAGE_SHIFT-1:0]   first_last;
+    logic [CHUNK_BLKS_W-1:0] first_blks;
+    logic                    first_only;
   } burst_t;
 
-  burst_t       push_burst;
-  burst_t       burst;
-  logic         burst_empty;
-  logic   [1:0] burst_count;
-  logic         burst_pop;
+  localparam int BURSTS = 2;
+  localparam int BURST_COUNT_W = $clog2(BURSTS + 1);
+
+  burst_t                     push_burst;
+  burst_t                     burst;
+  logic                       burst_empty;
+  logic   [BURST_COUNT_W-1:0] burst_count;
+  logic                       burst_pop;
 
   assign push_burst = '{
           func: push_func,
@@ -116,7 +120,7 @@ module ebl_dma_rd_split
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_sync_fifo #(
       .WIDTH($bits(burst_t)),
-      .DEPTH(2)
+      .DEPTH(BURSTS)
   ) u_burst_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -132,30 +136,30 @@ module ebl_dma_rd_split
   /* verilator lint_on PINCONNECTEMPTY */
 
   // a burst a cycle passes, because the splitter frees a slot as it fills one
-  assign room = (burst_count < 2'd2);
+  assign room = (burst_count < BURST_COUNT_W'(BURSTS));
 
   // ==========================================================================
   // Chunk walk
   // ==========================================================================
 
-  logic        later;
-  logic [11:0] walk_start;
-  logic [11:0] walk_last;
-  logic [ 3:0] walk_blks;
-  logic        walk_only;
-  logic [ 4:0] walk_index;
-  logic [11:0] chunk_start;
-  logic [11:0] chunk_last;
-  logic [ 3:0] chunk_blks;
-  logic        chunk_final;
-  logic [ 4:0] chunk_index;
-  logic [11:0] next_start;
-  logic [11:0] next_bound;
-  logic        next_final;
-  logic [11:0] next_last;
-  logic [ 3:0] next_blks;
-  logic        ctx_room;
-  logic        go;
+  logic                     later;
+  logic [   PAGE_SHIFT-1:0] walk_start;
+  logic [   PAGE_SHIFT-1:0] walk_last;
+  logic [ CHUNK_BLKS_W-1:0] walk_blks;
+  logic                     walk_only;
+  logic [CHUNK_INDEX_W-1:0] walk_index;
+  logic [   PAGE_SHIFT-1:0] chunk_start;
+  logic [   PAGE_SHIFT-1:0] chunk_last;
+  logic [ CHUNK_BLKS_W-1:0] chunk_blks;
+  logic                     chunk_final;
+  logic [CHUNK_INDEX_W-1:0] chunk_index;
+  logic [   PAGE_SHIFT-1:0] next_start;
+  logic [   PAGE_SHIFT-1:0] next_bound;
+  logic                     next_final;
+  logic [   PAGE_SHIFT-1:0] next_last;
+  logic [ CHUNK_BLKS_W-1:0] next_blks;
+  logic                     ctx_room;
+  logic                     go;
 
   // The first chunk comes with the burst. Each later one is worked out a
   // cycle ahead from the chunk before it.
@@ -165,11 +169,11 @@ module ebl_dma_rd_split
   assign chunk_final = later ? walk_only : burst.first_only;
   assign chunk_index = later ? walk_index : '0;
 
-  assign next_start = chunk_last + 12'd1;
-  assign next_bound = next_start | 12'((13'd1 << burst.shift) - 13'd1);
+  assign next_start = chunk_last + PAGE_SHIFT'(1);
+  assign next_bound = next_start | PAGE_SHIFT'(((PAGE_SHIFT + 1)'(1) << burst.shift) - (PAGE_SHIFT + 1)'(1));
   assign next_final = (next_bound >= burst.last);
   assign next_last = next_final ? burst.last : next_bound;
-  assign next_blks = 4'((next_last >> BLK_SHIFT) - (next_start >> BLK_SHIFT)) + 4'd1;
+  assign next_blks = CHUNK_BLKS_W'((next_last >> BLK_SHIFT) - (next_start >> BLK_SHIFT)) + CHUNK_BLKS_W'(1);
 
   assign go = !burst_empty && blk_ready && ctx_room && !(chunk_final && arm_hold);
   assign burst_pop = go && chunk_final;
@@ -188,11 +192,11 @@ module ebl_dma_rd_split
       walk_last  <= next_last;
       walk_blks  <= next_blks;
       walk_only  <= next_final;
-      walk_index <= chunk_index + 5'd1;
+      walk_index <= chunk_index + CHUNK_INDEX_W'(1);
     end
   end
 
-  assign blk_alloc_num    = burst_empty ? 4'd0 : chunk_blks;
+  assign blk_alloc_num    = burst_empty ? '0 : chunk_blks;
   assign blk_alloc_go     = go;
   assign tag_alloc        = go;
   assign tag_alloc_func   = burst.func;
@@ -210,10 +214,10 @@ module ebl_dma_rd_split
   logic [         TAG_W-1:0]               own_tag;
   logic [        FUNC_W-1:0]               own_func;
   logic [        SLOT_W-1:0]               own_slot;
-  logic [               4:0]               own_chunk;
-  logic [              11:0]               own_offset;
-  logic [               9:0]               own_bytes;
-  logic [               6:0]               own_addr;
+  logic [ CHUNK_INDEX_W-1:0]               own_chunk;
+  logic [    PAGE_SHIFT-1:0]               own_offset;
+  logic [ CHUNK_BYTES_W-1:0]               own_bytes;
+  logic [ LINE_OFFSET_W-1:0]               own_addr;
   logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] own_blocks;
   logic [         MRD_W-1:0]               own_info;
   logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] load_blocks;
@@ -230,13 +234,13 @@ module ebl_dma_rd_split
 
   // memory read: address, DW count and byte enables
   always_comb begin
-    logic [9:0] dwords;
-    logic [3:0] first_be;
-    logic [3:0] last_be;
-    dwords   = 10'((chunk_last >> 2) - (chunk_start >> 2)) + 10'd1;
+    logic [LEN_W-1:0] dwords;
+    logic [ BE_W-1:0] first_be;
+    logic [ BE_W-1:0] last_be;
+    dwords   = LEN_W'((chunk_last >> 2) - (chunk_start >> 2)) + LEN_W'(1);
     first_be = 4'b1111 << chunk_start[1:0];
     last_be  = 4'b1111 >> (2'd3 - chunk_last[1:0]);
-    if (dwords == 10'd1) begin
+    if (dwords == LEN_W'(1)) begin
       first_be = first_be & last_be;
       last_be  = 4'b0000;
     end
@@ -259,8 +263,8 @@ module ebl_dma_rd_split
       own_chunk  <= chunk_index;
       own_final  <= chunk_final;
       own_offset <= chunk_start - burst.start;
-      own_bytes  <= 10'(chunk_last - chunk_start + 12'd1);
-      own_addr   <= chunk_start[6:0];
+      own_bytes  <= CHUNK_BYTES_W'(chunk_last - chunk_start + PAGE_SHIFT'(1));
+      own_addr   <= chunk_start[LINE_OFFSET_W-1:0];
       own_blocks <= load_blocks;
       own_info   <= load_info;
     end
@@ -274,7 +278,7 @@ module ebl_dma_rd_split
   assign ctx_slot     = int_ctx_valid ? '0 : own_slot;
   assign ctx_chunk    = int_ctx_valid ? '0 : own_chunk;
   assign ctx_offset   = int_ctx_valid ? '0 : own_offset;
-  assign ctx_bytes    = int_ctx_valid ? 10'(BLK_BYTES) : own_bytes;
+  assign ctx_bytes    = int_ctx_valid ? CHUNK_BYTES_W'(BLK_BYTES) : own_bytes;
   assign ctx_addr     = int_ctx_valid ? int_ctx_addr : own_addr;
   assign ctx_blocks   = int_ctx_valid ? '0 : own_blocks;
 
@@ -285,6 +289,6 @@ module ebl_dma_rd_split
 
   assign arm_valid    = own_send && own_final;
   assign arm_slot     = own_slot;
-  assign arm_chunks   = 6'(own_chunk) + 6'd1;
+  assign arm_chunks   = BURST_TAGS_W'(own_chunk) + BURST_TAGS_W'(1);
 
 endmodule

@@ -135,7 +135,6 @@ module ebl_dma_wr
   localparam int JOB_D = 8;
   localparam int FLT_W = FUNC_W + PASID_W + VA_W + $bits(ebl_fault_e);
   localparam int MREQ_W = FUNC_W + PA_W + LEN_W + 2 * BE_W + 1 + COOKIE_W;
-  localparam int SHIFT_W = $clog2(PAGE_SHIFT + 1);
 
   wr_mode_e   [           NF-1:0]                   mode;
   logic       [           NF-1:0][       PFN_W-1:0] pfn;
