@@ -17,11 +17,12 @@ timeout 1200
 smtbmc boolector
 
 [script]
-read_slang ebl_pkg.sv ebl_ram_1r1w.sv ebl_dma_blk.sv ebl_blocks_formal.sv --top ebl_blocks_formal
+read_slang ebl_pkg.sv ebl_dma_pkg.sv ebl_ram_1r1w.sv ebl_dma_blk.sv ebl_blocks_formal.sv --top ebl_blocks_formal
 prep -top ebl_blocks_formal
 
 [files]
 ../../rtl/pkg/ebl_pkg.sv
+../../rtl/dma_req/ebl_dma_pkg.sv
 ../../rtl/lib/ebl_ram_1r1w.sv
 ../../rtl/dma_req/ebl_dma_blk.sv
 ebl_blocks_formal.sv

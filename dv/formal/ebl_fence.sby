@@ -17,10 +17,11 @@ timeout 1200
 smtbmc boolector
 
 [script]
-read_slang ebl_pkg.sv ebl_dma_fence.sv ebl_fence_formal.sv --top ebl_fence_formal
+read_slang ebl_pkg.sv ebl_dma_pkg.sv ebl_dma_fence.sv ebl_fence_formal.sv --top ebl_fence_formal
 prep -top ebl_fence_formal
 
 [files]
 ../../rtl/pkg/ebl_pkg.sv
+../../rtl/dma_req/ebl_dma_pkg.sv
 ../../rtl/dma_req/ebl_dma_fence.sv
 ebl_fence_formal.sv

@@ -4,6 +4,7 @@
 
 module ebl_dma_blk
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
     parameter int BLK_NUM  = 2048,
     parameter int BLK_ID_W = 11
@@ -12,12 +13,12 @@ module ebl_dma_blk
     input logic rst_n,
 
     // whole-burst reservation
-    input  logic [6:0] rsv_count,
-    output logic       rsv_fits,
-    input  logic       rsv_commit,
+    input  logic [BURST_BLKS_W-1:0] rsv_count,
+    output logic                    rsv_fits,
+    input  logic                    rsv_commit,
 
     // one chunk a cycle, one block from each of up to eight banks
-    input  logic [               3:0]               alloc_num,
+    input  logic [  CHUNK_BLKS_W-1:0]               alloc_num,
     output logic                                    alloc_ready,
     input  logic                                    alloc_go,
     output logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] alloc_block,
@@ -50,7 +51,7 @@ module ebl_dma_blk
   // lane l takes bank alloc_ptr + l
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      take[b] = alloc_num[3] || ((BANK_W'(b) - alloc_ptr) < alloc_num[2:0]);
+      take[b] = alloc_num[BANK_W] || ((BANK_W'(b) - alloc_ptr) < alloc_num[BANK_W-1:0]);
     end
     for (int l = 0; l < CHUNK_MAX_BLKS; l++) begin
       logic [BANK_W-1:0] bank;
@@ -170,10 +171,10 @@ module ebl_dma_blk
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      extra[b] = (BANK_W'(b) - rsv_ptr) < rsv_count[2:0];
-      need[b] = CNT_W'(rsv_count[6:3]) + CNT_W'(extra[b]);
-      bank_fits[b] = extra[b] ? (avail[b] > CNT_W'(rsv_count[6:3]))
-                              : (avail[b] >= CNT_W'(rsv_count[6:3]));
+      extra[b] = (BANK_W'(b) - rsv_ptr) < rsv_count[BANK_W-1:0];
+      need[b] = CNT_W'(rsv_count[BURST_BLKS_W-1:BANK_W]) + CNT_W'(extra[b]);
+      bank_fits[b] = extra[b] ? (avail[b] > CNT_W'(rsv_count[BURST_BLKS_W-1:BANK_W]))
+                              : (avail[b] >= CNT_W'(rsv_count[BURST_BLKS_W-1:BANK_W]));
     end
   end
 
@@ -187,7 +188,7 @@ module ebl_dma_blk
       end
     end else begin
       if (rsv_commit) begin
-        rsv_ptr <= rsv_ptr + BANK_W'(rsv_count[2:0]);
+        rsv_ptr <= rsv_ptr + BANK_W'(rsv_count[BANK_W-1:0]);
       end
       for (int b = 0; b < BANKS; b++) begin
         avail[b] <= avail[b] + CNT_W'(freed[b]) - (rsv_commit ? need[b] : '0);

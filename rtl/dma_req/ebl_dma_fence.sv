@@ -4,6 +4,7 @@
 
 module ebl_dma_fence
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
     parameter int NF    = 33,
     parameter int DEC_N = 6
@@ -14,15 +15,15 @@ module ebl_dma_fence
     input logic [NF-1:0] epoch,
 
     // translations taken, counted under their epoch
-    input logic [1:0]             inc_valid,
-    input logic [1:0][FUNC_W-1:0] inc_func,
-    input logic [1:0]             inc_epoch,
+    input logic [XLATE_LANES-1:0]             inc_valid,
+    input logic [XLATE_LANES-1:0][FUNC_W-1:0] inc_func,
+    input logic [XLATE_LANES-1:0]             inc_epoch,
 
     // a read's count handed to its tags
-    input logic              add_valid,
-    input logic [       5:0] add_count,
-    input logic [FUNC_W-1:0] add_func,
-    input logic              add_epoch,
+    input logic                    add_valid,
+    input logic [BURST_TAGS_W-1:0] add_count,
+    input logic [      FUNC_W-1:0] add_func,
+    input logic                    add_epoch,
 
     // last requests and releases
     input logic [DEC_N-1:0]             dec_valid,
@@ -30,22 +31,23 @@ module ebl_dma_fence
     input logic [DEC_N-1:0]             dec_epoch,
 
     // lookups still in the TLB pipeline
-    input logic [2:0]             look_valid,
-    input logic [2:0][FUNC_W-1:0] look_func,
+    input logic [LOOK_STAGES-1:0]             look_valid,
+    input logic [LOOK_STAGES-1:0][FUNC_W-1:0] look_func,
 
     output logic [NF-1:0] noncur_idle
 );
 
   localparam int CNT_W = 11;
+  localparam int EPOCHS = 2;
 
-  logic [NF-1:0][1:0][CNT_W-1:0] count;
+  logic [NF-1:0][EPOCHS-1:0][CNT_W-1:0] count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count <= '0;
     end else begin
       for (int f = 0; f < NF; f++) begin
-        for (int e = 0; e < 2; e++) begin
+        for (int e = 0; e < EPOCHS; e++) begin
           logic [CNT_W-1:0] next;
           next = count[f][e];
           for (int k = 0; k < 2; k++) begin

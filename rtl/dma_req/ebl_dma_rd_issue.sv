@@ -4,6 +4,7 @@
 
 module ebl_dma_rd_issue
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
     parameter int NF       = 33,
     parameter int NUM_TAGS = 512,
@@ -39,8 +40,8 @@ module ebl_dma_rd_issue
     output logic [  FUNC_W-1:0] req_func,
     output logic [    PA_W-1:0] req_addr,
     output logic [   LEN_W-1:0] req_len,
-    output logic [         3:0] req_first_be,
-    output logic [         3:0] req_last_be,
+    output logic [    BE_W-1:0] req_first_be,
+    output logic [    BE_W-1:0] req_last_be,
     output logic [   TAG_W-1:0] req_tag,
     output logic                req_ns,
     output logic [COOKIE_W-1:0] req_cookie,
@@ -284,10 +285,10 @@ module ebl_dma_rd_issue
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  logic [PFN_W-1:0] pfn;
-  logic [     11:0] offset;
-  logic [      9:0] dwords;
-  logic             ns;
+  logic [     PFN_W-1:0] pfn;
+  logic [PAGE_SHIFT-1:0] offset;
+  logic [     LEN_W-1:0] dwords;
+  logic                  ns;
 
   assign req_valid = !req_empty;
   assign {pfn, offset, dwords, req_first_be, req_last_be, ns, req_tag, req_func} = req_data;

@@ -121,7 +121,7 @@ module ebl_dma_rd_path
   // ==========================================================================
 
   logic                                    blk_fits;
-  logic [               3:0]               blk_alloc_num;
+  logic [  CHUNK_BLKS_W-1:0]               blk_alloc_num;
   logic                                    blk_ready;
   logic                                    blk_alloc_go;
   logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] blk_alloc;
