@@ -4,10 +4,15 @@
 
 module ebl_dma_epoch_chk
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
-    parameter  int NF          = 33,
-    parameter  int NUM_TAGS    = 512,
-    localparam int XLATE_LANES = 2
+    parameter  int NF            = 33,
+    parameter  int NUM_TAGS      = 512,
+    localparam int EPOCHS        = 2,
+    localparam int FAULT_DEPTH   = 4,
+    localparam int RD_HEADS_W    = 3,
+    localparam int RD_BURSTS     = 2,
+    localparam int BURST_COUNT_W = $clog2(RD_BURSTS + 1)
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -32,7 +37,7 @@ module ebl_dma_epoch_chk
   // epoch, and a function with a request in flight under the non-current
   // epoch never looks idle.
   for (genvar f = 0; f < NF; f++) begin : g_fence
-    for (genvar e = 0; e < 2; e++) begin : g_epoch
+    for (genvar e = 0; e < EPOCHS; e++) begin : g_epoch
       int releases;
 
       always_comb begin
@@ -78,7 +83,7 @@ module ebl_dma_epoch_chk
   end
 
   a_wr_fault_room :
-  assert property (u_axi.u_wr_path.u_wr.fault_push |-> u_axi.u_wr_path.u_wr.fault_count < 3'd4);
+  assert property (u_axi.u_wr_path.u_wr.fault_push |-> 32'(u_axi.u_wr_path.u_wr.fault_count) < FAULT_DEPTH);
 
   // A write whose translation hit is counted, and the controller takes the
   // memory writes of a function in the order they were requested, lane 0
@@ -96,20 +101,18 @@ module ebl_dma_epoch_chk
   assert property (rd_pick_valid |-> $past(u_desc.rd_engine_free));
   a_rd_pick_page :
   assert property (u_rd_path.u_rd.pick_valid && !u_rd_path.u_rd.pick_err
-      |-> 32'(u_rd_path.u_rd.in_head.va[11:7]) + 32'(u_rd_path.u_rd.in_len) < 32);
+      |-> 32'(u_rd_path.u_rd.in_head.va[PAGE_SHIFT-1:LINE_OFFSET_W]) + 32'(u_rd_path.u_rd.in_len) < (1 << LINE_INDEX_W));
 
   // Read counts, as proved in dv/formal/ebl_xfence_rd_formal.sv. A
   // committed read is counted, and each of its chunks takes one tag with the
   // read's function and epoch.
-  localparam int RD_BURSTS = 2;
-
-  logic [RD_BURSTS-1:0][FUNC_W-1:0] rd_burst_func;
-  logic [RD_BURSTS-1:0]             rd_burst_epoch;
-  logic [RD_BURSTS-1:0][       5:0] rd_burst_chunks;
-  logic [          1:0]             rd_burst_count;
-  logic [          5:0]             rd_burst_tags;
-  logic                             rd_go;
-  logic                             rd_go_final;
+  logic [    RD_BURSTS-1:0][      FUNC_W-1:0] rd_burst_func;
+  logic [    RD_BURSTS-1:0]                   rd_burst_epoch;
+  logic [    RD_BURSTS-1:0][BURST_TAGS_W-1:0] rd_burst_chunks;
+  logic [BURST_COUNT_W-1:0]                   rd_burst_count;
+  logic [ BURST_TAGS_W-1:0]                   rd_burst_tags;
+  logic                                       rd_go;
+  logic                                       rd_go_final;
 
   assign rd_go       = u_rd_path.u_rd.u_split.go;
   assign rd_go_final = rd_go && u_rd_path.u_rd.u_split.chunk_final;
@@ -125,8 +128,8 @@ module ebl_dma_epoch_chk
       rd_burst_count <= '0;
       rd_burst_tags  <= '0;
     end else begin
-      logic [1:0] kept;
-      kept = rd_burst_count - 2'(rd_go_final && rd_burst_count != '0);
+      logic [BURST_COUNT_W-1:0] kept;
+      kept = rd_burst_count - BURST_COUNT_W'(rd_go_final && rd_burst_count != '0);
       if (rd_go_final) begin
         rd_burst_tags <= '0;
         rd_burst_func[0] <= rd_burst_func[1];
@@ -140,7 +143,7 @@ module ebl_dma_epoch_chk
         rd_burst_epoch[kept[0]]  <= u_rd_path.u_rd.head.epoch;
         rd_burst_chunks[kept[0]] <= u_rd_path.u_rd.head.chunks;
       end
-      rd_burst_count <= kept + 2'(rsv_commit);
+      rd_burst_count <= kept + BURST_COUNT_W'(rsv_commit);
     end
   end
 
@@ -251,25 +254,25 @@ module ebl_dma_epoch_chk
   // translated head the answer.
   localparam int XRES_W = PFN_W + 1 + $bits(ebl_fault_e);
 
-  logic [DESC_NUM-1:0][FUNC_W-1:0] desc_func;
-  logic [DESC_NUM-1:0]             desc_err;
-  logic [DESC_NUM-1:0]             desc_result;
-  logic [DESC_NUM-1:0]             desc_hit;
-  logic [DESC_NUM-1:0][XRES_W-1:0] desc_xres;
-  logic [DESC_NUM-1:0]             desc_count;
-  logic [DESC_NUM-1:0]             desc_count_epoch;
-  logic [DESC_NUM-1:0]             desc_raw;
-  logic                            pick_due;
-  logic [  DESC_W-1:0]             pick_due_desc;
-  logic                            pick_raw;
-  logic [         1:0]             raw_hit;
-  logic [         2:1]             look_due;
-  logic [         2:1][FUNC_W-1:0] look_due_func;
+  logic [   DESC_NUM-1:0][FUNC_W-1:0] desc_func;
+  logic [   DESC_NUM-1:0]             desc_err;
+  logic [   DESC_NUM-1:0]             desc_result;
+  logic [   DESC_NUM-1:0]             desc_hit;
+  logic [   DESC_NUM-1:0][XRES_W-1:0] desc_xres;
+  logic [   DESC_NUM-1:0]             desc_count;
+  logic [   DESC_NUM-1:0]             desc_count_epoch;
+  logic [   DESC_NUM-1:0]             desc_raw;
+  logic                               pick_due;
+  logic [     DESC_W-1:0]             pick_due_desc;
+  logic                               pick_raw;
+  logic [XLATE_LANES-1:0]             raw_hit;
+  logic [LOOK_STAGES-1:1]             look_due;
+  logic [LOOK_STAGES-1:1][FUNC_W-1:0] look_due_func;
 
   assign pick_raw = pick_due && !u_desc.pick_xdone;
 
   always_comb begin
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 0; k < XLATE_LANES; k++) begin
       raw_hit[k] = desc_raw[u_desc.res_desc[k]]
                 || (pick_raw && pick_due_desc == u_desc.res_desc[k]);
     end
@@ -286,7 +289,7 @@ module ebl_dma_epoch_chk
         desc_count[u_desc.acc_desc]  <= 1'b0;
         desc_raw[u_desc.acc_desc]    <= 1'b0;
       end
-      for (int k = 0; k < 2; k++) begin
+      for (int k = 0; k < XLATE_LANES; k++) begin
         if (u_desc.res_valid[k]) begin
           desc_result[u_desc.res_desc[k]] <= 1'b1;
         end
@@ -305,7 +308,7 @@ module ebl_dma_epoch_chk
       desc_func[u_desc.acc_desc] <= u_desc.acc_func;
       desc_err[u_desc.acc_desc]  <= u_desc.acc_err;
     end
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 0; k < XLATE_LANES; k++) begin
       if (u_desc.res_valid[k]) begin
         desc_hit[u_desc.res_desc[k]]  <= u_desc.res_hit[k];
         desc_xres[u_desc.res_desc[k]] <= u_desc.res_data[k];
@@ -331,7 +334,7 @@ module ebl_dma_epoch_chk
     look_due_func <= {look_due_func[1], u_xsched.req_func};
   end
 
-  for (genvar k = 0; k < 2; k++) begin : g_result
+  for (genvar k = 0; k < XLATE_LANES; k++) begin : g_result
     a_fence_result_once :
     assert property (u_desc.res_valid[k] |-> rsp_valid[k] && rsp_desc[k] == u_desc.res_desc[k]
         && u_desc.res_epoch[k] == u_xsched.rsp_epoch[k] && !desc_result[u_desc.res_desc[k]]);
@@ -343,7 +346,7 @@ module ebl_dma_epoch_chk
   end
 
   a_fence_result_lanes :
-  assert property (u_desc.res_valid == 2'b11 |-> u_desc.res_desc[0] != u_desc.res_desc[1]);
+  assert property (u_desc.res_valid == '1 |-> u_desc.res_desc[0] != u_desc.res_desc[1]);
 
   a_fence_look_stages :
   assert property (u_xsched.look_valid == {look_due, u_xsched.req_valid}
@@ -369,10 +372,10 @@ module ebl_dma_epoch_chk
   // Both are assumed by the proof of the descriptor hand-off.
   localparam int FENCE_FIDX_W = (NF > 1) ? $clog2(NF) : 1;
 
-  logic [NF-1:0][2:0] rd_held;
-  logic [NF-1:0]      rd_kill_prev;
-  logic [NF-1:0]      rd_arriving;
-  logic               rd_ending;
+  logic [NF-1:0][RD_HEADS_W-1:0] rd_held;
+  logic [NF-1:0]                 rd_kill_prev;
+  logic [NF-1:0]                 rd_arriving;
+  logic                          rd_ending;
 
   assign rd_ending = u_desc.rd_pop || u_desc.rd_return || u_desc.rd_yield;
 
@@ -394,8 +397,8 @@ module ebl_dma_epoch_chk
         if (kill) begin
           rd_held[f] <= '0;
         end else begin
-          rd_held[f] <= rd_held[f] + 3'(rd_arriving[f])
-                      - 3'(u_desc.rd_pop && u_desc.rd_done_func == FUNC_W'(f));
+          rd_held[f] <= rd_held[f] + RD_HEADS_W'(rd_arriving[f])
+                      - RD_HEADS_W'(u_desc.rd_pop && u_desc.rd_done_func == FUNC_W'(f));
         end
       end
     end

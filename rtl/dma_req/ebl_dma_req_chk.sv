@@ -4,10 +4,19 @@
 
 module ebl_dma_req_chk
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
-    parameter int NF       = 33,
-    parameter int NUM_TAGS = 512,
-    parameter int BLK_ID_W = 11
+    parameter  int NF          = 33,
+    parameter  int NUM_TAGS    = 512,
+    parameter  int BLK_ID_W    = 11,
+    localparam int BANKS       = 8,
+    localparam int BANK_W      = 3,
+    localparam int INT_COUNT_W = $clog2(INT_TAG_CAP + 1),
+    localparam int IQ_DEPTH    = 3,
+    localparam int IQ_COUNT_W  = $clog2(IQ_DEPTH + 1),
+    localparam int AHEAD_MAX   = 4,
+    localparam int AHEAD_W     = $clog2(AHEAD_MAX + 1),
+    localparam int BQ_COUNT_W  = $clog2(WR_SLOTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,56 +31,56 @@ module ebl_dma_req_chk
     input logic [         1:0] bresp,
 
     // descriptors and lines
-    input logic               desc_alloc,
-    input logic               desc_in_use,
-    input logic [NF-1:0][8:0] desc_used,
-    input logic               line_take,
-    input logic               line_found,
-    input logic [   8:0]      wline_rsv_total,
+    input logic                                      desc_alloc,
+    input logic                                      desc_in_use,
+    input logic [          NF-1:0][DESC_COUNT_W-1:0] desc_used,
+    input logic                                      line_take,
+    input logic                                      line_found,
+    input logic [LINE_COUNT_W-1:0]                   wline_rsv_total,
 
     // tags
-    input logic                tag_alloc,
-    input logic                tag_alloc_found,
-    input logic                tag_alloc_free,
-    input logic                int_take,
-    input logic                int_tag_free,
-    input logic                rsv_commit,
-    input logic [TAG_W:0]      dtag_avail,
-    input logic [    5:0]      rsv_tags,
-    input logic                retire_valid,
-    input logic                retire_free,
-    input logic                alloc_in_lane,
-    input logic                int_in_lane,
-    input logic [ NF-1:0][3:0] int_used,
+    input logic                                     tag_alloc,
+    input logic                                     tag_alloc_found,
+    input logic                                     tag_alloc_free,
+    input logic                                     int_take,
+    input logic                                     int_tag_free,
+    input logic                                     rsv_commit,
+    input logic [         TAG_W:0]                  dtag_avail,
+    input logic [BURST_TAGS_W-1:0]                  rsv_tags,
+    input logic                                     retire_valid,
+    input logic                                     retire_free,
+    input logic                                     alloc_in_lane,
+    input logic                                     int_in_lane,
+    input logic [          NF-1:0][INT_COUNT_W-1:0] int_used,
 
     // blocks
     input logic                                    blk_alloc_go,
     input logic                                    blk_alloc_ready,
-    input logic [               3:0]               blk_alloc_num,
+    input logic [  CHUNK_BLKS_W-1:0]               blk_alloc_num,
     input logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] blk_alloc,
     input logic [          SEGS-1:0]               free_valid,
     input logic [          SEGS-1:0][BLK_ID_W-1:0] free_block,
-    input logic [               7:0][BLK_ID_W-3:0] list_count,
-    input logic [               7:0][BLK_ID_W-3:0] fresh_row,
-    input logic [               7:0]               list_head_valid,
-    input logic [               7:0][BLK_ID_W-3:0] blk_avail,
+    input logic [         BANKS-1:0][BLK_ID_W-3:0] list_count,
+    input logic [         BANKS-1:0][BLK_ID_W-3:0] fresh_row,
+    input logic [         BANKS-1:0]               list_head_valid,
+    input logic [         BANKS-1:0][BLK_ID_W-3:0] blk_avail,
     input logic                                    blk_fits,
 
     // read engine
-    input logic                  rd_pick_valid,
-    input logic [      1:0]      rd_iq_count,
-    input logic                  rd_iq_pop,
-    input logic                  rd_to_err,
-    input logic                  rd_return,
-    input logic                  rd_yield,
-    input logic                  rd_burst_push,
-    input logic                  rd_burst_full,
-    input logic                  rd_int_ctx,
-    input logic                  rd_own_valid,
-    input logic [TAG_W-1:0]      rd_own_tag,
-    input logic                  rd_good_arm,
-    input logic [   NF-1:0][2:0] rd_ahead,
-    input logic [   NF-1:0][8:0] rd_queued,
+    input logic                                    rd_pick_valid,
+    input logic [IQ_COUNT_W-1:0]                   rd_iq_count,
+    input logic                                    rd_iq_pop,
+    input logic                                    rd_to_err,
+    input logic                                    rd_return,
+    input logic                                    rd_yield,
+    input logic                                    rd_burst_push,
+    input logic                                    rd_burst_full,
+    input logic                                    rd_int_ctx,
+    input logic                                    rd_own_valid,
+    input logic [     TAG_W-1:0]                   rd_own_tag,
+    input logic                                    rd_good_arm,
+    input logic [        NF-1:0][     AHEAD_W-1:0] rd_ahead,
+    input logic [        NF-1:0][DESC_COUNT_W-1:0] rd_queued,
 
     // transmit sources
     input logic [    NF-1:0] rd_rdy,
@@ -88,21 +97,21 @@ module ebl_dma_req_chk
     input logic [  PA_W-1:0] wr_req_addr,
 
     // queues
-    input logic       rd_req_push,
-    input logic       rd_req_fifo_full,
-    input logic       wr_req_push,
-    input logic       wr_req_fifo_full,
-    input logic       job_fifo_full,
-    input logic       job_push,
-    input logic [8:0] bq_count,
-    input logic       wq_full,
-    input logic       wq_push,
+    input logic                  rd_req_push,
+    input logic                  rd_req_fifo_full,
+    input logic                  wr_req_push,
+    input logic                  wr_req_fifo_full,
+    input logic                  job_fifo_full,
+    input logic                  job_push,
+    input logic [BQ_COUNT_W-1:0] bq_count,
+    input logic                  wq_full,
+    input logic                  wq_push,
 
     // translation
-    input logic                          cancel_valid,
-    input logic [       1:0]             rsp_valid,
-    input logic [       1:0][DESC_W-1:0] rsp_desc,
-    input logic [DESC_W-1:0]             cancel_desc
+    input logic                               cancel_valid,
+    input logic [XLATE_LANES-1:0]             rsp_valid,
+    input logic [XLATE_LANES-1:0][DESC_W-1:0] rsp_desc,
+    input logic [     DESC_W-1:0]             cancel_desc
 );
 
   default clocking cb @(posedge clk);
@@ -132,11 +141,11 @@ module ebl_dma_req_chk
   a_line_found :
   assert property (line_take |-> line_found);
   a_line_total :
-  assert property (wline_rsv_total <= 9'(WLINES));
+  assert property (wline_rsv_total <= LINE_COUNT_W'(WLINES));
 
   for (genvar f = 0; f < NF; f++) begin : g_func
     a_desc_quota :
-    assert property (desc_used[f] <= 9'(DESC_NUM));
+    assert property (desc_used[f] <= DESC_COUNT_W'(DESC_NUM));
     a_rd_gnt_rdy :
     assert property (rd_gnt && rd_gnt_func == FUNC_W'(f) |-> rd_rdy[f]);
     a_wr_gnt_rdy :
@@ -168,7 +177,7 @@ module ebl_dma_req_chk
   // internal tags of a function never exceed the cap
   for (genvar f = 0; f < NF; f++) begin : g_int_cap
     a_int_cap :
-    assert property (int_used[f] <= 4'(INT_TAG_CAP));
+    assert property (int_used[f] <= INT_COUNT_W'(INT_TAG_CAP));
   end
 
   // ==========================================================================
@@ -177,7 +186,7 @@ module ebl_dma_req_chk
 
   // a block is handed out only when free and freed exactly once
   localparam int BLK_NUM = 1 << BLK_ID_W;
-  localparam int BANK_BLKS = BLK_NUM / 8;
+  localparam int BANK_BLKS = BLK_NUM / BANKS;
 
   // A shadow map of the free blocks: every block starts free, leaves its
   // list when allocated and joins it again when freed.
@@ -214,7 +223,7 @@ module ebl_dma_req_chk
   end
 
   a_blk_alloc_ready :
-  assert property (blk_alloc_go |-> blk_alloc_ready && blk_alloc_num <= 4'd8);
+  assert property (blk_alloc_go |-> blk_alloc_ready && blk_alloc_num <= CHUNK_BLKS_W'(CHUNK_MAX_BLKS));
   a_blk_alloc_free :
   assert property (blk_alloc_go |-> &alloc_was_free);
   for (genvar s = 0; s < SEGS; s++) begin : g_free
@@ -223,11 +232,11 @@ module ebl_dma_req_chk
     assert property (free_valid[s] |-> !free_was_free[s]);
   end
   a_blk_free_banks :
-  assert property (&free_valid |-> free_block[0][2:0] != free_block[1][2:0]);
+  assert property (&free_valid |-> free_block[0][BANK_W-1:0] != free_block[1][BANK_W-1:0]);
   a_blk_commit_fits :
   assert property (rsv_commit |-> blk_fits);
 
-  for (genvar b = 0; b < 8; b++) begin : g_bank
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic [BLK_ID_W-2:0] bank_free;
     assign bank_free = (BLK_ID_W-1)'(BANK_BLKS) - (BLK_ID_W-1)'(fresh_row[b])
                      + (BLK_ID_W-1)'(list_count[b]) + (BLK_ID_W-1)'(list_head_valid[b]);
@@ -257,7 +266,7 @@ module ebl_dma_req_chk
   assert property (blk_alloc_go |-> int'(blk_alloc_num) <= blk_rsv_left)
   else $error("chunk of %0d blocks beyond the %0d reserved", blk_alloc_num, blk_rsv_left);
 
-  for (genvar b = 0; b < 8; b++) begin : g_rsv_bank
+  for (genvar b = 0; b < BANKS; b++) begin : g_rsv_bank
     a_blk_rsv_there :
     assert property (blk_alloc_num != '0 && int'(blk_alloc_num) <= blk_rsv_left &&
                      u_rd_path.u_blk.take[b] |->
@@ -271,7 +280,7 @@ module ebl_dma_req_chk
 
   // a pick always finds room, and a head resolves one way only
   a_rd_pick_room :
-  assert property (rd_pick_valid |-> rd_iq_count < 2'd3 || rd_iq_pop);
+  assert property (rd_pick_valid |-> rd_iq_count < IQ_COUNT_W'(IQ_DEPTH) || rd_iq_pop);
   a_rd_resolve :
   assert property ($onehot0({rsv_commit, rd_to_err, rd_return, rd_yield}));
   a_rd_burst_room :
@@ -285,7 +294,7 @@ module ebl_dma_req_chk
 
   for (genvar f = 0; f < NF; f++) begin : g_ahead
     a_rd_ahead :
-    assert property (32'(rd_ahead[f]) <= 4 && 9'(rd_ahead[f]) <= rd_queued[f]);
+    assert property (32'(rd_ahead[f]) <= AHEAD_MAX && DESC_COUNT_W'(rd_ahead[f]) <= rd_queued[f]);
   end
 
   // ==========================================================================
@@ -310,14 +319,14 @@ module ebl_dma_req_chk
   a_wq_fifo :
   assert property (wq_push |-> !wq_full);
   a_bq_count :
-  assert property (bq_count <= 9'(WR_SLOTS));
+  assert property (bq_count <= BQ_COUNT_W'(WR_SLOTS));
 
   // ==========================================================================
   // Translation
   // ==========================================================================
 
   // a cancelled descriptor gets no result from the next cycle on
-  for (genvar k = 0; k < 2; k++) begin : g_lane
+  for (genvar k = 0; k < XLATE_LANES; k++) begin : g_lane
     a_cancel_quiet :
     assert property (cancel_valid ##1 rsp_valid[k] |-> rsp_desc[k] != $past(cancel_desc));
   end

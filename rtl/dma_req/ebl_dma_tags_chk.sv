@@ -4,6 +4,7 @@
 
 module ebl_dma_tags_chk
   import ebl_pkg::*;
+  import ebl_dma_pkg::*;
 #(
     parameter int NF       = 33,
     parameter int NUM_TAGS = 512,
@@ -17,7 +18,7 @@ module ebl_dma_tags_chk
 
     // tag lifecycle
     input logic [TICK_CNT_W-1:0]            quar_count,
-    input logic [          31:0]            cpl_timeout,
+    input logic [     REG_W-1:0]            cpl_timeout,
     input logic                             reset_quar,
     input logic                             alloc_valid,
     input logic [     TAG_W-1:0]            alloc_tag,
@@ -34,20 +35,20 @@ module ebl_dma_tags_chk
     input logic [     TAG_W-1:0]            retire_tag,
 
     // take and grant
-    input logic              take,
-    input logic              take_free,
-    input logic              take_in_lane,
-    input logic              take_prefetch,
-    input logic [ICNT_W-1:0] take_held,
-    input logic [       1:0] req_valid,
-    input logic [       1:0] gnt,
-    input logic              gnt_live,
-    input logic              gnt_due,
+    input logic                  take,
+    input logic                  take_free,
+    input logic                  take_in_lane,
+    input logic                  take_prefetch,
+    input logic [    ICNT_W-1:0] take_held,
+    input logic [ITAG_USERS-1:0] req_valid,
+    input logic [ITAG_USERS-1:0] gnt,
+    input logic                  gnt_live,
+    input logic                  gnt_due,
 
     // transmit grants of internal reads, tags outstanding and not retired,
     // and tags whose granted read has not left
-    input logic [               1:0]             tx_gnt_valid,
-    input logic [               1:0][ TAG_W-1:0] tx_gnt_tag,
+    input logic [    ITAG_USERS-1:0]             tx_gnt_valid,
+    input logic [    ITAG_USERS-1:0][ TAG_W-1:0] tx_gnt_tag,
     input logic [NUM_TAGS+ITAGS-1:0]             tag_live,
     input logic [NUM_TAGS+ITAGS-1:0]             tag_listed,
     input logic [NUM_TAGS+ITAGS-1:0][FUNC_W-1:0] tag_owner,
@@ -82,7 +83,7 @@ module ebl_dma_tags_chk
   else $error("prefetch tag taken at the prefetch cap");
 
   // a grant goes only to a raised request, with a tag that is still its own
-  for (genvar u = 0; u < 2; u++) begin : g_user
+  for (genvar u = 0; u < ITAG_USERS; u++) begin : g_user
     a_gnt_raised :
     assert property (gnt[u] |-> req_valid[u])
     else $error("internal grant to a withdrawn request");
@@ -204,11 +205,11 @@ module ebl_dma_tags_chk
   // A read is granted and reported before its tag is retired, the
   // controller accepts it only once reported, and the tag is retired only
   // after the read has left.
-  logic [     1:0] report_live;
+  logic [ITAG_USERS-1:0] report_live;
   logic [SEGS-1:0] issue_listed;
 
   always_comb begin
-    for (int u = 0; u < 2; u++) begin
+    for (int u = 0; u < ITAG_USERS; u++) begin
       report_live[u] = int'(tx_gnt_tag[u]) >= NUM_TAGS && tag_live[ti(tx_gnt_tag[u])];
     end
     for (int s = 0; s < SEGS; s++) begin
@@ -216,7 +217,7 @@ module ebl_dma_tags_chk
     end
   end
 
-  for (genvar u = 0; u < 2; u++) begin : g_report
+  for (genvar u = 0; u < ITAG_USERS; u++) begin : g_report
     a_report_live :
     assert property (tx_gnt_valid[u] |-> report_live[u])
     else $error("internal read granted on tag %0d after its retire", tx_gnt_tag[u]);
@@ -342,8 +343,8 @@ module ebl_dma_tags_chk
   a_quar_timeout_int :
   assert property (take |-> take_long)
   else $error("internal tag %0d reused under twice the timeout of its issue", take_tag);
-  logic [31:0] reset_timeout;
-  longint      reset_from;
+  logic   [REG_W-1:0] reset_timeout;
+  longint             reset_from;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
