@@ -16,45 +16,51 @@ module ebl_dma_desc_tb
   localparam int WATCHDOG = 20000;
   localparam int TIMEOUT_CYCLES = 32'h2000;
   localparam int SETTLE = 64;
+  localparam int READ_BYTES = 512;
+  localparam logic [DMA_ADDR_W-1:0] READ_BASE = 48'h1234_0000_0000;
+  localparam logic [PFN_W-1:0] HIT_PFN = 40'h5_6789;
+  localparam int LOOK_DELAY = 2;
 
   `include "ebl_dma_req_harness.svh"
 
   // ==========================================================================
-  // Translation: lane 0 parks every lookup, lane 1 is driven by the cases
+  // Translation
   // ==========================================================================
 
-  logic [       1:0]             look_valid;
-  logic [       1:0][DESC_W-1:0] look_desc;
-  logic [DESC_W-1:0]             parked_desc;
-  logic                          lane1_valid;
-  logic                          lane1_epoch;
+  // lane 0 parks every lookup, lane 1 is driven by the cases
+  logic [LOOK_DELAY-1:0]             look_valid;
+  logic [LOOK_DELAY-1:0][DESC_W-1:0] look_desc;
+  logic [    DESC_W-1:0]             parked_desc;
+  logic                              lane1_valid;
+  logic                              lane1_epoch;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       look_valid <= '0;
     end else begin
-      look_valid <= {look_valid[0], xlate.req_valid};
+      look_valid <= {look_valid[LOOK_DELAY-2:0], xlate.req_valid};
     end
-    look_desc <= {look_desc[0], xlate.req_desc};
+    look_desc <= {look_desc[LOOK_DELAY-2:0], xlate.req_desc};
     if (xlate.req_valid) begin
       parked_desc <= xlate.req_desc;
     end
   end
 
   always_comb begin
-    xlate.rsp_valid  = {lane1_valid, look_valid[1]};
-    xlate.rsp_desc   = {parked_desc, look_desc[1]};
+    xlate.rsp_valid  = {lane1_valid, look_valid[LOOK_DELAY-1]};
+    xlate.rsp_desc   = {parked_desc, look_desc[LOOK_DELAY-1]};
     xlate.rsp_status = {XLATE_HIT, XLATE_PARK};
-    xlate.rsp_pfn    = {PFN_W'(48'h5_6789), PFN_W'(0)};
+    xlate.rsp_pfn    = {HIT_PFN, PFN_W'(0)};
     xlate.rsp_ns     = '0;
     xlate.rsp_fault  = {FLT_NONE, FLT_NONE};
     xlate.rsp_epoch  = {lane1_epoch, 1'b0};
   end
 
   // ==========================================================================
-  // Transmit arbiter: a grant every cycle that the source is ready
+  // Transmit arbiter
   // ==========================================================================
 
+  // a grant in every cycle that the source is ready
   always_comb begin
     tx_rd.gnt      = 1'b0;
     tx_rd.gnt_func = '0;
@@ -72,13 +78,14 @@ module ebl_dma_desc_tb
   // Register writes
   // ==========================================================================
 
-  task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] value);
+  task automatic reg_write(input logic [REG_ADDR_W-1:0] addr,
+                           input logic [ebl_dma_pkg::REG_W-1:0] value);
     regs.req_valid <= 1'b1;
     regs.req_write <= 1'b1;
     regs.req_func  <= '0;
     regs.req_addr  <= addr;
     regs.req_wdata <= value;
-    regs.req_be    <= 4'hF;
+    regs.req_be    <= '1;
     @(posedge clk);
     regs.req_valid <= 1'b0;
     @(posedge clk);
@@ -128,7 +135,7 @@ module ebl_dma_desc_tb
     @(posedge clk);
 
     axi.arvalid <= 1'b1;
-    axi.araddr  <= DMA_ADDR_W'(48'h1234_0000_0000);
+    axi.araddr  <= DMA_ADDR_W'(READ_BASE);
     axi.arid    <= DMA_ID_W'(delay);
     axi.aruser  <= DMA_USER_W'(FUNC) << PASID_W;
     @(posedge clk);
@@ -187,9 +194,9 @@ module ebl_dma_desc_tb
     axi.arvalid    = 1'b0;
     axi.arid       = '0;
     axi.araddr     = '0;
-    axi.arlen      = 8'd3;
-    axi.arsize     = 3'd7;
-    axi.arburst    = 2'b01;
+    axi.arlen      = AXI_LEN_W'(READ_BYTES / DMA_STRB_W - 1);
+    axi.arsize     = 3'(DMA_SIZE);
+    axi.arburst    = BURST_INCR;
     axi.aruser     = '0;
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
@@ -215,8 +222,9 @@ module ebl_dma_desc_tb
     $finish;
   end
 
-  // The watchdog covers the cases and starts when the reset quarantine ends,
-  // which runs 17/8 of the reset timeout whatever is written after reset.
+  // The watchdog covers the cases and starts when the reset quarantine ends.
+  // The quarantine lasts 17/8 of the completion timeout, so three reset
+  // timeouts bound it.
   localparam int QUAR_LIMIT = 3 * int'(CPL_TIMEOUT_RESET);
 
   initial begin

@@ -18,13 +18,17 @@ module ebl_dma_rd_tb
   localparam int WATCHDOG = 200000;
   localparam int TIMEOUT_CYCLES = 32'h2000;
   localparam int XLATE_DELAY = 2;
+  localparam int READ_BYTES = 512;
+  localparam logic [DMA_ADDR_W-1:0] READ_BASE = 48'h1234_0000_0000;
+  localparam int READ_IDS = 16;
 
   `include "ebl_dma_req_harness.svh"
 
   // ==========================================================================
-  // Translation: every lookup hits, page for page
+  // Translation
   // ==========================================================================
 
+  // every lookup hits, page for page
   logic [XLATE_DELAY-1:0]             look_valid;
   logic [XLATE_DELAY-1:0][DESC_W-1:0] look_desc;
   logic [XLATE_DELAY-1:0][ VPN_W-1:0] look_vpn;
@@ -50,9 +54,10 @@ module ebl_dma_rd_tb
   end
 
   // ==========================================================================
-  // Transmit arbiter: a grant every cycle that the source is ready
+  // Transmit arbiter
   // ==========================================================================
 
+  // a grant in every cycle that the source is ready
   always_comb begin
     tx_rd.gnt      = 1'b0;
     tx_rd.gnt_func = '0;
@@ -70,13 +75,14 @@ module ebl_dma_rd_tb
   // Register writes
   // ==========================================================================
 
-  task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] value);
+  task automatic reg_write(input logic [REG_ADDR_W-1:0] addr,
+                           input logic [ebl_dma_pkg::REG_W-1:0] value);
     regs.req_valid <= 1'b1;
     regs.req_write <= 1'b1;
     regs.req_func  <= '0;
     regs.req_addr  <= addr;
     regs.req_wdata <= value;
-    regs.req_be    <= 4'hF;
+    regs.req_be    <= '1;
     @(posedge clk);
     regs.req_valid <= 1'b0;
     @(posedge clk);
@@ -94,7 +100,7 @@ module ebl_dma_rd_tb
   int              first_cycle = 0;
   int              last_cycle = 0;
   int              contexts = 0;
-  logic [PA_W-1:0] expect_addr = PA_W'(48'h1234_0000_0000);
+  logic [PA_W-1:0] expect_addr = PA_W'(READ_BASE);
 
   function automatic void fail(input string reason);
     $display("EBL_TEST_FAIL %s (cycle %0d)", reason, cycle);
@@ -104,7 +110,7 @@ module ebl_dma_rd_tb
   // Every request is one 512-byte read of the next address, in order.
   always @(posedge clk) begin
     if (rst_n && tx_rd.req_valid && tx_rd.req_ready) begin
-      if (tx_rd.req_addr != expect_addr || tx_rd.req_len != LEN_W'(128)
+      if (tx_rd.req_addr != expect_addr || tx_rd.req_len != LEN_W'(READ_BYTES / 4)
           || tx_rd.req_func != '0) begin
         fail($sformatf(
              "request %0d: address 0x%0h length %0d function %0d",
@@ -114,7 +120,7 @@ module ebl_dma_rd_tb
              tx_rd.req_func
              ));
       end
-      expect_addr <= expect_addr + PA_W'(512);
+      expect_addr <= expect_addr + PA_W'(READ_BYTES);
       if (sent == WARMUP) begin
         first_cycle <= cycle;
       end
@@ -146,16 +152,15 @@ module ebl_dma_rd_tb
     axi.arvalid    = 1'b0;
     axi.arid       = '0;
     axi.araddr     = '0;
-    axi.arlen      = 8'd3;
-    axi.arsize     = 3'd7;
-    axi.arburst    = 2'b01;
+    axi.arlen      = AXI_LEN_W'(READ_BYTES / DMA_STRB_W - 1);
+    axi.arsize     = 3'(DMA_SIZE);
+    axi.arburst    = BURST_INCR;
     axi.aruser     = '0;
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // short timeout, which leaves the reset quarantine as it is, and quotas
-    // for one function that cover the whole pool
+    // short timeout, and quotas for one function that cover the whole pool
     reg_write(REG_CPL_TIMEOUT, TIMEOUT_CYCLES);
     reg_write(REG_TAG_QUOTA, 32'(NUM_TAGS));
     reg_write(REG_BLK_QUOTA, 32'(BLK_NUM));
@@ -167,14 +172,14 @@ module ebl_dma_rd_tb
 
     // back-to-back 512-byte reads of function 0 on sixteen IDs
     axi.arvalid <= 1'b1;
-    axi.araddr  <= DMA_ADDR_W'(48'h1234_0000_0000);
+    axi.araddr  <= DMA_ADDR_W'(READ_BASE);
     axi.arid    <= '0;
     while (ar_count < NUM_READS) begin
       @(posedge clk);
       if (axi.arready) begin
         ar_count++;
-        axi.araddr <= axi.araddr + DMA_ADDR_W'(512);
-        axi.arid   <= DMA_ID_W'(ar_count % 16);
+        axi.araddr <= axi.araddr + DMA_ADDR_W'(READ_BYTES);
+        axi.arid   <= DMA_ID_W'(ar_count % READ_IDS);
         if (ar_count == NUM_READS) begin
           axi.arvalid <= 1'b0;
         end

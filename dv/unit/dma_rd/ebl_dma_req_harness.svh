@@ -65,6 +65,10 @@
   // Quiet ports
   // ==========================================================================
 
+  // payload and read request size codes of every function
+  localparam int MPS_256 = 1;
+  localparam int MRRS_512 = 2;
+
   initial begin
     func.link_up   = 1'b1;
     func.bme       = '1;
@@ -72,8 +76,8 @@
     func.msix_en   = '0;
     func.msix_mask = '0;
     for (int f = 0; f < NF; f++) begin
-      func.mps[f]  = 3'd1;
-      func.mrrs[f] = 3'd2;
+      func.mps[f]  = ebl_dma_pkg::MPS_W'(MPS_256);
+      func.mrrs[f] = ebl_dma_pkg::MRRS_W'(MRRS_512);
       func.rid[f]  = RID_W'(f);
     end
 
@@ -81,8 +85,8 @@
     axi.awid                 = '0;
     axi.awaddr               = '0;
     axi.awlen                = '0;
-    axi.awsize               = 3'd7;
-    axi.awburst              = 2'b01;
+    axi.awsize               = 3'(DMA_SIZE);
+    axi.awburst              = BURST_INCR;
     axi.awuser               = '0;
     axi.wvalid               = 1'b0;
     axi.wdata                = '0;
