@@ -17,6 +17,8 @@
 ../../../rtl/lib/ebl_ram_1rw.sv
 ../../../rtl/lib/ebl_rr_arb.sv
 ../../../rtl/lib/ebl_sync_fifo.sv
+../../../rtl/dma_req/ebl_dma_pkg.sv
+../../../rtl/dma_req/ebl_dma_axi.sv
 ../../../rtl/dma_req/ebl_dma_blk.sv
 ../../../rtl/dma_req/ebl_dma_desc.sv
 ../../../rtl/dma_req/ebl_dma_fence.sv
@@ -34,6 +36,7 @@
 ../../../rtl/dma_req/ebl_dma_wr_path.sv
 ../../../rtl/dma_req/ebl_dma_xsched.sv
 ../../../rtl/dma_req/ebl_dma_req_chk.sv
+../../../rtl/dma_req/ebl_dma_epoch_chk.sv
 ../../../rtl/dma_req/ebl_dma_tags_chk.sv
 ../../../dv/unit/dma_rd/ebl_dma_rd_tb.sv
 ../../../dv/unit/dma_rd/ebl_dma_quar_tb.sv
