@@ -155,7 +155,9 @@ module ebl_dma_desc
   logic [1:0][NF-1:0]                 head_late;
 
   // Read heads are picked ahead of their predecessors' outcome. Each
-  // function keeps the count in the engine and the next one to pick.
+  // function keeps the count in the engine, the next one to pick and the
+  // one behind it. The one behind is held in flops so that a pick walks one
+  // link of the queue, not two, after the grant.
   localparam int AHEAD_MAX = 4;
   localparam int AHEAD_W = 3;
 
@@ -163,10 +165,13 @@ module ebl_dma_desc
   logic [        NF-1:0][DESC_IDX_W-1:0] next_rd;
   logic [        NF-1:0]                 next_xr;
   logic [        NF-1:0]                 next_ok;
+  logic [        NF-1:0][DESC_IDX_W-1:0] after_rd;
   logic                                  take_rd;
   logic [    FUNC_W-1:0]                 rd_gnt_idx;
   logic [DESC_IDX_W-1:0]                 after_desc;
   logic                                  after_xr;
+  logic [DESC_IDX_W-1:0]                 after_link;
+  logic [DESC_IDX_W-1:0]                 back_link;
 
   logic [           1:0]                 pop;
   logic [           1:0][    FUNC_W-1:0] pop_func;
@@ -181,8 +186,12 @@ module ebl_dma_desc
   end
 
   // the descriptor behind the one being picked, for the next pick
-  assign after_desc = next[next_rd[fi(rd_gnt_idx)]];
+  assign after_desc = after_rd[fi(rd_gnt_idx)];
   assign after_xr   = x_done[after_desc] || err[after_desc];
+  assign after_link = next[after_desc];
+
+  // behind the new head when a read is sent back as its queue pops
+  assign back_link  = next[pop_next[RD]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -254,13 +263,15 @@ module ebl_dma_desc
             logic [   AHEAD_W-1:0] ahead_next;
             logic [DESC_IDX_W-1:0] pick_next;
             logic                  pick_xr;
+            logic [DESC_IDX_W-1:0] behind_next;
             logic [           8:0] left;
 
-            taking    = take_rd && rd_gnt_idx == FUNC_W'(f);
-            sent_back = (rd_return || rd_yield) && rd_done_func == FUNC_W'(f);
-            left      = count[RD][f] - 9'(ahead[f]);
-            pick_next = next_rd[f];
-            pick_xr   = next_xr[f];
+            taking      = take_rd && rd_gnt_idx == FUNC_W'(f);
+            sent_back   = (rd_return || rd_yield) && rd_done_func == FUNC_W'(f);
+            left        = count[RD][f] - 9'(ahead[f]);
+            pick_next   = next_rd[f];
+            pick_xr     = next_xr[f];
+            behind_next = after_rd[f];
 
             // A head sent back cancels the picks behind it, and the engine
             // drops those, so the queue head is the next pick again.
@@ -268,14 +279,22 @@ module ebl_dma_desc
               ahead_next = '0;
               pick_next  = head_next;
               pick_xr    = xr_next;
+              if (popping && count[RD][f] > 9'd1) begin
+                behind_next = (count[RD][f] > 9'd2) ? back_link : acc_desc;
+              end else begin
+                behind_next = (count[RD][f] > 9'd1) ? pop_next[RD] : acc_desc;
+              end
             end else begin
               ahead_next = ahead[f] + AHEAD_W'(taking) - AHEAD_W'(popping);
               if (taking && left > 9'd1) begin
-                pick_next = after_desc;
-                pick_xr   = after_xr;
+                pick_next   = after_desc;
+                pick_xr     = after_xr;
+                behind_next = (left > 9'd2) ? after_link : acc_desc;
               end else if ((taking || !next_ok[f]) && pushing) begin
                 pick_next = acc_desc;
                 pick_xr   = acc_err;
+              end else if (pushing && left == 9'd1) begin
+                behind_next = acc_desc;
               end
               for (int k = 0; k < 2; k++) begin
                 if (res_valid[k] && res_desc[k] == pick_next) begin
@@ -284,8 +303,9 @@ module ebl_dma_desc
               end
             end
 
-            ahead[f]   <= ahead_next;
+            ahead[f] <= ahead_next;
             next_rd[f] <= pick_next;
+            after_rd[f] <= behind_next;
             next_xr[f] <= pick_xr;
             next_ok[f] <= (count[RD][f] + 9'(pushing) - 9'(popping)) > 9'(ahead_next);
           end
