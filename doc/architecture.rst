@@ -470,10 +470,12 @@ its translation, because the engine releases only the count it was given.
 Such read heads go first, and a read that waits for
 buffer space yields the engine to them. Reads and writes alternate when both
 are picked, and the chosen head's RAMs are read in the pick cycle. A read
-queue is picked ahead of the engine's outcome: each function keeps the number
-of its reads in the engine (at most four) and the next descriptor to pick,
-with its translated flag, so a translated stream of one function is picked
-every cycle. Only the oldest read of a function is picked untranslated. When
+queue is picked ahead of the engine's outcome. Each function keeps the number
+of its reads in the engine (at most four), the next descriptor to pick with
+its translated flag, and the descriptor behind that one, so a translated
+stream of one function is picked every cycle. The descriptor behind is held
+in flops because a pick can then follow one link of the queue after the grant
+instead of two. Only the oldest read of a function is picked untranslated. When
 the engine sends a read back, the count is cleared and the pick restarts at
 the queue head, and the engine drops the younger reads of that function that
 it still holds.
