@@ -153,6 +153,7 @@ module ebl_dma_desc
   logic [1:0][NF-1:0]                 head_dd;
   logic [1:0][NF-1:0][TICK_CNT_W-1:0] head_stamp;
   logic [1:0][NF-1:0]                 head_late;
+  logic [1:0][NF-1:0]                 filled;
 
   // Read heads are picked ahead of their predecessors' outcome. Each
   // function keeps the count in the engine, the next one to pick and the
@@ -165,13 +166,16 @@ module ebl_dma_desc
   logic [        NF-1:0][DESC_IDX_W-1:0] next_rd;
   logic [        NF-1:0]                 next_xr;
   logic [        NF-1:0]                 next_ok;
+  logic [        NF-1:0]                 rd_urgent;
   logic [        NF-1:0][DESC_IDX_W-1:0] after_rd;
+  logic [        NF-1:0][DESC_IDX_W-1:0] second_wr;
   logic                                  take_rd;
   logic [    FUNC_W-1:0]                 rd_gnt_idx;
   logic [DESC_IDX_W-1:0]                 after_desc;
   logic                                  after_xr;
   logic [DESC_IDX_W-1:0]                 after_link;
   logic [DESC_IDX_W-1:0]                 back_link;
+  logic [DESC_IDX_W-1:0]                 second_link;
 
   logic [           1:0]                 pop;
   logic [           1:0][    FUNC_W-1:0] pop_func;
@@ -181,17 +185,23 @@ module ebl_dma_desc
   always_comb begin
     for (int q = 0; q < 2; q++) begin
       pop_head[q] = head[q][fi(pop_func[q])];
-      pop_next[q] = next[pop_head[q]];
     end
+    pop_next[RD] = next[pop_head[RD]];
+    pop_next[WR] = second_wr[fi(pop_func[WR])];
   end
+
+  // A write head leaves in the cycle of its grant, so the descriptor behind
+  // each write head is held in flops as well and the new head is one link
+  // away from the grant.
+  assign second_link = next[pop_next[WR]];
 
   // the descriptor behind the one being picked, for the next pick
   assign after_desc = after_rd[fi(rd_gnt_idx)];
-  assign after_xr   = x_done[after_desc] || err[after_desc];
+  assign after_xr = x_done[after_desc] || err[after_desc];
   assign after_link = next[after_desc];
 
   // behind the new head when a read is sent back as its queue pops
-  assign back_link  = next[pop_next[RD]];
+  assign back_link = next[pop_next[RD]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -199,8 +209,10 @@ module ebl_dma_desc
       head_xr   <= '0;
       head_dd   <= '0;
       head_late <= '0;
+      filled    <= '0;
       ahead     <= '0;
       next_ok   <= '0;
+      rd_urgent <= '0;
     end else begin
       for (int q = 0; q < 2; q++) begin
         for (int f = 0; f < NF; f++) begin
@@ -211,6 +223,8 @@ module ebl_dma_desc
           logic                  xr_next;
           logic                  dd_next;
           logic [TICK_CNT_W-1:0] stamp_next;
+          logic [           8:0] count_next;
+          logic                  late_next;
 
           popping    = pop[q] && pop_func[q] == FUNC_W'(f);
           pushing    = acc_valid && acc_func == FUNC_W'(f) && acc_write == (q == WR);
@@ -244,10 +258,25 @@ module ebl_dma_desc
             dd_next = 1'b1;
           end
 
+          // The deadline of a head is compared a cycle ahead, from the stamp
+          // already held, and a new head waits one cycle for its own flag.
+          count_next = count[q][f] + 9'(pushing) - 9'(popping);
+          late_next  = !changed && (count[q][f] != '0)
+                    && ((tick_count - head_stamp[q][f]) >= TICK_CNT_W'(TIMEOUT_TICKS));
+
           if (pushing) begin
             tail[q][f] <= acc_desc;
           end
-          count[q][f]      <= count[q][f] + 9'(pushing) - 9'(popping);
+          if (q == WR) begin
+            if (popping && count[q][f] > 9'd1) begin
+              second_wr[f] <= (count[q][f] > 9'd2) ? second_link : acc_desc;
+            end else if (pushing && !popping && count[q][f] == 9'd1) begin
+              second_wr[f] <= acc_desc;
+            end
+          end
+          count[q][f]      <= count_next;
+          filled[q][f]     <= count_next != '0;
+          head_late[q][f]  <= late_next;
           head[q][f]       <= head_next;
           head_xr[q][f]    <= xr_next;
           head_dd[q][f]    <= dd_next;
@@ -307,13 +336,12 @@ module ebl_dma_desc
             next_rd[f] <= pick_next;
             after_rd[f] <= behind_next;
             next_xr[f] <= pick_xr;
-            next_ok[f] <= (count[RD][f] + 9'(pushing) - 9'(popping)) > 9'(ahead_next);
-          end
+            next_ok[f] <= count_next > 9'(ahead_next);
 
-          // The deadline of a head is compared a cycle ahead, from the stamp
-          // already held, and a new head waits one cycle for its own flag.
-          head_late[q][f] <= !changed && (count[q][f] != '0)
-                          && ((tick_count - head_stamp[q][f]) >= TICK_CNT_W'(TIMEOUT_TICKS));
+            // urgent heads registered a cycle ahead, off the arbiter inputs
+            rd_urgent[f] <= ahead_next == '0 && count_next != '0
+                         && (quiesce[f] || !bme[f] || late_next);
+          end
         end
       end
     end
@@ -404,7 +432,6 @@ module ebl_dma_desc
   logic [    NF-1:0] rd_blocked;
   logic [    NF-1:0] wr_busy;
   logic [    NF-1:0] rd_cand;
-  logic [    NF-1:0] rd_urgent;
   logic [    NF-1:0] rd_req;
   logic [    NF-1:0] wr_cand;
   logic              rd_gnt_valid;
@@ -438,15 +465,13 @@ module ebl_dma_desc
       urgent_rd = stopped[f] || head_late[RD][f];
       urgent_wr = stopped[f] || head_late[WR][f];
       if (ahead[f] == '0) begin
-        rd_cand[f]   = (count[RD][f] != '0) && (head_xr[RD][f] || urgent_rd)
-                    && (!rd_blocked[f] || urgent_rd);
-        rd_urgent[f] = rd_cand[f] && urgent_rd;
+        rd_cand[f] = filled[RD][f] && (head_xr[RD][f] || urgent_rd)
+                  && (!rd_blocked[f] || urgent_rd);
       end else begin
-        rd_cand[f]   = next_ok[f] && next_xr[f] && !rd_blocked[f] && !stopped[f]
-                    && (ahead[f] != AHEAD_W'(AHEAD_MAX));
-        rd_urgent[f] = 1'b0;
+        rd_cand[f] = next_ok[f] && next_xr[f] && !rd_blocked[f] && !stopped[f]
+                  && (ahead[f] != AHEAD_W'(AHEAD_MAX));
       end
-      wr_cand[f] = (count[WR][f] != '0) && !wr_busy[f] && wr_idle[f]
+      wr_cand[f] = filled[WR][f] && !wr_busy[f] && wr_idle[f]
                 && head_dd[WR][f] && (head_xr[WR][f] || urgent_wr);
     end
   end
