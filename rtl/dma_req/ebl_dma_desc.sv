@@ -154,6 +154,7 @@ module ebl_dma_desc
   logic [1:0][NF-1:0][TICK_CNT_W-1:0] head_stamp;
   logic [1:0][NF-1:0]                 head_late;
   logic [1:0][NF-1:0]                 filled;
+  logic [1:0][NF-1:0][DESC_IDX_W-1:0] second;
 
   // Read heads are picked ahead of their predecessors' outcome. Each
   // function keeps the count in the engine, the next one to pick and the
@@ -168,40 +169,33 @@ module ebl_dma_desc
   logic [        NF-1:0]                 next_ok;
   logic [        NF-1:0]                 rd_urgent;
   logic [        NF-1:0][DESC_IDX_W-1:0] after_rd;
-  logic [        NF-1:0][DESC_IDX_W-1:0] second_wr;
   logic                                  take_rd;
   logic [    FUNC_W-1:0]                 rd_gnt_idx;
   logic [DESC_IDX_W-1:0]                 after_desc;
   logic                                  after_xr;
   logic [DESC_IDX_W-1:0]                 after_link;
-  logic [DESC_IDX_W-1:0]                 back_link;
-  logic [DESC_IDX_W-1:0]                 second_link;
 
   logic [           1:0]                 pop;
   logic [           1:0][    FUNC_W-1:0] pop_func;
   logic [           1:0][DESC_IDX_W-1:0] pop_head;
   logic [           1:0][DESC_IDX_W-1:0] pop_next;
+  logic [           1:0][DESC_IDX_W-1:0] second_link;
 
+  // The descriptor behind each queue head is held in flops as well, so a
+  // head that leaves in the cycle of its grant or its engine's outcome is
+  // replaced from one link of the queue.
   always_comb begin
     for (int q = 0; q < 2; q++) begin
-      pop_head[q] = head[q][fi(pop_func[q])];
+      pop_head[q]    = head[q][fi(pop_func[q])];
+      pop_next[q]    = second[q][fi(pop_func[q])];
+      second_link[q] = next[pop_next[q]];
     end
-    pop_next[RD] = next[pop_head[RD]];
-    pop_next[WR] = second_wr[fi(pop_func[WR])];
   end
-
-  // A write head leaves in the cycle of its grant, so the descriptor behind
-  // each write head is held in flops as well and the new head is one link
-  // away from the grant.
-  assign second_link = next[pop_next[WR]];
 
   // the descriptor behind the one being picked, for the next pick
   assign after_desc = after_rd[fi(rd_gnt_idx)];
-  assign after_xr = x_done[after_desc] || err[after_desc];
+  assign after_xr   = x_done[after_desc] || err[after_desc];
   assign after_link = next[after_desc];
-
-  // behind the new head when a read is sent back as its queue pops
-  assign back_link = next[pop_next[RD]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -267,12 +261,10 @@ module ebl_dma_desc
           if (pushing) begin
             tail[q][f] <= acc_desc;
           end
-          if (q == WR) begin
-            if (popping && count[q][f] > 9'd1) begin
-              second_wr[f] <= (count[q][f] > 9'd2) ? second_link : acc_desc;
-            end else if (pushing && !popping && count[q][f] == 9'd1) begin
-              second_wr[f] <= acc_desc;
-            end
+          if (popping && count[q][f] > 9'd1) begin
+            second[q][f] <= (count[q][f] > 9'd2) ? second_link[q] : acc_desc;
+          end else if (pushing && !popping && count[q][f] == 9'd1) begin
+            second[q][f] <= acc_desc;
           end
           count[q][f]      <= count_next;
           filled[q][f]     <= count_next != '0;
@@ -309,7 +301,7 @@ module ebl_dma_desc
               pick_next  = head_next;
               pick_xr    = xr_next;
               if (popping && count[RD][f] > 9'd1) begin
-                behind_next = (count[RD][f] > 9'd2) ? back_link : acc_desc;
+                behind_next = (count[RD][f] > 9'd2) ? second_link[RD] : acc_desc;
               end else begin
                 behind_next = (count[RD][f] > 9'd1) ? pop_next[RD] : acc_desc;
               end
