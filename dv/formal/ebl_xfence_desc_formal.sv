@@ -623,15 +623,16 @@ module ebl_xfence_desc_formal
             && (!ds.next_ok[f] || ds.next_rd[f] == qpath[RD][ds.ahead[f]])
             && int'(ds.ahead[f]) == int'(held[f]) + int'(in_flight[f])));
 
-    // the descriptors kept behind the next read pick and the write head
+    // the descriptors kept behind the next read pick and the queue heads
     read_behind :
     assert property (@(posedge clk) !(rst_n && started)
         || ds.count[RD][f] <= 9'(ds.ahead[f]) + 9'd1
         || ds.after_rd[f] == ds.next[ds.next_rd[f]]);
 
-    write_behind :
+    head_behind :
     assert property (@(posedge clk) !(rst_n && started)
-        || ds.count[WR][f] <= 9'd1 || ds.second_wr[f] == ds.next[ds.head[WR][f]]);
+        || ((ds.count[RD][f] <= 9'd1 || ds.second[RD][f] == ds.next[ds.head[RD][f]])
+            && (ds.count[WR][f] <= 9'd1 || ds.second[WR][f] == ds.next[ds.head[WR][f]])));
 
     // flags registered a cycle ahead of the pick
     pick_flags :
