@@ -473,14 +473,15 @@ are picked, and the chosen head's RAMs are read in the pick cycle. A read
 queue is picked ahead of the engine's outcome. Each function keeps the number
 of its reads in the engine (at most four), the next descriptor to pick with
 its translated flag, and the descriptor behind that one, so a translated
-stream of one function is picked every cycle. Each write queue likewise keeps
-the descriptor behind its head. With these held in flops, a grant is followed
-by one link of a queue instead of two. The urgent flags of the read queues and
-the non-empty flags of all queues are registered a cycle ahead from the next
-state of the queues, to keep them off the inputs of the round robins. Only
-the oldest read of a function is picked untranslated. When the engine sends a
-read back, the count is cleared and the pick restarts at the queue head, and
-the engine drops the younger reads of that function that it still holds.
+stream of one function is picked every cycle. Each queue also keeps the
+descriptor behind its head. With these held in flops, a grant or an outcome of
+the read engine is followed by one link of a queue instead of two. The urgent
+flags of the read queues and the non-empty flags of all queues are registered
+a cycle ahead from the next state of the queues, to keep them off the inputs
+of the round robins. Only the oldest read of a function is picked
+untranslated. When the engine sends a read back, the count is cleared and the
+pick restarts at the queue head, and the engine drops the younger reads of
+that function that it still holds.
 
 **Reads.** The read engine is a pipeline that takes one head a cycle. A
 picked head arrives with its RAM data a cycle after the pick, and its chunk
