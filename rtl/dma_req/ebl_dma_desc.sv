@@ -153,9 +153,13 @@ module ebl_dma_desc
   logic [1:0][NF-1:0]                 head_dd;
   logic [1:0][NF-1:0][TICK_CNT_W-1:0] head_stamp;
   logic [1:0][NF-1:0]                 head_late;
+  logic [1:0][NF-1:0]                 filled;
+  logic [1:0][NF-1:0][DESC_IDX_W-1:0] second;
 
   // Read heads are picked ahead of their predecessors' outcome. Each
-  // function keeps the count in the engine and the next one to pick.
+  // function keeps the count in the engine, the next one to pick and the
+  // one behind it. The one behind is held in flops so that a pick walks one
+  // link of the queue, not two, after the grant.
   localparam int AHEAD_MAX = 4;
   localparam int AHEAD_W = 3;
 
@@ -163,26 +167,35 @@ module ebl_dma_desc
   logic [        NF-1:0][DESC_IDX_W-1:0] next_rd;
   logic [        NF-1:0]                 next_xr;
   logic [        NF-1:0]                 next_ok;
+  logic [        NF-1:0]                 rd_urgent;
+  logic [        NF-1:0][DESC_IDX_W-1:0] after_rd;
   logic                                  take_rd;
   logic [    FUNC_W-1:0]                 rd_gnt_idx;
   logic [DESC_IDX_W-1:0]                 after_desc;
   logic                                  after_xr;
+  logic [DESC_IDX_W-1:0]                 after_link;
 
   logic [           1:0]                 pop;
   logic [           1:0][    FUNC_W-1:0] pop_func;
   logic [           1:0][DESC_IDX_W-1:0] pop_head;
   logic [           1:0][DESC_IDX_W-1:0] pop_next;
+  logic [           1:0][DESC_IDX_W-1:0] second_link;
 
+  // The descriptor behind each queue head is held in flops as well, so a
+  // head that leaves in the cycle of its grant or its engine's outcome is
+  // replaced from one link of the queue.
   always_comb begin
     for (int q = 0; q < 2; q++) begin
-      pop_head[q] = head[q][fi(pop_func[q])];
-      pop_next[q] = next[pop_head[q]];
+      pop_head[q]    = head[q][fi(pop_func[q])];
+      pop_next[q]    = second[q][fi(pop_func[q])];
+      second_link[q] = next[pop_next[q]];
     end
   end
 
   // the descriptor behind the one being picked, for the next pick
-  assign after_desc = next[next_rd[fi(rd_gnt_idx)]];
+  assign after_desc = after_rd[fi(rd_gnt_idx)];
   assign after_xr   = x_done[after_desc] || err[after_desc];
+  assign after_link = next[after_desc];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -190,8 +203,10 @@ module ebl_dma_desc
       head_xr   <= '0;
       head_dd   <= '0;
       head_late <= '0;
+      filled    <= '0;
       ahead     <= '0;
       next_ok   <= '0;
+      rd_urgent <= '0;
     end else begin
       for (int q = 0; q < 2; q++) begin
         for (int f = 0; f < NF; f++) begin
@@ -202,6 +217,8 @@ module ebl_dma_desc
           logic                  xr_next;
           logic                  dd_next;
           logic [TICK_CNT_W-1:0] stamp_next;
+          logic [           8:0] count_next;
+          logic                  late_next;
 
           popping    = pop[q] && pop_func[q] == FUNC_W'(f);
           pushing    = acc_valid && acc_func == FUNC_W'(f) && acc_write == (q == WR);
@@ -235,10 +252,23 @@ module ebl_dma_desc
             dd_next = 1'b1;
           end
 
+          // The deadline of a head is compared a cycle ahead, from the stamp
+          // already held, and a new head waits one cycle for its own flag.
+          count_next = count[q][f] + 9'(pushing) - 9'(popping);
+          late_next  = !changed && (count[q][f] != '0)
+                    && ((tick_count - head_stamp[q][f]) >= TICK_CNT_W'(TIMEOUT_TICKS));
+
           if (pushing) begin
             tail[q][f] <= acc_desc;
           end
-          count[q][f]      <= count[q][f] + 9'(pushing) - 9'(popping);
+          if (popping && count[q][f] > 9'd1) begin
+            second[q][f] <= (count[q][f] > 9'd2) ? second_link[q] : acc_desc;
+          end else if (pushing && !popping && count[q][f] == 9'd1) begin
+            second[q][f] <= acc_desc;
+          end
+          count[q][f]      <= count_next;
+          filled[q][f]     <= count_next != '0;
+          head_late[q][f]  <= late_next;
           head[q][f]       <= head_next;
           head_xr[q][f]    <= xr_next;
           head_dd[q][f]    <= dd_next;
@@ -254,13 +284,15 @@ module ebl_dma_desc
             logic [   AHEAD_W-1:0] ahead_next;
             logic [DESC_IDX_W-1:0] pick_next;
             logic                  pick_xr;
+            logic [DESC_IDX_W-1:0] behind_next;
             logic [           8:0] left;
 
-            taking    = take_rd && rd_gnt_idx == FUNC_W'(f);
-            sent_back = (rd_return || rd_yield) && rd_done_func == FUNC_W'(f);
-            left      = count[RD][f] - 9'(ahead[f]);
-            pick_next = next_rd[f];
-            pick_xr   = next_xr[f];
+            taking      = take_rd && rd_gnt_idx == FUNC_W'(f);
+            sent_back   = (rd_return || rd_yield) && rd_done_func == FUNC_W'(f);
+            left        = count[RD][f] - 9'(ahead[f]);
+            pick_next   = next_rd[f];
+            pick_xr     = next_xr[f];
+            behind_next = after_rd[f];
 
             // A head sent back cancels the picks behind it, and the engine
             // drops those, so the queue head is the next pick again.
@@ -268,14 +300,22 @@ module ebl_dma_desc
               ahead_next = '0;
               pick_next  = head_next;
               pick_xr    = xr_next;
+              if (popping && count[RD][f] > 9'd1) begin
+                behind_next = (count[RD][f] > 9'd2) ? second_link[RD] : acc_desc;
+              end else begin
+                behind_next = (count[RD][f] > 9'd1) ? pop_next[RD] : acc_desc;
+              end
             end else begin
               ahead_next = ahead[f] + AHEAD_W'(taking) - AHEAD_W'(popping);
               if (taking && left > 9'd1) begin
-                pick_next = after_desc;
-                pick_xr   = after_xr;
+                pick_next   = after_desc;
+                pick_xr     = after_xr;
+                behind_next = (left > 9'd2) ? after_link : acc_desc;
               end else if ((taking || !next_ok[f]) && pushing) begin
                 pick_next = acc_desc;
                 pick_xr   = acc_err;
+              end else if (pushing && left == 9'd1) begin
+                behind_next = acc_desc;
               end
               for (int k = 0; k < 2; k++) begin
                 if (res_valid[k] && res_desc[k] == pick_next) begin
@@ -284,16 +324,16 @@ module ebl_dma_desc
               end
             end
 
-            ahead[f]   <= ahead_next;
+            ahead[f] <= ahead_next;
             next_rd[f] <= pick_next;
+            after_rd[f] <= behind_next;
             next_xr[f] <= pick_xr;
-            next_ok[f] <= (count[RD][f] + 9'(pushing) - 9'(popping)) > 9'(ahead_next);
-          end
+            next_ok[f] <= count_next > 9'(ahead_next);
 
-          // The deadline of a head is compared a cycle ahead, from the stamp
-          // already held, and a new head waits one cycle for its own flag.
-          head_late[q][f] <= !changed && (count[q][f] != '0)
-                          && ((tick_count - head_stamp[q][f]) >= TICK_CNT_W'(TIMEOUT_TICKS));
+            // urgent heads registered a cycle ahead, off the arbiter inputs
+            rd_urgent[f] <= ahead_next == '0 && count_next != '0
+                         && (quiesce[f] || !bme[f] || late_next);
+          end
         end
       end
     end
@@ -384,7 +424,6 @@ module ebl_dma_desc
   logic [    NF-1:0] rd_blocked;
   logic [    NF-1:0] wr_busy;
   logic [    NF-1:0] rd_cand;
-  logic [    NF-1:0] rd_urgent;
   logic [    NF-1:0] rd_req;
   logic [    NF-1:0] wr_cand;
   logic              rd_gnt_valid;
@@ -418,15 +457,13 @@ module ebl_dma_desc
       urgent_rd = stopped[f] || head_late[RD][f];
       urgent_wr = stopped[f] || head_late[WR][f];
       if (ahead[f] == '0) begin
-        rd_cand[f]   = (count[RD][f] != '0) && (head_xr[RD][f] || urgent_rd)
-                    && (!rd_blocked[f] || urgent_rd);
-        rd_urgent[f] = rd_cand[f] && urgent_rd;
+        rd_cand[f] = filled[RD][f] && (head_xr[RD][f] || urgent_rd)
+                  && (!rd_blocked[f] || urgent_rd);
       end else begin
-        rd_cand[f]   = next_ok[f] && next_xr[f] && !rd_blocked[f] && !stopped[f]
-                    && (ahead[f] != AHEAD_W'(AHEAD_MAX));
-        rd_urgent[f] = 1'b0;
+        rd_cand[f] = next_ok[f] && next_xr[f] && !rd_blocked[f] && !stopped[f]
+                  && (ahead[f] != AHEAD_W'(AHEAD_MAX));
       end
-      wr_cand[f] = (count[WR][f] != '0) && !wr_busy[f] && wr_idle[f]
+      wr_cand[f] = filled[WR][f] && !wr_busy[f] && wr_idle[f]
                 && head_dd[WR][f] && (head_xr[WR][f] || urgent_wr);
     end
   end
