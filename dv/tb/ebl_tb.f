@@ -1,3 +1,5 @@
++incdir+../model
++incdir+../tests
 ../model/ebl_ref_pkg.sv
 ebl_tb_pkg.sv
 ebl_ctl_bfm.sv

@@ -1,5 +1,7 @@
 -F rtl/ebl_hif.f
 -F rtl/ebl_hif_chk.f
++incdir+dv/model
++incdir+dv/tests
 dv/model/ebl_ref_pkg.sv
 dv/tb/ebl_tb_pkg.sv
 dv/tb/ebl_ctl_bfm.sv
