@@ -26,3 +26,4 @@ prep -top ebl_drain_formal
 ../../rtl/lib/ebl_sync_fifo.sv
 ../../rtl/cpl_buf/ebl_cpl_buf_drain.sv
 ebl_drain_formal.sv
+ebl_drain_invariants.svh
