@@ -32,7 +32,7 @@ module ebl_cover_tags
 
   // A held tag leaves when its retire has passed, which is not a quarantine.
   // A retired or dropped tag released by its terminating completion is freed
-  // without quarantine (interface section 11).
+  // without quarantine.
   covergroup cg_quarantine with function sample (quar_end_e how);
     end_cp : coverpoint how {
       bins by_time     = {END_TIME};

@@ -232,8 +232,8 @@ module ebl_test;
     if (doorbells_seen(func, first, 9) != 1 || doorbell_value(first, func, 9) != 32'hDB00_0009)
       fail("doorbell 9 not forwarded once with its value after the dropped writes");
 
-    // A two-DW write is either two doorbell writes or dropped as unmapped;
-    // the specification fixes only the size rule of registers and tables.
+    // A two-DW write is either two doorbell writes or dropped as unmapped,
+    // because the size rule covers only registers and tables.
     first = tb_top.gpu.write_log.size();
     allow_event_of(func, ERR_UNMAPPED_WR);
     allow_event_of(func, ERR_CA_SENT);

@@ -482,7 +482,7 @@ module ebl_test;
                    took));
   endtask
 
-  // internal pool of this build, from the specification
+  // internal pool size of this build
   function automatic int pool_size();
     return (2 * tb_top.NF > 64) ? (1 << $clog2(2 * tb_top.NF)) : 64;
   endfunction

@@ -88,7 +88,7 @@
   // Deadlines
   // ==========================================================================
 
-  // The specification bounds shares, not waits, so a request that waits at
+  // Shares are bounded and waits are not, so a request that waits at
   // its function's head or on the link for eight ticks is answered SLVERR,
   // and a read whose tag times out logs CPL_TIMEOUT. A request with no
   // injected error, fault or reset to explain an SLVERR may therefore get

@@ -162,8 +162,8 @@ module ebl_test;
     rounds = full ? 48 : 16;
     timed  = 0;
 
-    // A stale walk's tag is quarantined by the specification, so its late
-    // completion may be logged as unexpected.
+    // The tag of a stale walk is quarantined, so its late completion may be
+    // logged as unexpected.
     allow_event(ERR_CPL_UNEXPECT);
     latency_min = 200;
     latency_max = 200;
@@ -254,8 +254,8 @@ module ebl_test;
     rounds = full ? 8 : 4;
     count  = full ? 64 : 16;
 
-    // The specification still quarantines the tag of a stale walk, so its
-    // completion may be logged as unexpected. Those events are counted.
+    // The tag of a stale walk is still quarantined, so its completion may be
+    // logged as unexpected. Those events are counted.
     allow_event(ERR_CPL_UNEXPECT);
     set_timeout(LONG_TIMEOUT);
     tb_top.drv.cmd_ring_setup(fa, 64);

@@ -150,7 +150,7 @@ module ebl_test;
     return mask;
   endfunction
 
-  // value a register holds after a write, from the specification
+  // register value after a write
   function automatic bit [31:0] after_write(int func, reg_t r, bit [31:0] old, bit [31:0] data,
                                             bit [3:0] be);
     bit [31:0] lanes;
