@@ -1,5 +1,5 @@
 # ============================================================================
-# ebl_xfence_rdt.sby : a read keeps its count until its tags are released
+# ebl_xfence_rdt.sby : a read keeps its count until its tags return
 # ============================================================================
 
 [tasks]

@@ -1,5 +1,5 @@
 # ============================================================================
-# ebl_xfence_wr.sby : a write keeps its count until its TLPs are taken
+# ebl_xfence_wr.sby : a write keeps its count until its TLPs leave
 # ============================================================================
 
 [tasks]

@@ -1,5 +1,5 @@
 // ============================================================================
-// ebl_linkdown.sv : link down with TLPs held, new credits, first cycles after
+// ebl_linkdown.sv : link down with held TLPs, new credits and first cycles
 // ============================================================================
 
 module ebl_test;
