@@ -2,15 +2,7 @@
 # ============================================================================
 # draw.py : draws one-line RTL mutants of a unit
 # ============================================================================
-"""Draws COUNT lines of a unit's RTL with shuf and appends one mutant a line.
-
-Lines come from rtl/UNIT/*.sv without the checker files. Comments, blank
-lines and declarations are skipped, and so are lines that no operator of
-operators.txt can change. Half the lines are drawn from control logic and
-half from the rest. shuf reads a fixed random source made from the seed and
-the unit, so a draw can be repeated. Lines already in the table are never
-drawn again, and rows are only appended.
-"""
+"""Draws COUNT lines of a unit's RTL with shuf and appends one mutant a line."""
 import argparse
 import hashlib
 import os
@@ -90,6 +82,8 @@ def shuffled(items, source):
     return [items[int(index)] for index in order]
 
 
+# The random source depends only on the seed and the unit, so a draw can be
+# repeated.
 def random_source(seed, unit, folder):
     path = os.path.join(folder, f"random-{seed}-{unit}")
     block = hashlib.sha256(f"{seed}:{unit}".encode()).digest()
@@ -137,6 +131,7 @@ def main():
     work = os.path.join(args.root, "build", "mutants")
     os.makedirs(work, exist_ok=True)
     source = random_source(args.seed, args.unit, work)
+    # half control logic, half the rest
     want_control = (args.count + 1) // 2
     picked = shuffled(control, source)[:want_control]
     picked += shuffled(data, source)[:args.count - len(picked)]

@@ -2,14 +2,7 @@
 # ============================================================================
 # follow.py : follows moved mutant lines and drops gone ones
 # ============================================================================
-"""Points each row of the mutant table at the line that now holds its text.
-
-A row whose line still reads as its old text is left alone. A row whose
-text moved is given the new line number. Where the text stands more than
-once, the nearest line is taken and printed as a guess, to be checked
-against the statement that was drawn. A row whose text is no longer in its file, or whose
-file is gone, leaves the table, and is printed. Nothing else is changed.
-"""
+"""Points each row of the mutant table at the line that now holds its text."""
 import argparse
 import os
 import sys
@@ -45,6 +38,7 @@ def main():
             print(f"gone   {row['id']}  {row['file']}:{row['line']}")
             continue
         line = int(row["line"])
+        # the nearest of several places is only a guess, to be checked by hand
         if line not in found:
             nearest = min(found, key=lambda number: abs(number - line))
             guess = "  (guess, the text stands on several lines)" if len(found) > 1 else ""

@@ -2,12 +2,7 @@
 # ============================================================================
 # gen_tlp_vectors.py : TLP header vectors from cocotbext-pcie
 # ============================================================================
-"""Writes the TLP header vectors that the parser and packer tests read.
-
-Headers are packed by cocotbext-pcie's Tlp class, then unpacked again and
-compared field by field. Random fields come from a fixed seed, so the output
-is the same on every run.
-"""
+"""Writes the TLP header vectors that the parser and packer tests read."""
 import argparse
 import random
 import sys
