@@ -35,24 +35,24 @@ package ebl_ref_pkg;
   // ==========================================================================
 
   class ebl_tlp;
-    bit [2:0]  fmt;
-    bit [4:0]  pkt_type;
-    bit [2:0]  tc;
-    bit [2:0]  attr;
-    bit        td;
-    bit        ep;
-    bit [9:0]  length;
-    bit [15:0] requester;
-    bit [9:0]  tag;
-    bit [3:0]  first_be;
-    bit [3:0]  last_be;
-    bit [63:0] addr;
-    bit [15:0] completer;
-    bit [2:0]  status;
-    bit        bcm;
-    bit [11:0] byte_count;
-    bit [6:0]  lower_addr;
-    bit [31:0] payload[$];
+    bit [      2:0] fmt;
+    bit [      4:0] pkt_type;
+    bit [      2:0] tc;
+    bit [      2:0] attr;
+    bit             td;
+    bit             ep;
+    bit [LEN_W-1:0] length;
+    bit [RID_W-1:0] requester;
+    bit [TAG_W-1:0] tag;
+    bit [      3:0] first_be;
+    bit [      3:0] last_be;
+    bit [ PA_W-1:0] addr;
+    bit [RID_W-1:0] completer;
+    bit [      2:0] status;
+    bit             bcm;
+    bit [ BC_W-1:0] byte_count;
+    bit [ LA_W-1:0] lower_addr;
+    bit [     31:0] payload[$];
 
     // controller sideband and bookkeeping
     int        func;
@@ -214,8 +214,8 @@ package ebl_ref_pkg;
     endfunction
   endclass
 
-  function automatic ebl_tlp new_mem_req(bit write, addr_t address, int bytes, bit [15:0] rid,
-                                         bit [9:0] tag);
+  function automatic ebl_tlp new_mem_req(bit write, addr_t address, int bytes,
+                                         bit [RID_W-1:0] rid, bit [TAG_W-1:0] tag);
     ebl_tlp tlp = new();
     addr_t  last;
     int     dws;
@@ -223,7 +223,7 @@ package ebl_ref_pkg;
     dws          = int'((last >> 2) - (address >> 2) + 1);
     tlp.fmt      = {1'b0, write, address[63:32] != 0};
     tlp.pkt_type = TYPE_MEM;
-    tlp.length   = dws[9:0];
+    tlp.length   = dws[LEN_W-1:0];
     tlp.requester = rid;
     tlp.tag      = tag;
     tlp.addr     = {address[63:2], 2'b00};
@@ -339,11 +339,11 @@ package ebl_ref_pkg;
     return 32'h4D00_0000 | (func << 8) | vector;
   endfunction
 
-  function automatic bit [15:0] func_rid(int func);
+  function automatic bit [RID_W-1:0] func_rid(int func);
     return 16'h0100 + func;
   endfunction
 
-  function automatic int rid_func(bit [15:0] rid);
+  function automatic int rid_func(bit [RID_W-1:0] rid);
     return int'(rid) - 16'h0100;
   endfunction
 

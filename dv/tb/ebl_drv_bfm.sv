@@ -110,7 +110,7 @@ module ebl_drv_bfm
 
   // header fields every completion of a host read carries, whatever its status
   function automatic void check_reply_header(ebl_tlp request, ebl_tlp reply, int func);
-    bit [15:0] completer;
+    bit [RID_W-1:0] completer;
     completer = func < NF ? func_rid(func) : func_rid(0);
     if (reply.completer != completer)
       fail($sformatf("completion from %h for function %0d, expected %h: %s", reply.completer,

@@ -27,9 +27,9 @@ module ebl_test;
 
   // a non-posted request other than a memory read, answered UR
   task automatic expect_ur_other(ebl_tlp tlp, string what, bit either_count = 0);
-    ebl_tlp    reply;
-    bit [15:0] completer;
-    bit        count_ok;
+    ebl_tlp         reply;
+    bit [RID_W-1:0] completer;
+    bit             count_ok;
     completer = func_rid(logged_func(tlp.func));
     expect_event(logged_func(tlp.func), ERR_UR_REQUEST);
     tb_top.drv.send(tlp);
