@@ -13,11 +13,11 @@ module ebl_test;
   localparam bit [31:0] TIMEOUT = 32'h0000_2000;
   localparam bit [31:0] STATUS  = 32'h0000_5A1E;
 
-  int    fa;
+  int    func_a;
   addr_t phys;
 
   function automatic addr_t va_of(int page);
-    return VA + addr_t'(fa) * 64'h10_0000_0000 + addr_t'(page) * 4096;
+    return VA + addr_t'(func_a) * 64'h10_0000_0000 + addr_t'(page) * 4096;
   endfunction
 
   function automatic longint seq_of_write(addr_t target);
@@ -57,14 +57,14 @@ module ebl_test;
 
     old_pa = phys;
     for (int p = 0; p < 4; p++)
-      tb_top.drv.map_page(fa, PASID, va_of(p), phys + addr_t'(p) * 4096, PAGE_4K);
-    tb_top.drv.cmd_ring_setup(fa, 64);
-    tb_top.drv.sync(fa);
+      tb_top.drv.map_page(func_a, PASID, va_of(p), phys + addr_t'(p) * 4096, PAGE_4K);
+    tb_top.drv.cmd_ring_setup(func_a, 64);
+    tb_top.drv.sync(func_a);
     allow_event(ERR_CPL_TIMEOUT);
 
     // the TLB holds pages 0 and 1
-    warm.push_back(tb_top.dma.read(0, va_of(0), 3, fa, PASID));
-    warm.push_back(tb_top.dma.read(1, va_of(1), 3, fa, PASID));
+    warm.push_back(tb_top.dma.read(0, va_of(0), 3, func_a, PASID));
+    warm.push_back(tb_top.dma.read(1, va_of(1), 3, func_a, PASID));
     foreach (warm[i]) tb_top.dma.wait_done(warm[i]);
     tb_top.idle(500);
 
@@ -72,7 +72,7 @@ module ebl_test;
     tb_top.ctl.hold_returns[FC_NONPOSTED] = 1;
     warm.delete();
     while (credits_left() != 0) begin
-      warm.push_back(tb_top.dma.read(2, va_of(1) + 512 * (warm.size() % 8), 3, fa, PASID));
+      warm.push_back(tb_top.dma.read(2, va_of(1) + 512 * (warm.size() % 8), 3, func_a, PASID));
       tb_top.dma.wait_done(warm[$]);
     end
     held_from = tx_log.size();
@@ -80,14 +80,14 @@ module ebl_test;
     // The read waits on the issue list. The INV and WAIT are rung two ticks
     // later, so their command fetch is still inside its own deadline when
     // the credits come back.
-    stale = tb_top.dma.read(5, va_of(0), 3, fa, PASID);
+    stale = tb_top.dma.read(5, va_of(0), 3, func_a, PASID);
     while (!stale.accepted) @(posedge tb_top.clk);
     stale.exp_error = 1;
     stale.why       = "deadline on the issue list";
     tb_top.idle(int'(2 * tick));
-    tb_top.drv.map_page(fa, PASID, va_of(0), old_pa + 64'h40_0000, PAGE_4K);
-    tb_top.drv.inv_range(fa, PASID, va_of(0), 0);
-    tb_top.drv.cmd_wait(fa, STATUS, 0);
+    tb_top.drv.map_page(func_a, PASID, va_of(0), old_pa + 64'h40_0000, PAGE_4K);
+    tb_top.drv.inv_range(func_a, PASID, va_of(0), 0);
+    tb_top.drv.cmd_wait(func_a, STATUS, 0);
 
     // the deadline passes with the read still listed
     tb_top.dma.wait_done(stale, 2 * timeout_cycles);
@@ -99,23 +99,23 @@ module ebl_test;
 
     // credits return, the WAIT completes and the read never leaves
     tb_top.ctl.hold_returns[FC_NONPOSTED] = 0;
-    tb_top.drv.wait_status_is(fa, STATUS, took, 4 * timeout_cycles);
+    tb_top.drv.wait_status_is(func_a, STATUS, took, 4 * timeout_cycles);
     note($sformatf("WAIT done %0d cycles after the read was answered", cycle - done_cycle));
     tb_top.idle(2000);
     index = read_into(held_from, old_pa, old_pa + 4096);
     if (index >= 0) fail($sformatf("memory read of a retired tag: %s", tx_log[index].sprint()));
-    status_seq = seq_of_write(tb_top.drv.wait_status[fa]);
+    status_seq = seq_of_write(tb_top.drv.wait_status[func_a]);
     if (status_seq < 0) fail("no WAIT status write in the log");
   endtask
 
   initial begin
     tb_top.test_name = "ebl_fence_stale";
     tb_top.start(100, 300, TIMEOUT);
-    fa   = tb_top.NF > 1 ? 1 : 0;
+    func_a = tb_top.NF > 1 ? 1 : 0;
     phys = tb_top.drv.alloc_data(64'h100_0000, 64'h20_0000);
-    tb_top.drv.setup_pasid_table(fa, 16);
-    void'(tb_top.drv.add_pasid(fa, PASID));
-    tb_top.drv.sync(fa);
+    tb_top.drv.setup_pasid_table(func_a, 16);
+    void'(tb_top.drv.add_pasid(func_a, PASID));
+    tb_top.drv.sync(func_a);
     test_fence_stale();
     tb_top.finish_test();
   end

@@ -27,8 +27,8 @@ module ebl_test;
   localparam bit [31:0] STATUS_BASE  = 32'h5A5A_0000;
 
   string     case_name;
-  int        fa;
-  int        fb;
+  int        func_a;
+  int        func_b;
   addr_t     base[MAX_FUNCS];
   addr_t     phys;
 
@@ -101,7 +101,7 @@ module ebl_test;
   // Quarantine kept after the driver lowers the timeout
   // ==========================================================================
 
-  // A read of fb, issued under TIMEOUT, is retired by a reset of fb while fa
+  // A read of func_b, issued under TIMEOUT, is retired by a reset of func_b while func_a
   // reads. The driver then lowers the timeout to LOW_TIMEOUT, and both
   // functions read over every tag while the completion of the retired read
   // is on its way. It arrives 2 TIMEOUT - 200 cycles after the issue, far
@@ -122,51 +122,52 @@ module ebl_test;
     // 7/8 of the lowered timeout, so the host answers fast.
     latency_min = 20;
     latency_max = 80;
-    identity(fa);
-    identity(fb);
-    tb_top.drv.sync(fb);
-    start_feed(fa);
+    identity(func_a);
+    identity(func_b);
+    tb_top.drv.sync(func_b);
+    start_feed(func_a);
     tb_top.idle(500);
 
     late_cycles = 2 * TIMEOUT - 200;
-    inject_func = fb;
+    inject_func = func_b;
     inject_next.push_back(INJ_LATE);
-    held = tb_top.dma.read(3, base[fb] + 64'h8_0000, 3, fb, PASID);
+    held = tb_top.dma.read(3, base[func_b] + 64'h8_0000, 3, func_b, PASID);
     while (inject_next.size() != 0) @(posedge tb_top.clk);
     inject_func = -1;
     found = -1;
     for (int i = tx_log.size() - 1; i >= 0 && found < 0; i--)
-      if (tx_log[i].is_mrd() && tx_log[i].addr >= base[fb] && tx_log[i].addr < base[fb] + WINDOW)
+      if (tx_log[i].is_mrd() && tx_log[i].addr >= base[func_b] &&
+          tx_log[i].addr < base[func_b] + WINDOW)
         found = i;
     if (found < 0) begin
       fail("no memory read of the held request in the transmit log");
-      stop_feeding(fa);
+      stop_feeding(func_a);
       return;
     end
     tag     = int'(tx_log[found].tag);
     issued  = tx_log[found].stamp;
     arrival = issued + late_cycles;
-    note($sformatf("read of function %0d on tag %0d issued at %0d, completion due at %0d", fb, tag,
-                   issued, arrival));
+    note($sformatf("read of function %0d on tag %0d issued at %0d, completion due at %0d", func_b,
+                   tag, issued, arrival));
 
-    // reset of fb in mid-traffic
-    unexpect_event(fb, ERR_CPL_TIMEOUT);
+    // reset of func_b in mid-traffic
+    unexpect_event(func_b, ERR_CPL_TIMEOUT);
     tb_top.idle(200);
-    tb_top.drv.forget_function(fb);
-    tb_top.ctl.flr(fb, took, 200000, 1);
-    note($sformatf("FLR of function %0d took %0d cycles", fb, took));
+    tb_top.drv.forget_function(func_b);
+    tb_top.ctl.flr(func_b, took, 200000, 1);
+    note($sformatf("FLR of function %0d took %0d cycles", func_b, took));
     tb_top.dma.wait_done(held);
     if (!all_resp(held, AXI_SLVERR)) fail("read retired by the function reset not answered SLVERR");
 
     // the driver lowers the timeout, and both functions read on
     tb_top.drv.reg_write(0, REG_CPL_TIMEOUT, LOW_TIMEOUT);
     tb_top.drv.sync(0);
-    identity(fb);
-    tb_top.drv.sync(fb);
-    start_feed(fb);
+    identity(func_b);
+    tb_top.drv.sync(func_b);
+    start_feed(func_b);
     while (cycle < arrival + 1000) @(posedge tb_top.clk);
-    stop_feeding(fa);
-    stop_feeding(fb);
+    stop_feeding(func_a);
+    stop_feeding(func_b);
     tb_top.dma.wait_idle();
 
     // the tag stays out of use until its completion has arrived
@@ -185,7 +186,7 @@ module ebl_test;
     end
     note($sformatf("tag %0d issued %0d times before the late completion and %0d times after", tag,
                    early, later));
-    if (count_events(fb, ERR_CPL_UNEXPECT) == 0)
+    if (count_events(func_b, ERR_CPL_UNEXPECT) == 0)
       fail("late completion of the quarantined tag not logged as unexpected");
   endtask
 
@@ -260,19 +261,19 @@ module ebl_test;
   task automatic stuck_read(int offset);
     longint took;
     stuck_done = 0;
-    window_read(fa, offset, stuck_status, stuck_data, took);
+    window_read(func_a, offset, stuck_status, stuck_data, took);
     stuck_end  = cycle;
     stuck_done = 1;
   endtask
 
-  // The GPU unit never answers a window write of fa, and fa then reads its
-  // window. fb's doorbells, window writes and window reads keep their
-  // latency without fa (bound: 1.5 times the worst alone plus 50 cycles).
-  // fa's posted writes are not held behind its read. At the write timeout
-  // fa's writes are given up with one WIN_WR_TIMEOUT event of zero header,
+  // The GPU unit never answers a window write of func_a, and func_a then reads its
+  // window. func_b's doorbells, window writes and window reads keep their
+  // latency without func_a (bound: 1.5 times the worst alone plus 50 cycles).
+  // func_a's posted writes are not held behind its read. At the write timeout
+  // func_a's writes are given up with one WIN_WR_TIMEOUT event of zero header,
   // and its read gets CA with CA_SENT. Until the late B responses arrive,
-  // fa's window writes are dropped and logged, its doorbells dropped and its
-  // reads answered CA at once. After them fa is served again.
+  // func_a's window writes are dropped and logged, its doorbells dropped and its
+  // reads answered CA at once. After them func_a is served again.
   task automatic test_win_write_hung();
     localparam int HUNG   = WIN_BASE + 16'h040;
     localparam int QUEUED = WIN_BASE + 16'h048;
@@ -291,49 +292,49 @@ module ebl_test;
     kinds = '{"doorbell", "window write", "window read"};
     tb_top.drv.reg_write(0, REG_WIN_TIMEOUT, WIN_TIMEOUT_SET);
     tb_top.drv.sync(0);
-    window_rounds(fa, 4, 1, own);
-    window_rounds(fb, 16, 2, alone);
+    window_rounds(func_a, 4, 1, own);
+    window_rounds(func_b, 16, 2, alone);
 
-    // the write of fa that gets no B response, then a read behind it
-    tb_top.gpu.set_write_hang(fa, HUNG, 1);
+    // the write of func_a that gets no B response, then a read behind it
+    tb_top.gpu.set_write_hang(func_a, HUNG, 1);
     from = tb_top.gpu.write_log.size();
-    tb_top.drv.mmio_write(fa, 0, HUNG, 32'hDEAD_0001);
+    tb_top.drv.mmio_write(func_a, 0, HUNG, 32'hDEAD_0001);
     hung_issue = -1;
     for (int c = 0; c < POSTED_LIMIT && hung_issue < 0; c++) begin
       @(posedge tb_top.clk);
       for (int i = from; i < tb_top.gpu.write_log.size(); i++)
-        if (tb_top.gpu.write_log[i].func == fa && int'(tb_top.gpu.write_log[i].addr) == HUNG)
+        if (tb_top.gpu.write_log[i].func == func_a && int'(tb_top.gpu.write_log[i].addr) == HUNG)
           hung_issue = tb_top.gpu.write_log[i].cycle;
     end
     if (hung_issue < 0) begin
       fail("the window write of the stalled function never reached the GPU unit");
-      tb_top.gpu.set_write_hang(fa, HUNG, 0);
+      tb_top.gpu.set_write_hang(func_a, HUNG, 0);
       return;
     end
-    expect_event_hdr(fa, EVENT_WIN_WR_TIMEOUT, '0);
-    expect_event(fa, ERR_CA_SENT);
+    expect_event_hdr(func_a, EVENT_WIN_WR_TIMEOUT, '0);
+    expect_event(func_a, ERR_CA_SENT);
     fork
       stuck_read(QUEUED);
     join_none
     tb_top.idle(20);
 
-    // a later doorbell of fa is not held behind its read
-    posted(fa, 2, 4 * 15, DOORBELL_ADDR + 4 * 15, 32'hDEAD_0002, took);
+    // a later doorbell of func_a is not held behind its read
+    posted(func_a, 2, 4 * 15, DOORBELL_ADDR + 4 * 15, 32'hDEAD_0002, took);
     $display("EBL_MEASURE win_hung_own_doorbell %0d cycles, %0d without the stall", took, own[0]);
     if (took > usual_bound(own[0]))
-      fail($sformatf("doorbell of function %0d took %0d cycles behind its read, %0d before", fa,
+      fail($sformatf("doorbell of function %0d took %0d cycles behind its read, %0d before", func_a,
                      took, own[0]));
 
     // the other function keeps its latency
-    window_rounds(fb, 16, 3, beside);
+    window_rounds(func_b, 16, 3, beside);
     if (cycle >= hung_issue + WIN_TIMEOUT_SET)
       fail("the other function's rounds outlasted the write timeout, so they were not measured beside the stall");
     foreach (kinds[k]) begin
-      $display("EBL_MEASURE win_hung_f%0d_%s %0d cycles beside the stall, %0d alone, bound %0d", fb,
-               kinds[k], beside[k], alone[k], usual_bound(alone[k]));
+      $display("EBL_MEASURE win_hung_f%0d_%s %0d cycles beside the stall, %0d alone, bound %0d",
+               func_b, kinds[k], beside[k], alone[k], usual_bound(alone[k]));
       if (beside[k] > usual_bound(alone[k]))
         fail($sformatf("%s of function %0d took up to %0d cycles beside the stall, %0d alone",
-                       kinds[k], fb, beside[k], alone[k]));
+                       kinds[k], func_b, beside[k], alone[k]));
     end
     if (stuck_done) fail("window read answered while an earlier write of its function had no B");
 
@@ -342,8 +343,8 @@ module ebl_test;
     while (!stuck_done && cycle < limit + POSTED_LIMIT) @(posedge tb_top.clk);
     if (!stuck_done) begin
       fail("the read behind the unanswered write never completed");
-      tb_top.gpu.set_write_hang(fa, HUNG, 0);
-      tb_top.gpu.release_hung_writes(fa, 10);
+      tb_top.gpu.set_write_hang(func_a, HUNG, 0);
+      tb_top.gpu.release_hung_writes(func_a, 10);
       return;
     end
     $display("EBL_MEASURE win_wr_timeout_read_ca %0d cycles after the write, timeout %0d",
@@ -357,33 +358,33 @@ module ebl_test;
     // given-up writes outstanding: writes dropped and logged, doorbells
     // dropped, reads answered CA at once
     from = tb_top.gpu.write_log.size();
-    dropped = tb_top.drv.host_request(1'b1, fa, 0, WIN_BASE + 16'h050, 4);
+    dropped = tb_top.drv.host_request(1'b1, func_a, 0, WIN_BASE + 16'h050, 4);
     dropped.first_be = 4'hF;
     dropped.payload.push_back(32'hDEAD_0003);
-    expect_event_hdr(fa, EVENT_WIN_WR_TIMEOUT, dropped.pack());
+    expect_event_hdr(func_a, EVENT_WIN_WR_TIMEOUT, dropped.pack());
     tb_top.drv.send(dropped);
-    tb_top.drv.mmio_write(fa, 2, 0, 32'hDEAD_0004);
-    expect_event(fa, ERR_CA_SENT);
-    window_read(fa, WIN_BASE + 16'h058, status, data, took);
+    tb_top.drv.mmio_write(func_a, 2, 0, 32'hDEAD_0004);
+    expect_event(func_a, ERR_CA_SENT);
+    window_read(func_a, WIN_BASE + 16'h058, status, data, took);
     $display("EBL_MEASURE win_given_up_read_ca %0d cycles", took);
     if (status != CPL_CA || took > usual_bound(alone[2]))
       fail($sformatf("read with given-up writes answered status %0d after %0d cycles", status, took));
     tb_top.idle(500);
     for (int i = from; i < tb_top.gpu.write_log.size(); i++)
-      if (tb_top.gpu.write_log[i].func == fa)
-        fail($sformatf("write of function %0d to %h forwarded while its writes were given up", fa,
-                       tb_top.gpu.write_log[i].addr));
+      if (tb_top.gpu.write_log[i].func == func_a)
+        fail($sformatf("write of function %0d to %h forwarded while its writes were given up",
+                       func_a, tb_top.gpu.write_log[i].addr));
 
-    // the late B responses are dropped, then fa is served again
-    tb_top.gpu.set_write_hang(fa, HUNG, 0);
-    tb_top.gpu.release_hung_writes(fa, 20);
+    // the late B responses are dropped, then func_a is served again
+    tb_top.gpu.set_write_hang(func_a, HUNG, 0);
+    tb_top.gpu.release_hung_writes(func_a, 20);
     tb_top.idle(500);
     if (tb_top.gpu.b_pending.size() != 0) fail("late B responses not taken by the block");
-    window_rounds(fa, 4, 4, beside);
+    window_rounds(func_a, 4, 4, beside);
     foreach (kinds[k])
       if (beside[k] > usual_bound(own[k]))
         fail($sformatf("%s of function %0d took %0d cycles after the late responses, %0d before",
-                       kinds[k], fa, beside[k], own[k]));
+                       kinds[k], func_a, beside[k], own[k]));
   endtask
 
   // ==========================================================================
@@ -403,38 +404,38 @@ module ebl_test;
     end
   endtask
 
-  // four walks of fa on PASIDs of their own lines, with their table reads held
+  // four walks of func_a on PASIDs of their own lines, with their table reads held
   task automatic held_walks(int round);
     longint reads;
-    reads = tb_top.rc.table_reads_func[fa];
-    tb_top.drv.setup_pasid_table(fa, 128);
+    reads = tb_top.rc.table_reads_func[func_a];
+    tb_top.drv.setup_pasid_table(func_a, 128);
     for (int i = 0; i < 4; i++) begin
       int pasid;
       pasid = 8 * (4 * round + i) + 1;
-      void'(tb_top.drv.add_pasid(fa, pasid));
-      tb_top.drv.map_page(fa, pasid, VA + addr_t'(i) * 64'h40_0000, phys + addr_t'(i) * 4096,
+      void'(tb_top.drv.add_pasid(func_a, pasid));
+      tb_top.drv.map_page(func_a, pasid, VA + addr_t'(i) * 64'h40_0000, phys + addr_t'(i) * 4096,
                           PAGE_4K);
     end
-    tb_top.drv.sync(fa);
-    tb_top.rc.hold_tables[fa] = 1;
+    tb_top.drv.sync(func_a);
+    tb_top.rc.hold_tables[func_a] = 1;
     for (int i = 0; i < 4; i++) begin
       ebl_axi_req req;
-      req = tb_top.dma.read(i, VA + addr_t'(i) * 64'h40_0000, 0, fa, 8 * (4 * round + i) + 1);
+      req = tb_top.dma.read(i, VA + addr_t'(i) * 64'h40_0000, 0, func_a, 8 * (4 * round + i) + 1);
       req.may_error = 1;
     end
-    for (int c = 0; c < 20000 && tb_top.rc.table_reads_func[fa] < reads + 4; c++)
+    for (int c = 0; c < 20000 && tb_top.rc.table_reads_func[func_a] < reads + 4; c++)
       @(posedge tb_top.clk);
-    if (tb_top.rc.table_reads_func[fa] < reads + 4)
+    if (tb_top.rc.table_reads_func[func_a] < reads + 4)
       fail($sformatf("round %0d: %0d table reads of function %0d held, 4 wanted", round,
-                     tb_top.rc.table_reads_func[fa] - reads, fa));
+                     tb_top.rc.table_reads_func[func_a] - reads, func_a));
   endtask
 
-  // fa fills its internal tags: four walks whose table reads the host never
-  // answers are retired by a reset of fa and stay quarantined, and four more
-  // are held the same way. A WAIT of fa then needs a command line that fa
-  // cannot take a tag for. fb's command ring is read meanwhile, and its WAIT
-  // commands complete within 1.5 times their worst latency with fa idle
-  // plus 50 cycles. fa's WAIT completes once its walks end.
+  // func_a fills its internal tags: four walks whose table reads the host never
+  // answers are retired by a reset of func_a and stay quarantined, and four more
+  // are held the same way. A WAIT of func_a then needs a command line that func_a
+  // cannot take a tag for. func_b's command ring is read meanwhile, and its WAIT
+  // commands complete within 1.5 times their worst latency with func_a idle
+  // plus 50 cycles. func_a's WAIT completes once its walks end.
   task automatic test_ring_beside_itags();
     localparam bit [31:0] HELD_STATUS = STATUS_BASE | 32'h0000_F000;
     longint alone;
@@ -443,42 +444,42 @@ module ebl_test;
     int     line_reads;
 
     allow_event(ERR_CPL_UNEXPECT);
-    allow_event_of(fa, ERR_CPL_TIMEOUT);
+    allow_event_of(func_a, ERR_CPL_TIMEOUT);
     tb_top.drv.reg_write(0, REG_CPL_TIMEOUT, 32'h0000_8000);
     tb_top.drv.sync(0);
-    tb_top.drv.cmd_ring_setup(fb, RING_ENTRIES);
-    tb_top.drv.sync(fb);
-    ring_latency(fb, RING_ROUNDS, 1, alone);
+    tb_top.drv.cmd_ring_setup(func_b, RING_ENTRIES);
+    tb_top.drv.sync(func_b);
+    ring_latency(func_b, RING_ROUNDS, 1, alone);
 
     held_walks(0);
-    tb_top.drv.forget_function(fa);
-    tb_top.ctl.flr(fa, took, 200000, 1);
+    tb_top.drv.forget_function(func_a);
+    tb_top.ctl.flr(func_a, took, 200000, 1);
     held_walks(1);
-    tb_top.drv.cmd_ring_setup(fa, RING_ENTRIES);
-    tb_top.drv.cmd_wait(fa, HELD_STATUS);
-    tb_top.drv.sync(fa);
+    tb_top.drv.cmd_ring_setup(func_a, RING_ENTRIES);
+    tb_top.drv.cmd_wait(func_a, HELD_STATUS);
+    tb_top.drv.sync(func_a);
     tb_top.idle(500);
     line_reads = 0;
     foreach (tx_log[i])
-      if (tx_log[i].is_mrd() && tx_log[i].addr >= tb_top.drv.cmd_base[fa] &&
-          tx_log[i].addr < tb_top.drv.cmd_base[fa] + RING_ENTRIES * CMD_BYTES)
+      if (tx_log[i].is_mrd() && tx_log[i].addr >= tb_top.drv.cmd_base[func_a] &&
+          tx_log[i].addr < tb_top.drv.cmd_base[func_a] + RING_ENTRIES * CMD_BYTES)
         line_reads++;
     note($sformatf("function %0d sent %0d table reads and read its command line %0d times",
-                   fa, tb_top.rc.table_reads_func[fa], line_reads));
+                   func_a, tb_top.rc.table_reads_func[func_a], line_reads));
 
-    ring_latency(fb, RING_ROUNDS, 2, beside);
+    ring_latency(func_b, RING_ROUNDS, 2, beside);
     $display("EBL_MEASURE ring_wait_f%0d %0d cycles beside a function at its tag cap, %0d alone, bound %0d",
-             fb, beside, alone, usual_bound(alone));
+             func_b, beside, alone, usual_bound(alone));
     if (beside > usual_bound(alone))
       fail($sformatf("WAIT of function %0d took up to %0d cycles beside function %0d's held walks, %0d alone",
-                     fb, beside, fa, alone));
+                     func_b, beside, func_a, alone));
 
-    // the host answers, fa's walks end and its WAIT completes
-    tb_top.rc.hold_tables[fa] = 0;
+    // the host answers, func_a's walks end and its WAIT completes
+    tb_top.rc.hold_tables[func_a] = 0;
     tb_top.rc.release_held(20);
     tb_top.dma.wait_idle();
-    tb_top.drv.wait_status_is(fa, HELD_STATUS, took, 20 * timeout_cycles);
-    note($sformatf("WAIT of function %0d completed %0d cycles after its walks were let go", fa,
+    tb_top.drv.wait_status_is(func_a, HELD_STATUS, took, 20 * timeout_cycles);
+    note($sformatf("WAIT of function %0d completed %0d cycles after its walks were let go", func_a,
                    took));
   endtask
 
@@ -594,12 +595,12 @@ module ebl_test;
     if (!$value$plusargs("case=%s", case_name)) case_name = "test_quarantine_low_timeout";
     tb_top.test_name = case_name;
     tb_top.start(100, 300, TIMEOUT);
-    fa   = tb_top.NF > 1 ? 1 : 0;
-    fb   = tb_top.NF > 2 ? 2 : 0;
+    func_a = tb_top.NF > 1 ? 1 : 0;
+    func_b = tb_top.NF > 2 ? 2 : 0;
     phys = tb_top.drv.alloc_data(64'h10_0000, 64'h20_0000);
-    base[fa] = tb_top.drv.alloc_data(WINDOW);
-    base[fb] = tb_top.drv.alloc_data(WINDOW);
-    if (fa == fb) fail($sformatf("%s needs two VFs", case_name));
+    base[func_a] = tb_top.drv.alloc_data(WINDOW);
+    base[func_b] = tb_top.drv.alloc_data(WINDOW);
+    if (func_a == func_b) fail($sformatf("%s needs two VFs", case_name));
 
     case (case_name)
       "test_quarantine_low_timeout": test_quarantine_low_timeout();

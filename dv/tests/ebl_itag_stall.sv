@@ -19,7 +19,7 @@ module ebl_test;
   localparam int        WALK_TX = 3;
 
   string case_name;
-  int    fa;
+  int    func_a;
   addr_t phys;
   int    held_from;
 
@@ -28,7 +28,7 @@ module ebl_test;
   // ==========================================================================
 
   function automatic addr_t va_of(int page);
-    return VA + addr_t'(fa) * 64'h10_0000_0000 + addr_t'(page) * 4096;
+    return VA + addr_t'(func_a) * 64'h10_0000_0000 + addr_t'(page) * 4096;
   endfunction
 
   function automatic int credits_left();
@@ -51,7 +51,7 @@ module ebl_test;
     ebl_axi_req reads[$];
     tb_top.ctl.hold_returns[FC_NONPOSTED] = 1;
     while (credits_left() != 0) begin
-      reads.push_back(tb_top.dma.read(reads.size() % 4, va + 512 * (reads.size() % 8), 3, fa,
+      reads.push_back(tb_top.dma.read(reads.size() % 4, va + 512 * (reads.size() % 8), 3, func_a,
                                       PASID));
       tb_top.dma.wait_done(reads[$]);
     end
@@ -64,7 +64,7 @@ module ebl_test;
     status = '0;
     while (!status[0] && cycle - begun < limit) begin
       tb_top.idle(200);
-      tb_top.drv.reg_read(fa, REG_CMD_STATUS, status);
+      tb_top.drv.reg_read(func_a, REG_CMD_STATUS, status);
     end
   endtask
 
@@ -85,22 +85,22 @@ module ebl_test;
     longint     rung;
     longint     took;
 
-    tb_top.drv.map_page(fa, PASID, va_of(0), phys, PAGE_4K);
-    tb_top.drv.map_page(fa, PASID, va_of(1), phys + 4096, PAGE_4K);
-    tb_top.drv.cmd_ring_setup(fa, ENTRIES);
-    tb_top.drv.sync(fa);
-    ring_lo = tb_top.drv.cmd_base[fa];
+    tb_top.drv.map_page(func_a, PASID, va_of(0), phys, PAGE_4K);
+    tb_top.drv.map_page(func_a, PASID, va_of(1), phys + 4096, PAGE_4K);
+    tb_top.drv.cmd_ring_setup(func_a, ENTRIES);
+    tb_top.drv.sync(func_a);
+    ring_lo = tb_top.drv.cmd_base[func_a];
     ring_hi = ring_lo + addr_t'(ENTRIES) * CMD_BYTES;
 
     // page 0 is cached before it moves
-    req = tb_top.dma.read(0, va_of(0), 3, fa, PASID);
+    req = tb_top.dma.read(0, va_of(0), 3, func_a, PASID);
     tb_top.dma.wait_done(req);
     take_credits(va_of(1));
-    tb_top.drv.map_page(fa, PASID, va_of(0), phys + 64'h8000, PAGE_4K);
+    tb_top.drv.map_page(func_a, PASID, va_of(0), phys + 64'h8000, PAGE_4K);
 
-    expect_event(fa, ERR_CPL_TIMEOUT);
-    tb_top.drv.inv_range(fa, PASID, va_of(0), 0);
-    tb_top.drv.cmd_wait(fa, STATUS, 0);
+    expect_event(func_a, ERR_CPL_TIMEOUT);
+    tb_top.drv.inv_range(func_a, PASID, va_of(0), 0);
+    tb_top.drv.cmd_wait(func_a, STATUS, 0);
     rung = cycle;
 
     // the line read ends at its deadline, unsent
@@ -113,7 +113,7 @@ module ebl_test;
     note($sformatf("ring stopped %0d cycles after the commands were rung", cycle - rung));
     if (status[3:1] != 3'(CMD_ERR_READ))
       fail($sformatf("CMD_STATUS %h, expected a read error", status));
-    tb_top.drv.reg_read(fa, REG_CMD_HEAD, head);
+    tb_top.drv.reg_read(func_a, REG_CMD_HEAD, head);
     if (head != 0) fail($sformatf("CMD_HEAD %0d, expected the INV_RANGE at 0", head));
     if (reads_into(ring_lo, ring_hi) != 0) fail("a command-line read left without credits");
 
@@ -122,19 +122,19 @@ module ebl_test;
     tb_top.idle(int'(timeout_cycles / 2));
     if (reads_into(ring_lo, ring_hi) != 0)
       fail("a command-line read left while the ring was stopped");
-    if (host.read32(tb_top.drv.wait_status[fa]) == STATUS)
+    if (host.read32(tb_top.drv.wait_status[func_a]) == STATUS)
       fail("WAIT completed while the ring was stopped");
 
     // the error is cleared, the line is read again and both commands complete
-    tb_top.drv.reg_write(fa, REG_CMD_STATUS, 32'h1);
-    tb_top.drv.wait_status_is(fa, STATUS, took, timeout_cycles);
+    tb_top.drv.reg_write(func_a, REG_CMD_STATUS, 32'h1);
+    tb_top.drv.wait_status_is(func_a, STATUS, took, timeout_cycles);
     note($sformatf("WAIT done %0d cycles after the error was cleared", took));
     if (reads_into(ring_lo, ring_hi) != 1)
       fail($sformatf("%0d command-line reads after the error was cleared, expected 1",
                      reads_into(ring_lo, ring_hi)));
 
     // the invalidation took the old translation
-    req = tb_top.dma.read(1, va_of(0), 3, fa, PASID);
+    req = tb_top.dma.read(1, va_of(0), 3, func_a, PASID);
     tb_top.dma.wait_done(req);
     if (req.all_slverr()) fail("the read of the moved page was answered SLVERR");
   endtask
@@ -153,25 +153,25 @@ module ebl_test;
     ebl_axi_req cold[2];
     longint     held_reads;
 
-    tb_top.drv.map_page(fa, PASID, va_of(0), phys, PAGE_4K);
+    tb_top.drv.map_page(func_a, PASID, va_of(0), phys, PAGE_4K);
     for (int i = 0; i < 2; i++)
-      tb_top.drv.map_page(fa, PASID, va_of(COLD + 64 * i), phys + 64'h1_0000 + addr_t'(i) * 4096,
-                          PAGE_4K);
-    tb_top.drv.sync(fa);
-    allow_event_of(fa, ERR_CPL_TIMEOUT);
+      tb_top.drv.map_page(func_a, PASID, va_of(COLD + 64 * i),
+                          phys + 64'h1_0000 + addr_t'(i) * 4096, PAGE_4K);
+    tb_top.drv.sync(func_a);
+    allow_event_of(func_a, ERR_CPL_TIMEOUT);
 
-    req = tb_top.dma.read(0, va_of(0), 3, fa, PASID);
+    req = tb_top.dma.read(0, va_of(0), 3, func_a, PASID);
     tb_top.dma.wait_done(req);
     take_credits(va_of(0));
-    held_reads = tb_top.rc.table_reads_func[fa];
+    held_reads = tb_top.rc.table_reads_func[func_a];
 
     // both walks need a table read that cannot be sent
-    table_read_fails[fa] = 1;
+    table_read_fails[func_a] = 1;
     for (int i = 0; i < 2; i++) begin
-      cold[i] = tb_top.dma.read(4 + i, va_of(COLD + 64 * i), 0, fa, PASID);
+      cold[i] = tb_top.dma.read(4 + i, va_of(COLD + 64 * i), 0, func_a, PASID);
       while (!cold[i].accepted) @(posedge tb_top.clk);
     end
-    table_read_fails[fa] = 0;
+    table_read_fails[func_a] = 0;
 
     foreach (cold[i]) begin
       tb_top.dma.wait_done(cold[i], 3 * timeout_cycles);
@@ -181,19 +181,19 @@ module ebl_test;
     note($sformatf("cold reads answered %0d and %0d cycles after acceptance",
                    cold[0].first_resp_cycle - cold[0].accept_cycle,
                    cold[1].first_resp_cycle - cold[1].accept_cycle));
-    if (tb_top.rc.table_reads_func[fa] != held_reads)
+    if (tb_top.rc.table_reads_func[func_a] != held_reads)
       fail("a table read left without credits");
 
     // credits return, and no table read of a retired tag leaves
     tb_top.ctl.hold_returns[FC_NONPOSTED] = 0;
     tb_top.idle(int'(timeout_cycles / 2));
-    if (tb_top.rc.table_reads_func[fa] != held_reads)
+    if (tb_top.rc.table_reads_func[func_a] != held_reads)
       fail($sformatf("%0d table reads left after their walks had ended",
-                     tb_top.rc.table_reads_func[fa] - held_reads));
+                     tb_top.rc.table_reads_func[func_a] - held_reads));
 
     // the pages translate again
     for (int i = 0; i < 2; i++) begin
-      req = tb_top.dma.read(6 + i, va_of(COLD + 64 * i), 1, fa, PASID);
+      req = tb_top.dma.read(6 + i, va_of(COLD + 64 * i), 1, func_a, PASID);
       tb_top.dma.wait_done(req, 20000);
       if (req.all_slverr()) fail($sformatf("cold page %0d did not translate after the stall", i));
     end
@@ -216,30 +216,30 @@ module ebl_test;
     longint     due;
     longint     answered;
 
-    tb_top.drv.map_page(fa, PASID, va_of(0), phys, PAGE_4K);
-    tb_top.drv.cmd_ring_setup(fa, ENTRIES);
-    tb_top.drv.sync(fa);
-    req = tb_top.dma.read(0, va_of(0), 3, fa, PASID);
+    tb_top.drv.map_page(func_a, PASID, va_of(0), phys, PAGE_4K);
+    tb_top.drv.cmd_ring_setup(func_a, ENTRIES);
+    tb_top.drv.sync(func_a);
+    req = tb_top.dma.read(0, va_of(0), 3, func_a, PASID);
     tb_top.dma.wait_done(req);
     take_credits(va_of(0));
 
     for (int delay = TRIES - 1; delay >= 0; delay--) begin
-      expect_event(fa, ERR_CPL_TIMEOUT);
-      tb_top.drv.inv_pasid(fa, PASID);
+      expect_event(func_a, ERR_CPL_TIMEOUT);
+      tb_top.drv.inv_pasid(func_a, PASID);
 
       // the line read waits with its tag until the tag falls due
       tag = -1;
       for (int i = 0; i < 20000 && tag < 0; i++) begin
         @(posedge tb_top.clk);
-        if (tb_top.dut.u_inval.u_fetch.state[fa] == TAGGED)
-          tag = int'(tb_top.dut.u_inval.u_fetch.tag[fa]);
+        if (tb_top.dut.u_inval.u_fetch.state[func_a] == TAGGED)
+          tag = int'(tb_top.dut.u_inval.u_fetch.tag[func_a]);
       end
       if (tag < 0) begin
         fail($sformatf("try %0d: no line read waits with a tag", delay));
         return;
       end
       while (!tb_top.dut.u_dma_req.u_tags.pending[tag] &&
-             tb_top.dut.u_inval.u_fetch.state[fa] == TAGGED)
+             tb_top.dut.u_inval.u_fetch.state[func_a] == TAGGED)
         @(posedge tb_top.clk);
       due = cycle;
 
@@ -267,14 +267,15 @@ module ebl_test;
       end
 
       // the error is cleared and the line is read again on the returned credit
-      tb_top.drv.reg_write(fa, REG_CMD_STATUS, 32'h1);
+      tb_top.drv.reg_write(func_a, REG_CMD_STATUS, 32'h1);
       head = 0;
-      for (int i = 0; i < 50 && head != tb_top.drv.cmd_tail[fa]; i++) begin
+      for (int i = 0; i < 50 && head != tb_top.drv.cmd_tail[func_a]; i++) begin
         tb_top.idle(100);
-        tb_top.drv.reg_read(fa, REG_CMD_HEAD, head);
+        tb_top.drv.reg_read(func_a, REG_CMD_HEAD, head);
       end
-      if (head != tb_top.drv.cmd_tail[fa]) begin
-        fail($sformatf("try %0d: CMD_HEAD %0d, expected %0d", delay, head, tb_top.drv.cmd_tail[fa]));
+      if (head != tb_top.drv.cmd_tail[func_a]) begin
+        fail($sformatf("try %0d: CMD_HEAD %0d, expected %0d", delay, head,
+                       tb_top.drv.cmd_tail[func_a]));
         return;
       end
       held_from = tx_log.size();
@@ -307,22 +308,22 @@ module ebl_test;
     longint     answered;
 
     early = 0;
-    tb_top.drv.map_page(fa, PASID, va_of(0), phys, PAGE_4K);
+    tb_top.drv.map_page(func_a, PASID, va_of(0), phys, PAGE_4K);
     for (int t = 0; t < TRIES; t++)
-      tb_top.drv.map_page(fa, PASID, va_of(512 * (t + 1)), phys + 64'h1_0000, PAGE_4K);
-    tb_top.drv.sync(fa);
-    req = tb_top.dma.read(0, va_of(0), 3, fa, PASID);
+      tb_top.drv.map_page(func_a, PASID, va_of(512 * (t + 1)), phys + 64'h1_0000, PAGE_4K);
+    tb_top.drv.sync(func_a);
+    req = tb_top.dma.read(0, va_of(0), 3, func_a, PASID);
     tb_top.dma.wait_done(req);
     take_credits(va_of(0));
 
     for (int delay = TRIES - 1; delay >= 0; delay--) begin
-      expect_event(fa, ERR_CPL_TIMEOUT);
+      expect_event(func_a, ERR_CPL_TIMEOUT);
       if (delay == EARLY_TRY)
         while (tb_top.dut.u_dma_req.u_regs.divider != EARLY_LEAD) @(posedge tb_top.clk);
-      table_read_fails[fa] = 1;
-      cold = tb_top.dma.read(1, va_of(512 * (delay + 1)), 0, fa, PASID);
+      table_read_fails[func_a] = 1;
+      cold = tb_top.dma.read(1, va_of(512 * (delay + 1)), 0, func_a, PASID);
       while (!cold.accepted) @(posedge tb_top.clk);
-      table_read_fails[fa] = 0;
+      table_read_fails[func_a] = 0;
 
       // a table read of the walk waits with its tag until the tag falls due
       tag = -1;
@@ -330,7 +331,7 @@ module ebl_test;
         @(posedge tb_top.clk);
         for (int s = 0; s < SLOTS; s++)
           if (tb_top.dut.u_walker.u_reader.state_q[s] == WALK_TX &&
-              int'(tb_top.dut.u_walker.u_reader.slot_func[s]) == fa)
+              int'(tb_top.dut.u_walker.u_reader.slot_func[s]) == func_a)
             tag = int'(tb_top.dut.u_walker.u_reader.tag_q[s]);
       end
       if (tag < 0) begin
@@ -381,7 +382,7 @@ module ebl_test;
 
       // the unused credit is taken again by a read of the cached page
       if (credits_left() != 0) begin
-        req = tb_top.dma.read(2, va_of(0), 3, fa, PASID);
+        req = tb_top.dma.read(2, va_of(0), 3, func_a, PASID);
         tb_top.dma.wait_done(req);
       end
       held_from = tx_log.size();
@@ -398,11 +399,11 @@ module ebl_test;
     if (case_name inside {"test_ring_grant_window", "test_walk_grant_window"})
       tb_top.start(20, 60, CPL_TIMEOUT_MIN);
     else tb_top.start(100, 300, TIMEOUT);
-    fa   = tb_top.NF > 1 ? 1 : 0;
+    func_a = tb_top.NF > 1 ? 1 : 0;
     phys = tb_top.drv.alloc_data(64'h10_0000, 64'h10_0000);
-    tb_top.drv.setup_pasid_table(fa, 16);
-    void'(tb_top.drv.add_pasid(fa, PASID));
-    tb_top.drv.sync(fa);
+    tb_top.drv.setup_pasid_table(func_a, 16);
+    void'(tb_top.drv.add_pasid(func_a, PASID));
+    tb_top.drv.sync(func_a);
 
     case (case_name)
       "test_ring_read_stall": test_ring_read_stall();

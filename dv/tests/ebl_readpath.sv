@@ -28,8 +28,8 @@ module ebl_test;
 
   string case_name;
   bit    full;
-  int    fa;
-  int    fb;
+  int    func_a;
+  int    func_b;
   addr_t phys;
 
   typedef ebl_axi_req req_q[$];
@@ -167,9 +167,9 @@ module ebl_test;
     allow_event(ERR_CPL_UNEXPECT);
     latency_min = 200;
     latency_max = 200;
-    tb_top.drv.cmd_ring_setup(fa, 64);
-    map_pages(fa, 0, 1);
-    void'(tb_top.dma.read(0, va_of(fa, 0), 0, fa, PASID));
+    tb_top.drv.cmd_ring_setup(func_a, 64);
+    map_pages(func_a, 0, 1);
+    void'(tb_top.dma.read(0, va_of(func_a, 0), 0, func_a, PASID));
     tb_top.dma.wait_idle();
 
     for (int round = 0; round < rounds; round++) begin
@@ -186,25 +186,28 @@ module ebl_test;
       victim = first + 5;
       offset = offsets[round % offsets.size()];
       status = 32'h0013_0000 + round;
-      map_pages(fa, first, 8);
-      leaf = tb_top.drv.entry_addr(fa, PASID, va_of(fa, first), 1) & ~addr_t'(63);
+      map_pages(func_a, first, 8);
+      leaf = tb_top.drv.entry_addr(func_a, PASID, va_of(func_a, first), 1) & ~addr_t'(63);
 
       // hold the walk until its leaf line is the read at the host
-      tb_top.rc.hold_tables[fa] = 1;
-      demand = tb_top.dma.read(1, va_of(fa, first), 0, fa, PASID);
+      tb_top.rc.hold_tables[func_a] = 1;
+      demand = tb_top.dma.read(1, va_of(func_a, first), 0, func_a, PASID);
       forever begin
         while (tb_top.rc.held.size() == 0) @(posedge tb_top.clk);
-        if ((last_table_read(fa) & ~addr_t'(63)) == leaf) break;
+        if ((last_table_read(func_a) & ~addr_t'(63)) == leaf) break;
         tb_top.rc.release_held(0);
         tb_top.idle(2);
       end
 
       // the neighbour moves, its old entry stays in the held line
-      tb_top.drv.map_page(fa, PASID, va_of(fa, victim), pa_of(fa, victim) + 64'h40_0000, PAGE_4K);
+      tb_top.drv.map_page(func_a, PASID, va_of(func_a, victim),
+                          pa_of(func_a, victim) + 64'h40_0000, PAGE_4K);
       mark = tx_log.size();
-      tb_top.drv.cmd_push(fa, tb_top.drv.make_cmd(CMD_INV_RANGE, PASID, va_of(fa, victim), 0), 0);
-      tb_top.drv.cmd_push(fa, tb_top.drv.make_cmd(CMD_INV_RANGE, PASID, va_of(fa, victim), 0), 0);
-      tb_top.drv.cmd_wait(fa, status, 0);
+      tb_top.drv.cmd_push(func_a,
+                          tb_top.drv.make_cmd(CMD_INV_RANGE, PASID, va_of(func_a, victim), 0), 0);
+      tb_top.drv.cmd_push(func_a,
+                          tb_top.drv.make_cmd(CMD_INV_RANGE, PASID, va_of(func_a, victim), 0), 0);
+      tb_top.drv.cmd_wait(func_a, status, 0);
 
       // Release the line relative to the arrival of the commands. A fetch
       // that waits for an internal tag is not waited for past half a timeout,
@@ -214,20 +217,20 @@ module ebl_test;
         bit seen;
         seen = 0;
         for (int i = mark; i < tx_log.size(); i++)
-          if (tx_log[i].is_mrd() && tx_log[i].addr >= tb_top.drv.cmd_base[fa] &&
-              tx_log[i].addr < tb_top.drv.cmd_base[fa] + 64 * CMD_BYTES)
+          if (tx_log[i].is_mrd() && tx_log[i].addr >= tb_top.drv.cmd_base[func_a] &&
+              tx_log[i].addr < tb_top.drv.cmd_base[func_a] + 64 * CMD_BYTES)
             seen = 1;
         if (seen || cycle - begun > timeout_cycles / 2) break;
         @(posedge tb_top.clk);
       end
       if (cycle - begun <= timeout_cycles / 2) timed++;
-      tb_top.rc.hold_tables[fa] = 0;
+      tb_top.rc.hold_tables[func_a] = 0;
       tb_top.rc.release_held(latency_min + offset > 0 ? latency_min + offset : 0);
 
-      tb_top.drv.wait_status_is(fa, status, took, 100000);
+      tb_top.drv.wait_status_is(func_a, status, took, 100000);
       tb_top.dma.wait_done(demand);
       for (int p = first; p < first + 8; p++)
-        after.push_back(tb_top.dma.read(2 + p % 8, va_of(fa, p), 0, fa, PASID));
+        after.push_back(tb_top.dma.read(2 + p % 8, va_of(func_a, p), 0, func_a, PASID));
       foreach (after[i]) tb_top.dma.wait_done(after[i]);
       if (!all_okay(after))
         fail($sformatf("round %0d: a read after WAIT was not answered OKAY", round));
@@ -237,7 +240,7 @@ module ebl_test;
     $display("EBL_COVER r13_release %0d of %0d rounds released the line at their offset", timed,
              rounds);
     note($sformatf("%0d completions of stale walks logged as unexpected",
-                   count_events(fa, ERR_CPL_UNEXPECT)));
+                   count_events(func_a, ERR_CPL_UNEXPECT)));
   endtask
 
   // ==========================================================================
@@ -258,41 +261,42 @@ module ebl_test;
     // logged as unexpected. Those events are counted.
     allow_event(ERR_CPL_UNEXPECT);
     set_timeout(LONG_TIMEOUT);
-    tb_top.drv.cmd_ring_setup(fa, 64);
-    for (int i = 0; i < 2 * rounds + count; i++) map_pages(fa, 512 * i, 1);
+    tb_top.drv.cmd_ring_setup(func_a, 64);
+    for (int i = 0; i < 2 * rounds + count; i++) map_pages(func_a, 512 * i, 1);
 
     // four INV_PASID a round, each landing on the two walks in flight
-    tb_top.rc.table_delay[fa] = 400;
+    tb_top.rc.table_delay[func_a] = 400;
     for (int round = 0; round < rounds; round++) begin
       longint sent;
       walks.delete();
-      sent = tb_top.rc.table_reads_func[fa];
+      sent = tb_top.rc.table_reads_func[func_a];
       for (int w = 0; w < 2; w++)
-        walks.push_back(tb_top.dma.read(w, va_of(fa, 512 * (2 * round + w)), 0, fa, PASID));
-      while (tb_top.rc.table_reads_func[fa] < sent + 2) @(posedge tb_top.clk);
+        walks.push_back(tb_top.dma.read(w, va_of(func_a, 512 * (2 * round + w)), 0, func_a, PASID));
+      while (tb_top.rc.table_reads_func[func_a] < sent + 2) @(posedge tb_top.clk);
       for (int i = 0; i < 4; i++) begin
-        tb_top.drv.inv_pasid(fa, PASID);
+        tb_top.drv.inv_pasid(func_a, PASID);
         tb_top.idle(500);
       end
-      tb_top.drv.cmd_wait(fa, 32'h0014_0000 + round, 0);
-      tb_top.drv.wait_status_is(fa, 32'h0014_0000 + round, took, 2 * timeout_cycles);
+      tb_top.drv.cmd_wait(func_a, 32'h0014_0000 + round, 0);
+      tb_top.drv.wait_status_is(func_a, 32'h0014_0000 + round, took, 2 * timeout_cycles);
       foreach (walks[i]) tb_top.dma.wait_done(walks[i]);
       if (!all_okay(walks)) begin
         fail($sformatf("round %0d: a read under stale walks was not OKAY", round));
         return;
       end
     end
-    tb_top.rc.table_delay[fa] = 0;
+    tb_top.rc.table_delay[func_a] = 0;
 
     // the function's next misses, all at once
     begun = cycle;
     for (int i = 0; i < count; i++)
-      next.push_back(tb_top.dma.read(i % 32, va_of(fa, 512 * (2 * rounds + i)), 0, fa, PASID));
+      next.push_back(tb_top.dma.read(i % 32, va_of(func_a, 512 * (2 * rounds + i)), 0, func_a,
+                                     PASID));
     foreach (next[i]) tb_top.dma.wait_done(next[i]);
     $display("EBL_FIGURE r14_next_misses %0d misses in %0d cycles after %0d stale rounds", count,
              cycle - begun, rounds);
     note($sformatf("%0d completions of stale walks logged as unexpected",
-                   count_events(fa, ERR_CPL_UNEXPECT)));
+                   count_events(func_a, ERR_CPL_UNEXPECT)));
     if (!all_okay(next)) fail("a miss after the stale walks was not answered OKAY");
   endtask
 
@@ -310,23 +314,23 @@ module ebl_test;
     count   = full ? 2000 : 600;
     set_timeout(LONG_TIMEOUT);
     link_on();
-    own_everything(fb);
-    map_pages(fb, 0, 16);
-    map_pages(fb, 4096, count);
-    page_stream(fb, 0, 16, 1, reqs);
-    page_stream(fb, 0, count, 1, reqs);
+    own_everything(func_b);
+    map_pages(func_b, 0, 16);
+    map_pages(func_b, 4096, count);
+    page_stream(func_b, 0, 16, 1, reqs);
+    page_stream(func_b, 0, count, 1, reqs);
     hit_rate = stream_rate(reqs);
 
     // Three leaf lines read in order start a stream whose prefetch runs past
     // the end of the buffer. The lines beyond are mapped but never used.
     for (int b = 0; b < buffers; b++) begin
-      map_pages(fa, 1024 * b, 24 + 8 * PREFETCH_AHEAD + 8);
+      map_pages(func_a, 1024 * b, 24 + 8 * PREFETCH_AHEAD + 8);
       for (int p = 0; p < 24; p++)
-        void'(tb_top.dma.read(p % 16, va_of(fa, 1024 * b + p), 31, fa, PASID));
+        void'(tb_top.dma.read(p % 16, va_of(func_a, 1024 * b + p), 31, func_a, PASID));
       tb_top.dma.wait_idle();
     end
 
-    page_stream(fb, 4096, count, 0, reqs);
+    page_stream(func_b, 4096, count, 0, reqs);
     miss_rate = stream_rate(reqs);
     $display("EBL_FIGURE r15_stream_baseline %.1f%% of link payload",
              100.0 * hit_rate / link_payload());
@@ -334,8 +338,8 @@ module ebl_test;
              hit_rate > 0.0 ? 100.0 * miss_rate / hit_rate : 0.0, buffers);
     if (!all_okay(reqs)) fail("a read of the stream was not answered OKAY");
     if (miss_rate < TARGET * hit_rate)
-      fail($sformatf("stream of function %0d at %.1f%% of its TLB-hit baseline, target 90%%", fb,
-                     hit_rate > 0.0 ? 100.0 * miss_rate / hit_rate : 0.0));
+      fail($sformatf("stream of function %0d at %.1f%% of its TLB-hit baseline, target 90%%",
+                     func_b, hit_rate > 0.0 ? 100.0 * miss_rate / hit_rate : 0.0));
   endtask
 
   // ==========================================================================
@@ -354,13 +358,13 @@ module ebl_test;
     most  = 0;
     set_timeout(LONG_TIMEOUT);
     link_on();
-    own_everything(fa);
-    map_pages(fa, 0, 16);
-    map_pages(fa, 4096, 2 * count);
-    page_stream(fa, 0, 16, 1, reqs);
-    page_stream(fa, 0, count, 1, reqs);
+    own_everything(func_a);
+    map_pages(func_a, 0, 16);
+    map_pages(func_a, 4096, 2 * count);
+    page_stream(func_a, 0, 16, 1, reqs);
+    page_stream(func_a, 0, count, 1, reqs);
     hit_rate = stream_rate(reqs);
-    page_stream(fa, 4096, count, 0, reqs);
+    page_stream(func_a, 4096, count, 0, reqs);
     miss_rate = stream_rate(reqs);
     if (!all_okay(reqs)) fail("a read of the TLB-miss stream was not answered OKAY");
     $display("EBL_FIGURE r16_baseline %.1f%% of link payload (target 90%%, %0d functions)",
@@ -376,10 +380,10 @@ module ebl_test;
 
     // pool-limit cover: the streaming function holds more than one internal tag
     fork
-      page_stream(fa, 4096 + count, count / 2, 0, reqs);
+      page_stream(func_a, 4096 + count, count / 2, 0, reqs);
       while (tb_top.dma.outstanding() != 0 || !sampled) begin
         int tags;
-        tags = internal_reads(fa);
+        tags = internal_reads(func_a);
         if (tags > most) most = tags;
         sampled = 1;
         @(posedge tb_top.clk);
@@ -387,12 +391,12 @@ module ebl_test;
     join
     crowded_rate = stream_rate(reqs);
     $display("EBL_COVER pool_limit function %0d held up to %0d internal tags at once of a %0d-function pool",
-             fa, most, tb_top.NF);
+             func_a, most, tb_top.NF);
     $display("EBL_FIGURE r16_second_stream %.1f%% of the TLB-hit baseline",
              hit_rate > 0.0 ? 100.0 * crowded_rate / hit_rate : 0.0);
     if (!all_okay(reqs)) fail("a read of the second TLB-miss stream was not answered OKAY");
     if (most < 2)
-      fail($sformatf("function %0d never held two internal tags at once at %0d functions", fa,
+      fail($sformatf("function %0d never held two internal tags at once at %0d functions", func_a,
                      tb_top.NF));
   endtask
 
@@ -411,20 +415,20 @@ module ebl_test;
     real    per_walk;
     misses = 48;
     set_timeout(LONG_TIMEOUT);
-    map_pages(fa, 0, 1);
-    void'(tb_top.dma.read(0, va_of(fa, 0), 0, fa, PASID));
+    map_pages(func_a, 0, 1);
+    void'(tb_top.dma.read(0, va_of(func_a, 0), 0, func_a, PASID));
     tb_top.dma.wait_idle();
-    tb_top.drv.forget_function(fa);
-    tb_top.ctl.flr(fa, took);
-    tables(fa);
-    for (int p = 0; p < misses; p++) map_pages(fa, 512 * p, 1);
-    tb_top.drv.sync(fa);
+    tb_top.drv.forget_function(func_a);
+    tb_top.ctl.flr(func_a, took);
+    tables(func_a);
+    for (int p = 0; p < misses; p++) map_pages(func_a, 512 * p, 1);
+    tb_top.drv.sync(func_a);
 
     latency_min = 100;
     latency_max = 300;
     begun = cycle;
     for (int p = 0; p < misses; p++)
-      reqs.push_back(tb_top.dma.read(p, va_of(fa, 512 * p), 0, fa, PASID));
+      reqs.push_back(tb_top.dma.read(p, va_of(func_a, 512 * p), 0, func_a, PASID));
     last = begun;
     foreach (reqs[i]) begin
       tb_top.dma.wait_done(reqs[i]);
@@ -452,13 +456,13 @@ module ebl_test;
     full = $test$plusargs("full");
     tb_top.test_name = case_name;
     tb_top.start(100, 300, TIMEOUT);
-    fa   = tb_top.NF > 1 ? 1 : 0;
-    fb   = tb_top.NF > 2 ? 2 : 0;
+    func_a = tb_top.NF > 1 ? 1 : 0;
+    func_b = tb_top.NF > 2 ? 2 : 0;
     phys = tb_top.drv.alloc_data(64'h2_0000_0000, 64'h20_0000);
-    tables(fa);
-    if (fb != fa) tables(fb);
-    tb_top.drv.sync(fa);
-    if (fa == fb) fail($sformatf("%s needs two VFs", case_name));
+    tables(func_a);
+    if (func_b != func_a) tables(func_b);
+    tb_top.drv.sync(func_a);
+    if (func_a == func_b) fail($sformatf("%s needs two VFs", case_name));
 
     case (case_name)
       "test_r13_neighbour_two_flips": test_r13_neighbour_two_flips();

@@ -22,9 +22,9 @@ module ebl_test;
   localparam int OTHER_WRITES = 12;
   localparam int OTHER_READS  = 4;
 
-  int     fa;
-  int     fb;
-  int     fc;
+  int     func_a;
+  int     func_b;
+  int     func_c;
   addr_t  area[MAX_FUNCS];
   int     slot[MAX_FUNCS];
   bit     feeding;
@@ -140,29 +140,29 @@ module ebl_test;
     // posted credits for one maximum TLP
     tb_top.ctl.set_credits(FC_POSTED, 8, LARGEST_TLP / 16, 0);
     tb_top.start(100, 300, TIMEOUT);
-    fa = tb_top.NF > 1 ? 1 : 0;
-    fb = tb_top.NF > 2 ? 2 : 0;
-    fc = tb_top.NF > 3 ? 3 : 0;
-    if (fc == fb) fail("test_small_weight_deadline needs three VFs");
+    func_a = tb_top.NF > 1 ? 1 : 0;
+    func_b = tb_top.NF > 2 ? 2 : 0;
+    func_c = tb_top.NF > 3 ? 3 : 0;
+    if (func_c == func_b) fail("test_small_weight_deadline needs three VFs");
     earliest_deadline = 7 * timeout_cycles / TIMEOUT_TICKS;
 
     // the small weight is the only function of MPS 512
-    tb_top.ctl.set_sizes(fa, LARGEST_TLP, 512);
-    tb_top.ctl.set_sizes(fb, 128, 512);
-    tb_top.ctl.set_sizes(fc, 128, 512);
-    tb_top.drv.reg_write(0, int'(REG_DRR_WEIGHT) + 4 * fa, SMALL_WEIGHT);
-    tb_top.drv.reg_write(0, int'(REG_DRR_WEIGHT) + 4 * fb, LARGE_WEIGHT);
-    tb_top.drv.reg_write(0, int'(REG_DRR_WEIGHT) + 4 * fc, LARGE_WEIGHT);
+    tb_top.ctl.set_sizes(func_a, LARGEST_TLP, 512);
+    tb_top.ctl.set_sizes(func_b, 128, 512);
+    tb_top.ctl.set_sizes(func_c, 128, 512);
+    tb_top.drv.reg_write(0, int'(REG_DRR_WEIGHT) + 4 * func_a, SMALL_WEIGHT);
+    tb_top.drv.reg_write(0, int'(REG_DRR_WEIGHT) + 4 * func_b, LARGE_WEIGHT);
+    tb_top.drv.reg_write(0, int'(REG_DRR_WEIGHT) + 4 * func_c, LARGE_WEIGHT);
     tb_top.drv.sync(0);
-    map_area(fa);
-    map_area(fb);
-    map_area(fc);
+    map_area(func_a);
+    map_area(func_b);
+    map_area(func_c);
 
     feeding = 1;
     fork
-      feed_small(fa);
-      feed_other(fb);
-      feed_other(fc);
+      feed_small(func_a);
+      feed_other(func_b);
+      feed_other(func_c);
     join_none
     tb_top.idle(RUN_CYCLES);
     feeding = 0;
