@@ -327,11 +327,11 @@
       ebl_axi_req req;
       req = owners[i];
       for (int beat = 0; beat <= req.len; beat++) begin
-        addr_t lo;
-        addr_t hi;
-        lo = req.xlate.pa + (req.beat_addr(beat) - req.addr);
-        hi = req.xlate.pa + (((req.beat_addr(beat) & ~addr_t'(127)) + 128) - req.addr);
-        if (lo < pa + bytes && hi > pa) begin
+        addr_t low;
+        addr_t high;
+        low = req.xlate.pa + (req.beat_addr(beat) - req.addr);
+        high = req.xlate.pa + (((req.beat_addr(beat) & ~addr_t'(127)) + 128) - req.addr);
+        if (low < pa + bytes && high > pa) begin
           if (owners.size() == 1) begin
             req.must_error[beat] = 1'b1;
           end else begin

@@ -26,10 +26,10 @@ module ebl_test;
     return -1;
   endfunction
 
-  // first memory read into [lo, hi) at or after log entry first
-  function automatic int read_into(int first, addr_t lo, addr_t hi);
+  // first memory read into [low, high) at or after log entry first
+  function automatic int read_into(int first, addr_t low, addr_t high);
     for (int i = first; i < tx_log.size(); i++)
-      if (tx_log[i].is_mrd() && tx_log[i].addr >= lo && tx_log[i].addr < hi) return i;
+      if (tx_log[i].is_mrd() && tx_log[i].addr >= low && tx_log[i].addr < high) return i;
     return -1;
   endfunction
 

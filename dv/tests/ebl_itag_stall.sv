@@ -36,12 +36,12 @@ module ebl_test;
         (1 << FC_HDR_W);
   endfunction
 
-  // memory reads into [lo, hi) sent since the credits were held
-  function automatic int reads_into(addr_t lo, addr_t hi);
+  // memory reads into [low, high) sent since the credits were held
+  function automatic int reads_into(addr_t low, addr_t high);
     int count;
     count = 0;
     for (int i = held_from; i < tx_log.size(); i++)
-      if (tx_log[i].is_mrd() && tx_log[i].addr >= lo && tx_log[i].addr < hi) count++;
+      if (tx_log[i].is_mrd() && tx_log[i].addr >= low && tx_log[i].addr < high) count++;
     return count;
   endfunction
 

@@ -86,8 +86,8 @@ module ebl_test;
     end
   end
 
-  // TLPs of func to [lo, hi) with a sequence number of first or later
-  function automatic int tlps_to(longint first, int func, addr_t lo, addr_t hi, bit write);
+  // TLPs of func to [low, high) with a sequence number of first or later
+  function automatic int tlps_to(longint first, int func, addr_t low, addr_t high, bit write);
     int count;
     count = 0;
     foreach (tx_log[i]) begin
@@ -95,7 +95,7 @@ module ebl_test;
       if (tx_log[i].seq < first || tx_log[i].is_cpl()) continue;
       if (rid_func(tx_log[i].requester) != func || tx_log[i].is_mwr() != write) continue;
       at = {tx_log[i].addr[63:2], 2'b00};
-      if (at >= lo && at < hi) count++;
+      if (at >= low && at < high) count++;
     end
     return count;
   endfunction

@@ -38,7 +38,7 @@ module ebl_test;
   localparam addr_t PA_WONLY  = 64'h70_0000;
   localparam addr_t PA_RONLY  = 64'h78_0000;
 
-  int     nf;
+  int     func_count;
   longint cycles;
   addr_t  area[MAX_FUNCS];
   bit     busy[MAX_FUNCS];
@@ -131,7 +131,7 @@ module ebl_test;
   // most large writes would end at their deadline, and a directed case
   // covers that.
   task automatic program_globals();
-    for (int f = 0; f < nf; f++) begin
+    for (int f = 0; f < func_count; f++) begin
       tb_top.drv.reg_write(0, int'(REG_DRR_WEIGHT) + 4 * f, $urandom_range(4096, LARGEST_TLP));
       tb_top.drv.reg_write(0, int'(REG_TAG_QUOTA) + 4 * f,
                            $urandom_range(tb_top.NUM_TAGS / 2, 32));
@@ -348,20 +348,20 @@ module ebl_test;
 
   task automatic quiesce_all();
     hold_engines = 1;
-    for (int f = 0; f < nf; f++) disrupt_serial[f]++;
-    for (int f = 0; f < nf; f++) while (inv_active[f]) @(posedge tb_top.clk);
+    for (int f = 0; f < func_count; f++) disrupt_serial[f]++;
+    for (int f = 0; f < func_count; f++) while (inv_active[f]) @(posedge tb_top.clk);
     wait_host_idle(-1);
     tb_top.idle(300);
-    for (int f = 0; f < nf; f++) wait_irq_sent(f);
-    for (int f = 0; f < nf; f++) tb_top.dma.hold_func[f] = 1;
+    for (int f = 0; f < func_count; f++) wait_irq_sent(f);
+    for (int f = 0; f < func_count; f++) tb_top.dma.hold_func[f] = 1;
     tb_top.idle(4);
     while (tb_top.dma.ar_cur != null || tb_top.dma.aw_cur != null) @(posedge tb_top.clk);
-    for (int f = 0; f < nf; f++) cancel_queued(f);
+    for (int f = 0; f < func_count; f++) cancel_queued(f);
   endtask
 
   task automatic release_all();
-    for (int f = 0; f < nf; f++) tb_top.dma.hold_func[f] = 0;
-    for (int f = 0; f < nf; f++) disrupt_serial[f]++;
+    for (int f = 0; f < func_count; f++) tb_top.dma.hold_func[f] = 0;
+    for (int f = 0; f < func_count; f++) disrupt_serial[f]++;
     hold_engines = 0;
   endtask
 
@@ -371,7 +371,7 @@ module ebl_test;
     quiesce_all();
     allow_errors(-1);
     drop_events_of(-1);
-    for (int f = 0; f < nf; f++) begin
+    for (int f = 0; f < func_count; f++) begin
       reset_registers(f);
       forget_doorbells(f);
     end
@@ -379,30 +379,30 @@ module ebl_test;
     tb_top.ctl.set_link(0);
     pick_credits();
     seen = 0;
-    for (int i = 0; i < 200000 && seen < nf; i++) begin
+    for (int i = 0; i < 200000 && seen < func_count; i++) begin
       @(posedge tb_top.clk);
-      for (int f = 0; f < nf; f++)
+      for (int f = 0; f < func_count; f++)
         if (tb_top.flr_done[f] && !done_seen[f]) begin
           done_seen[f] = 1;
           seen++;
         end
     end
-    if (seen < nf) fail($sformatf("link down: flr_done of %0d functions only", seen));
+    if (seen < func_count) fail($sformatf("link down: flr_done of %0d functions only", seen));
     tb_top.idle($urandom_range(200, 20));
     tb_top.ctl.set_link(1);
     @(posedge tb_top.clk);
-    for (int f = 0; f < nf; f++) after_reset(f);
+    for (int f = 0; f < func_count; f++) after_reset(f);
     count("link down");
     tb_top.dma.hold_func[0] = 0;
     first_access(0, "link up", 1);
-    for (int f = 0; f < nf; f++) program_function(f);
+    for (int f = 0; f < func_count; f++) program_function(f);
     release_all();
   endtask
 
   task automatic random_block_reset();
     ebl_axi_req next;
     quiesce_all();
-    for (int f = 0; f < nf; f++) forget_doorbells(f);
+    for (int f = 0; f < func_count; f++) forget_doorbells(f);
     drop_events_of(-1);
     note("block reset");
     tb_top.reset_in_traffic();
@@ -416,7 +416,7 @@ module ebl_test;
     next = tb_top.dma.read(252, va_page(2), 0, 0, 1);
     next.may_error = 1;
     program_globals();
-    for (int f = 0; f < nf; f++) program_function(f);
+    for (int f = 0; f < func_count; f++) program_function(f);
     tb_top.wait_quarantine();
     while (!next.done) @(posedge tb_top.clk);
     honour_avail = 1;
@@ -431,7 +431,7 @@ module ebl_test;
   // ==========================================================================
 
   task automatic check_doorbells();
-    for (int f = 0; f < nf; f++)
+    for (int f = 0; f < func_count; f++)
       for (int b = 0; b < 16; b++) begin
         int last;
         if (!bell_written[f][b]) continue;
@@ -449,7 +449,7 @@ module ebl_test;
 
   // a function holds four records; a fifth is dropped with the overflow flag
   task automatic check_fault_overflow();
-    for (int f = 0; f < nf; f++) begin
+    for (int f = 0; f < func_count; f++) begin
       bit [31:0] data;
       if (faults_wanted[f].size() == 0 || lenient_faults[f]) continue;
       tb_top.drv.reg_read(f, REG_FLT_STATUS, data);
@@ -476,8 +476,8 @@ module ebl_test;
     // sizes, credits and host behaviour of this seed
     pick_credits();
     tb_top.start(100, 800, TIMEOUT);
-    nf = tb_top.NF;
-    for (int f = 0; f < nf; f++) begin
+    func_count = tb_top.NF;
+    for (int f = 0; f < func_count; f++) begin
       int mps;
       int mrrs;
       mps  = 128 << $urandom_range(2, 0);
@@ -497,12 +497,12 @@ module ebl_test;
     void'($value$plusargs("active=%d", active_count));
     small_pages = $test$plusargs("small_pages");
     if ($test$plusargs("one_pasid")) pasids_used = 1;
-    if (!$test$plusargs("no_inv")) for (int f = 0; f < nf && f < 4; f++) inv_func[f] = 1;
-    for (int f = 0; f < nf; f++) build_tables(f);
+    if (!$test$plusargs("no_inv")) for (int f = 0; f < func_count && f < 4; f++) inv_func[f] = 1;
+    for (int f = 0; f < func_count; f++) build_tables(f);
     program_globals();
-    for (int f = 0; f < nf; f++) program_function(f);
-    note($sformatf("%0d functions set up, MPS and MRRS random, split %0d%% shuffle %0d%%", nf,
-                   split_pct, shuffle_pct));
+    for (int f = 0; f < func_count; f++) program_function(f);
+    note($sformatf("%0d functions set up, MPS and MRRS random, split %0d%% shuffle %0d%%",
+                   func_count, split_pct, shuffle_pct));
 
     fork
       rotate_active();
@@ -510,7 +510,7 @@ module ebl_test;
       host_engine();
       irq_engine();
     join_none
-    for (int f = 0; f < nf; f++)
+    for (int f = 0; f < func_count; f++)
       if (inv_func[f])
         fork
           automatic int g = f;
@@ -526,13 +526,13 @@ module ebl_test;
       rready_pct = $urandom_range(100, 30);
       bready_pct = $urandom_range(100, 30);
       pick = $urandom_range(99, 0);
-      if (pick < 45 && nf > 1) begin
+      if (pick < 45 && func_count > 1) begin
         int f;
-        f = $urandom_range(nf - 1, 1);
+        f = $urandom_range(func_count - 1, 1);
         if (!inv_func[f]) random_flr(f);
       end else if (pick < 75) begin
         int f;
-        f = $urandom_range(nf - 1, 0);
+        f = $urandom_range(func_count - 1, 0);
         if (!inv_func[f]) random_bme(f);
       end else if (pick < 90) begin
         random_link_down();
@@ -546,7 +546,7 @@ module ebl_test;
     inject_rate = 0;
     rready_pct = 100;
     bready_pct = 100;
-    for (int f = 0; f < nf; f++) while (inv_active[f]) @(posedge tb_top.clk);
+    for (int f = 0; f < func_count; f++) while (inv_active[f]) @(posedge tb_top.clk);
     tb_top.settle();
     tb_top.idle(int'(2 * timeout_cycles));
     check_doorbells();
@@ -581,7 +581,7 @@ module ebl_test;
     foreach (open_reads[i])
       if (open_reads[i].accepted && cycle - open_reads[i].accept_cycle >= earliest_deadline())
         want[open_reads[i].func] = 1;
-    for (int f = 0; f < nf; f++) begin
+    for (int f = 0; f < func_count; f++) begin
       key = f * 32 + int'(ERR_CPL_TIMEOUT);
       if (want[f] && !allow_func_code.exists(key)) begin
         allow_event_of(f, ERR_CPL_TIMEOUT);

@@ -127,11 +127,11 @@
   task automatic rotate_active();
     int order[$];
     int next;
-    for (int f = 0; f < nf; f++) if (!inv_func[f]) order.push_back(f);
+    for (int f = 0; f < func_count; f++) if (!inv_func[f]) order.push_back(f);
     order.shuffle();
     next = 0;
     while (!stop_all) begin
-      for (int f = 0; f < nf; f++) active[f] = inv_func[f];
+      for (int f = 0; f < func_count; f++) active[f] = inv_func[f];
       for (int i = 0; i < active_count - 4 && order.size() != 0; i++) begin
         active[order[next]] = 1;
         next = (next + 1) % order.size();
@@ -144,7 +144,7 @@
     while (!stop_all) begin
       int         f;
       ebl_axi_req req;
-      f = $urandom_range(nf - 1, 0);
+      f = $urandom_range(func_count - 1, 0);
       if (active[f] && !busy[f] && !hold_engines && open_dma[f] < PER_FUNC &&
           dma_open < active_count * PER_FUNC) begin
         int page;
@@ -216,7 +216,7 @@
   task automatic host_engine();
     while (!stop_all) begin
       int f;
-      f = $urandom_range(nf - 1, 0);
+      f = $urandom_range(func_count - 1, 0);
       if (!busy[f] && !hold_engines) host_op(f);
       tb_top.idle($urandom_range(60, 1));
     end
@@ -230,7 +230,7 @@
     if ($test$plusargs("no_irq")) return;
     while (!stop_all) begin
       int f;
-      f = $urandom_range(nf - 1, 0);
+      f = $urandom_range(func_count - 1, 0);
       if (!busy[f] && !hold_engines && tb_top.irq.queue.size() < 4) begin
         tb_top.irq.raise(f, $urandom_range(VECTORS_USED - 2, 0));
         count("interrupt");

@@ -39,7 +39,7 @@ module ebl_test;
   string     case_name;
   bit [31:0] shadow[int][int];
   addr_t     base[MAX_FUNCS];
-  int        blk_num;
+  int        block_count;
 
   // ==========================================================================
   // Case bookkeeping
@@ -132,7 +132,7 @@ module ebl_test;
       list.push_back(make_reg($sformatf("TAG_QUOTA%0d", f), int'(REG_TAG_QUOTA) + 4 * f, ACC_RW,
                               32'h0000_03FF, tb_top.NUM_TAGS / 4, 1, 32, tb_top.NUM_TAGS, 1));
       list.push_back(make_reg($sformatf("BLK_QUOTA%0d", f), int'(REG_BLK_QUOTA) + 4 * f, ACC_RW,
-                              32'h0000_0FFF, blk_num / 4, 1, 64, blk_num, 1));
+                              32'h0000_0FFF, block_count / 4, 1, 64, block_count, 1));
       list.push_back(make_reg($sformatf("DESC_QUOTA%0d", f), int'(REG_DESC_QUOTA) + 4 * f, ACC_RW,
                               32'h0000_01FF, 64, 1, 1, 256, 1));
       list.push_back(make_reg($sformatf("WLINE_QUOTA%0d", f), int'(REG_WLINE_QUOTA) + 4 * f,
@@ -553,7 +553,7 @@ module ebl_test;
     latency_min = 60;
     latency_max = 300;
     late_cycles = 3 * CPL_TIMEOUT_RESET / 2;
-    blk_num = tb_top.RDBUF_BYTES / BLK_BYTES;
+    block_count = tb_top.RDBUF_BYTES / BLK_BYTES;
     funcs = '{0};
     vf_a = tb_top.NF > 1 ? 1 : 0;
     vf_b = tb_top.NF > 2 ? tb_top.NF - 1 : vf_a;
