@@ -41,6 +41,16 @@
     return f < tb_top.NF ? f : 0;
   endfunction
 
+  // case from +case, testbench started and guard registers set
+  task automatic start_case(string first_case);
+    if (!$value$plusargs("case=%s", case_name)) case_name = first_case;
+    tb_top.test_name = case_name;
+    tb_top.start(20, 120, TIMEOUT);
+    func = tb_top.NF > 1 ? 1 : 0;
+    guard_set(func);
+    guard_set(0);
+  endtask
+
   // ==========================================================================
   // Request helpers
   // ==========================================================================

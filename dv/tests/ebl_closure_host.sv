@@ -430,13 +430,7 @@ module ebl_test;
   // ==========================================================================
 
   initial begin
-    if (!$value$plusargs("case=%s", case_name)) case_name = "closure_mmio_unmapped";
-    tb_top.test_name = case_name;
-    tb_top.start(20, 120, TIMEOUT);
-    func = tb_top.NF > 1 ? 1 : 0;
-    guard_set(func);
-    guard_set(0);
-
+    start_case("closure_mmio_unmapped");
     case (case_name)
       "closure_mmio_unmapped":  closure_mmio_unmapped();
       "closure_mmio_sizes":     closure_mmio_sizes();
