@@ -34,9 +34,9 @@ module ebl_cover_hif
   // ==========================================================================
 
   // {sop, eop} of a beat that starts or ends two TLPs
-  localparam logic [3:0] BOTH_WHOLE = 4'b11_11;
-  localparam logic [3:0] END_START = 4'b10_01;
-  localparam logic [3:0] END_WHOLE = 4'b10_11;
+  localparam logic [3:0] BOTH_WHOLE  = 4'b11_11;
+  localparam logic [3:0] END_START   = 4'b10_01;
+  localparam logic [3:0] END_WHOLE   = 4'b10_11;
   localparam logic [3:0] WHOLE_START = 4'b11_01;
 
   covergroup cg_two_tlps with function sample (logic side, logic [3:0] shape);

@@ -294,8 +294,8 @@ module ebl_test;
   // cycles before a tick, so that the request is answered a tick before the
   // deadline of its table read.
   task automatic test_walk_grant_window();
-    localparam int TRIES = 24;
-    localparam int SLOTS = 12;
+    localparam int TRIES     = 24;
+    localparam int SLOTS     = 12;
     localparam int EARLY_TRY = 12;
     // cycles left in the tick when the early try's request is issued
     localparam int EARLY_LEAD = 6;

@@ -8,12 +8,12 @@ module ebl_test;
   import ebl_ref_pkg::*;
   import ebl_tb_pkg::*;
 
-  localparam bit [31:0] TIMEOUT  = 32'h0000_4000;
-  localparam int        PASIDS   = 2;
-  localparam int        BAD_PASID   = 9;
-  localparam int        RANGE_PASID = 40;
-  localparam addr_t     VA       = 64'h0000_5000_0000_0000;
-  localparam addr_t     AREA     = 64'h80_0000;
+  localparam bit [31:0] TIMEOUT      = 32'h0000_4000;
+  localparam int        PASIDS       = 2;
+  localparam int        BAD_PASID    = 9;
+  localparam int        RANGE_PASID  = 40;
+  localparam addr_t     VA           = 64'h0000_5000_0000_0000;
+  localparam addr_t     AREA         = 64'h80_0000;
   localparam int        VECTORS_USED = 4;
   localparam int        LARGEST_TLP  = 512;
 
@@ -35,8 +35,8 @@ module ebl_test;
   localparam addr_t PA_WRITE = 64'h40_0000;
   localparam addr_t PA_REMAP = 64'h50_0000;
   localparam addr_t PA_ALT   = 64'h60_0000;
-  localparam addr_t PA_WONLY  = 64'h70_0000;
-  localparam addr_t PA_RONLY  = 64'h78_0000;
+  localparam addr_t PA_WONLY = 64'h70_0000;
+  localparam addr_t PA_RONLY = 64'h78_0000;
 
   int     func_count;
   longint cycles;

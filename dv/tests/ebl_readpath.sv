@@ -8,9 +8,9 @@ module ebl_test;
   import ebl_ref_pkg::*;
   import ebl_tb_pkg::*;
 
-  localparam int        PASID   = 3;
-  localparam addr_t     VA      = 64'h0000_4000_0000_0000;
-  localparam bit [31:0] TIMEOUT = 32'h0000_2000;
+  localparam int        PASID        = 3;
+  localparam addr_t     VA           = 64'h0000_4000_0000_0000;
+  localparam bit [31:0] TIMEOUT      = 32'h0000_2000;
   localparam bit [31:0] LONG_TIMEOUT = 32'h0001_0000;
 
   // Gen5 x16 after 128b/130b coding, in thousandths of a byte per cycle
