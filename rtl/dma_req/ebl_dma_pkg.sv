@@ -19,7 +19,6 @@ package ebl_dma_pkg;
   localparam int CHUNK_BLKS_W = $clog2(CHUNK_MAX_BLKS + 1);
   localparam int ORDER_COUNT_W = 16;
   localparam int CHUNK_INDEX_W = $clog2(BURST_MAX_TAGS);
-  localparam int CHUNK_BYTES_W = $clog2(MAX_READ_BYTES) + 1;
   localparam int PAGE_LINES_W = $clog2((1 << PAGE_SHIFT) / DMA_STRB_W + 1);
 
   // ==========================================================================
@@ -31,13 +30,11 @@ package ebl_dma_pkg;
   localparam int SHIFT_W = $clog2(PAGE_SHIFT + 1);
   localparam int MPS_W = 3;
   localparam int MRRS_W = 3;
-  localparam int BE_W = 4;
 
   // ==========================================================================
   // Lanes and stages
   // ==========================================================================
 
-  localparam int XLATE_LANES = 2;
   localparam int LOOK_STAGES = 3;
   localparam int ITAG_USERS = 2;
   localparam int WR_RELEASES = 3;
