@@ -15,22 +15,27 @@ timeout=SECONDS, unit=UNIT, extra .sv sources, +plusargs and -D defines.
 
 The simulator command comes from the environment (EBL_SIM and friends, set
 by the make include of the tools). A test passes only if the simulator
-exits 0 and the log holds the pass line and no failure text.
+exits 0 and the log holds the pass line and no failure text. With --cache,
+tests that read the same sources share their compiled design in that folder.
 """
 import argparse
-import concurrent.futures
 import os
+import queue
 import re
+import select
 import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 PASS_LINE = re.compile(r"^\s*EBL_TEST_PASS\b", re.MULTILINE)
 FAIL_TEXT = re.compile(r"EBL_TEST_FAIL.*|\$error.*")
 DEFAULT_TIMEOUT = 300
 CHECKER_LIST = "rtl/ebl_hif_chk.f"
+TIMES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "test_times.txt")
+POLL_S = 2.0
 
 
 # ----------------------------------------------------------------------------
@@ -139,7 +144,7 @@ def declares(root, test, module):
     return False
 
 
-def command_of(test, build_only=False):
+def command_of(test, build_only=False, cache=None):
     template = os.environ.get("EBL_SIM")
     if not template:
         raise SystemExit("EBL_SIM is not set: run the tests through make")
@@ -153,7 +158,120 @@ def command_of(test, build_only=False):
             seed=test.seed, module=test.random_module)
     if build_only:
         command += " " + os.environ["EBL_SIM_BUILD_ONLY"]
+    if cache and os.environ.get("EBL_SIM_CACHE"):
+        command += " " + os.environ["EBL_SIM_CACHE"].format(cache=shlex.quote(cache))
     return command
+
+
+# ----------------------------------------------------------------------------
+# Job slots
+# ----------------------------------------------------------------------------
+def jobserver_auth():
+    """make's jobserver as ('fifo', path) or ('fds', read, write), else None."""
+    for word in reversed(os.environ.get("MAKEFLAGS", "").split()):
+        if not word.startswith("--jobserver-auth="):
+            continue
+        value = word.partition("=")[2]
+        if value.startswith("fifo:"):
+            return ("fifo", value[5:])
+        read, _, write = value.partition(",")
+        try:
+            os.fstat(int(read))
+            os.fstat(int(write))
+        except (ValueError, OSError):
+            return None
+        return ("fds", int(read), int(write))
+    return None
+
+
+class Slots:
+    """Job slots shared with make when it runs several steps at once.
+
+    Under make's jobserver the process already holds one slot, and every
+    further job takes a token from make. Without one, a pipe of our own
+    holds the tokens. A token must go back even when its job fails, or
+    make and the other steps lose that slot for the rest of the run.
+    """
+
+    def __init__(self, jobs):
+        self.lock = threading.Lock()
+        self.spare = True
+        self.auth = jobserver_auth()
+        if self.auth and self.auth[0] == "fifo":
+            self.read = self.write = os.open(self.auth[1], os.O_RDWR)
+        elif self.auth:
+            self.read, self.write = self.auth[1], self.auth[2]
+        else:
+            self.read, self.write = os.pipe()
+            os.write(self.write, b"+" * max(0, jobs - 1))
+
+    def acquire(self):
+        with self.lock:
+            if self.spare:
+                self.spare = False
+                return None
+        # make can leave the pipe non-blocking, so wait until it is readable
+        # and try again when another reader took the token first.
+        while True:
+            select.select([self.read], [], [])
+            try:
+                token = os.read(self.read, 1)
+            except BlockingIOError:
+                continue
+            if token:
+                return token
+
+    def release(self, token):
+        if token is None:
+            with self.lock:
+                self.spare = True
+        else:
+            os.write(self.write, token)
+
+    def makeflags(self):
+        """MAKEFLAGS for a make started inside one of these slots."""
+        if self.auth and self.auth[0] == "fifo":
+            return f"-j --jobserver-auth=fifo:{self.auth[1]}"
+        return f"-j --jobserver-auth={self.read},{self.write}"
+
+    def fds(self):
+        """File descriptors that such a make must inherit."""
+        return () if self.auth and self.auth[0] == "fifo" else (self.read, self.write)
+
+
+# ----------------------------------------------------------------------------
+# Order
+# ----------------------------------------------------------------------------
+def read_times(path=TIMES):
+    """Seconds of each test in an earlier run, by name."""
+    times = {}
+    if os.path.isfile(path):
+        with open(path) as handle:
+            for raw in handle:
+                words = raw.split("#", 1)[0].split()
+                if len(words) == 2:
+                    times[words[0]] = float(words[1])
+    return times
+
+
+def longest_first(tests, times=None):
+    """Tests not yet timed go first, then the rest by falling duration."""
+    times = read_times() if times is None else times
+    return sorted(tests, key=lambda test: -times.get(test.name, float("inf")))
+
+
+def save_times(path, results):
+    """Writes the seconds of these results into the table, keeping the rest."""
+    times = read_times(path)
+    for result in results:
+        if result.seconds > 0:
+            times[result.test.name] = round(result.seconds, 1)
+    with open(path, "w") as handle:
+        handle.write("# " + "=" * 76 + "\n# test_times.txt : seconds of each test in one run\n"
+                     "# " + "=" * 76 + "\n# Written by run_tests.py --save-times from the runs "
+                     "that ended.\n# The runners start the longest tests first.\n\n")
+        for name, seconds in sorted(times.items(), key=lambda item: (-item[1], item[0])):
+            handle.write(f"{name:<32} {seconds:7.1f}\n")
 
 
 # ----------------------------------------------------------------------------
@@ -172,20 +290,41 @@ class Result:
         return self.verdict == "pass"
 
 
-def run_command(command, root, log, timeout):
-    """Runs one command in its own process group; returns (code, timed_out)."""
+def run_command(command, root, log, timeout, stop=None):
+    """Runs one command in its own process group; returns (code, timed_out).
+
+    With stop, a pattern, the run is ended as soon as a complete log line
+    matches it, and the code is None with timed_out False.
+    """
     with open(log, "w") as handle:
         handle.write(f"# {command}\n")
         handle.flush()
         process = subprocess.Popen(command, shell=True, cwd=root, stdout=handle,
                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                    start_new_session=True)
-        try:
-            return process.wait(timeout=timeout), False
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None, True
+        deadline = time.monotonic() + timeout
+        seen = 0
+        while True:
+            left = max(0.0, deadline - time.monotonic())
+            try:
+                return process.wait(timeout=min(POLL_S, left) if stop else left), False
+            except subprocess.TimeoutExpired:
+                pass
+            if time.monotonic() >= deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return None, True
+            if stop is None:
+                continue
+            with open(log, "rb") as reader:
+                reader.seek(seen)
+                chunk = reader.read()
+            chunk = chunk[:chunk.rfind(b"\n") + 1]
+            seen += len(chunk)
+            if stop.search(chunk.decode(errors="replace")):
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return None, False
 
 
 def first_line(text, *patterns):
@@ -211,7 +350,13 @@ def judge(text, code, error_pattern):
     return "pass", ""
 
 
-def run_test(test, root, log_dir):
+def error_pattern():
+    return re.compile(os.environ.get("EBL_SIM_ERROR_PATTERN", r"(?!x)x"), re.MULTILINE)
+
+
+def run_test(test, root, log_dir, stop_at_failure=False, cache=None):
+    """Runs one test. With stop_at_failure the run ends at the first failure
+    line, which already decides the verdict."""
     log = os.path.join(log_dir, f"{test.name}.log")
     start = time.monotonic()
     lists, sources = inputs_of(test)
@@ -228,11 +373,19 @@ def run_test(test, root, log_dir):
             handle.write(detail + "\n")
         return Result(test, "missing", detail, 0.0, log)
 
-    code, timed_out = run_command(command_of(test), root, log, test.timeout)
+    pattern = error_pattern()
+    stop = None
+    if stop_at_failure:
+        stop = re.compile(f"(?:{FAIL_TEXT.pattern})|(?:{pattern.pattern})", re.MULTILINE)
+    code, timed_out = run_command(command_of(test, cache=cache), root, log, test.timeout, stop)
     seconds = time.monotonic() - start
     with open(log, errors="replace") as handle:
         text = handle.read()
-    pattern = re.compile(os.environ.get("EBL_SIM_ERROR_PATTERN", r"(?!x)x"), re.MULTILINE)
+    if code is None and not timed_out:
+        failure = first_line(text, FAIL_TEXT, pattern)
+        with open(log, "a") as handle:
+            handle.write("\nEBL_RUNNER: stopped at the first failure\n")
+        return Result(test, "fail", f"{failure}; stopped at the first failure", seconds, log)
     if timed_out:
         with open(log, "a") as handle:
             handle.write(f"\nEBL_RUNNER: wall-clock limit of {test.timeout} s reached\n")
@@ -247,12 +400,36 @@ def run_test(test, root, log_dir):
     return Result(test, verdict, detail, seconds, log)
 
 
-def run_all(tests, root, log_dir, jobs):
+def in_slots(items, work, slots):
+    """Yields work(item) for every item as it ends. The items start in the
+    order given, each when a job slot is free."""
+    ended = queue.Queue()
+
+    def one(item, token):
+        try:
+            ended.put(work(item))
+        except BaseException as error:
+            ended.put(error)
+        finally:
+            slots.release(token)
+
+    def start_all():
+        for item in items:
+            token = slots.acquire()
+            threading.Thread(target=one, args=(item, token), daemon=True).start()
+
+    threading.Thread(target=start_all, daemon=True).start()
+    for _ in items:
+        result = ended.get()
+        if isinstance(result, BaseException):
+            raise result
+        yield result
+
+
+def run_all(tests, root, log_dir, jobs, slots=None, cache=None):
     os.makedirs(log_dir, exist_ok=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_test, test, root, log_dir) for test in tests]
-        for future in concurrent.futures.as_completed(futures):
-            yield future.result()
+    yield from in_slots(tests, lambda test: run_test(test, root, log_dir, cache=cache),
+                        slots or Slots(jobs))
 
 
 def default_jobs():
@@ -270,6 +447,10 @@ def main():
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("EBL_JOBS", 0)) or None)
     parser.add_argument("--unit", help="run only the tests of this unit")
+    parser.add_argument("--cache", metavar="DIR",
+                        help="keep the compiled designs in this folder for later runs")
+    parser.add_argument("--save-times", metavar="FILE",
+                        help="write the seconds of the runs that ended into this table")
     args = parser.parse_args()
 
     counts = os.path.join(args.out, "counts")
@@ -293,9 +474,14 @@ def main():
 
     passed = failed = 0
     known = []
+    results = []
     jobs = args.jobs or default_jobs()
-    for result in run_all(tests, args.root, args.out, jobs):
+    cache = os.path.abspath(args.cache) if args.cache else None
+    if cache:
+        os.makedirs(cache, exist_ok=True)
+    for result in run_all(longest_first(tests), args.root, args.out, jobs, cache=cache):
         test = result.test
+        results.append(result)
         took = f"({result.seconds:.1f} s)"
         if test.xfail and result.passed:
             print(f"XPASS {test.name:<28} {took} known issue passes now: "
@@ -316,6 +502,10 @@ def main():
         print(f"Known issues ({len(known)}), not counted:")
         for test in sorted(known, key=lambda item: item.name):
             print(f"  {test.name}: {test.xfail}")
+    ended = [result for result in results if result.verdict in ("pass", "fail")]
+    save_times(os.path.join(args.out, "times.txt"), ended)
+    if args.save_times:
+        save_times(args.save_times, ended)
     return finish(counts, passed, failed)
 
 
