@@ -11,6 +11,8 @@ are merged with verilator_coverage and read back from the merged database.
 
 Verilation, C++ compiles and runs share one pool of job slots, handed to the
 compiles' make through its jobserver, so --jobs is the whole run's load.
+Under make ci the pool is make's own, shared with the other steps. Runs
+start longest first, by the table of test durations.
 """
 import argparse
 import collections
@@ -18,12 +20,14 @@ import concurrent.futures
 import contextlib
 import fnmatch
 import glob
+import heapq
 import os
+import queue
 import re
-import select
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
@@ -52,31 +56,13 @@ CONTROL_FILE = "dv/cover/coverage.vlt"
 # ----------------------------------------------------------------------------
 # Job slots
 # ----------------------------------------------------------------------------
-class Slots:
-    """A make jobserver pipe, shared by this script and the compiles' make."""
-
-    def __init__(self, jobs):
-        self.read, self.write = os.pipe()
-        os.write(self.write, b"+" * jobs)
-
-    @contextlib.contextmanager
-    def slot(self):
-        # make can leave the pipe non-blocking, so wait until it is readable
-        # and try again when another reader took the token first.
-        while True:
-            select.select([self.read], [], [])
-            try:
-                token = os.read(self.read, 1)
-                break
-            except BlockingIOError:
-                continue
-        try:
-            yield
-        finally:
-            os.write(self.write, token)
-
-    def makeflags(self):
-        return f"-j --jobserver-auth={self.read},{self.write}"
+@contextlib.contextmanager
+def slot(slots):
+    token = slots.acquire()
+    try:
+        yield
+    finally:
+        slots.release(token)
 
 
 def timed_call(words, cwd, log, env=None, pass_fds=()):
@@ -248,15 +234,15 @@ def build(binary, out, slots, reuse=False):
         for item in binary.lists:
             words += ["-F", os.path.join(ROOT, item)]
         words += cover_sources(declared) + sources
-        with slots.slot():
+        with slot(slots):
             code, wall, cpu = timed_call(words, ROOT, log)
         binary.verilate = (wall, cpu)
         if code == 0:
             makefile = compile_makefile(binary, obj)
             environment = dict(os.environ, MAKEFLAGS=slots.makeflags())
-            with slots.slot():
+            with slot(slots):
                 code, wall, cpu = timed_call(["make", "-f", makefile, "sim"],
-                                             obj, log, environment, (slots.read, slots.write))
+                                             obj, log, environment, slots.fds())
             binary.compile = (wall, cpu)
         binary.ok = code == 0 and os.path.isfile(os.path.join(obj, "sim"))
     except (OSError, RuntimeError) as error:
@@ -270,7 +256,7 @@ def build(binary, out, slots, reuse=False):
 # ----------------------------------------------------------------------------
 # Runs
 # ----------------------------------------------------------------------------
-def run(test, binary, plusargs, out, timeout, slots):
+def run(test, binary, plusargs, out, timeout):
     folder = os.path.join(out, binary.key)
     log = os.path.join(out, "logs", f"{test.name}.log")
     data = os.path.join(out, "data", f"{test.name}.dat")
@@ -279,11 +265,10 @@ def run(test, binary, plusargs, out, timeout, slots):
     command = [os.path.join(folder, "obj", "sim"), f"+verilator+seed+{test.seed}",
                f"+verilator+coverage+file+{data}"] + plusargs
     timeout = timeout or test.timeout
-    with slots.slot():
-        start = time.monotonic()
-        code, timed_out = run_tests.run_command(" ".join(shlex.quote(word) for word in command),
-                                                ROOT, log, timeout)
-        seconds = time.monotonic() - start
+    start = time.monotonic()
+    code, timed_out = run_tests.run_command(" ".join(shlex.quote(word) for word in command),
+                                            ROOT, log, timeout)
+    seconds = time.monotonic() - start
     if timed_out:
         return test, "fail", f"time-out after {timeout} s", seconds
     with open(log, errors="replace") as handle:
@@ -497,30 +482,65 @@ def main():
     # slots busy while one of them verilates or links. The runs of a binary
     # start as soon as it is built.
     binaries.sort(key=lambda item: (item.key != "top_default", not item.suite, item.key))
-    slots = Slots(args.jobs)
+    slots = run_tests.Slots(args.jobs)
+    times = run_tests.read_times()
+    events = queue.Queue()
+    ready = []
+    ready_lock = threading.Condition()
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(2, args.jobs // 2)) as builder, \
-         concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(runs))) as runner:
-        waiting = {builder.submit(build, item, out, slots, args.reuse) for item in binaries}
-        while waiting:
-            done, waiting = concurrent.futures.wait(
-                waiting, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                if isinstance(future.result(), Binary):
-                    binary = future.result()
-                    state = "built" if binary.ok else "FAILED"
-                    print(f"      {binary.key:<28} {state} in {binary.seconds:5.0f} s: verilated "
-                          f"{binary.verilate[0]:4.0f} s ({binary.verilate[1]:4.0f} s CPU), "
-                          f"compiled {binary.compile[0]:5.0f} s ({binary.compile[1]:5.0f} s CPU)",
-                          flush=True)
-                    waiting |= {runner.submit(run, test, binary, plusargs, out, args.timeout,
-                                              slots)
-                                for test, owner, plusargs in runs if owner is binary}
-                    continue
-                test, verdict, detail, seconds = future.result()
-                results.append((test, verdict, detail))
-                mark = "ran " if verdict == "pass" else "stop"
-                print(f"      {mark} {test.name:<30} ({seconds:.0f} s) {detail}", flush=True)
+
+    def run_in_slot(item, token):
+        try:
+            events.put(("run", run(*item)))
+        except BaseException as error:
+            events.put(("error", error))
+        finally:
+            slots.release(token)
+
+    # Each token starts the longest run that is ready once it is taken, so a
+    # run that became ready meanwhile can go ahead of the older ones.
+    def start_runs():
+        for _ in runs:
+            with ready_lock:
+                while not ready:
+                    ready_lock.wait()
+            token = slots.acquire()
+            with ready_lock:
+                item = heapq.heappop(ready)[2]
+            threading.Thread(target=run_in_slot, args=(item, token), daemon=True).start()
+
+    def built(future):
+        try:
+            events.put(("built", future.result()))
+        except BaseException as error:
+            events.put(("error", error))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(2, args.jobs // 2)) as builder:
+        for item in binaries:
+            builder.submit(build, item, out, slots, args.reuse).add_done_callback(built)
+        threading.Thread(target=start_runs, daemon=True).start()
+        for _ in range(len(binaries) + len(runs)):
+            kind, value = events.get()
+            if kind == "error":
+                raise value
+            if kind == "built":
+                binary = value
+                state = "built" if binary.ok else "FAILED"
+                print(f"      {binary.key:<28} {state} in {binary.seconds:5.0f} s: verilated "
+                      f"{binary.verilate[0]:4.0f} s ({binary.verilate[1]:4.0f} s CPU), "
+                      f"compiled {binary.compile[0]:5.0f} s ({binary.compile[1]:5.0f} s CPU)",
+                      flush=True)
+                with ready_lock:
+                    for order, (test, owner, plusargs) in enumerate(runs):
+                        if owner is binary:
+                            heapq.heappush(ready, (-times.get(test.name, float("inf")), order,
+                                                   (test, binary, plusargs, out, args.timeout)))
+                    ready_lock.notify()
+                continue
+            test, verdict, detail, seconds = value
+            results.append((test, verdict, detail))
+            mark = "ran " if verdict == "pass" else "stop"
+            print(f"      {mark} {test.name:<30} ({seconds:.0f} s) {detail}", flush=True)
 
     failed_builds = [item.key for item in binaries if not item.ok]
     check(out, "build", not failed_builds,
