@@ -170,16 +170,18 @@ module ebl_dma_bfm
 
   // a request whose function cannot take it is passed over, others go ahead
   function automatic int pick(bit write, logic [NF-1:0] avail);
-    ebl_axi_req queue[$];
-    queue = write ? aw_queue : ar_queue;
-    foreach (queue[i]) begin
-      if (queue[i].func < MAX_FUNCS && hold_func[queue[i].func]) begin
-        for (int j = 0; j < i; j++) if (queue[j].id == queue[i].id) return -1;
-        continue;
-      end
-      if (!honour_avail || queue[i].func >= NF || avail[queue[i].func]) return i;
+    bit passed_ids[int];
+    int count;
+    count = write ? aw_queue.size() : ar_queue.size();
+    for (int i = 0; i < count; i++) begin
+      ebl_axi_req req;
+      req = write ? aw_queue[i] : ar_queue[i];
+      if (!(req.func < MAX_FUNCS && hold_func[req.func]) &&
+          (!honour_avail || req.func >= NF || avail[req.func]))
+        return i;
       // keep one ID in order
-      for (int j = 0; j < i; j++) if (queue[j].id == queue[i].id) return -1;
+      if (passed_ids.exists(req.id)) return -1;
+      passed_ids[req.id] = 1'b1;
     end
     return -1;
   endfunction
