@@ -26,6 +26,13 @@ FULL_LIST      ?= dv/tests/tests_full.txt
 MODEL_LIMIT_S  := 300
 CI_STEPS       := lint test elab coverage formal mutants
 
+# make ci runs its steps at once, longest first, and every step then takes
+# its jobs from the one jobserver of JOBS slots. A step's own -j would start
+# a second pool, so it is left out there.
+CI_START       := coverage test mutants formal lint elab
+CI_SHARED      ?=
+STEP_JOBS       = $(if $(CI_SHARED),,-j$(1))
+
 # Modules that synthesis lint must keep as black boxes (clock gate cell)
 ELAB_BLACKBOX  ?=
 
@@ -126,7 +133,7 @@ build/lint/%.result: FORCE
 
 lint:
 	@rm -rf build/lint
-	@$(MAKE) --no-print-directory -O -j$(JOBS) $(BUILDS:%=build/lint/%.result)
+	+@$(MAKE) --no-print-directory -O $(call STEP_JOBS,$(JOBS)) $(BUILDS:%=build/lint/%.result)
 	@$(call summary,build/lint)
 
 # ----------------------------------------------------------------------------
@@ -140,14 +147,18 @@ build/elab/%.result: FORCE
 
 elab:
 	@rm -rf build/elab
-	@$(MAKE) --no-print-directory -O -j$(JOBS) $(BUILDS:%=build/elab/%.result)
+	+@$(MAKE) --no-print-directory -O $(call STEP_JOBS,$(JOBS)) $(BUILDS:%=build/elab/%.result)
 	@$(call summary,build/elab)
 
 # ----------------------------------------------------------------------------
 # Simulation
 # ----------------------------------------------------------------------------
+# Tests of one source set share their compiled design through SIM_CACHE_DIR
+SIM_CACHE_DIR  ?= build/sim-cache
+
 test:
-	@$(PYTHON) dv/scripts/run_tests.py --list $(TEST_LIST) --jobs $(JOBS) $(TESTS)
+	+@$(PYTHON) dv/scripts/run_tests.py --list $(TEST_LIST) --jobs $(JOBS) \
+	  --cache $(SIM_CACHE_DIR) $(TESTS)
 
 # Long constrained-random runs, outside CI
 RANDOM_SEEDS   ?= 101 102 103 104 105 106 107 108
@@ -198,7 +209,7 @@ mutant-equiv:
 COVER_JOBS     ?= $(JOBS)
 
 coverage:
-	@VERILATOR=$(VERILATOR) $(PYTHON) dv/cover/run_coverage.py --list $(TEST_LIST) \
+	+@VERILATOR=$(VERILATOR) $(PYTHON) dv/cover/run_coverage.py --list $(TEST_LIST) \
 	  --jobs $(COVER_JOBS) --out build/coverage $(TESTS)
 
 # ----------------------------------------------------------------------------
@@ -220,7 +231,8 @@ build/formal/%.result: FORCE
 formal:
 	@rm -rf build/formal; mkdir -p build/formal
 	@test -n "$(FORMAL_PROOFS)" || echo fail > build/formal/none.result
-	@$(MAKE) --no-print-directory -O -j$(FORMAL_JOBS) $(FORMAL_PROOFS:%=build/formal/%.result)
+	+@$(MAKE) --no-print-directory -O $(call STEP_JOBS,$(FORMAL_JOBS)) \
+	  $(FORMAL_PROOFS:%=build/formal/%.result)
 	@for proof in $(FORMAL_PROOFS); do \
 	  grep -h "DONE\|summary: successful\|summary: engine_0 returned\|reached" \
 	    build/formal/$${proof}_*/logfile.txt 2>/dev/null | sed "s/^/      /"; \
@@ -238,7 +250,7 @@ model:
 # Mutants and vectors
 # ----------------------------------------------------------------------------
 mutants:
-	@$(PYTHON) dv/mutants/run.py --list $(TEST_LIST) --jobs $(JOBS) $(MUTANT_ARGS)
+	+@$(PYTHON) dv/mutants/run.py --list $(TEST_LIST) --jobs $(JOBS) $(MUTANT_ARGS)
 
 $(VENV)/ready:
 	$(PYTHON) -m venv $(VENV)
@@ -256,9 +268,10 @@ vectors: $(VENV)/ready
 # Continuous integration
 # ----------------------------------------------------------------------------
 ci:
-	@mkdir -p build/ci; rm -f $(CI_STEPS:%=build/%/counts) build/ci/summary
+	@rm -rf build/ci; mkdir -p build/ci; rm -f $(CI_STEPS:%=build/%/counts)
+	+@$(MAKE) --no-print-directory -j$(JOBS) $(CI_START:%=build/ci/%.done)
 	@for step in $(CI_STEPS); do \
-	  echo "==== $$step"; $(MAKE) --no-print-directory $$step || true; \
+	  echo "==== $$step"; cat build/ci/$$step.log 2>/dev/null || echo "no log of $$step"; \
 	done
 	@passed=0; failed=0; \
 	for step in $(CI_STEPS); do \
@@ -268,6 +281,11 @@ ci:
 	  passed=$$(( passed + p )); failed=$$(( failed + f )); \
 	done; \
 	echo "$$passed passed, $$failed failed" | tee build/ci/summary; [ $$failed -eq 0 ]
+
+build/ci/%.done:
+	+@echo "start $*"; start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $* CI_SHARED=1 > build/ci/$*.log 2>&1; \
+	  echo "end   $* after $$(( $$(date +%s) - start )) s"; touch $@
 
 # ----------------------------------------------------------------------------
 # Implementation
