@@ -19,14 +19,17 @@ exits 0 and the log holds the pass line and no failure text. With --cache,
 tests that read the same sources share their compiled design in that folder.
 """
 import argparse
+import atexit
 import os
 import queue
 import re
 import select
 import shlex
 import signal
+import shutil
 import subprocess
 import sys
+import tempfile
 import threading
 import time
 
@@ -188,32 +191,41 @@ class Slots:
     """Job slots shared with make when it runs several steps at once.
 
     Under make's jobserver the process already holds one slot, and every
-    further job takes a token from make. Without one, a pipe of our own
-    holds the tokens. A token must go back even when its job fails, or
-    make and the other steps lose that slot for the rest of the run.
+    further job takes a token from make. Without one, a FIFO of our own
+    holds the tokens, in make's format, so that a make started here can
+    share them. A token must go back even when its job fails, or make and
+    the other steps lose that slot for the rest of the run.
     """
 
     def __init__(self, jobs):
         self.lock = threading.Lock()
         self.spare = True
         self.auth = jobserver_auth()
-        if self.auth and self.auth[0] == "fifo":
-            self.read = self.write = os.open(self.auth[1], os.O_RDWR)
-        elif self.auth:
-            self.read, self.write = self.auth[1], self.auth[2]
+        own = self.auth is None
+        if own:
+            folder = tempfile.mkdtemp(prefix="ebl-slots-")
+            atexit.register(shutil.rmtree, folder, True)
+            self.auth = ("fifo", os.path.join(folder, "slots"))
+            os.mkfifo(self.auth[1])
+        if self.auth[0] == "fifo":
+            self.read = self.write = os.open(self.auth[1], os.O_RDWR | os.O_NONBLOCK)
         else:
-            self.read, self.write = os.pipe()
+            self.read, self.write = self.auth[1], self.auth[2]
+        if own:
             os.write(self.write, b"+" * max(0, jobs - 1))
 
     def acquire(self):
-        with self.lock:
-            if self.spare:
-                self.spare = False
-                return None
-        # make can leave the pipe non-blocking, so wait until it is readable
-        # and try again when another reader took the token first.
+        # The slot this process holds can come free while we wait on make's
+        # tokens, so the wait is cut short to look at it again. Another
+        # reader can take a token between the wait and the read.
         while True:
-            select.select([self.read], [], [])
+            with self.lock:
+                if self.spare:
+                    self.spare = False
+                    return None
+            readable, _, _ = select.select([self.read], [], [], 0.5)
+            if not readable:
+                continue
             try:
                 token = os.read(self.read, 1)
             except BlockingIOError:
@@ -230,13 +242,13 @@ class Slots:
 
     def makeflags(self):
         """MAKEFLAGS for a make started inside one of these slots."""
-        if self.auth and self.auth[0] == "fifo":
+        if self.auth[0] == "fifo":
             return f"-j --jobserver-auth=fifo:{self.auth[1]}"
         return f"-j --jobserver-auth={self.read},{self.write}"
 
     def fds(self):
         """File descriptors that such a make must inherit."""
-        return () if self.auth and self.auth[0] == "fifo" else (self.read, self.write)
+        return () if self.auth[0] == "fifo" else (self.read, self.write)
 
 
 # ----------------------------------------------------------------------------
