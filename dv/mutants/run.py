@@ -10,12 +10,17 @@ run reaches its wall-clock limit after the testbench reported the failure.
 A copy that does not build, a wall-clock time-out with no failure reported
 or a test that already fails on the unchanged tree kills nothing. The named test is run, or else the unit's
 tests in turn until one kills the mutant.
+
+A run on a mutant ends at its first failure line, because that line already
+decides the verdict. The runs on the unchanged tree go first and the mutants
+follow without waiting for them, longest first. A mutant's result is read
+only once the unchanged run of its test has ended.
 """
 import argparse
-import concurrent.futures
 import os
 import shutil
 import sys
+import threading
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "scripts"))
@@ -58,6 +63,22 @@ def builds(test, copy, log):
     return code == 0 and not timed_out
 
 
+class Baseline:
+    """Results of the unchanged tree, each readable once its run has ended."""
+
+    def __init__(self, names):
+        self.results = {}
+        self.ended = {name: threading.Event() for name in names}
+
+    def put(self, result):
+        self.results[result.test.name] = result
+        self.ended[result.test.name].set()
+
+    def passed(self, name):
+        self.ended[name].wait()
+        return self.results[name].passed
+
+
 def run_mutant(row, tests, baseline, root, out):
     """Returns (verdict, detail, killing test or None)."""
     copy = os.path.join(out, row["id"])
@@ -68,12 +89,15 @@ def run_mutant(row, tests, baseline, root, out):
     os.makedirs(logs)
     notes = []
     for test in tests:
-        if not baseline[test.name].passed:
+        if baseline.ended[test.name].is_set() and not baseline.passed(test.name):
             notes.append(f"{test.name} fails unmutated")
             continue
         if not builds(test, copy, os.path.join(logs, f"{test.name}.build.log")):
             return "no-build", f"does not build with {test.name}", None
-        result = run_tests.run_test(test, copy, logs)
+        result = run_tests.run_test(test, copy, logs, stop_at_failure=True)
+        if not baseline.passed(test.name):
+            notes.append(f"{test.name} fails unmutated")
+            continue
         if result.verdict == "fail":
             return "killed", f"{result.detail}", test.name
         notes.append(f"{test.name} {result.verdict}")
@@ -139,24 +163,38 @@ def main():
             chosen[row["id"]] = [test for test in tests if test.unit == row["unit"]]
 
     needed = {test.name: test for group in chosen.values() for test in group}
-    baseline = {result.test.name: result for result in run_tests.run_all(
-        list(needed.values()), args.root, os.path.join(args.out, "baseline"), args.jobs)}
-
+    baseline = Baseline(needed)
+    times = run_tests.read_times()
     killed = failed = 0
     killers = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for row in rows:
-            if not chosen[row["id"]]:
-                print(f"FAIL  {row['id']}  no test for unit {row['unit']} "
-                      f"or test {row['test']}", flush=True)
-                failed += 1
-                continue
-            futures[pool.submit(run_mutant, row, chosen[row["id"]], baseline,
-                                args.root, args.out)] = row
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            verdict, detail, killer = future.result()
+    runnable = []
+    for row in rows:
+        if chosen[row["id"]]:
+            runnable.append(row)
+        else:
+            print(f"FAIL  {row['id']}  no test for unit {row['unit']} "
+                  f"or test {row['test']}", flush=True)
+            failed += 1
+    runnable.sort(key=lambda row: -sum(times.get(test.name, 0.0) for test in chosen[row["id"]]))
+
+    # unchanged runs, then mutants, in one queue of job slots
+    base_dir = os.path.join(args.out, "baseline")
+    os.makedirs(base_dir, exist_ok=True)
+    work = [("baseline", test) for test in run_tests.longest_first(list(needed.values()), times)]
+    work += [("mutant", row) for row in runnable]
+
+    def do(item):
+        kind, value = item
+        if kind == "baseline":
+            result = run_tests.run_test(value, args.root, base_dir)
+            baseline.put(result)
+            return kind, value, result
+        return kind, value, run_mutant(value, chosen[value["id"]], baseline, args.root,
+                                       args.out)
+
+    for kind, row, outcome in run_tests.in_slots(work, do, run_tests.Slots(args.jobs)):
+        if kind == "mutant":
+            verdict, detail, killer = outcome
             place = f"{row['file']}:{row['line']} {row['operator']}"
             if verdict == "killed":
                 killed += 1
