@@ -153,12 +153,15 @@ elab:
 # ----------------------------------------------------------------------------
 # Simulation
 # ----------------------------------------------------------------------------
-# Tests of one source set share their compiled design through SIM_CACHE_DIR
+# Tests of one source set share their compiled design through SIM_CACHE_DIR.
+# TEST_ARGS="--save-times dv/scripts/test_times.txt" renews the table of
+# durations by which the runners order the tests.
 SIM_CACHE_DIR  ?= build/sim-cache
+TEST_ARGS      ?=
 
 test:
 	+@$(PYTHON) dv/scripts/run_tests.py --list $(TEST_LIST) --jobs $(JOBS) \
-	  --cache $(SIM_CACHE_DIR) $(TESTS)
+	  --cache $(SIM_CACHE_DIR) $(TEST_ARGS) $(TESTS)
 
 # Long constrained-random runs, outside CI
 RANDOM_SEEDS   ?= 101 102 103 104 105 106 107 108
