@@ -412,10 +412,12 @@ def run_test(test, root, log_dir, stop_at_failure=False, cache=None):
     return Result(test, verdict, detail, seconds, log)
 
 
-def in_slots(items, work, slots):
-    """Yields work(item) for every item as it ends. The items start in the
-    order given, each when a job slot is free."""
+def in_slots(items, work, slots, choose=None):
+    """Yields work(item) for every item as it ends. Each item starts when a
+    job slot is free, the first of those left or the one that choose picks
+    by its index."""
     ended = queue.Queue()
+    left = list(items)
 
     def one(item, token):
         try:
@@ -426,8 +428,9 @@ def in_slots(items, work, slots):
             slots.release(token)
 
     def start_all():
-        for item in items:
+        while left:
             token = slots.acquire()
+            item = left.pop(choose(left) if choose else 0)
             threading.Thread(target=one, args=(item, token), daemon=True).start()
 
     threading.Thread(target=start_all, daemon=True).start()
@@ -438,10 +441,59 @@ def in_slots(items, work, slots):
         yield result
 
 
+def source_set(test):
+    """Tests of one source set compile to the same design."""
+    lists, sources = inputs_of(test)
+    defines = [item for item in test.extra if item.startswith("-")]
+    return tuple(lists + sources + defines + [test.random_module or ""])
+
+
+def warm_first(tests):
+    """The longest test of each source set that has several goes first, the
+    sets with most time first, so that the cache is filled early."""
+    sets = {}
+    for test in tests:
+        sets.setdefault(source_set(test), []).append(test)
+    times = read_times()
+    seeds = [group[0] for group in sorted(
+        (group for group in sets.values() if len(group) > 1),
+        key=lambda group: -sum(times.get(test.name, 0.0) for test in group))]
+    return seeds + [test for test in tests if test not in seeds]
+
+
 def run_all(tests, root, log_dir, jobs, slots=None, cache=None):
+    """Runs the tests in the order given. With a cache, a test whose source
+    set is already being compiled waits until that run has ended, unless no
+    other test is left to start. A source set of one test keeps no cache,
+    because nothing would read it again."""
     os.makedirs(log_dir, exist_ok=True)
-    yield from in_slots(tests, lambda test: run_test(test, root, log_dir, cache=cache),
-                        slots or Slots(jobs))
+    started = set()
+    warm = set()
+    lock = threading.Lock()
+    sizes = {}
+    for test in tests:
+        sizes[source_set(test)] = sizes.get(source_set(test), 0) + 1
+
+    def choose(left):
+        with lock:
+            for index, test in enumerate(left):
+                key = source_set(test)
+                if key in warm or key not in started:
+                    started.add(key)
+                    return index
+            return 0
+
+    def work(test):
+        shared = cache if sizes[source_set(test)] > 1 else None
+        result = run_test(test, root, log_dir, cache=shared)
+        with lock:
+            warm.add(source_set(test))
+        return result
+
+    if cache:
+        yield from in_slots(warm_first(tests), work, slots or Slots(jobs), choose)
+    else:
+        yield from in_slots(tests, work, slots or Slots(jobs))
 
 
 def default_jobs():
