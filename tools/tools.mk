@@ -14,10 +14,15 @@ SIM_RANDOM_STATE   := --two-state=random:{seed} --two-state-module {module}
 SIM_BUILD_ONLY     := --lint-only
 SIM_ERROR_PATTERN  := ^(ERROR|FATAL):
 
+# Compiled designs kept in {cache}, one per source set. A source that has
+# changed since is compiled again. Up to about 700 MB a source set.
+SIM_CACHE          := --cache {cache}
+
 export EBL_SIM               = $(SIM_COMMAND)
 export EBL_SIM_RANDOM_STATE  = $(SIM_RANDOM_STATE)
 export EBL_SIM_BUILD_ONLY    = $(SIM_BUILD_ONLY)
 export EBL_SIM_ERROR_PATTERN = $(SIM_ERROR_PATTERN)
+export EBL_SIM_CACHE         = $(SIM_CACHE)
 
 # ----------------------------------------------------------------------------
 # Synthesis lint
