@@ -272,10 +272,12 @@ vectors: $(VENV)/ready
 # ----------------------------------------------------------------------------
 ci:
 	@rm -rf build/ci; mkdir -p build/ci; rm -f $(CI_STEPS:%=build/%/counts)
+	@date +%s > build/ci/started
 	+@$(MAKE) --no-print-directory -j$(JOBS) $(CI_START:%=build/ci/%.done)
 	@for step in $(CI_STEPS); do \
 	  echo "==== $$step"; cat build/ci/$$step.log 2>/dev/null || echo "no log of $$step"; \
 	done
+	@echo "steps took $$(( $$(date +%s) - $$(cat build/ci/started) )) s on $(JOBS) job slots"
 	@passed=0; failed=0; \
 	for step in $(CI_STEPS); do \
 	  if [ -f build/$$step/counts ]; then read p f < build/$$step/counts; \
