@@ -92,12 +92,13 @@ def run_mutant(row, tests, baseline, root, out):
         if baseline.ended[test.name].is_set() and not baseline.passed(test.name):
             notes.append(f"{test.name} fails unmutated")
             continue
-        if not builds(test, copy, os.path.join(logs, f"{test.name}.build.log")):
-            return "no-build", f"does not build with {test.name}", None
-        result = run_tests.run_test(test, copy, logs, stop_at_failure=True)
+        built = builds(test, copy, os.path.join(logs, f"{test.name}.build.log"))
+        result = run_tests.run_test(test, copy, logs, stop_at_failure=True) if built else None
         if not baseline.passed(test.name):
             notes.append(f"{test.name} fails unmutated")
             continue
+        if not built:
+            return "no-build", f"does not build with {test.name}", None
         if result.verdict == "fail":
             return "killed", f"{result.detail}", test.name
         notes.append(f"{test.name} {result.verdict}")
