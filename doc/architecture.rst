@@ -30,11 +30,12 @@ Function and BAR manager       ``ebl_func_mgr``   none
 MMIO target and doorbells      ``ebl_mmio``       ``ebl_mmio_regbus``, ``ebl_mmio_axi``, ``ebl_mmio_db``
 MSI-X unit                     ``ebl_msix``       none
 Error logger                   ``ebl_err_log``    none
-DMA requester and tag manager  ``ebl_dma_req``    ``ebl_dma_regs``, ``ebl_dma_front``, ``ebl_dma_xsched``,
-                                                  ``ebl_dma_desc``, ``ebl_dma_tags``, ``ebl_dma_rd_path``,
-                                                  ``ebl_dma_blk``, ``ebl_dma_rd``, ``ebl_dma_rd_split``,
-                                                  ``ebl_dma_rd_issue``, ``ebl_dma_wr_path``,
-                                                  ``ebl_dma_wbuf``, ``ebl_dma_wr``, ``ebl_dma_fence``
+DMA requester and tag manager  ``ebl_dma_req``    ``ebl_dma_regs``, ``ebl_dma_axi``, ``ebl_dma_front``,
+                                                  ``ebl_dma_xsched``, ``ebl_dma_desc``, ``ebl_dma_tags``,
+                                                  ``ebl_dma_rd_path``, ``ebl_dma_blk``, ``ebl_dma_rd``,
+                                                  ``ebl_dma_rd_split``, ``ebl_dma_rd_issue``,
+                                                  ``ebl_dma_wr_path``, ``ebl_dma_wbuf``, ``ebl_dma_wr``,
+                                                  ``ebl_dma_fence``, ``ebl_dma_pkg``
 Completion reassembly buffer   ``ebl_cpl_buf``    ``ebl_cpl_buf_check``, ``ebl_cpl_buf_align``,
                                                   ``ebl_cpl_buf_tags``, ``ebl_cpl_buf_bank``,
                                                   ``ebl_cpl_buf_order``, ``ebl_cpl_buf_drain``,
@@ -42,6 +43,7 @@ Completion reassembly buffer   ``ebl_cpl_buf``    ``ebl_cpl_buf_check``, ``ebl_c
 TLB                            ``ebl_tlb``        ``ebl_tlb_array``, ``ebl_tlb_plru``, ``ebl_tlb_miss``
 Context cache                  ``ebl_ctx_cache``  none
 Table walker                   ``ebl_walker``     ``ebl_walker_regs``, ``ebl_walker_slots``,
+                                                  ``ebl_walker_slot_update``,
                                                   ``ebl_walker_pasid_line``, ``ebl_walker_check``,
                                                   ``ebl_walker_upper``, ``ebl_walker_leaf``,
                                                   ``ebl_walker_prefetch``, ``ebl_walker_reader``,
@@ -49,8 +51,8 @@ Table walker                   ``ebl_walker``     ``ebl_walker_regs``, ``ebl_wal
                                                   ``ebl_walker_answer``, ``ebl_walker_pkg``
 Invalidation and fault unit    ``ebl_inval``      ``ebl_inval_regs``, ``ebl_inval_fetch``, ``ebl_inval_exec``,
                                                   ``ebl_inval_fault``, ``ebl_inval_txwr``
-Transmit arbiter and packer    ``ebl_tx_arb``     ``ebl_tx_drr``, ``ebl_tx_credit``, ``ebl_tx_packer``,
-                                                  ``ebl_tx_beat``
+Transmit arbiter and packer    ``ebl_tx_arb``     ``ebl_tx_sources``, ``ebl_tx_drr``, ``ebl_tx_credit``,
+                                                  ``ebl_tx_packer``, ``ebl_tx_beat``
 =============================  =================  ==============================================================
 
 The library (``rtl/lib``) holds the modules below. Every FIFO and every round
@@ -449,6 +451,7 @@ The submodules of the requester are listed below.
 Submodule              Function
 =====================  ===========================================================================
 ``ebl_dma_regs``       DMA_STATUS, CPL_TIMEOUT and quota registers, deadline and quarantine ticks, reset quarantine
+``ebl_dma_axi``        AXI side (address acceptance and the write side)
 ``ebl_dma_front``      AR and AW skid buffers, checks, ID ownership, slot and line reservation
 ``ebl_dma_xsched``     Untranslated list per function, lookup pipeline to the TLB, cancels
 ``ebl_dma_desc``       Descriptor pool, read and write queue per function, head pick
@@ -463,6 +466,7 @@ Submodule              Function
 ``ebl_dma_wbuf``       W channel, strobe checks, write order queue, write line store
 ``ebl_dma_wr``         Write split, write transmit source, B responses
 ``ebl_dma_fence``      Translated requests in flight per function and epoch
+``ebl_dma_pkg``        Count and field widths shared by the submodules
 =====================  ===========================================================================
 
 **Acceptance.** AR and AW each enter a two-entry skid FIFO. A request is
@@ -670,7 +674,9 @@ function busy for both epochs, and ``noncur_idle[f]`` is set while the count
 of the other epoch is zero. A read tag is given back, and its count
 released, only after its memory read has left or been dropped.
 
-The checker ``ebl_dma_req_chk`` asserts the following:
+The checkers ``ebl_dma_req_chk`` and ``ebl_dma_epoch_chk`` assert the
+following. The second holds the items on the fence, the read tags, the
+descriptor hand-off and the write order.
 
 * no AR or AW is ready during the reset quarantine, and B holds while refused
 * a descriptor or write line is allocated only when free, the reserved lines
@@ -926,7 +932,9 @@ prefetches. ``ebl_walker_entry`` registers a walk request before it takes a
 slot, because the TLB forms it late in its cycle, and limits a function to
 four demand walks (``func_busy``), so that every parked miss of a function
 can walk at once. The types and table index helpers of the slots are in
-``ebl_walker_pkg``. A slot steps through ``W_START``, ``W_LOOK``, ``W_CTX``,
+``ebl_walker_pkg``. The slot registers stay in ``ebl_walker_slots``, and
+their next state and results are formed in ``ebl_walker_slot_update``. A
+slot steps through ``W_START``, ``W_LOOK``, ``W_CTX``,
 ``W_PASID``, ``W_ADDR``, ``W_READ``, ``W_JOIN``, ``W_DONE`` and ``W_ABORT``.
 In the start step a round robin picks one slot a cycle and the caches are
 looked up in the next cycle:
@@ -1092,7 +1100,8 @@ receiver that advertises room for a single maximum TLP every posted TLP
 therefore waits for the whole limit, and small writes never pass a large one
 that waits for room.
 
-``ebl_tx_drr`` picks a function round robin among those with a non-negative
+``ebl_tx_sources`` gathers the six source interfaces into the request,
+header and data arrays of the arbiter. ``ebl_tx_drr`` picks a function round robin among those with a non-negative
 deficit. A function has work while one of its sources is ready and it has BME
 set and no reset, whatever the credit gates and the source masks. It keeps
 work for 31 cycles after, because a source drops its ready for a few cycles
