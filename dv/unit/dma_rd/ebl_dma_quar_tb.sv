@@ -152,20 +152,34 @@ module ebl_dma_quar_tb
   // Reads
   // ==========================================================================
 
-  logic [DMA_ADDR_W-1:0] next_addr = DMA_ADDR_W'(48'h1234_0000_0000);
+  localparam logic [DMA_ADDR_W-1:0] READ_BASE = DMA_ADDR_W'(48'h1234_0000_0000);
+
+  // The sequence counts the reads it offers and the clocked block counts the
+  // handshakes, so that arvalid has one driver. A read offered in the cycle
+  // that the previous one is taken would otherwise make two non-blocking
+  // writes to arvalid in one step, and Verilator applies them out of order.
+  int offered = 0;
+  int accepted = 0;
+
+  always_comb begin
+    axi.arvalid = (offered != accepted);
+    axi.araddr  = READ_BASE + DMA_ADDR_W'(512) * DMA_ADDR_W'(accepted);
+  end
+
+  always @(posedge clk) begin
+    if (axi.arvalid && axi.arready) begin
+      accepted <= accepted + 1;
+    end
+  end
 
   // offers one 512-byte read and returns the cycle it was accepted
   task automatic offer_read(output longint taken);
-    axi.arvalid <= 1'b1;
-    axi.araddr  <= next_addr;
-    axi.arid    <= '0;
+    offered <= offered + 1;
     @(posedge clk);
     while (!axi.arready) begin
       @(posedge clk);
     end
     taken = cycle;
-    axi.arvalid <= 1'b0;
-    next_addr = next_addr + DMA_ADDR_W'(512);
   endtask
 
   task automatic wait_issued(input int count);
@@ -218,9 +232,7 @@ module ebl_dma_quar_tb
     regs.req_addr  = '0;
     regs.req_wdata = '0;
     regs.req_be    = '0;
-    axi.arvalid    = 1'b0;
     axi.arid       = '0;
-    axi.araddr     = '0;
     axi.arlen      = 8'd3;
     axi.arsize     = 3'd7;
     axi.arburst    = 2'b01;
