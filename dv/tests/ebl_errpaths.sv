@@ -384,6 +384,22 @@ module ebl_test;
     tx_rate_milli = 0;
   endtask
 
+  // The bound of the specification counts the raises of the deficits in the
+  // window and holds only for functions that had a TLP ready throughout, so
+  // both are taken from the arbiter, whose had_work is that readiness. A
+  // function that ran dry is reported with its cycles and not held to it.
+  bit     fair_watch;
+  longint fair_raises;
+  longint fair_unready[MAX_FUNCS];
+
+  always @(posedge tb_top.clk) begin
+    if (fair_watch) begin
+      if (tb_top.dut.u_tx_arb.u_drr.replenish_q) fair_raises++;
+      for (int f = 0; f < tb_top.NF; f++)
+        if (!tb_top.dut.u_tx_arb.u_drr.had_work[f]) fair_unready[f]++;
+    end
+  end
+
   // DMA bytes of every function sent in a window: payload of writes, requested bytes of reads
   longint read_part[MAX_FUNCS];
 
@@ -414,6 +430,9 @@ module ebl_test;
     longint link_total;
     longint moved_total;
     int     weights;
+    int     largest;
+    largest = 512;
+    for (int f = 0; f < tb_top.NF; f++) if (func_mps[f] > largest) largest = func_mps[f];
     link_bytes(from, upto, link);
     dma_bytes(from, upto, moved);
     link_total  = 0;
@@ -431,26 +450,46 @@ module ebl_test;
     note($sformatf("%s: DMA TLPs took %.1f link bytes a cycle of a rate of %.1f", phase,
                    real'(link_total) / (upto - from), FAIR_RATE / 1000.0));
     foreach (funcs[i]) begin
-      int  f;
-      real share;
-      real link_share;
-      real due;
+      int     f;
+      real    share;
+      real    link_share;
+      real    due;
+      longint error;
+      longint bound;
       f          = funcs[i];
       share      = 100.0 * moved[f] / moved_total;
       link_share = 100.0 * link[f] / link_total;
       due        = 100.0 * weight[f] / weights;
+      error      = moved[f] - fair_raises * weight[f];
+      bound      = 2 * weight[f] + 28 * largest;
+      if (error < 0) error = -error;
       $display("EBL_MEASURE share_%s_f%0d_weight%0d %.1f percent of %.1f (link bytes %.1f, reads %.0f%% of its bytes)",
                phase, f, weight[f], share, due, link_share, 100.0 * read_part[f] / moved[f]);
+      $display("EBL_MEASURE deficit_error_%s_f%0d %0d bytes bound %0d (%0d raises, %0d cycles without a TLP ready)",
+               phase, f, error, bound, fair_raises, fair_unready[f]);
+      if (fair_unready[f] == 0 && error > bound)
+        fail($sformatf("%s: function %0d moved %0d bytes in %0d raises of weight %0d, %0d from its due, over the bound of %0d",
+                       phase, f, moved[f], fair_raises, weight[f], error, bound));
       if (share < due * FAIR_PCT / 100.0)
         fail($sformatf("%s: function %0d of weight %0d moved %.1f%% of the DMA bytes, its weight gives %.1f%%",
                        phase, f, weight[f], share, due));
     end
   endfunction
 
-  task automatic test_fairness_weights();
-    int     funcs[$];
-    int     weight[MAX_FUNCS];
+  task automatic measure_shares(string phase, int funcs[$], int weight[MAX_FUNCS]);
     longint from;
+    from         = cycle;
+    fair_raises  = 0;
+    fair_unready = '{default: 0};
+    fair_watch   = 1;
+    tb_top.idle(FAIR_WINDOW);
+    fair_watch   = 0;
+    check_shares(phase, funcs, weight, from, cycle);
+  endtask
+
+  task automatic test_fairness_weights();
+    int funcs[$];
+    int weight[MAX_FUNCS];
 
     funcs = '{fa, fb, fc};
     weight[fa] = 512;
@@ -464,16 +503,12 @@ module ebl_test;
 
     // writes alone, every TLP of one size
     saturate(funcs, 0, OPEN_WRITES);
-    from = cycle;
-    tb_top.idle(FAIR_WINDOW);
-    check_shares("writes", funcs, weight, from, cycle);
+    measure_shares("writes", funcs, weight);
     unsaturate();
 
     // writes and reads together
     saturate(funcs, OPEN_READS, OPEN_WRITES);
-    from = cycle;
-    tb_top.idle(FAIR_WINDOW);
-    check_shares("mixed", funcs, weight, from, cycle);
+    measure_shares("mixed", funcs, weight);
     unsaturate();
   endtask
 
