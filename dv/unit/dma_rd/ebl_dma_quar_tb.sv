@@ -25,51 +25,7 @@ module ebl_dma_quar_tb
   localparam int WATCHDOG = 400000;
 
   `include "ebl_dma_req_harness.svh"
-
-  // ==========================================================================
-  // Translation: every lookup hits, page for page
-  // ==========================================================================
-
-  logic [XLATE_DELAY-1:0]             look_valid;
-  logic [XLATE_DELAY-1:0][DESC_W-1:0] look_desc;
-  logic [XLATE_DELAY-1:0][ VPN_W-1:0] look_vpn;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      look_valid <= '0;
-    end else begin
-      look_valid <= {look_valid[XLATE_DELAY-2:0], xlate.req_valid};
-    end
-    look_desc <= {look_desc[XLATE_DELAY-2:0], xlate.req_desc};
-    look_vpn  <= {look_vpn[XLATE_DELAY-2:0], xlate.req_vpn};
-  end
-
-  always_comb begin
-    xlate.rsp_valid  = {1'b0, look_valid[XLATE_DELAY-1]};
-    xlate.rsp_desc   = {DESC_W'(0), look_desc[XLATE_DELAY-1]};
-    xlate.rsp_status = {XLATE_HIT, XLATE_HIT};
-    xlate.rsp_pfn    = {PFN_W'(0), PFN_W'(look_vpn[XLATE_DELAY-1])};
-    xlate.rsp_ns     = '0;
-    xlate.rsp_fault  = {FLT_NONE, FLT_NONE};
-    xlate.rsp_epoch  = '0;
-  end
-
-  // ==========================================================================
-  // Transmit arbiter: a grant every cycle that the source is ready
-  // ==========================================================================
-
-  always_comb begin
-    tx_rd.gnt      = 1'b0;
-    tx_rd.gnt_func = '0;
-    for (int f = NF - 1; f >= 0; f--) begin
-      if (tx_rd.rdy[f]) begin
-        tx_rd.gnt      = 1'b1;
-        tx_rd.gnt_func = FUNC_W'(f);
-      end
-    end
-  end
-
-  assign tx_rd.req_ready = 1'b1;
+  `include "ebl_dma_req_hits.svh"
 
   // ==========================================================================
   // Register access
@@ -152,20 +108,34 @@ module ebl_dma_quar_tb
   // Reads
   // ==========================================================================
 
-  logic [DMA_ADDR_W-1:0] next_addr = DMA_ADDR_W'(48'h1234_0000_0000);
+  localparam logic [DMA_ADDR_W-1:0] READ_BASE = DMA_ADDR_W'(48'h1234_0000_0000);
+
+  // The sequence counts the reads it offers and the clocked block counts the
+  // handshakes, so that arvalid has one driver. A read offered in the cycle
+  // that the previous one is taken would otherwise make two non-blocking
+  // writes to arvalid in one step, and Verilator applies them out of order.
+  int offered = 0;
+  int accepted = 0;
+
+  always_comb begin
+    axi.arvalid = (offered != accepted);
+    axi.araddr  = READ_BASE + DMA_ADDR_W'(512) * DMA_ADDR_W'(accepted);
+  end
+
+  always @(posedge clk) begin
+    if (axi.arvalid && axi.arready) begin
+      accepted <= accepted + 1;
+    end
+  end
 
   // offers one 512-byte read and returns the cycle it was accepted
   task automatic offer_read(output longint taken);
-    axi.arvalid <= 1'b1;
-    axi.araddr  <= next_addr;
-    axi.arid    <= '0;
+    offered <= offered + 1;
     @(posedge clk);
     while (!axi.arready) begin
       @(posedge clk);
     end
     taken = cycle;
-    axi.arvalid <= 1'b0;
-    next_addr = next_addr + DMA_ADDR_W'(512);
   endtask
 
   task automatic wait_issued(input int count);
@@ -218,9 +188,7 @@ module ebl_dma_quar_tb
     regs.req_addr  = '0;
     regs.req_wdata = '0;
     regs.req_be    = '0;
-    axi.arvalid    = 1'b0;
     axi.arid       = '0;
-    axi.araddr     = '0;
     axi.arlen      = 8'd3;
     axi.arsize     = 3'd7;
     axi.arburst    = 2'b01;
