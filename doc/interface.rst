@@ -1014,7 +1014,11 @@ eight. Every accepted AXI request is stamped with the tick count at
 acceptance, and every tag with its issue tick. A DMA read tag times out eight
 ticks after its request's acceptance, so its request gets SLVERR between 7T/8
 and T after acceptance. A request still queued at the head of its function
-when it is eight ticks old is answered SLVERR then. Every accepted read gets
+when it is eight ticks old is answered SLVERR then. A write that is still
+sending its memory writes at that age, for example one held at the link by
+credits, is cut off the same way. The memory writes it has already started
+are sent whole, the rest are dropped, and its SLVERR follows the acceptance
+of the last one started, so part of such a write can reach memory. Every accepted read gets
 its last R beat within T plus the drain bound D of section 11.1, and every
 accepted write its B response within T plus 1,000 cycles. A table or ring read
 times out eight ticks after its issue.
