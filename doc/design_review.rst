@@ -421,5 +421,54 @@ in the design or the testbench, and the test that covers it.
        function runs, and a CI size with T = 16,384 cycles so that
        timeouts land within the measured pass.
      - ``perf_err_inject``, and ``perf_err_inject_full`` of
-       ``make perf-full``, which is listed as expected to fail because it has
-       not been run on the present case
+       ``make perf-full``
+   * - C9
+     - Timing
+     - The whole block misses the clock by 68 ps in synthesis. After a read
+       grant the descriptor store follows two links of the function's queue,
+       to the descriptor behind the pick and then to its translated flag,
+       and its round robins take their requests through the queue counts
+       and an OR of every function's urgent reads.
+     - The descriptor behind the next read pick and the one behind every
+       queue head are held in flops, and the urgent and non-empty flags of
+       the queues are registered a cycle ahead. A grant is followed by one
+       link, and the picks are unchanged cycle for cycle.
+     - ``dma_urgent_hit``, ``dma_rd_rate``, ``ebl_dma_basic``,
+       ``perf_read_bw``, ``test_fairness_bad_vf``, proof
+       ``ebl_xfence_desc``, ``make synth``
+   * - C10
+     - Low
+     - ``dma_quar_lowered`` reaches its watchdog under Verilator only. The
+       testbench set ``arvalid`` and cleared it from two places of one task,
+       and when a read was offered in the edge that took the previous one,
+       Verilator applied the clear last. No design fault.
+     - ``arvalid`` has one driver, from counts of reads offered and taken.
+     - ``dma_quar_lowered`` under both simulators
+   * - C11
+     - Low
+     - ``test_fairness_weights`` falls short of its 95% share check under
+       Verilator and at simulator seed 2. The testbench's DMA master stops
+       picking behind a function at its write-line quota that has two
+       requests on one ID, so the heaviest function has no TLP ready for
+       about 900 cycles of the window and is not saturating. The arbiter
+       meets the bound of the Eboli-HIF Host Interface Specification,
+       section 7.4, for the functions that stay ready. No design fault.
+     - Not fixed. With the master passing only the requests behind the
+       blocked ID, every function saturates and the shares match the
+       weights, but the writes of the weight-512 function then pass their
+       deadline under that load.
+     - ``test_fairness_weights``, listed in ``dv/cover/known.txt``
+   * - C12
+     - Low
+     - With the corrected master of C11, a write held at the link by credits
+       reaches its deadline after its first memory write has started. It is
+       answered SLVERR in the cycle after that memory write is accepted,
+       and the memory write's last beat reaches the link partner five cycles
+       later, so the reference model, which takes a memory write at its last
+       beat, finds it owned by no live write. The specification did not say
+       what such a write leaves in memory.
+     - The specification now states that a write cut off by its deadline
+       sends the memory writes it has started whole and drops the rest, so
+       part of it can reach memory (Eboli-HIF Host Interface Specification,
+       section 11). The model still takes a memory write at its last beat.
+     - Not covered by a committed test
