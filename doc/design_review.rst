@@ -461,12 +461,12 @@ in the design or the testbench, and the test that covers it.
    * - C12
      - Low
      - With the corrected master of C11, a write held at the link by credits
-       reaches its deadline after its first memory write has started. It is
-       answered SLVERR in the cycle after that memory write is accepted,
-       and the memory write's last beat reaches the link partner five cycles
-       later, so the reference model, which takes a memory write at its last
-       beat, finds it owned by no live write. The specification did not say
-       what such a write leaves in memory.
+       reaches its deadline after its first memory write was granted. The
+       write engine counts a memory write as sent when its first beat is
+       accepted by the controller and then answers SLVERR (cycle 57,702 at
+       seed 1). The reference model takes a memory write at its last beat
+       (cycle 57,707) and finds it owned by no live write. The specification
+       did not say what such a write leaves in memory.
      - The specification now states that a write cut off by its deadline
        sends the memory writes it has started whole and drops the rest, so
        part of it can reach memory (Eboli-HIF Host Interface Specification,
