@@ -52,7 +52,7 @@ The fixed sizes are given in the next table.
 Item                        Value    Note
 ==========================  =======  ==========================================
 Internal tags               P        Tags ``NUM_TAGS`` to ``NUM_TAGS+P-1`` (section 11.3)
-Internal tags per function  8        Quarantined tags are counted, 7 for prefetches
+Internal tags per function  8        Quarantined tags included (section 11.3)
 DMA descriptors             256      Shared by reads and writes of all functions
 Read order slots            256
 Write order slots           256
@@ -61,7 +61,7 @@ Parked TLB misses           16       At most 8 per function
 Parallel walks              8        At most 4 per function
 Upper-level cache           32       Entries
 Leaf-line buffer            32       64-byte lines, at most 16 per function
-Prefetch distance           4        Leaf lines ahead, 4 streams at once
+Prefetch distance           4        Leaf lines ahead of a stream (section 5.1)
 Context cache               128      Entries
 MSI-X vectors               16       Per function
 Doorbells                   16       Per function
@@ -442,8 +442,8 @@ The clamp applies to the field after the byte enables are applied, so reserved
 bits never reach it. PASID_SIZE, CMD_SIZE and FLT_SIZE read back the value
 written and act as their clamped value. Registers of a function above
 ``NUM_VFS`` in the global ranges are unmapped. CPL_TIMEOUT and WIN_TIMEOUT
-values below 0x400 act as 0x400. A write of CPL_TIMEOUT restarts the tick
-divider (section 11). The global registers are reset by ``rst_n`` only, not by
+values below 0x400 act as 0x400. Section 11 gives the effect of a write of
+CPL_TIMEOUT. The global registers are reset by ``rst_n`` only, not by
 a function-level reset of the PF.
 
 4.4 MSI-X table and pending bits
@@ -555,7 +555,7 @@ Code  Name             Cause
 3     PASID_RSVD       PASID-table entry with a reserved bit set
 4     PTE_INV          Page-table entry with V clear
 5     PTE_RSVD         Page-table entry with a reserved bit set
-6     LEVEL            Leaf at level 4 or 3
+6     LEVEL            Leaf at level 4 or 3, or table pointer at level 1
 7     PERM_R           Read of a page without R
 8     PERM_W           Write to a page without W
 9     READ_ERR         A table read ended in UR, CA, poisoned data, a bad completion or a timeout
@@ -587,7 +587,7 @@ DW     Bits      Field
 0      31:12     PASID (INV_PASID, INV_RANGE)
 1      5:0       Order, the range covers ``2^order`` pages (INV_RANGE)
 1      31:0      Status value written on completion (WAIT, replaces the order field)
-2, 3   63:0      Address: first page (INV_RANGE, bits 11:0 zero), status address (WAIT, bits 1:0 zero)
+2, 3   63:0      First page address (INV_RANGE, bits 11:0 zero) or status address (WAIT, bits 1:0 zero)
 =====  ========  ================================================================
 
 An INV_RANGE address must be aligned to the range. The commands act as
@@ -607,8 +607,8 @@ follows.
 Fields that a command does not use are ignored. DW0 bits 7:5 are reserved
 in every command, and for INV_RANGE also DW1 bits 31:6 and address bits
 63:48. A command error stops the ring with the CMD_STATUS error bit set and the
-error kind in bits 3:1. The kinds are listed below in the order in which they
-are checked. CMD_HEAD then points at the failing command.
+error kind in bits 3:1, and CMD_HEAD then points at the failing command. The
+kinds are listed below in the order in which they are checked.
 
 ====  ============  =============================================================
 Kind  Name          Cause
@@ -761,8 +761,7 @@ function *f* sent in it satisfy
 where ``w_f`` is the weight of *f*. The share of *f* in the bytes of these
 functions is therefore at least ``(n * w_f - e_f) / (n * W + E)``. Here
 ``e_f = 2 * w_f + 28 * M``, ``W`` is the sum of their weights and ``E`` is
-the sum of their ``e_f``. The share tends to ``w_f / W`` as the window grows,
-and verification checks the shares of saturating functions against it.
+the sum of their ``e_f``. The share tends to ``w_f / W`` as the window grows.
 
 No bound is given for a weight below *M*. Such a function can be served a
 large TLP only once in several raises, so its requests can pass the
@@ -1027,8 +1026,8 @@ Quarantine is timed by a second tick, which divides the quarantine timeout Q
 by eight. Q follows CPL_TIMEOUT, but it is never lowered while a tag issued
 under a larger value can still be quarantined. A write of CPL_TIMEOUT sets Q
 to the larger of Q and the new value at once, and Q takes the value of
-CPL_TIMEOUT seventeen quarantine ticks after the last write. During the reset
-quarantine a write sets Q to the new value at once (section 9). Both dividers
+CPL_TIMEOUT seventeen quarantine ticks after the last write, except during the
+reset quarantine (section 9). Both dividers
 restart on every write of CPL_TIMEOUT, and the quarantine divider also
 restarts when Q is lowered, so the two ticks can differ in phase once a lower
 value has been written. Every tag is stamped with the quarantine tick count at
