@@ -27,13 +27,14 @@ Unit                           Module             Submodules
 =============================  =================  ==============================================================
 Receive parser and checker     ``ebl_rx_parser``  ``ebl_rx_hdr_check`` (two), ``ebl_rx_pair_queue`` (two)
 Function and BAR manager       ``ebl_func_mgr``   none
-MMIO target and doorbells      ``ebl_mmio``       ``ebl_mmio_regbus``, ``ebl_mmio_axi``, ``ebl_mmio_db``
+MMIO target and doorbells      ``ebl_mmio``       ``ebl_mmio_queue``, ``ebl_mmio_regbus``, ``ebl_mmio_cpl``,
+                                                  ``ebl_mmio_win``, ``ebl_mmio_axi``, ``ebl_mmio_db``
 MSI-X unit                     ``ebl_msix``       none
 Error logger                   ``ebl_err_log``    none
 DMA requester and tag manager  ``ebl_dma_req``    ``ebl_dma_regs``, ``ebl_dma_axi``, ``ebl_dma_front``,
                                                   ``ebl_dma_xsched``, ``ebl_dma_desc``, ``ebl_dma_tags``,
-                                                  ``ebl_dma_rd_path``, ``ebl_dma_blk``, ``ebl_dma_rd``,
-                                                  ``ebl_dma_rd_split``, ``ebl_dma_rd_issue``,
+                                                  ``ebl_dma_itags``, ``ebl_dma_rd_path``, ``ebl_dma_blk``,
+                                                  ``ebl_dma_rd``, ``ebl_dma_rd_split``, ``ebl_dma_rd_issue``,
                                                   ``ebl_dma_wr_path``, ``ebl_dma_wbuf``, ``ebl_dma_wr``,
                                                   ``ebl_dma_fence``, ``ebl_dma_pkg``
 Completion reassembly buffer   ``ebl_cpl_buf``    ``ebl_cpl_buf_check``, ``ebl_cpl_buf_align``,
@@ -88,6 +89,7 @@ BAR0 offsets               Registers                               Owner
 0x200 to 0x3FF             CMD_* and FLT_*                         ``ebl_inval``
 0x800                      CPL_TIMEOUT (PF)                        ``ebl_dma_req``
 0x804                      GLOBAL_STATUS (PF)                      ``ebl_mmio``
+0x808                      WIN_TIMEOUT (PF)                        ``ebl_mmio``
 0x900 to 0x9FF             DRR_WEIGHT (PF)                         ``ebl_tx_arb``
 0xA00 to 0xDFF             TAG, BLK, DESC and WLINE quotas (PF)    ``ebl_dma_req``
 0x1000 to 0x10FF           MSI-X table                             ``ebl_msix``
@@ -124,6 +126,7 @@ pass an older posted request. Register accesses go over the register bus,
 window writes to the AXI4 master, doorbell writes to the coalescing store, and
 window reads to their function's own queue, from which up to eight are sent
 on the master at a time.
+
 Completions do not enter the round robin of the transmit arbiter. The beat
 packer places a completion at the next TLP boundary ahead of queued request
 segments.
@@ -317,6 +320,7 @@ flag per function. A round robin moves a flag into an event register, and
 ``ebl_mmio_cpl`` sends it when neither the dispatcher nor the window reads
 has an event in that cycle. A function reset waits for ``pend`` and ``live``
 but not for ``late``.
+
 ``ebl_mmio_db`` stores each doorbell value in a 1R1W RAM and keeps a ``live``
 and a ``queued`` bit per doorbell in flops. A doorbell is queued in the index
 queue at most once, so a burst of writes to one doorbell is forwarded as its
@@ -445,7 +449,10 @@ The checker ``ebl_err_log_chk`` asserts the following:
 3.6 DMA requester and tag manager
 ---------------------------------
 
-The submodules of the requester are listed below.
+The requester accepts engine requests on the AXI slave, queues them per
+function until they are translated, and splits them into memory reads and
+writes. It also owns the DMA and internal tags. Its submodules are listed
+below.
 
 =====================  ===========================================================================
 Submodule              Function
@@ -998,6 +1005,7 @@ of waiting two at a time behind each other's dependent reads. In
 ``xlate_scatter`` (``make test``), 48 cold misses 2 MB apart of one function,
 at 100 to 300 cycles of latency, are all answered in 6,390 cycles, 133 cycles
 a miss or 532 cycles per walk slot, with 114 table reads.
+
 Grants of the transmit source go into a four-entry FIFO, and a grant takes the
 lowest ready slot of its function. A completion is matched in the cycle it
 arrives, so an answered tag is never dropped afterwards.
@@ -1101,8 +1109,8 @@ therefore waits for the whole limit, and small writes never pass a large one
 that waits for room.
 
 ``ebl_tx_sources`` gathers the six source interfaces into the request,
-header and data arrays of the arbiter. ``ebl_tx_drr`` picks a function round robin among those with a non-negative
-deficit. A function has work while one of its sources is ready and it has BME
+header and data arrays of the arbiter. ``ebl_tx_drr`` picks a function
+round robin among those with a non-negative deficit. A function has work while one of its sources is ready and it has BME
 set and no reset, whatever the credit gates and the source masks. It keeps
 work for 31 cycles after, because a source drops its ready for a few cycles
 between TLPs.
