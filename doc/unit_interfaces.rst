@@ -11,12 +11,10 @@ raised, is held with its payload stable until the transfer. A pulse is high for
 one cycle and is never refused. Functions are numbered 0 (PF) to ``NUM_VFS``.
 ``NF`` is ``NUM_VFS + 1``. Types and widths are those of ``ebl_pkg``.
 
-Header DW *i* of a TLP is carried in bits ``[32*i +: 32]`` of a 128-bit header
-field. Each DW is held as drawn in the PCIe base specification, so byte 0 of
-the DW is in bits ``[31:24]``. Payload DW *i* of a segment is in bits
-``[32*i +: 32]`` of the segment, and within a payload DW the byte at the lowest
-address is in bits ``[7:0]``. Host memory lines and AXI data use the same
-little-endian byte order.
+A TLP header is carried in a 128-bit header field and its payload in 512-bit
+segments, with DWs and bytes placed as on the controller ports (Eboli-HIF
+Host Interface Specification, section 3.1). Host memory lines and AXI data
+use the little-endian byte order of the payload.
 
 Every unit except the parser and the function manager has an output
 ``flr_ack[NF-1:0]``. It is raised for function *f* once the unit has retired
@@ -56,9 +54,9 @@ Eboli-HIF Host Interface Specification, section 3.2.
 The function manager registers ``cfg_*`` into ``link_up``, ``bme``, ``mps``,
 ``mrrs``, ``msix_en``, ``msix_mask`` and ``rid``. ``quiesce[f]`` rises on
 ``flr_req[f]`` and, for every function, when the link goes down. While it is
-high every unit refuses new work of *f* (AXI requests are answered SLVERR, host
-requests UR). When all ``flr_ack`` rows are set for *f*, the manager pulses
-``flr_done[f]`` and drops ``quiesce[f]`` in the same cycle.
+high every unit refuses new work of *f*, so AXI requests are answered SLVERR
+and host requests UR. When all ``flr_ack`` rows are set for *f*, the manager
+pulses ``flr_done[f]`` and drops ``quiesce[f]`` in the same cycle.
 
 4 Register bus (``ebl_reg_if``)
 ===============================
@@ -67,7 +65,7 @@ The MMIO target owns the bus and sends each register access to the unit that
 ``ebl_pkg::reg_owner`` names. ``req_addr`` is the BAR0 offset and ``req_be``
 enables the bytes of one 32-bit register. After a request is accepted, the
 unit answers with exactly one ``rsp_valid`` pulse one or more cycles later, and
-the host sends no further request on that bus before it. ``rsp_err`` marks an
+the target sends no further request on that bus before it. ``rsp_err`` marks an
 offset that the unit does not implement. PF global registers are reached only
 with ``req_func`` 0.
 
