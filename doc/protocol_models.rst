@@ -6,7 +6,7 @@ Eboli-HIF Protocol Models
 ========
 
 The invalidation fence and the tag lifecycle are model-checked in Murphi with
-rumur before their RTL is written. Two models are kept in ``dv/murphi``:
+rumur. Two models are kept in ``dv/murphi``:
 
 - ``ebl_fence.m`` models the fence protocol as messages between the DMA
   requester, the TLB, the walker, the invalidation unit, the controller and
@@ -107,8 +107,7 @@ previous cycle. The block holds the following:
 - the epoch bit, both counts and the settle counter of function 0
 - two DMA tags and two internal tags
 
-Function 0 has a ring of INV, INV and WAIT. Function 1 is
-never invalidated.
+Function 0 has a ring of INV, INV and WAIT.
 
 The timing of the stages that read and write the epoch state is listed below.
 Cycle ``s`` is the compare cycle of a lookup, ``w`` the cycle in which the
@@ -171,7 +170,6 @@ The model leaves out the following:
   TLB
 - invalidations of function 1 and a WAIT of function 1
 - the early end of quarantine on a UR or CA completion
-- concurrent external events other than a tick and a grant
 - the FLR sequence, which takes effect in one cycle
 - the ring reads and the status write, so that WAIT done is the cycle in
   which the invalidation unit completes the command
@@ -278,9 +276,9 @@ accepted. Fence at the host fails after 14 steps.
 
 ``GUARD_FLIP`` false, in which an invalidation flips without checking the
 non-current count. Fence at the controller fails after 10 steps. The trace is
-the double flip of finding R2 in the Eboli-HIF Design Review Record. A read
-translated through P is held by credits, INV(P) and INV(P) flip the epoch
-twice, and WAIT finds the old epoch's count empty.
+the double flip of case R2 of the Eboli-HIF Design Review Record, section 2.
+A read translated through P is held by credits, INV(P) and INV(P) flip the
+epoch twice, and WAIT finds the old epoch's count empty.
 
 5.4 Status write passes a DMA write (message model)
 ---------------------------------------------------
@@ -342,8 +340,8 @@ in cycle 7 with the result reaching a retired descriptor.
 3. In cycle 7, the head timeout retires A, and the walk wakes A's miss-buffer
    entry in the same cycle.
 
-With that error suppressed, the model fails in cycle 8 with the case of
-finding S2 in the Eboli-HIF Design Review Record.
+With that error suppressed, the model fails in cycle 8 with case S2 of the
+Eboli-HIF Design Review Record, section 3.
 
 1. In cycles 1 to 4, read A misses and parks, and a tick brings it to its
    timeout.
