@@ -218,10 +218,10 @@ Port                   Width  Dir     Description
 ``AxUSER`` carries ``{function[5:0], PASID[19:0]}``. Bursts are INCR with
 ``AxSIZE`` 7 (128 bytes a beat) and 1 to 32 beats that stay inside one 4 KB
 page. ``dma_rd_avail[f]`` is low when function *f* could not accept a maximum
-read burst (no descriptor within its quota or no read slot).
-``dma_wr_avail[f]`` is low when it could not accept a maximum write burst (no
-descriptor, no write slot, or fewer than 32 free write lines within its
-quota). A request that arrives anyway waits at the port. The AR or AW
+read burst, because it has no descriptor within its quota or no read slot is
+free. ``dma_wr_avail[f]`` is low when it could not accept a maximum write
+burst, because it has no descriptor within its quota, no write slot is free,
+or fewer than 32 write lines are free within its quota. A request that arrives anyway waits at the port. The AR or AW
 handshake is the acceptance, and the request is stamped in that cycle. In a
 cycle where a request of *f* is on the channel, ``dma_rd_avail[f]`` or
 ``dma_wr_avail[f]`` is low unless *f* has room for two more maximum bursts.
@@ -712,7 +712,7 @@ the function's queue.
 7.2 Reads
 ---------
 
-A read burst is translated once (it lies in one 4 KB page) and split into
+A read burst lies in one 4 KB page and is translated once. It is split into
 memory reads of at most ``min(MRRS, 512)`` bytes that never cross a naturally
 aligned boundary of that size. The first read starts at the burst's address
 and the last ends at its last byte. Memory reads carry the function's
