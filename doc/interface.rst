@@ -107,10 +107,14 @@ without lowering ``rx_ready``.
 
 ``rx_ready`` is low in the following cases:
 
-* during reset and while the RAMs are initialized
+* during reset and in the first cycle after it
+* while a completion arrives before the RAMs of the reassembly buffer are
+  initialized
 * while posted requests cannot drain because the MMIO master's write channel
   or a register bus holds them back
-* while a bank write queue of the reassembly buffer is full
+* while a completion is held because a bank write queue of the reassembly
+  buffer holds more than one of its entries, so that the beats already on
+  their way still fit
 
 Non-posted requests, read data and error logging never lower ``rx_ready``.
 The GPU fabric must therefore accept MMIO writes without waiting for DMA read
