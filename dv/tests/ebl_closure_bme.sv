@@ -31,31 +31,11 @@ module ebl_test;
   localparam int        ID_CHECK      = 101;
   localparam int        ID_OTHER      = 128;
 
-  string      case_name;
-  int         case_errors;
-  int         func;
-  int         other;
-  addr_t      base[MAX_FUNCS];
+  int    func;
+  int    other;
+  addr_t base[MAX_FUNCS];
 
-  // ==========================================================================
-  // Case bookkeeping
-  // ==========================================================================
-
-  task automatic case_begin(string name);
-    case_name   = name;
-    case_errors = error_count;
-    note($sformatf("case %s", name));
-  endtask
-
-  task automatic case_end();
-    $display("EBL_CASE %s %s", case_name, error_count == case_errors ? "PASS" : "FAIL");
-  endtask
-
-  function automatic bit all_resp(ebl_axi_req req, bit [1:0] want);
-    if (req.resp.size() == 0) return 0;
-    foreach (req.resp[i]) if (req.resp[i] != want) return 0;
-    return 1;
-  endfunction
+  `include "ebl_case_common.svh"
 
   // ==========================================================================
   // Internal-tag completions of the function under test at the receive port
@@ -294,8 +274,7 @@ module ebl_test;
   // ==========================================================================
 
   initial begin
-    if (!$value$plusargs("case=%s", case_name)) case_name = "closure_fault_bme_record";
-    tb_top.test_name = case_name;
+    case_select("closure_fault_bme_record");
     tb_top.start(100, 300, TIMEOUT);
     func  = tb_top.NF > 2 ? 2 : tb_top.NF - 1;
     other = tb_top.NF > 1 ? 1 : 0;

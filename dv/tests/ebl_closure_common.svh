@@ -7,23 +7,13 @@
   localparam int        EVENT_WAIT = 2000;
   localparam bit [31:0] TIMEOUT    = 32'h0000_4000;
 
-  string case_name;
-  int    case_errors;
-  int    func;
+  int func;
+
+  `include "ebl_case_common.svh"
 
   // ==========================================================================
-  // Case bookkeeping
+  // Events and case start
   // ==========================================================================
-
-  task automatic case_begin(string name);
-    case_name   = name;
-    case_errors = error_count;
-    note($sformatf("case %s", name));
-  endtask
-
-  task automatic case_end();
-    $display("EBL_CASE %s %s", case_name, error_count == case_errors ? "PASS" : "FAIL");
-  endtask
 
   // every event asked for so far has arrived
   task automatic wait_events(string what);
@@ -43,8 +33,7 @@
 
   // case from +case, testbench started and guard registers set
   task automatic start_case(string first_case);
-    if (!$value$plusargs("case=%s", case_name)) case_name = first_case;
-    tb_top.test_name = case_name;
+    case_select(first_case);
     tb_top.start(20, 120, TIMEOUT);
     func = tb_top.NF > 1 ? 1 : 0;
     guard_set(func);

@@ -18,24 +18,14 @@ module ebl_test;
   localparam bit [3:0] SHAPE_END_WHOLE   = 4'b10_11;
   localparam bit [3:0] SHAPE_WHOLE_START = 4'b11_01;
 
-  string case_name;
-  int    case_errors;
   int    funcs[$];
   addr_t base[MAX_FUNCS];
 
-  // ==========================================================================
-  // Case bookkeeping
-  // ==========================================================================
+  `include "ebl_case_common.svh"
 
-  task automatic case_begin(string name);
-    case_name   = name;
-    case_errors = error_count;
-    note($sformatf("case %s", name));
-  endtask
-
-  task automatic case_end();
-    $display("EBL_CASE %s %s", case_name, error_count == case_errors ? "PASS" : "FAIL");
-  endtask
+  // ==========================================================================
+  // Events and tables
+  // ==========================================================================
 
   task automatic wait_events(string what, longint limit = 20000);
     longint begun;
@@ -52,12 +42,6 @@ module ebl_test;
     tb_top.drv.roots.delete(tb_top.drv.root_key(f, PASID));
     tb_top.drv.setup_identity(f, PASID, base[f], WINDOW);
   endtask
-
-  function automatic bit all_resp(ebl_axi_req req, bit [1:0] want);
-    if (req.resp.size() == 0) return 0;
-    foreach (req.resp[i]) if (req.resp[i] != want) return 0;
-    return 1;
-  endfunction
 
   // ==========================================================================
   // Beats at the block ports
@@ -508,8 +492,7 @@ module ebl_test;
   // ==========================================================================
 
   initial begin
-    if (!$value$plusargs("case=%s", case_name)) case_name = "closure_tx_pairs";
-    tb_top.test_name = case_name;
+    case_select("closure_tx_pairs");
     tb_top.start(100, 300, TIMEOUT);
     funcs = '{0};
     if (tb_top.NF > 1) funcs.push_back(1);

@@ -32,33 +32,13 @@ module ebl_test;
   localparam int F_FILL    = 7;
   localparam int F_FILL_NP = 8;
 
-  string     case_name;
-  int        case_errors;
   addr_t     base[MAX_FUNCS];
   int        serial;
   longint    up_cycle;
   bit [31:0] host_data[MAX_FUNCS];
   int        host_status[MAX_FUNCS];
 
-  // ==========================================================================
-  // Case bookkeeping
-  // ==========================================================================
-
-  task automatic case_begin(string name);
-    case_name   = name;
-    case_errors = error_count;
-    note($sformatf("case %s", name));
-  endtask
-
-  task automatic case_end();
-    $display("EBL_CASE %s %s", case_name, error_count == case_errors ? "PASS" : "FAIL");
-  endtask
-
-  function automatic bit all_resp(ebl_axi_req req, bit [1:0] want);
-    if (req.resp.size() == 0) return 0;
-    foreach (req.resp[i]) if (req.resp[i] != want) return 0;
-    return 1;
-  endfunction
+  `include "ebl_case_common.svh"
 
   // ==========================================================================
   // Transmit side while the link is down
