@@ -5,9 +5,9 @@ Eboli-HIF Design Review Record
 1 Scope
 =======
 
-The architecture was reviewed before design work by readers who had only the
-requirements and the plan. They worked concrete cases through the plan step
-by step to break it, and a second reading of the plan added six cases. Every
+The architecture was reviewed before design work against the requirements
+and the plan alone. Concrete cases were worked through the plan step by step
+to break it, and a second reading of the plan added six cases. Every
 finding that held is listed below with its failing case, its severity, the
 fix in the design and the test or run that covers it. Tests are named as in
 the test lists ``dv/tests/tests.txt`` and ``dv/tests/tests_full.txt``, proofs
@@ -256,7 +256,7 @@ below.
        function and seven for prefetches.
      - ``test_r16_pool_vf63`` (TLB-miss stream at 63 VFs),
        ``test_itag_pool_vf63``, ``itags_unit``, ``test_itag_reserve``, cover
-       group ``cg_int_pool`` (pool limits)
+       group ``cg_int_pool`` of ``make coverage`` (pool limits)
    * - R17
      - High
      - A VF's hung GPU unit never answers two window reads. Both are answered
@@ -323,9 +323,9 @@ below with the fix now in the design.
 ======================================
 
 The faults below were found by the long random runs, by a reading of the
-delivered design, by the error-injection target and by a test that stopped
-under Verilator only. Each is listed with the case that shows it, the fix now
-in the design or the testbench, and the test that covers it.
+delivered design, by synthesis, by the error-injection target and by tests
+that stopped under Verilator only. Each is listed with the case that shows
+it, the fix now in the design or the testbench, and the test that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -435,7 +435,9 @@ in the design or the testbench, and the test that covers it.
        link, and the picks are unchanged cycle for cycle.
      - ``dma_urgent_hit``, ``dma_rd_rate``, ``ebl_dma_basic``,
        ``perf_read_bw``, ``test_fairness_bad_vf``, proof
-       ``ebl_xfence_desc``, ``make synth``
+       ``ebl_xfence_desc``, and ``make synth``, in which no path of the
+       descriptor store fails. The whole block still misses the clock by
+       15 ps on another path (Eboli-HIF Known Issues, section 3).
    * - C10
      - Low
      - ``dma_quar_lowered`` reaches its watchdog under Verilator only. The
@@ -443,7 +445,8 @@ in the design or the testbench, and the test that covers it.
        and when a read was offered in the edge that took the previous one,
        Verilator applied the clear last. No design fault.
      - ``arvalid`` has one driver, from counts of reads offered and taken.
-     - ``dma_quar_lowered`` under both simulators
+     - ``dma_quar_lowered``, in ``make test`` and under Verilator in
+       ``make coverage``
    * - C11
      - Low
      - ``test_fairness_weights`` falls short of its 95% share check under
@@ -457,7 +460,9 @@ in the design or the testbench, and the test that covers it.
        blocked ID, every function saturates and the shares match the
        weights, but the writes of the weight-512 function then pass their
        deadline under that load.
-     - ``test_fairness_weights``, listed in ``dv/cover/known.txt``
+     - ``test_fairness_weights``, whose shortfall under Verilator is
+       reported as known by ``make coverage`` (Eboli-HIF Known Issues,
+       section 4)
    * - C12
      - Low
      - With the corrected master of C11, a write held at the link by credits
@@ -471,4 +476,4 @@ in the design or the testbench, and the test that covers it.
        sends the memory writes it has started whole and drops the rest, so
        part of it can reach memory (Eboli-HIF Host Interface Specification,
        section 11). The model still takes a memory write at its last beat.
-     - Not covered by a committed test
+     - No directed test
