@@ -12,7 +12,7 @@ finding that held is listed below with its failing case, its severity, the
 fix in the design and the test or run that covers it. Tests are named as in
 the test lists ``dv/tests/tests.txt`` and ``dv/tests/tests_full.txt``, proofs
 as jobs of ``make formal``, and other runs by their make target. Their
-results are given in the Eboli-HIF Verification Report.
+results are given in the Eboli-HIF Verification Report, sections 3 to 9.
 
 2 First review
 ==============
