@@ -423,7 +423,7 @@ it, the fix now in the design or the testbench, and the test that covers it.
      - ``perf_err_inject``, and ``perf_err_inject_full`` of
        ``make perf-full``
    * - C9
-     - Timing
+     - Medium
      - The whole block misses the clock by 68 ps in synthesis. After a read
        grant the descriptor store follows two links of the function's queue,
        to the descriptor behind the pick and then to its translated flag,
@@ -477,3 +477,16 @@ it, the fix now in the design or the testbench, and the test that covers it.
        part of it can reach memory (Eboli-HIF Host Interface Specification,
        section 11). The model still takes a memory write at its last beat.
      - No directed test
+   * - C13
+     - Medium
+     - With the descriptor store path of C9 fixed, the whole block misses
+       the clock by 15 ps in synthesis on a path from a quiesce flag of the
+       function manager through the transmit arbiter's grant into the read
+       issue lists of the DMA requester. The grant pops a function's issue
+       list and reads its next link from the link RAM in the same cycle,
+       49 cells deep. Each unit meets the clock alone.
+     - Not fixed in this release. The third entry of each issue list can be
+       held in flops as the second already is, or the open flags of the
+       functions can be registered a cycle ahead. The miss is listed with
+       its figure (Eboli-HIF Known Issues, section 3).
+     - ``make synth``
