@@ -450,18 +450,26 @@ their own in that list, which is stated with each.
   only after the read's completion, and no MRd with the old address may leave
   after the status write. No test of the list runs this case.
 - Status write behind a read (5.2). A translated read's MRd is accepted, INV,
-  INV and WAIT follow, and the root-complex model holds the MRd while letting
-  the later posted status write pass it. The status write must not be sent
-  before the read's completion has been taken. No test of the list runs this
-  case.
+  INV and WAIT of its page follow, and the root-complex model holds the read's
+  completion while it takes the later posted status write at once. The
+  completion latency is swept from 48 to 3500 cycles, so that in most runs the
+  first INV executes while the read is outstanding. The status write must not
+  be sent before the read's last completion has been taken, and CMD_HEAD must
+  not pass the second INV while no completion of the read has arrived.
+  ``test_cex_status_behind_read`` runs this case.
 - Double flip with a held DMA (5.3). A request through page P is held by
   credits while INV(P), INV(P) and WAIT are executed. WAIT must complete only
   after the request has completed. ``test_fence_inv_inv_wait`` runs this case
   with a held DMA write.
-- Status write after a DMA write (5.4). A DMA write through page P is followed
-  by INV(P) and WAIT, and the root-complex model reorders posted writes
-  wherever the attributes allow. The status write must have RO and IDO clear
-  and reach memory after the DMA write. No test of the list runs this case.
+- Status write after a DMA write (5.4). A DMA write of four MWrs through page
+  P is followed by INV(P) and WAIT. Posted credits admit one MWr at a time and
+  return slowly, and the doorbell is swept across the write, so that in most
+  runs the INV executes between its MWrs. The status write must have RO and
+  IDO clear and must leave after the write's last MWr, and CMD_HEAD must not
+  pass the WAIT while an MWr is unsent. The root-complex model does not
+  reorder posted writes, so the test checks from the transmit log that PCIe
+  ordering lets the status write pass none of the write's MWrs.
+  ``test_cex_status_after_write`` runs this case.
 - Invalidation at walk delivery (5.6). INV(P) is timed to execute in the
   delivery cycle of a walk for P, then a second read of P follows, with the
   walk's table read returning the old PTE. The second read must miss and walk
