@@ -440,7 +440,7 @@ The models pass with the rules below. Cycles are named as in section 3.1.
 ====================================
 
 Each counterexample has a directed top-level case, given below with the test
-of ``dv/tests/tests.txt`` that runs it. Four of the cases have no test of
+of ``dv/tests/tests.txt`` that runs it. Two of the cases have no test of
 their own in that list, which is stated with each.
 
 - Flip in the lookup (5.1, 5.5). A read of a cached page is queued with its
@@ -448,7 +448,13 @@ their own in that list, which is stated with each.
   first INV executes in each of the cycles from ``s-2`` to ``s+3`` around the
   read's compare cycle, one run per offset. The WAIT status must be written
   only after the read's completion, and no MRd with the old address may leave
-  after the status write. No test of the list runs this case.
+  after the status write. ``test_cex_flip_lookup`` runs this case. It varies
+  the delay from the command-ring read to the read's AR and measures, at the
+  ports, the gap from that AR to the ring completion. An invalidation in cycle
+  ``s-1`` makes the read miss, so offset 0 is the smallest gap at which the
+  read still uses the old frame. The runs cover ``s-4`` to ``s+5``, two
+  cycles past the window on each side. A read that missed uses the new frame,
+  and its order against the status write is then not checked.
 - Status write behind a read (5.2). A translated read's MRd is accepted, INV,
   INV and WAIT follow, and the root-complex model holds the MRd while letting
   the later posted status write pass it. The status write must not be sent
@@ -465,9 +471,16 @@ their own in that list, which is stated with each.
 - Invalidation at walk delivery (5.6). INV(P) is timed to execute in the
   delivery cycle of a walk for P, then a second read of P follows, with the
   walk's table read returning the old PTE. The second read must miss and walk
-  again, and no TLP may use the old address after WAIT. No test of the list
-  runs this case with that timing. ``ebl_corners`` lands an invalidation
-  while the walk of the same page is in flight.
+  again, and no TLP may use the old address after WAIT.
+  ``test_cex_clear_at_delivery`` runs this case. The root-complex model holds
+  the leaf-line read and returns it at a varied delay after the command-ring
+  read, and the gap from the leaf-line completion to the ring completion is
+  measured at the receive port. An invalidation before delivery restarts the
+  walk, so offset 0 is the smallest gap at which the first read uses the old
+  frame. The runs cover ``w-2`` to ``w+4``. The second read must use the new
+  frame in every run. When the first read used the old frame, the second
+  read must also fetch the leaf line again and the WAIT status must follow
+  the first read's completion.
 - Timeout of a parked lookup (5.7). A read of one VF misses and the host holds
   its table read past the read's deadline but within 2T. Another VF's write
   is accepted into the freed descriptor. Runs place the table-read completion
