@@ -304,13 +304,15 @@ module ebl_test;
       return;
     end
     read_in = done_edge(mrd);
+    if (read_in < 0) fail($sformatf("run %0d: no completion for %s", run, sent[mrd].tlp.sprint()));
 
     result.delay  = delay;
     result.gap    = ring_in - accept;
     result.old    = in_range(sent[mrd].tlp.addr, old_frame(run), 4096);
     result.walked = 0;
-    note($sformatf({"run %0d: delay %0d, ring read out at %0d and in at %0d, read accepted at ",
-                    "%0d, gap %0d, MRd out at %0d to the %s frame and in at %0d, status out at %0d"},
+    note($sformatf({"run %0d: delay %0d, ring read out at %0d and in at %0d, read accepted ",
+                    "at %0d, gap %0d, MRd out at %0d to the %s frame and in at %0d, status out ",
+                    "at %0d"},
                    run, delay, sent[ring].at, ring_in, accept, result.gap, sent[mrd].at,
                    result.old ? "old" : "new", read_in, sent[status].at));
 
@@ -425,6 +427,8 @@ module ebl_test;
       return;
     end
     first_in = done_edge(first_mrd);
+    if (first_in < 0)
+      fail($sformatf("run %0d: no completion for %s", run, sent[first_mrd].tlp.sprint()));
     rewalk   = sent_into(sent_after(second_at), line, 64);
 
     result.delay  = delay;
@@ -512,7 +516,8 @@ module ebl_test;
     for (int offset = first; offset <= last && error_count == errors; offset++) begin
       target = boundary + offset;
       delay  = low + int'(low_gap - target);
-      for (int attempt = 0; attempt < 3 && !covered(target) && error_count == errors; attempt++) begin
+      for (int attempt = 0; attempt < 3 && !covered(target); attempt++) begin
+        if (error_count != errors) break;
         run_once(delay < 0 ? 0 : delay, result);
         delay += int'(result.gap - target);
       end
@@ -533,7 +538,7 @@ module ebl_test;
     for (int offset = first; offset <= last; offset++)
       if (!covered(boundary + offset))
         fail($sformatf("no run at offset %0d from %s", offset, cycle_name));
-    note($sformatf("%0d runs cover offsets %0d to %0d from %s, the old translation starts at gap %0d",
+    note($sformatf("%0d runs cover offsets %0d to %0d from %s, the old frame from gap %0d on",
                    runs.size(), first, last, cycle_name, boundary));
   endtask
 
