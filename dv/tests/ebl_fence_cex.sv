@@ -118,6 +118,10 @@ module ebl_test;
     return address >= low && address < low + bytes;
   endfunction
 
+  function automatic string frame_name(bit old);
+    return old ? "old" : "new";
+  endfunction
+
   // old mapping, same bytes in the new frame
   function automatic void prepare_page(int run);
     tb_top.drv.map_page(func, PASID, va_of(run), old_frame(run), PAGE_4K);
@@ -314,7 +318,7 @@ module ebl_test;
                     "at %0d, gap %0d, MRd out at %0d to the %s frame and in at %0d, status out ",
                     "at %0d"},
                    run, delay, sent[ring].at, ring_in, accept, result.gap, sent[mrd].at,
-                   result.old ? "old" : "new", read_in, sent[status].at));
+                   frame_name(result.old), read_in, sent[status].at));
 
     if (result.old && !(sent[status].at > read_in))
       fail($sformatf("run %0d: WAIT status out at %0d, the old-frame read completed at %0d", run,
@@ -353,6 +357,7 @@ module ebl_test;
     longint     took;
     longint     begun;
     bit [31:0]  value;
+    string      leaf_note;
 
     run   = runs.size();
     va    = va_of(run);
@@ -389,7 +394,11 @@ module ebl_test;
     push_filler();
     tb_top.drv.cmd_ring_doorbell(func);
     wait_ring_read(mark, ring);
-    if (ring < 0) return;
+    if (ring < 0) begin
+      tb_top.rc.hold_tables[func] = 0;
+      tb_top.rc.release_held(0);
+      return;
+    end
 
     tb_top.idle(delay);
     @(negedge tb_top.clk);
@@ -435,12 +444,13 @@ module ebl_test;
     result.gap    = ring_in - leaf_in;
     result.old    = in_range(sent[first_mrd].tlp.addr, old_frame(run), 4096);
     result.walked = rewalk >= 0 && rewalk < second_mrd;
+    leaf_note     = result.walked ? "read again" : "not read";
     note($sformatf({"run %0d: delay %0d, ring read out at %0d and in at %0d, leaf line in at %0d, ",
                     "gap %0d, first MRd out at %0d to the %s frame and in at %0d, leaf line ",
                     "%s after the second read, status out at %0d"},
                    run, delay, sent[ring].at, ring_in, leaf_in, result.gap,
-                   sent[first_mrd].at, result.old ? "old" : "new", first_in,
-                   result.walked ? "read again" : "not read", sent[status].at));
+                   sent[first_mrd].at, frame_name(result.old), first_in,
+                   leaf_note, sent[status].at));
 
     if (result.old && !(sent[status].at > first_in))
       fail($sformatf("run %0d: WAIT status out at %0d, the old-frame read completed at %0d", run,
@@ -476,10 +486,10 @@ module ebl_test;
     return 0;
   endfunction
 
-  // The old translation is used at small delays and the new one at large
-  // ones. Bisection finds the delay where that changes, and its smallest
-  // old-translation gap is offset 0, the cycle of the compare or of the
-  // delivery. Then every offset from first to last gets its run.
+  // The old frame is used at small delays and the new one at large ones.
+  // Bisection finds the delay where that changes, and the smallest gap of an
+  // old-frame run is offset 0, the cycle of the compare or of the delivery.
+  // Then every offset from first to last gets its run.
   task automatic sweep(int first, int last, string cycle_name);
     run_t   result;
     int     low;
@@ -489,15 +499,16 @@ module ebl_test;
     longint boundary;
     longint target;
     int     errors;
+    int     order[$];
 
     errors = error_count;
     low    = 0;
     high   = LAST_DELAY;
     run_once(low, result);
     low_gap = result.gap;
-    if (!result.old) fail($sformatf("delay %0d did not use the old translation", low));
+    if (!result.old) fail($sformatf("delay %0d did not use the old frame", low));
     run_once(high, result);
-    if (result.old) fail($sformatf("delay %0d still used the old translation", high));
+    if (result.old) fail($sformatf("delay %0d still used the old frame", high));
     while (high - low > 1 && error_count == errors) begin
       delay = (low + high) / 2;
       run_once(delay, result);
@@ -524,16 +535,25 @@ module ebl_test;
     end
     if (error_count != errors) return;
 
-    runs.sort() with (item.gap);
+    // runs in order of gap
     foreach (runs[i]) begin
-      note($sformatf("offset %0d from %s: delay %0d, gap %0d, %s translation%s",
-                     runs[i].gap - boundary, cycle_name, runs[i].delay, runs[i].gap,
-                     runs[i].old ? "old" : "new",
-                     case_name == "test_cex_flip_lookup" ? "" :
-                     runs[i].walked ? ", leaf line read again" : ", leaf line not read again"));
-      if (runs[i].old != (runs[i].gap >= boundary))
-        fail($sformatf("gap %0d used the %s translation against a boundary at gap %0d",
-                       runs[i].gap, runs[i].old ? "old" : "new", boundary));
+      int place;
+      place = order.size();
+      while (place > 0 && runs[order[place - 1]].gap > runs[i].gap) place--;
+      order.insert(place, i);
+    end
+    foreach (order[k]) begin
+      run_t  item;
+      string leaf_note;
+      item      = runs[order[k]];
+      leaf_note = "";
+      if (case_name != "test_cex_flip_lookup")
+        leaf_note = item.walked ? ", leaf line read again" : ", leaf line not read again";
+      note($sformatf("offset %0d from %s: delay %0d, gap %0d, %s frame%s", item.gap - boundary,
+                     cycle_name, item.delay, item.gap, frame_name(item.old), leaf_note));
+      if (item.old != (item.gap >= boundary))
+        fail($sformatf("gap %0d used the %s frame against a boundary at gap %0d", item.gap,
+                       frame_name(item.old), boundary));
     end
     for (int offset = first; offset <= last; offset++)
       if (!covered(boundary + offset))
