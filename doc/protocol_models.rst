@@ -438,8 +438,7 @@ The models pass with the rules below. Cycles are named as in section 3.1.
 ====================================
 
 Each counterexample has a directed top-level case, given below with the test
-of ``dv/tests/tests.txt`` that runs it. Two of the cases have no test of
-their own in that list, which is stated with each.
+of ``dv/tests/tests.txt`` that runs it.
 
 - Flip in the lookup (5.1, 5.5). A read of a cached page is queued with its
   MRd held by credits. INV, INV and WAIT for that page are posted so that the
