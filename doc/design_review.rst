@@ -462,7 +462,7 @@ it, the fix now in the design or the testbench, and the test that covers it.
        deadline under that load.
      - ``test_fairness_weights``, whose shortfall under Verilator is
        reported as known by ``make coverage`` (Eboli-HIF Known Issues,
-       section 4)
+       section 2)
    * - C12
      - Low
      - With the corrected master of C11, a write held at the link by credits
