@@ -72,15 +72,15 @@ PNR_SETTINGS   ?=
 # 8,874 port bits need about 570 um of edge, more than 40% utilization gives
 PNR_SETTINGS_ebl_tx_arb ?= CORE_UTILIZATION=25
 # Hold padding at flops fed from ports needs room, and the padding must not
-# use up the setup slack that extraction takes later. Register files placed
-# against the core edge leave M4 faults at their pins with a 10 um halo, so
-# the two units with most of them keep 20 um, and the DMA requester keeps
-# its macros 25 um inside the core edge as well. The descriptor store's
-# register files still left M4 faults at 35% utilization, where its logic
-# crowds round their pins, so the DMA requester is laid out at 25%.
+# use up the setup slack that extraction takes later. Register files against
+# the core edge leave M4 faults at their pins with a 10 um halo, so the units
+# with most of them keep 20 um, and the two largest also keep their macros
+# 25 um inside the core edge. The descriptor store's logic crowds round its
+# register files at 35% utilization, so the DMA requester is laid out at 25%.
 PNR_SETTINGS_ebl_dma_req ?= CORE_UTILIZATION=25 PLACE_DENSITY=0.55 SETUP_SLACK_MARGIN=30 \
                             EBL_MACRO_HALO=20 EBL_MACRO_INSET=25
-PNR_SETTINGS_ebl_cpl_buf ?= CORE_UTILIZATION=35 PLACE_DENSITY=0.55 SETUP_SLACK_MARGIN=30
+PNR_SETTINGS_ebl_cpl_buf ?= CORE_UTILIZATION=35 PLACE_DENSITY=0.55 SETUP_SLACK_MARGIN=30 \
+                            EBL_MACRO_HALO=20 EBL_MACRO_INSET=25
 PNR_SETTINGS_ebl_inval  ?= EBL_MACRO_HALO=20
 PNR_LIMIT_S_ebl_dma_req  ?= 9000
 PNR_LIMIT_S_ebl_cpl_buf  ?= 14400
