@@ -5,52 +5,74 @@ Eboli-HIF Known Issues
 1 Status
 ========
 
-The block is complete in its units and runs end to end at the top level, but
-it is not yet releasable. A release has every feature, no known data
-corruption or hang, meets every measured target and closes timing. The items
-below stand between this state and a release. Each names its reason and,
-where a test shows it, the test. A test marked as a known issue in
-``dv/tests/tests.txt`` still runs in ``make test`` and is reported as
-``KNOWN`` with its reason, without failing the run. A coverage run, cover bin
-or figure listed in ``dv/cover/known.txt`` is reported the same way by
-``make coverage``.
+The block has every feature of its requirements, built and tested at the
+top level. No test shows a data corruption, a lost or duplicated response or
+a hang of the design. It is not released, because a release passes
+``make pnr`` and meets the clock, and two units fail layout on router
+violations while the whole block misses the clock by 15 ps in synthesis
+(section 3). The rest of what it carries is a stress case beyond the
+measured targets, a case that falls short under Verilator because of its
+testbench, and design weaknesses with their bounds.
 
-No test shows a data corruption or a hang of the design, and each weakness
-of section 5 is bounded. What remains is whole-block timing, the layout of
-the present RTL and the full-size runs named below.
+A test marked as a known issue in ``dv/tests/tests.txt`` still runs in
+``make test`` and is reported as ``KNOWN`` with its reason, without failing
+the run. A coverage run listed in ``dv/cover/known.txt`` is reported the same
+way by ``make coverage``.
 
 2 Failing tests
 ===============
 
-The tests below fail on the design as it stands or have not been run on it.
-They stay in their test lists, ``dv/tests/tests.txt`` for ``make test`` and
-``dv/tests/tests_full.txt`` for ``make perf-full``.
+The tests below fail on the design as it stands. They stay in their test
+lists, ``dv/tests/tests.txt`` for ``make test`` and
+``dv/tests/tests_full.txt`` for ``make perf-full``, or in
+``dv/cover/known.txt`` for ``make coverage``.
 
-==========================  ================================================================
-Test                        Reason
-==========================  ================================================================
-``perf_page_per_read``      Every read touches a new 4 KB page, a stress case beyond the
-                            workload of the read-bandwidth target. It reaches 68.6% of the
-                            link payload in ``make test`` and reached 67.4% at full size
-                            on an earlier RTL (``perf_page_per_read_full``), against 90%
-                            (section 3).
-``perf_err_inject_full``    Not run on the present case. With the earlier case, whose one
-                            issue loop held back every function behind the one slowed by
-                            its own errors, the other functions kept 87.6% to 87.7% at
-                            full size. The CI size of the present case, with one read
-                            engine per function and both passes started from invalidated
-                            translations, keeps 99.3% to 101.6% (``perf_err_inject``).
-==========================  ================================================================
-
-``make random-long``, which runs outside CI, was run on seeds 101 to 108 of
-the random test on the present RTL, and every seed passes (Eboli-HIF
-Verification Report, section 3).
+==============================  ================================================================
+Test                            Reason
+==============================  ================================================================
+``perf_page_per_read``          Every read touches a new 4 KB page, a stress case beyond the
+                                workload of the read-bandwidth target. It reaches 68.6% of the
+                                link payload at the CI size and 67.7% at full size
+                                (``perf_page_per_read_full``), against 90% (section 3).
+``test_fairness_weights``       Passes in ``make test``. Under Verilator in ``make coverage``
+                                the function of weight 2,048 keeps 94.4% of its share against
+                                the 95% that the case requires. The testbench's DMA master stops
+                                picking behind a function at its write-line quota that has two
+                                requests on one ID, so that function has no TLP ready for 900 to
+                                1,140 cycles of each 30,000-cycle window and does not saturate.
+                                The simulator shows the same at seed 2. With the pick corrected
+                                every function saturates and the shares follow the weights, but
+                                the writes of the weight-512 function then pass their deadline
+                                (Eboli-HIF Design Review Record, C11 and C12).
+==============================  ================================================================
 
 3 Missed targets
 ================
 
 The measured targets that are not met are listed below with their best
 figure and the make target that measured it.
+
+==================================  ===========  ======================================  =====================
+Target                              Required     Best measured                           Measured by
+==================================  ===========  ======================================  =====================
+Clock of the whole block            0 ps slack   -15 ps, every unit alone meets it       ``make synth``
+Layout of every unit                12 units     10 pass, 9 of them in one call, 2 fail  ``make pnr``
+Page per read (stress case)         90%          67.7% of the link's payload             ``make perf-full``
+==================================  ===========  ======================================  =====================
+
+Every unit meets the clock of 1,876 ps when synthesized alone, and the whole
+block misses it by 15 ps (``make synth``). The worst path runs from a quiesce
+flag of the function manager through the transmit arbiter's grant into the
+read issue lists of the DMA requester, where the grant pops a function's
+list and reads its next link from the link RAM in the same cycle
+(``u_func_mgr.quiesce`` to ``u_dma_req.u_rd_path.u_rd_issue.link_func``,
+49 cells). Two earlier worst paths were fixed in the RTL: the tick count
+into the read issue lists (-194 ps), whose deadline flags are now registered
+a cycle ahead, and the descriptor store's stopped flags into its next read
+head (-68 ps), whose descriptors behind each head are now held in flops.
+This third path is not fixed. Holding the third entry of each issue list in
+flops, as the second already is, or registering the open flags of the
+functions a cycle ahead would take the link RAM read off the grant.
 
 The page-per-read stress case is limited by translation. Every read misses
 the TLB and needs a leaf line, so at 90% a stream needs a leaf line every 200
@@ -62,78 +84,62 @@ answered from the leaf-line buffer instead of hitting. The read-bandwidth
 target itself, on sequential streams, and the TLB-miss stream are met
 (``perf_read_bw`` and ``perf_miss_stream``).
 
-Every unit meets the clock when synthesized alone. The whole block misses it
-by 68 ps (``make synth`` of ``ebl_hif`` alone). The path from the DMA
-requester's tick count into its read issue lists, which missed by 194 ps
-before, is gone because the deadline flags are now registered a cycle
-ahead. The worst path now runs inside the descriptor store of the DMA
-requester, from its stopped flags to the next head it selects
-(``u_dma_req.u_desc.stopped`` to ``u_dma_req.u_desc.next_xr``), 51 cells
-deep. It has not been fixed yet.
+Three of the twelve units failed layout in the one call of ``make pnr``:
+the invalidation unit, the DMA requester and the completion buffer. Every
+other check of the run passed for them, their routed netlists included,
+which were proved equal to the RTL. In each the router left violations on
+M4 beside the pins of register-file macros, in narrow strips along the edge
+of a macro that the macro placer had set beside another macro or against
+the core edge, and the final extraction refused the layout because of the
+shorts among them. The completion buffer then passed every check in a
+second run with its register files kept 20 um from other cells and 25 um
+inside the core edge, which the Makefile now sets. ``make pnr`` in one call
+has not been run with that setting. The best figures of the two units that
+still fail are given below (Eboli-HIF Verification Report, section 10).
 
-The DMA requester does not pass layout at the layout build after two
-complete runs, both on earlier RTL. The first missed the clock at the slow
-corner by 79 ps and left 433 router violations, mostly spacing faults on M4.
-The second met setup and hold by the repair on the routed layout, but the
-router left 2,058 violations on M4 beside register-file macros at the top
-edge of the core. Its macros are now kept 20 um from other cells and 25 um
-inside the core edge, which has not been laid out yet.
+=================  ================================================================
+Unit               Best layout
+=================  ================================================================
+``ebl_inval``      470 router violations on the release RTL. It routed clean on
+                   earlier RTL with a 20 um macro halo, and a trial at 30%
+                   utilization left 650. Its 125 um die cannot also keep the
+                   macros 25 um inside the core edge.
+``ebl_dma_req``    317 router violations, 27 of them shorts, with -0.02 ps of setup
+                   and +15.6 ps of hold slack after the repair on the routed layout
+                   (25% utilization, macros 20 um from other cells and 25 um inside
+                   the core edge). Earlier runs left 433 (and missed setup by 79 ps),
+                   2,058 and 1,283.
+=================  ================================================================
 
-==================================  ===========  ======================================  =====================
-Target                              Required     Best measured                           Measured by
-==================================  ===========  ======================================  =====================
-Page per read (stress case)         90%          68.6% of the link's payload             ``make test``
-Clock of the whole block            0 ps slack   -68 ps, every unit alone meets it       ``make synth``
-Layout of every unit                12 units     11 pass on earlier RTL, DMA requester   ``make pnr``
-                                                 -79 ps
-==================================  ===========  ======================================  =====================
+The DMA requester has had two runs with the halo and the inset, and the
+invalidation unit two on the release RTL. Joining narrow register files
+into wider ones, which would cut the 30 macros of the DMA requester, does
+not suit its descriptor store, whose arrays share a read address but are
+written at different addresses in one cycle. The remaining cure is in the
+floorplan: a channel between macros and macro orientations that keep their
+pins away from a neighbour or the edge.
 
-4 Sign-off steps not complete
-=============================
+4 Sign-off steps
+================
 
-The sign-off steps below have not been run on the present RTL, or not
-completely.
-
-* ``make coverage`` was run again after the mends below, on its own, and
-  reached 98.9% of lines and 96.2% of branches with all 51 cover points.
-  Two runs stop under Verilator and are listed in ``dv/cover/known.txt``.
-  ``dma_quar_lowered`` reaches its 400,000-cycle watchdog, though it passes
-  in the simulator in 28 s. ``test_fairness_weights`` fails its share check
-  under Verilator: with reads and writes mixed, the function of weight 2048
-  moved 53.9% of the DMA bytes, 94.4% of its 57.1% share against the 95%
-  the case requires. It passes in the simulator, and it passed under
-  Verilator on the earlier design, so this is a regression whose cause has
-  not been found. In the one run of ``make ci`` every top-level run of the
-  default build but the earliest stopped under Verilator on a null handle
-  in the error-injection case's read engines, and two exclusion lines no
-  longer stood on their ``default`` arms. Both are mended.
-* ``make ci`` was run once, on the integrated design before the mends named
-  in the Eboli-HIF Verification Report, section 2, and printed 139 passed
-  and 15 failed. Five tests stopped at the 300 s wall-clock limit while
-  ``make random-long`` ran beside it. They passed when run again alone, and
-  now have the 900 s limit of the link-down cases. It has not been run
-  again on the final commit.
-
-* ``make pnr`` has not been run on the present RTL, in one call or by steps.
-  The layout rows of the Eboli-HIF Verification Report, section 10, come
-  from earlier RTL of every unit. The DMA requester, the completion buffer,
-  the transmit arbiter, the MMIO target, the invalidation unit and the error
-  logger have changed since.
-* ``make synth`` was run on the present RTL for the whole block alone. The
-  unit rows of its table come from earlier RTL, and the units changed since
-  were synthesized alone after their changes (Eboli-HIF Verification Report,
-  section 7).
-* ``make perf-full`` was not run on the present RTL. The read-bandwidth and
-  TLB-miss cases at full size were run with the completion buffer's queue
-  change alone (99.2% of the link payload, and 100.1% and 99.0% of the
-  baseline), and the page-per-read and error-injection cases at full size
-  were not run after the changes.
+Every sign-off step was run on the release RTL, and each result is given in
+the Eboli-HIF Verification Report, section 2. ``make lint``, ``make test``,
+``make elab``, ``make coverage``, ``make formal`` and ``make mutants`` ran in
+one ``make ci`` on commit 2ad90fd. ``make pnr``, ``make synth``,
+``make random-long``, ``make perf-full``, ``make model``, ``make vectors``
+and ``make mutant-equiv`` ran on commit 98ab044, which differs from 2ad90fd
+in documents, in the files of four new top-level tests and in the shared
+set-up of the closure, link-down and read-rate tests, none of which these
+steps read. The commits after 2ad90fd change documents and the layout
+setting of the completion buffer. ``make pnr`` has not been run in one call
+with that setting, and the time of ``make ci`` on the CI machine has not been
+measured on the present design.
 
 5 Design weaknesses
 ===================
 
-These are known limits of the design that no test fails on yet. Each is
-bounded, and none loses, duplicates or corrupts a response.
+These are known limits of the design that no test fails on. Each is bounded,
+and none loses, duplicates or corrupts a response.
 
 * The block keeps no completion timeout across ``rst_n``, so the reset
   quarantine is timed with the value that software writes during it. A
@@ -142,16 +148,19 @@ bounded, and none loses, duplicates or corrupts a response.
   The specification makes this the driver's duty (Eboli-HIF Host Interface
   Specification, section 9). A function reset, a timeout and a link down
   keep the quarantine of every tag at 17 ticks of the timeout of its issue.
-* A function with 16 window writes and doorbells waiting for their B
-  response holds the head of the shared posted queue, when its next request
-  is a window write, or the doorbell output, when it is a doorbell, for
-  every function. The hold ends at the first B response or at the window
-  write timeout, at most 73,729 cycles with the reset value of WIN_TIMEOUT.
-  The posted queue has no storage per function, and no test covers this
-  case.
+* A window read waits only for its own function's window writes and
+  doorbells, and a window write left unanswered is given up at the window
+  write timeout. A function with 16 window writes and doorbells waiting for
+  their B response still holds the head of the shared posted queue, when its
+  next request is a window write, or the doorbell output, when it is a
+  doorbell, for every function. The hold ends at the first B response or at
+  the window write timeout, at most 73,729 cycles with the reset value of
+  WIN_TIMEOUT. The posted queue has no storage per function.
 * A GPU port that holds ``m_axi_awready`` or ``m_axi_wready`` low stalls the
-  window writes and doorbells of every function, because the write channel
-  is shared and has no timeout of its own.
+  window writes and doorbells of every function for as long as it does so,
+  because the write channel is shared and an AXI transfer once offered
+  cannot be withdrawn. Reads, DMA and the other functions' non-posted
+  requests go on, and the stall ends when the port takes the transfer.
 * A second window write timeout of a function before the event of the first
   has been sent is merged into that event.
 * A leaf line is placed in the leaf-line buffer two cycles after its read
@@ -167,9 +176,8 @@ bounded, and none loses, duplicates or corrupts a response.
   is above the one every 4.3 cycles that the link carries.
 * The fairness bound on shares by weight (Eboli-HIF Host Interface
   Specification, section 7.4) is derived by hand in the Eboli-HIF
-  Microarchitecture, section 3.12, and checked by simulation only. The
-  weight-4 function of ``test_fairness_weights`` keeps 97% of its share with
-  reads and writes mixed, against the 95% that the test requires.
+  Microarchitecture, section 3.12, and checked by simulation only, in the
+  transmit arbiter's testbench on every interval of every phase.
 * A function whose DRR_WEIGHT is below the largest reservation is not
   covered by the link-sharing bound (Eboli-HIF Host Interface
   Specification, section 7.4). Behind posted credits for one maximum TLP
@@ -182,17 +190,28 @@ bounded, and none loses, duplicates or corrupts a response.
   3.7. The controller delivers what was held back at the datapath rate, and
   the read-bandwidth targets are met at both sizes.
 * The 256 read order slots of the completion buffer are shared with no cap
-  per function. In the earlier error-injection measurement a function held
+  per function. In an earlier error-injection measurement a function held
   behind its own timeouts took up to 128 of them. No loss to another
   function was seen with the functions issuing independently.
-* In the error-injection case a second pass without any error ran up to 3.6%
-  slower for some functions than the first (30,000 reads, a probe run), with
-  a function repeatedly at its eight parked TLB misses. Some translation
-  state left by the first pass is suspected, and the cause has not been
-  found. It takes part of the 5% that the target allows.
+* A second pass of the error-injection case over the same addresses, started
+  without invalidating translations, ran up to 3.6% slower for some
+  functions than the first (30,000 reads, a probe run), with a function
+  repeatedly at its eight parked TLB misses. The cause has not been found.
+  Both passes of the case now start from invalidated translations.
 * An MMIO completion still queued in the MMIO target when the link comes up,
   because its function's reset has not ended, can be sent on the new link.
+  The host then handles it as an unexpected completion.
+* A write cut off by its deadline while its memory writes are being sent
+  keeps the memory writes it has started (Eboli-HIF Host Interface
+  Specification, section 11). The reference model takes a memory write when
+  its last beat is sent, not when its first is, so a write cut off between
+  the two would be reported as a memory write owned by no live write. No
+  committed test reaches that case (Eboli-HIF Design Review Record, C12).
 * The reference model takes an interrupt request raised more than 20 TLPs
   before a message of its vector as served by it. The specification gives
   no such bound, so the link-down cases raise one request per function and
   round to stay clear of it.
+* The cycle model of the protocol models took 35 s on a quiet machine, 134 s
+  under a load average near 20 and reached its 300 s limit under a load
+  average near 56 (``make model``). Its limit is met only on a machine that
+  is not heavily loaded.
