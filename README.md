@@ -6,6 +6,40 @@ controller and the GPU fabric, serves one PF and up to 63 SR-IOV VFs, and
 translates engine DMA through PASID-tagged page tables in host memory. The RTL
 is SystemVerilog in `rtl/`, the testbench in `dv/`, the documents in `doc/`.
 
+## Status
+
+Release 1.0 is not made. The block has every feature of its requirements,
+built and tested at the top level, and no test shows a data corruption, a lost
+or duplicated response or a hang. A release also passes `make pnr` and meets
+the clock, and two units (the invalidation unit and the DMA requester) still
+fail layout on router faults at the pins of their register files, while the
+whole block misses the 533 MHz clock by 15 ps in synthesis. Every sign-off
+step was run on the release RTL: `make ci` on commit 2ad90fd (157 passed, 0
+failed), and the other steps on commit 98ab044, which differs from it only in
+documents and tests that those steps do not read. The table gives each figure
+with its target and the make target that measured it. CI size is the length
+that `make test` runs, full size the length that `make perf-full` runs.
+
+| Figure                                   | Target    | Measured                          | Make target   |
+|------------------------------------------|-----------|-----------------------------------|---------------|
+| Read bandwidth, 512-byte reads, 1.5 us   | 90%       | 94.8% of the link payload (CI size), 99.2% (full size) | `make test`, `make perf-full` |
+| TLB-hit baseline of the TLB-miss stream  | 90%       | 100.6% of the link payload (CI size), 100.1% (full size) | `make test`, `make perf-full` |
+| Sequential TLB-miss stream               | 90%       | 96.8% of the baseline (CI size), 99.0% (full size) | `make test`, `make perf-full` |
+| Page per read (stress case, not a target)| 90%       | 68.6% (CI size), 67.7% (full size) | `make test`, `make perf-full` |
+| Injected errors retired and logged       | T + 1,000 cycles | slowest 15,355 of 17,384 cycles (12 errors, CI size), 32,424 of 33,768 (203 errors, full size) | `make test`, `make perf-full` |
+| Other functions under 1-in-500 errors    | over 95%  | 99.3% to 101.6% (CI size), 101.8% to 102.2% (full size) | `make test`, `make perf-full` |
+| Long random runs, seeds 101 to 108       | all pass  | 8 of 8 pass                       | `make random-long` |
+| Slow-corner slack at 533 MHz             | 0 ps      | every unit alone meets it (+2 to +580 ps), the whole block -15 ps | `make synth` |
+| Layout at 533 MHz, both corners, proved  | 12 units  | 9 of 12 in one call; the completion buffer passes in a second run with its register files kept from the core edge; the invalidation unit and the DMA requester fail routing (470 and 317 faults); all 12 routed netlists proved equal to the RTL; gate level passes | `make pnr` |
+| Line and branch coverage                 | 90% each  | 98.9% of lines, 96.1% of branches, 51 of 51 cover points; 2 of 107 runs known (the stress case, and a fairness case short under Verilator through its testbench) | `make coverage` |
+| Formal proofs                            | tags, blocks, fence | 11 of 11 proofs pass, unbounded | `make formal` |
+| Tests                                    | all pass  | 106 of 107 pass, 1 known stress case | `make test`   |
+| Mutants                                  | all caught| 30 rows: 23 killed, 5 proved equal, 2 waived | `make mutants`, `make mutant-equiv` |
+| Protocol models                          | pass      | 2 of 2 pass                       | `make model`  |
+
+`doc/verification.rst` says what was run, on which commit, and what was not,
+and `doc/known_issues.rst` lists every miss with its cause.
+
 ```
                  +---------------------------------------------------------------+
    controller    |                           ebl_hif                             |   GPU fabric
@@ -102,14 +136,16 @@ laid out unit by unit at a reduced build (3 VFs, 32 TLB entries, 128 tags and
 a 32 KB buffer), from one flow configuration and one SDC. One call of
 `make pnr` lays out the units side by side, the largest first, and records
 the commit it ran on. The layout build, the units and the reasons are given
-in `syn/README.rst`, and the results in `doc/verification.rst`.
+in the Eboli-HIF Synthesis Notes (`syn/README.rst`), and the results in
+`doc/verification.rst`.
 
-`make pnr` has not been run on the present RTL. The layout results in
-`doc/verification.rst` come from earlier RTL, run step by step: eleven units
-passed layout and their proofs, and the DMA requester left router
-violations beside its register files, which are now kept away from the core
-edge. The whole block misses the clock by 68 ps in synthesis, on a path
-inside the DMA requester's descriptor store.
+One call of `make pnr` on the release RTL laid out nine of the twelve units
+with every check met, proved every routed netlist equal to the RTL and
+passed the gate-level check. The completion buffer passed in a second run
+with the register-file setting that the Makefile now holds. The invalidation
+unit and the DMA requester still leave router faults beside their register
+files, and the whole block misses the clock by 15 ps in synthesis on a path
+into the DMA requester's read issue lists (`doc/known_issues.rst`).
 
 ## Documents
 
@@ -122,30 +158,3 @@ inside the DMA requester's descriptor store.
   lifecycle and the rules they fixed.
 - `doc/verification.rst` and `doc/known_issues.rst`: what was run, the
   measured results, and what is missing or failing.
-
-## Measured results
-
-These figures were measured on the present design, each with the make
-target named. The block is not yet releasable: the rows whose figure misses
-its target, or that were not run on the present RTL, are listed with the
-rest of what is missing in `doc/known_issues.rst`. CI size is the length
-that `make test` runs, full size the length that `make perf-full` runs.
-
-| Figure                                   | Target    | Measured                          | Make target   |
-|------------------------------------------|-----------|-----------------------------------|---------------|
-| Read bandwidth, 512-byte reads, 1.5 us   | 90%       | 94.8% of the link payload (CI size) | `make test` |
-| TLB-hit baseline of the TLB-miss stream  | 90%       | 100.6% of the link payload (CI size) | `make test` |
-| Sequential TLB-miss stream               | 90%       | 96.8% of the TLB-hit baseline (CI size) | `make test` |
-| Page per read (stress case, not a target)| 90%       | 68.6% of the link payload (CI size) | `make test` |
-| Injected errors retired and logged       | T + 1,000 cycles | slowest 15,355 of 17,384 cycles, 12 errors (CI size) | `make test` |
-| Other functions under 1-in-500 errors    | over 95%  | 99.3% to 101.6% (CI size)         | `make test`   |
-| Full-size runs                           | as above  | not run on the present RTL        | `make perf-full` |
-| Long random runs, seeds 101 to 108       | all pass  | 8 of 8 pass                       | `make random-long` |
-| Slow-corner slack at 533 MHz             | 0 ps      | the whole block -68 ps; the changed units synthesized alone meet it | `make synth` |
-| Layout at 533 MHz, both corners, proved  | 12 units  | not run on the present RTL        | `make pnr`    |
-| Line and branch coverage                 | 90% each  | 98.9% of lines, 96.2% of branches, 51 of 51 cover points; 2 of 103 runs stop under Verilator (listed) | `make coverage` |
-| Formal proofs                            | tags, blocks, fence | 11 of 11 proofs pass, unbounded | `make formal` |
-| Tests                                    | all pass  | 102 of 103 pass, 1 known issue (5 of them passed only when run again with a longer wall-clock limit) | `make test`   |
-| Mutants                                  | all caught| 30 rows: 23 killed, 5 proved equal, 2 waived | `make mutants` |
-
-`doc/verification.rst` says what was run and what was not.
