@@ -132,8 +132,15 @@ in documents, in the files of four new top-level tests and in the shared
 set-up of the closure, link-down and read-rate tests, none of which these
 steps read. The commits after 2ad90fd change documents and the layout
 setting of the completion buffer. ``make pnr`` has not been run in one call
-with that setting, and the time of ``make ci`` on the CI machine has not been
-measured on the present design.
+with that setting.
+
+``make ci`` aims at half an hour on the CI machine. It took 3,163 s on the
+shared eight-core machine here, with layout runs beside it, and 3,076 s on
+the CI machine at the last measurement, on an earlier design and before its
+steps shared one pool of job slots. Its time on the CI machine has not been
+measured on the release RTL. The coverage step is the longest (3,155 s
+here), and it already builds one binary for each top-level build, which all
+the tests of that build share.
 
 5 Design weaknesses
 ===================
