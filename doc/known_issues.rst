@@ -135,7 +135,8 @@ setting of the completion buffer. ``make pnr`` has not been run in one call
 with that setting.
 
 ``make ci`` aims at half an hour on the CI machine. It took 3,163 s on the
-shared eight-core machine here, with layout runs beside it, and 3,076 s on
+shared eight-core machine here with layout runs beside it, 2,693 s without
+them, and 3,076 s on
 the CI machine at the last measurement, on an earlier design and before its
 steps shared one pool of job slots. Its time on the CI machine has not been
 measured on the release RTL. The coverage step is the longest (3,155 s
