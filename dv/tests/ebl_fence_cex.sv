@@ -25,10 +25,7 @@ module ebl_test;
   // not neighbours, and no run starts a prefetch stream into the next.
   localparam int        SPACING      = 64;
 
-  typedef struct {
-    longint at;
-    ebl_tlp tlp;
-  } seen_t;
+  `include "ebl_cpl_monitor.svh"
 
   typedef struct {
     longint at;
@@ -47,7 +44,6 @@ module ebl_test;
   int       func;
   addr_t    phys;
   seen_t    sent[$];
-  seen_t    received[$];
   ar_seen_t accepted[$];
   run_t     runs[$];
 
@@ -64,26 +60,6 @@ module ebl_test;
           tlp = new();
           tlp.unpack(tb_top.tx_hdr[HDR_W * s +: HDR_W]);
           if (!tlp.is_cpl()) sent.push_back('{clock_edges, tlp});
-        end
-      end
-    end
-  end
-
-  // completions taken at the receive port, at their last beat
-  ebl_tlp rx_open;
-
-  always @(posedge tb_top.clk) begin
-    if (!tb_top.rst_n) begin
-      rx_open = null;
-    end else if (tb_top.rx_valid && tb_top.rx_ready) begin
-      for (int s = 0; s < SEGS; s++) begin
-        if (tb_top.rx_sop[s]) begin
-          rx_open = new();
-          rx_open.unpack(tb_top.rx_hdr[HDR_W * s +: HDR_W]);
-        end
-        if (tb_top.rx_eop[s] && rx_open != null) begin
-          if (rx_open.is_cpl()) received.push_back('{clock_edges, rx_open});
-          rx_open = null;
         end
       end
     end

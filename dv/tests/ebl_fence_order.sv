@@ -32,8 +32,7 @@ module ebl_test;
   // Port monitor
   // ==========================================================================
 
-  // Both ports are stamped with clock_edges, because the cycle counter can be
-  // read before or after its increment at the same edge.
+  // transmitted headers, stamped as the completions of the receive port are
   typedef struct {
     longint    at;
     ebl_tlp    tlp;
@@ -41,32 +40,18 @@ module ebl_test;
   } port_tlp_t;
 
   bit        watching;
-  port_tlp_t taken[$];
   port_tlp_t sent[$];
-  ebl_tlp    rx_open;
+
+  `include "ebl_cpl_monitor.svh"
 
   always @(posedge tb_top.clk) begin
-    if (watching && tb_top.rst_n) begin
-      if (tb_top.rx_valid && tb_top.rx_ready) begin
-        for (int s = 0; s < SEGS; s++) begin
-          if (tb_top.rx_sop[s]) begin
-            rx_open = new();
-            rx_open.unpack(tb_top.rx_hdr[HDR_W * s +: HDR_W]);
-          end
-          if (tb_top.rx_eop[s] && rx_open != null) begin
-            if (rx_open.is_cpl()) taken.push_back('{clock_edges, rx_open, 32'h0});
-            rx_open = null;
-          end
-        end
-      end
-      if (tb_top.tx_valid && tb_top.tx_ready) begin
-        for (int s = 0; s < SEGS; s++) begin
-          if (tb_top.tx_sop[s]) begin
-            ebl_tlp tlp;
-            tlp = new();
-            tlp.unpack(tb_top.tx_hdr[HDR_W * s +: HDR_W]);
-            sent.push_back('{clock_edges, tlp, tb_top.tx_data[SEG_W * s +: 32]});
-          end
+    if (watching && tb_top.rst_n && tb_top.tx_valid && tb_top.tx_ready) begin
+      for (int s = 0; s < SEGS; s++) begin
+        if (tb_top.tx_sop[s]) begin
+          ebl_tlp tlp;
+          tlp = new();
+          tlp.unpack(tb_top.tx_hdr[HDR_W * s +: HDR_W]);
+          sent.push_back('{clock_edges, tlp, tb_top.tx_data[SEG_W * s +: 32]});
         end
       end
     end
@@ -127,20 +112,20 @@ module ebl_test;
   endfunction
 
   function automatic longint first_cpl_edge(bit tags[int], longint from);
-    foreach (taken[i])
-      if (taken[i].at >= from && rid_func(taken[i].tlp.requester) == func_a &&
-          tags.exists(int'(taken[i].tlp.tag)))
-        return taken[i].at;
+    foreach (received[i])
+      if (received[i].at >= from && rid_func(received[i].tlp.requester) == func_a &&
+          tags.exists(int'(received[i].tlp.tag)))
+        return received[i].at;
     return -1;
   endfunction
 
   function automatic longint last_cpl_edge(bit tags[int], longint from, longint last);
     longint found;
     found = -1;
-    foreach (taken[i])
-      if (taken[i].at >= from && taken[i].at <= last &&
-          rid_func(taken[i].tlp.requester) == func_a && tags.exists(int'(taken[i].tlp.tag)))
-        found = taken[i].at;
+    foreach (received[i])
+      if (received[i].at >= from && received[i].at <= last &&
+          rid_func(received[i].tlp.requester) == func_a && tags.exists(int'(received[i].tlp.tag)))
+        found = received[i].at;
     return found;
   endfunction
 
