@@ -225,11 +225,12 @@ page. ``dma_rd_avail[f]`` is low when function *f* could not accept a maximum
 read burst, because it has no descriptor within its quota or no read slot is
 free. ``dma_wr_avail[f]`` is low when it could not accept a maximum write
 burst, because it has no descriptor within its quota, no write slot is free,
-or fewer than 32 write lines are free within its quota. A request that arrives anyway waits at the port. The AR or AW
-handshake is the acceptance, and the request is stamped in that cycle. In a
-cycle where a request of *f* is on the channel, ``dma_rd_avail[f]`` or
-``dma_wr_avail[f]`` is low unless *f* has room for two more maximum bursts.
-The conditions for acceptance are given in section 7.1.
+or fewer than 32 write lines are free within its quota. A request that arrives
+anyway waits at the port. The AR or AW handshake is the acceptance, and the
+request is stamped in that cycle. In a cycle where a request of *f* is on the
+channel, ``dma_rd_avail[f]`` or ``dma_wr_avail[f]`` is low unless *f* has room
+for two more maximum bursts. The conditions for acceptance are given in
+section 7.1.
 
 3.5 MMIO master and interrupt request
 -------------------------------------
@@ -301,10 +302,10 @@ following cases:
 * its function's own queue is full
 * its function has given-up writes (below)
 
-Reads still waiting in the own queue when both IDs become held
-are answered CA in the same way. A function reset drops the function's queued
-reads and frees its tracking slots without completions, and its IDs in use
-stay held until their R responses arrive.
+Reads still waiting in the own queue when both IDs become held are answered CA
+in the same way. A function reset drops the function's queued reads and frees
+its tracking slots without completions, and its IDs in use stay held until
+their R responses arrive.
 
 At most 16 window writes and doorbell forwards of one function are without a
 B response. A further window write of the function waits at the head of the
@@ -344,11 +345,11 @@ While ``rst_n`` is low, ``rx_ready``, ``rx_np_ready``, ``s_axi_arready``,
 output is asserted, from the first cycle of reset. After reset ``irq_ready``
 stays low until the MSI-X tables are initialized (1,024 cycles in the default
 build). ``rx_ready`` rises one cycle after reset, and a host request to a
-register or table that is still being initialized waits inside the block
-until it can be served. After reset every
-DMA and internal tag is quarantined (section 11), and ``s_axi_arready`` and
-``s_axi_awready`` stay low until that quarantine ends. A transfer offered in
-the first cycle after these conditions end is accepted.
+register or table that is still being initialized waits inside the block until
+it can be served. After reset every DMA and internal tag is quarantined
+(section 11), and ``s_axi_arready`` and ``s_axi_awready`` stay low until that
+quarantine ends. A transfer offered in the first cycle after these conditions
+end is accepted.
 
 4 Memory map
 ============
@@ -625,12 +626,11 @@ Kind  Name          Cause
 ====  ============  =============================================================
 
 Clearing the error resumes the ring at CMD_HEAD and reads the command line
-again. Writes of CMD_BASE, CMD_SIZE or
-CMD_CTRL also discard a fetched line, and software changes BASE and SIZE only
-while the ring is disabled. Disabling a ring returns CMD_HEAD to 0 and drops
-its queued and parked work. CMD_TAIL and FLT_HEAD writes are masked to the
-ring size. A ring whose function has BME clear neither fetches nor
-executes.
+again. Writes of CMD_BASE, CMD_SIZE or CMD_CTRL also discard a fetched line,
+and software changes BASE and SIZE only while the ring is disabled. Disabling
+a ring returns CMD_HEAD to 0 and drops its queued and parked work. CMD_TAIL
+and FLT_HEAD writes are masked to the ring size. A ring whose function has BME
+clear neither fetches nor executes.
 
 6.2 Completion fence
 --------------------
@@ -837,8 +837,8 @@ carries the following:
 * the byte count of the bytes enabled
 * the lower address bits 6:0 of the first enabled byte
 
-A UR completion of a request other than a memory read carries a
-byte count of 4 and a lower address of 0.
+A UR completion of a request other than a memory read carries a byte count of
+4 and a lower address of 0.
 
 9 Function reset, BME and link down
 ===================================
@@ -988,26 +988,26 @@ read OKAY. A completion is bad in any of the following cases:
 * it covers a block already received
 * it ends other than at the end of the request or a 64-byte aligned address
 
-A bad or errored completion retires only its own read, and
-data of a retired read is never written to another read's buffer. A read of a
-table walk or command line that ends in error faults the walk (READ_ERR) or
-stops the ring (read error).
+A bad or errored completion retires only its own read, and data of a retired
+read is never written to another read's buffer. A read of a table walk or
+command line that ends in error faults the walk (READ_ERR) or stops the ring
+(read error).
 
 The receive parser reports up to two events a cycle, one for each segment in
 which a TLP ends, and every event reaches the error logger. In the cycle it
-arrives an event sets its ERR_STATUS bit and, while ERR_FIRST is not valid,
-is captured in ERR_FIRST and the header registers. It is then queued to
+arrives an event sets its ERR_STATUS bit and, while ERR_FIRST is not valid, is
+captured in ERR_FIRST and the header registers. It is then queued to
 ``err_*``. The receive parser's events share one queue of eight entries and
 reach the port in the order of their TLPs, segment 0 first in a beat. Each
 other source has a queue of four entries, so events of different sources may
 reach the port in any order. An event that finds its queue full is not queued
-and sets ERR_LOST of its function instead. Every error is therefore
-either sent on ``err_*`` or counted in ERR_LOST, and logging never holds
-receive, completions or host requests. Events of one cycle are captured in
-the order receive segment 0, receive segment 1, MMIO target, completion lanes
-0 and 1, completion timeouts, and an event never replaces a valid capture. A
-W1C write of ERR_STATUS in the same cycle as an event takes effect first.
-Events of a function in reset reach the port but leave its status untouched.
+and sets ERR_LOST of its function instead. Every error is therefore either
+sent on ``err_*`` or counted in ERR_LOST, and logging never holds receive,
+completions or host requests. Events of one cycle are captured in the order
+receive segment 0, receive segment 1, MMIO target, completion lanes 0 and 1,
+completion timeouts, and an event never replaces a valid capture. A W1C write
+of ERR_STATUS in the same cycle as an event takes effect first. Events of a
+function in reset reach the port but leave its status untouched.
 
 11 Deadlines, timeout and quarantine
 ====================================
@@ -1019,23 +1019,22 @@ ticks after its request's acceptance, so its request gets SLVERR between 7T/8
 and T after acceptance. A request still queued at the head of its function
 when it is eight ticks old is answered SLVERR then. A write that is still
 sending its memory writes at that age, for example one held at the link by
-credits, is cut off the same way. The memory writes it has already started
-are sent whole, the rest are dropped, and its SLVERR follows the acceptance
-of the last one started, so part of such a write can reach memory. Every accepted read gets
-its last R beat within T plus the drain bound D of section 11.1, and every
-accepted write its B response within T plus 1,000 cycles. A table or ring read
-times out eight ticks after its issue.
+credits, is cut off the same way. The memory writes it has already started are
+sent whole, the rest are dropped, and its SLVERR follows the acceptance of the
+last one started, so part of such a write can reach memory. Every accepted
+read gets its last R beat within T plus the drain bound D of section 11.1, and
+every accepted write its B response within T plus 1,000 cycles. A table or
+ring read times out eight ticks after its issue.
 
 Quarantine is timed by a second tick, which divides the quarantine timeout Q
 by eight. Q follows CPL_TIMEOUT, but it is never lowered while a tag issued
 under a larger value can still be quarantined. A write of CPL_TIMEOUT sets Q
 to the larger of Q and the new value at once, and Q takes the value of
 CPL_TIMEOUT seventeen quarantine ticks after the last write, except during the
-reset quarantine (section 9). Both dividers
-restart on every write of CPL_TIMEOUT, and the quarantine divider also
-restarts when Q is lowered, so the two ticks can differ in phase once a lower
-value has been written. Every tag is stamped with the quarantine tick count at
-its issue.
+reset quarantine (section 9). Both dividers restart on every write of
+CPL_TIMEOUT, and the quarantine divider also restarts when Q is lowered, so
+the two ticks can differ in phase once a lower value has been written. Every
+tag is stamped with the quarantine tick count at its issue.
 
 A tag retired before its terminating completion has arrived (timeout, a bad
 completion, FLR, link down or ``rst_n``) is quarantined until seventeen
