@@ -279,11 +279,10 @@ and is registered, and a response is matched against the IDs of the waiting
 slots. Each slot stores a deadline, a free-running cycle count plus
 WIN_TIMEOUT taken when it takes its ID, and a registered compare with the
 count finishes a waiting slot as failed exactly WIN_TIMEOUT cycles later and
-holds its ID. A response
-whose ID is held frees the ID and is dropped. A function reset flushes the
-function's own queue and frees its slots without completions, and the IDs of
-its unanswered reads are held. Finished slots are moved in turn into an
-output register that feeds the completion stage.
+holds its ID. A response whose ID is held frees the ID and is dropped. A
+function reset flushes the function's own queue and frees its slots without
+completions, and the IDs of its unanswered reads are held. Finished slots are
+moved in turn into an output register that feeds the completion stage.
 
 Each own-queue entry carries its write fence in flops, which is a mark flag, a
 count and a fail flag. When a read is pushed, ``ebl_mmio_db`` marks the
@@ -394,10 +393,10 @@ vector.
 
 A grant picks the lowest unmasked eligible vector and takes it out of
 ``eligible``, so a request of that vector taken after the grant raises a
-second message. The table is read in the
-cycle after the grant, with priority over register accesses and the sweep,
-and the message is pushed into a four-entry FIFO one cycle later. The payload
-line repeats the data DW at every DW position.
+second message. The table is read in the cycle after the grant, with priority
+over register accesses and the sweep, and the message is pushed into a
+four-entry FIFO one cycle later. The payload line repeats the data DW at every
+DW position.
 
 The checker ``ebl_msix_chk`` asserts the following:
 
@@ -496,57 +495,54 @@ cycle.
 function. A round robin over functions with work and room in the miss buffer
 picks one a cycle, the lookup RAM is read, and the lookup goes to the TLB in
 the next cycle. Lane 0 answers two cycles after the lookup. A lookup answered
-``XLATE_RETRY`` goes back to the front of its list one cycle later, through
-a register that keeps the TLB answer off the list links. Retries go to the
-front because a function's reads leave in queue order. A retry sent to the
-tail of a long list would wait behind every younger lookup, whose misses then
-take the function's miss and walk capacity for pages far ahead of its queue
-head. The TLB gives no
-answer for a function in reset, so a lookup whose answer is missing when it
-is due leaves the lookup state, and its descriptor can be freed. A descriptor
-that is cancelled gets no result from the next cycle on.
+``XLATE_RETRY`` goes back to the front of its list one cycle later, through a
+register that keeps the TLB answer off the list links. Retries go to the front
+because a function's reads leave in queue order. A retry sent to the tail of a
+long list would wait behind every younger lookup, whose misses then take the
+function's miss and walk capacity for pages far ahead of its queue head. The
+TLB gives no answer for a function in reset, so a lookup whose answer is
+missing when it is due leaves the lookup state, and its descriptor can be
+freed. A descriptor that is cancelled gets no result from the next cycle on.
 
 **Head pick.** One round robin per direction picks a function whose head is
 translated and, for a write, whose data is stored. A head past its deadline,
 in reset or with BME clear is picked without its translation, so that it is
 answered SLVERR in time. A hit that lands in the cycle of such a pick goes to
 the engine with the head, and a later answer is neither counted nor taken as
-its translation, because the engine releases only the count it was given.
-Such read heads go first, and a read that waits for
-buffer space yields the engine to them. Reads and writes alternate when both
-are picked, and the chosen head's RAMs are read in the pick cycle. A read
-queue is picked ahead of the engine's outcome. Each function keeps the number
-of its reads in the engine (at most four), the next descriptor to pick with
-its translated flag, and the descriptor behind that one, so a translated
-stream of one function is picked every cycle. Each queue also keeps the
-descriptor behind its head. With these held in flops, a grant or an outcome of
-the read engine is followed by one link of a queue instead of two. The urgent
-flags of the read queues and the non-empty flags of all queues are registered
-a cycle ahead from the next state of the queues, to keep them off the inputs
-of the round robins. Only the oldest read of a function is picked
-untranslated. When the engine sends a read back, the count is cleared and the
-pick restarts at the queue head, and the engine drops the younger reads of
-that function that it still holds.
+its translation, because the engine releases only the count it was given. Such
+read heads go first, and a read that waits for buffer space yields the engine
+to them. Reads and writes alternate when both are picked, and the chosen
+head's RAMs are read in the pick cycle. A read queue is picked ahead of the
+engine's outcome. Each function keeps the number of its reads in the engine
+(at most four), the next descriptor to pick with its translated flag, and the
+descriptor behind that one, so a translated stream of one function is picked
+every cycle. Each queue also keeps the descriptor behind its head. With these
+held in flops, a grant or an outcome of the read engine is followed by one
+link of a queue instead of two. The urgent flags of the read queues and the
+non-empty flags of all queues are registered a cycle ahead from the next state
+of the queues, to keep them off the inputs of the round robins. Only the
+oldest read of a function is picked untranslated. When the engine sends a read
+back, the count is cleared and the pick restarts at the queue head, and the
+engine drops the younger reads of that function that it still holds.
 
-**Reads.** The read engine is a pipeline that takes one head a cycle. A
-picked head arrives with its RAM data a cycle after the pick, and its chunk
-count, block count and first chunk are worked out from the MRRS of that cycle
-and written into a three-entry head queue. The pick is allowed while the
-queue and the pick in flight leave a free entry, which needs registered state
-only. The oldest entry is checked in one stage. A bad read (error, fault,
-reset, BME clear or deadline) moves to the error register and pops. The
-deadline flag of every entry is registered a cycle ahead from the stamp the
-entry will hold, once for the tick count as it is and once for the count
-after a tick, and the tick step of ``ebl_dma_regs`` picks one. The check
-sees the same deadline as a compare with the tick count would, but the
-tick count reaches no reservation or queue pop in the same cycle. Its fault
-record is sent first and its slot is then armed SLVERR. With the error
-register busy, a bad read is sent back to its queue instead, so it never
-holds a good head of another function. A read over its function's tag or
-block quota is sent back and the function is not picked again until it frees
-a tag or a quota register is written. A read that fits its quota but not the
-free pools waits in the stage. It is sent back if an urgent head waits in a
-queue or a bad head waits behind it.
+**Reads.** The read engine is a pipeline that takes one head a cycle. A picked
+head arrives with its RAM data a cycle after the pick, and its chunk count,
+block count and first chunk are worked out from the MRRS of that cycle and
+written into a three-entry head queue. The pick is allowed while the queue and
+the pick in flight leave a free entry, which needs registered state only. The
+oldest entry is checked in one stage. A bad read (error, fault, reset, BME
+clear or deadline) moves to the error register and pops. Its fault record is
+sent first and its slot is then armed SLVERR. With the error register busy, a
+bad read is sent back to its queue instead, so it never holds a good head of
+another function. The deadline flag of every entry is registered a cycle ahead
+from the stamp the entry will hold, once for the tick count as it is and once
+for the count after a tick, and the tick step of ``ebl_dma_regs`` picks one.
+The check sees the same deadline as a compare with the tick count would, but
+the tick count reaches no reservation or queue pop in the same cycle. A read
+over its function's tag or block quota is sent back and the function is not
+picked again until it frees a tag or a quota register is written. A read that
+fits its quota but not the free pools waits in the stage. It is sent back if
+an urgent head waits in a queue or a bad head waits behind it.
 
 The quota headroom of each function is registered from the tag manager's
 counts, which follow a reservation by one cycle, so the headroom lags a
@@ -723,10 +719,10 @@ The checker ``ebl_dma_tags_chk`` asserts the following:
 
 * an internal tag is taken only from the free pool, never while live,
   quarantined or on the retire lane
-* no tag is handed out while outstanding, within 17 quarantine ticks of its last issue
-  after a release with quarantine, in the reset quarantine, or while a retire
-  for it is on its way to the buffer, by a shadow of every tag kept from the
-  unit's ports
+* no tag is handed out while outstanding, within 17 quarantine ticks of its
+  last issue after a release with quarantine, in the reset quarantine, or
+  while a retire for it is on its way to the buffer, by a shadow of every tag
+  kept from the unit's ports
 * a take leaves the function at eight tags at most, and a prefetch take at
   seven
 * a grant goes only to a raised request, never twice in a row, and with a tag
@@ -887,13 +883,12 @@ page that already has a walk issued joins it as ``MISS_WALK``. A round robin
 over ``MISS_NEED`` entries whose function is not walker-busy issues walks, and
 every entry of the same page moves to ``MISS_WALK`` with it. A walk result is
 registered, installed and applied to parked misses. A result is stale when an
-invalidation in scope of its page, or a reset of its function, arrives with
-it or while it is installed, and its misses return to ``MISS_NEED``. A
-neighbour install (``rsp_neighbour``) takes the same path and wakes parked
-misses of its page, but it is stale on any invalidation of its function and
-sends no miss back to ``MISS_NEED``. A round
-robin over ``MISS_READY`` entries sends one wakeup a cycle on lane 1, with the
-epoch sampled in the delivery cycle.
+invalidation in scope of its page, or a reset of its function, arrives with it
+or while it is installed, and its misses return to ``MISS_NEED``. A neighbour
+install (``rsp_neighbour``) takes the same path and wakes parked misses of its
+page, but it is stale on any invalidation of its function and sends no miss
+back to ``MISS_NEED``. A round robin over ``MISS_READY`` entries sends one
+wakeup a cycle on lane 1, with the epoch sampled in the delivery cycle.
 
 The checker ``ebl_tlb_chk`` asserts the following:
 
@@ -986,17 +981,17 @@ entry installs no neighbours.
 
 The reader requests one internal tag at a time, demand walks first, and
 withdraws the request when its function enters reset, reaches its tag cap or
-has BME clear. The slots register BME per slot, and a read that waits for
-its tag while BME is clear ends its walk with the BME fault (a prefetch slot
-is freed without an answer). A read that already holds its tag is sent once
-BME is set again, and its walk goes on. A read whose tag the pool shows due
-while it waits for its transmit grant, as happens when its deadline passes
-while non-posted credits are held, is held from the next cycle and ends its
-walk with READ_ERR when the timeout answer arrives. Every transmit grant is
-reported to the pool with its tag two cycles later.
-A read given up because its walk went stale keeps its tag. The read is still
-sent if the tag was granted, the slot lets go of it, and its completion
-matches no slot and is discarded. Only a function reset drops a tag.
+has BME clear. The slots register BME per slot, and a read that waits for its
+tag while BME is clear ends its walk with the BME fault (a prefetch slot is
+freed without an answer). A read that already holds its tag is sent once BME
+is set again, and its walk goes on. A read whose tag the pool shows due while
+it waits for its transmit grant, as happens when its deadline passes while
+non-posted credits are held, is held from the next cycle and ends its walk
+with READ_ERR when the timeout answer arrives. Every transmit grant is
+reported to the pool with its tag two cycles later. A read given up because
+its walk went stale keeps its tag. The read is still sent if the tag was
+granted, the slot lets go of it, and its completion matches no slot and is
+discarded. Only a function reset drops a tag.
 
 A miss on any page of a leaf line that another slot is already walking joins
 that walk, whatever level the walk has reached, and a function may hold four
@@ -1011,11 +1006,11 @@ lowest ready slot of its function. A completion is matched in the cycle it
 arrives, so an answered tag is never dropped afterwards.
 
 ``ebl_walker_prefetch`` registers each demand use of a line and follows four
-streams of function, PASID and leaf line.
-Two demanded lines in a row open a window of four lines past the demanded
-one, and one whole line is prefetched at a time. Any invalidation of the
-stream's function, or its reset, stops the stream. ``ebl_walker_regs`` holds
-PASID_BASE and PASID_SIZE per function and answers in the next cycle.
+streams of function, PASID and leaf line. Two demanded lines in a row open a
+window of four lines past the demanded one, and one whole line is prefetched
+at a time. Any invalidation of the stream's function, or its reset, stops the
+stream. ``ebl_walker_regs`` holds PASID_BASE and PASID_SIZE per function and
+answers in the next cycle.
 
 The checker ``ebl_walker_chk`` asserts the following:
 
@@ -1045,16 +1040,16 @@ round robin over functions, into a line RAM of one 64-byte row per function.
 After a request is withdrawn no new one is made for four cycles, so a late
 grant is seen as stale and given back. A function that reaches its cap or is
 held off by the pool reservation gives up its turn at once, and the next
-function is picked without that wait, because its request is raised no
-earlier than four cycles after the last one. Read requests wait in a four-entry
-send queue. A line read whose tag the pool shows due, by its deadline while
-non-posted credits are held or by a reset, is no longer offered from the
-next cycle, and one whose tag is answered from the cycle the answer is
-registered. Each grant is reported to the pool as the read enters the send
-queue. A timeout then stops the ring with a read error, as it does for a
-read that has left, and clearing the error reads the line again on a new
-tag. A drop of a tag that
-is answered in the same cycle waits a cycle and the answer cancels it.
+function is picked without that wait, because its request is raised no earlier
+than four cycles after the last one. Read requests wait in a four-entry send
+queue. A line read whose tag the pool shows due, by its deadline while
+non-posted credits are held or by a reset, is no longer offered from the next
+cycle, and one whose tag is answered from the cycle the answer is registered.
+Each grant is reported to the pool as the read enters the send queue. A
+timeout then stops the ring with a read error, as it does for a read that has
+left, and clearing the error reads the line again on a new tag. A drop of a
+tag that is answered in the same cycle waits a cycle and the answer cancels
+it.
 
 ``ebl_inval_exec`` picks one function a cycle round robin among those with a
 command in the fetched line, BME set and no command in execution, decodes the
@@ -1108,22 +1103,22 @@ receiver that advertises room for a single maximum TLP every posted TLP
 therefore waits for the whole limit, and small writes never pass a large one
 that waits for room.
 
-``ebl_tx_sources`` gathers the six source interfaces into the request,
-header and data arrays of the arbiter. ``ebl_tx_drr`` picks a function
-round robin among those with a non-negative deficit. A function has work while one of its sources is ready and it has BME
-set and no reset, whatever the credit gates and the source masks. It keeps
-work for 31 cycles after, because a source drops its ready for a few cycles
-between TLPs.
-While a function in credit has work, only functions in credit are picked, so
-a cycle in which all their sources are masked or wait for credits goes
-unused. This keeps the reads of a function that has spent its quantum from
-passing the writes of one that waits for posted credits. When none has work,
-one busy function is picked, every deficit is replenished by its DRR_WEIGHT,
-and the next cycle picks nothing while the new deficits are written. A
-function in credit is topped up only to twice its weight, which keeps the
-rest of a round for a function whose source stalled for longer than the hold.
-A debt below -16 KB is cut back to -16 KB before the top-up. Inside the
-function a round robin per function picks the source.
+``ebl_tx_sources`` gathers the six source interfaces into the request, header
+and data arrays of the arbiter. ``ebl_tx_drr`` picks a function round robin
+among those with a non-negative deficit. A function has work while one of its
+sources is ready and it has BME set and no reset, whatever the credit gates
+and the source masks. It keeps work for 31 cycles after, because a source
+drops its ready for a few cycles between TLPs. While a function in credit has
+work, only functions in credit are picked, so a cycle in which all their
+sources are masked or wait for credits goes unused. This keeps the reads of a
+function that has spent its quantum from passing the writes of one that waits
+for posted credits. When none has work, one busy function is picked, every
+deficit is replenished by its DRR_WEIGHT, and the next cycle picks nothing
+while the new deficits are written. A function in credit is topped up only to
+twice its weight, which keeps the rest of a round for a function whose source
+stalled for longer than the hold. A debt below -16 KB is cut back to -16 KB
+before the top-up. Inside the function a round robin per function picks the
+source.
 
 A gate that opens for one TLP at a time is open only a few cycles in each
 credit round trip, and the other class of a function is open in between. A
@@ -1227,7 +1222,7 @@ and discarded.
 The checker ``ebl_tx_arb_chk`` asserts the following:
 
 * the transmit stream holds while refused and keeps the segment rules of the
-  Eboli-HIF Unit Interfaces document, section 2.2
+  Eboli-HIF Unit Interfaces, section 2.2
 * grants go to ready functions with BME set and no reset, at most one a cycle
   and never to one source in consecutive cycles
 * at most four grants of a source wait
