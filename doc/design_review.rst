@@ -5,14 +5,14 @@ Eboli-HIF Design Review Record
 1 Scope
 =======
 
-The architecture was reviewed before design work against the requirements
-and the plan alone. Concrete cases were worked through the plan step by step
-to break it, and a second reading of the plan added six cases. Every
-finding that held is listed below with its failing case, its severity, the
-fix in the design and the test or run that covers it. Tests are named as in
-the test lists ``dv/tests/tests.txt`` and ``dv/tests/tests_full.txt``, proofs
-as jobs of ``make formal``, and other runs by their make target. Their
-results are given in the Eboli-HIF Verification Report, sections 3 to 9.
+The architecture was reviewed before design work, from the requirements and
+its description alone. Concrete cases were worked through that description
+step by step to break it, and a second reading added six cases. Every finding
+that held is listed below with its failing case, its severity, the fix in the
+design and the test or run that covers it. Tests are named as in the test
+lists ``dv/tests/tests.txt`` and ``dv/tests/tests_full.txt``, proofs as jobs
+of ``make formal``, and other runs by their make target. Their results are
+given in the Eboli-HIF Verification Report, sections 3 to 9.
 
 2 First review
 ==============
@@ -127,7 +127,8 @@ The findings of the first review are listed below.
 3 Second review
 ===============
 
-The cases of the second reading are listed below. All six held for the plan.
+The cases of the second reading are listed below. All six held against the
+architecture.
 
 .. list-table::
    :header-rows: 1
@@ -187,8 +188,8 @@ The cases of the second reading are listed below. All six held for the plan.
        until that TLP has been charged.
      - ``tx_arb_credit`` (single-TLP credit phases)
 
-4 Review of the revised plan
-============================
+4 Review of the revised architecture
+====================================
 
 The revision of the DMA read path, the translation supply and the window reads
 was reviewed in the same way. The findings and their fixes are listed
@@ -275,8 +276,8 @@ below.
 5 Faults found while building the revision
 ==========================================
 
-Three faults of the revised plan were found by the measured targets and the
-top-level fairness test while the revision was built. They are listed
+Three faults of the revised architecture were found by the measured targets
+and the top-level fairness test while the revision was built. They are listed
 below with the fix now in the design.
 
 .. list-table::
