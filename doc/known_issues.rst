@@ -63,16 +63,17 @@ Page per read (stress case)         90%          67.7% of the link's payload    
 Every unit meets the clock of 1,876 ps when synthesized alone, and the whole
 block misses it by 15 ps (``make synth``). The worst path runs from a quiesce
 flag of the function manager through the transmit arbiter's grant into the
-read issue lists of the DMA requester, where the grant pops a function's
-list and reads its next link from the link RAM in the same cycle
-(``u_func_mgr.quiesce`` to ``u_dma_req.u_rd_path.u_rd_issue.link_func``,
-49 cells). Two earlier worst paths were fixed in the RTL: the tick count
-into the read issue lists (-194 ps), whose deadline flags are now registered
-a cycle ahead, and the descriptor store's stopped flags into its next read
-head (-68 ps), whose descriptors behind each head are now held in flops.
-This third path is not fixed. Holding the third entry of each issue list in
-flops, as the second already is, or registering the open flags of the
-functions a cycle ahead would take the link RAM read off the grant.
+read issue lists of the DMA requester, where the grant pops a function's list
+and reads its next link from the link RAM in the same cycle
+(``u_func_mgr.quiesce`` to ``u_dma_req.u_rd_path.u_rd_issue.link_func``, 49
+cells). Two earlier worst paths were fixed in the RTL. The path from the tick
+count into the read issue lists (-194 ps) is gone because its deadline flags
+are now registered a cycle ahead. The path from the descriptor store's stopped
+flags into its next read head (-68 ps) is gone because the descriptors behind
+each head are now held in flops. This third path is not fixed. Holding the
+third entry of each issue list in flops, as the second already is, or
+registering the open flags of the functions a cycle ahead would take the link
+RAM read off the grant.
 
 The page-per-read stress case is limited by translation. Every read misses
 the TLB and needs a leaf line, so at 90% a stream needs a leaf line every 200
@@ -112,12 +113,12 @@ Unit               Best layout
 =================  ================================================================
 
 The DMA requester has had two runs with the halo and the inset, and the
-invalidation unit two on the release RTL. Joining narrow register files
-into wider ones, which would cut the 30 macros of the DMA requester, does
-not suit its descriptor store, whose arrays share a read address but are
-written at different addresses in one cycle. The remaining cure is in the
-floorplan: a channel between macros and macro orientations that keep their
-pins away from a neighbour or the edge.
+invalidation unit two on the release RTL. Joining narrow register files into
+wider ones, which would cut the 30 macros of the DMA requester, does not suit
+its descriptor store, whose arrays share a read address but are written at
+different addresses in one cycle. The remaining cure is in the floorplan, with
+a channel between macros and macro orientations that keep their pins away from
+a neighbour or the edge.
 
 4 Sign-off steps
 ================
@@ -136,12 +137,11 @@ with that setting.
 
 ``make ci`` aims at half an hour on the CI machine. It took 3,163 s on the
 shared eight-core machine here with layout runs beside it, 2,693 s without
-them, and 3,076 s on
-the CI machine at the last measurement, on an earlier design and before its
-steps shared one pool of job slots. Its time on the CI machine has not been
-measured on the release RTL. The coverage step is the longest (3,155 s
-here), and it already builds one binary for each top-level build, which all
-the tests of that build share.
+them, and 3,076 s on the CI machine at the last measurement, on an earlier
+design and before its steps shared one pool of job slots. Its time on the CI
+machine has not been measured on the release RTL. The coverage step is the
+longest (3,155 s here), and it already builds one binary for each top-level
+build, which all the tests of that build share.
 
 5 Design weaknesses
 ===================
