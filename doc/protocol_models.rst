@@ -136,10 +136,9 @@ In each cycle the environment presents at most one of the following events:
 - an FLR of function 0
 - ``rst_n``
 
-A tick of the timeout clock
-and a transmit grant for one function's head may come in the same cycle as
-any event. The link partner may return a completion at any cycle until its
-late bound, or never.
+A tick of the timeout clock and a transmit grant for one function's head may
+come in the same cycle as any event. The link partner may return a completion
+at any cycle until its late bound, or never.
 
 The model scales time and sizes as listed below.
 
@@ -242,7 +241,7 @@ value given. The traces are shortened to the steps that matter.
 5.1 Result counted after the flip (message model)
 -------------------------------------------------
 
-``FIX_COUNT_AT_SAMPLE`` false, in which the DMA requester counts a translation
+With ``FIX_COUNT_AT_SAMPLE`` false, the DMA requester counts a translation
 when the result reaches it. Fence at the controller fails after 10 steps.
 
 1. The TLB is warm. A read of page P hits and samples epoch 0. The result is
@@ -259,7 +258,7 @@ epoch. The cycle model turns this into the settle rule of section 6.
 5.2 Status write passes the read (message model)
 ------------------------------------------------
 
-``FIX_READ_HOLD`` false, in which a read leaves its count when its MRd is
+With ``FIX_READ_HOLD`` false, a read leaves its count when its MRd is
 accepted. Fence at the host fails after 14 steps.
 
 1. A read of page P hits, is counted in epoch 0, and its MRd is accepted.
@@ -274,16 +273,16 @@ accepted. Fence at the host fails after 14 steps.
 5.3 Epoch flipped twice (message model)
 ---------------------------------------
 
-``GUARD_FLIP`` false, in which an invalidation flips without checking the
+With ``GUARD_FLIP`` false, an invalidation flips without checking the
 non-current count. Fence at the controller fails after 10 steps. The trace is
-the double flip of case R2 of the Eboli-HIF Design Review Record, section 2.
-A read translated through P is held by credits, INV(P) and INV(P) flip the
-epoch twice, and WAIT finds the old epoch's count empty.
+the double flip of case R2 of the Eboli-HIF Design Review Record, section 2. A
+read translated through P is held by credits, INV(P) and INV(P) flip the epoch
+twice, and WAIT finds the old epoch's count empty.
 
 5.4 Status write passes a DMA write (message model)
 ---------------------------------------------------
 
-``STATUS_STRICT_ORDER`` false, in which the status write may carry relaxed
+With ``STATUS_STRICT_ORDER`` false, the status write may carry relaxed
 ordering. Fence at the host fails after 13 steps. A write through P is
 accepted and leaves its count, INV(P), INV(P) and WAIT complete, the status
 write passes the MWr on the link, and the MWr reaches memory after the driver
@@ -292,7 +291,7 @@ has seen WAIT done.
 5.5 Count read before the increment lands (cycle model)
 -------------------------------------------------------
 
-``SETTLE_CYCLES`` 0 or 1. The fence fails in cycle 12 in both cases.
+With ``SETTLE_CYCLES`` at 0 or at 1, the fence fails in cycle 12.
 
 1. In cycles 1 to 7, read A of function 0 misses, its walk returns version 0,
    and it is woken in epoch 0. Read B is accepted in cycle 7.
@@ -313,8 +312,8 @@ and waits for it. The full model passes with that value.
 5.6 Install after clear (cycle model)
 -------------------------------------
 
-``FIX_CLEAR_WINS`` false, in which a walk install in the cycle of an
-invalidation overwrites the clear. The fence fails in cycle 12.
+With ``FIX_CLEAR_WINS`` false, a walk install in the cycle of an invalidation
+overwrites the clear. The fence fails in cycle 12.
 
 1. In cycles 1 to 4, read A misses and parks. INV 1 runs and flips the epoch
    to 1.
@@ -330,7 +329,7 @@ invalidation overwrites the clear. The fence fails in cycle 12.
 5.7 Walk result written into a reused descriptor (cycle model)
 --------------------------------------------------------------
 
-``FIX_CANCEL`` false, in which a head retired before its translation returns
+With ``FIX_CANCEL`` false, a head retired before its translation returns
 leaves its lookup and miss-buffer entries in place. The shortest trace fails
 in cycle 7 with the result reaching a retired descriptor.
 
@@ -356,7 +355,7 @@ Eboli-HIF Design Review Record, section 3.
 5.8 Internal tags exhausted by one function (cycle model)
 ---------------------------------------------------------
 
-``FIX_INT_CAP`` false, in which only active walks are limited. Internal-tag
+With ``FIX_INT_CAP`` false, only active walks are limited. Internal-tag
 isolation fails in cycle 8.
 
 1. In cycles 1 to 5, read A of function 0 misses, and its walk takes internal
@@ -369,8 +368,8 @@ isolation fails in cycle 8.
 5.9 Tags free after rst_n (cycle model)
 ---------------------------------------
 
-``FIX_RESET_QUAR`` false, in which every tag is free after reset. Tag reuse
-fails in cycle 11.
+With ``FIX_RESET_QUAR`` false, every tag is free after reset. Tag reuse fails
+in cycle 11.
 
 1. In cycles 1 to 5, read A misses, and its walk issues a table read on
    internal tag 0.
