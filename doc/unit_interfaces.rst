@@ -123,8 +123,8 @@ most ``GNT_DEPTH`` grants of a source wait for their request.
 lines aligned to the address, the first line being the one that holds
 ``req_addr``, with each byte in its address position, and ``data_last`` on the
 final line. The payload may be offered before, with or after its request. The
-packer rotates the payload into TLP order. ``done[i]`` pulses
-with the request's ``req_cookie`` when the TLP's header beat is accepted by the
+packer rotates the payload into TLP order. ``done[i]`` pulses with the
+request's ``req_cookie`` when the TLP's header beat is accepted by the
 controller, or with ``done_lost[i]`` set when a write is dropped at a link
 down. The dones of a source come in the order of its requests, lane 0 first
 within a cycle. For every memory read accepted by the controller,
@@ -170,15 +170,15 @@ lane, and *f*'s parked misses are dropped in the first quiesce cycle.
 10 Walks and contexts (``ebl_walk_if``, ``ebl_ctx_if``)
 =======================================================
 
-The TLB sends a walk for {function, PASID, page} when ``req_ready`` is high and
-``func_busy`` is clear for the function. Its ``req_valid`` is an offer that
-may fall without a transfer. A walk of a function in reset is taken and
-never answered. The walker answers each walk once
-with a fault code or the leaf (size, frame of the page aligned to its size,
-read, write, no-snoop), keyed by the request's function, PASID and page. A walk
-made stale by an invalidation restarts inside the walker on a new tag and is
-never answered with its old result. The TLB installs the leaf and wakes every
-parked lookup whose page lies in the returned page.
+The TLB sends a walk for {function, PASID, page} when ``req_ready`` is high
+and ``func_busy`` is clear for the function. Its ``req_valid`` is an offer
+that may fall without a transfer. A walk of a function in reset is taken and
+never answered. The walker answers each walk once with a fault code or the
+leaf (size, frame of the page aligned to its size, read, write, no-snoop),
+keyed by the request's function, PASID and page. A walk made stale by an
+invalidation restarts inside the walker on a new tag and is never answered
+with its old result. The TLB installs the leaf and wakes every parked lookup
+whose page lies in the returned page.
 
 A pulse with ``rsp_neighbour`` set answers no walk. It carries a checked leaf
 of another page of a leaf line that a demand walk has used, never with a
