@@ -65,13 +65,13 @@ block misses it by 15 ps (``make synth``). The worst path runs from a quiesce
 flag of the function manager through the transmit arbiter's grant into the
 read issue lists of the DMA requester, where the grant pops a function's list
 and reads its next link from the link RAM in the same cycle
-(``u_func_mgr.quiesce`` to ``u_dma_req.u_rd_path.u_rd_issue.link_func``, 49
-cells). Two earlier worst paths were fixed in the RTL. The path from the tick
-count into the read issue lists (-194 ps) is gone because its deadline flags
-are now registered a cycle ahead. The path from the descriptor store's stopped
-flags into its next read head (-68 ps) is gone because the descriptors behind
-each head are now held in flops. This third path is not fixed. Holding the
-third entry of each issue list in flops, as the second already is, or
+(``u_func_mgr.quiesce`` to ``u_dma_req.u_rd_path.u_rd_issue.link_func``,
+49 cells). Two earlier worst paths were fixed in the RTL. The path from the
+tick count into the read issue lists (-194 ps) is gone because its deadline
+flags are now registered a cycle ahead. The path from the descriptor store's
+stopped flags into its next read head (-68 ps) is gone because the descriptors
+behind each head are now held in flops. This third path is not fixed. Holding
+the third entry of each issue list in flops, as the second already is, or
 registering the open flags of the functions a cycle ahead would take the link
 RAM read off the grant.
 
