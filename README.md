@@ -68,8 +68,8 @@ and `doc/known_issues.rst` lists every miss with its cause.
   ordering held per function, doorbell coalescing, up to eight window reads
   in flight on two read IDs per function with a window timeout, and a write
   timeout that gives up a function's unanswered window writes.
-- Error logging that never stalls receive: every error is logged or counted
-  as lost in its function's status.
+- Error logging that never stalls receive, with every error logged or
+  counted as lost in its function's status.
 - MSI-X tables and pending bits per function, gated behind earlier DMA writes.
 - DMA requester with per-function queues, a pipelined read engine that
   reserves, tags and writes the context of one 512-byte chunk a cycle, eight
@@ -92,6 +92,8 @@ and `doc/known_issues.rst` lists every miss with its cause.
 
 ## Build parameters
 
+The parameters of the top module and their shipped builds are listed below.
+
 | Parameter     | Default | Shipped builds            |
 |---------------|---------|---------------------------|
 | `NUM_VFS`     | 32      | 0, 32, 63                 |
@@ -107,7 +109,7 @@ tag128). The register header for software is `include/ebl_hif_regs.h`.
 
 The test command is `make ci`, which runs lint, the tests, the synthesis lint,
 coverage, the formal proofs and the mutants and ends with a line
-`N passed, N failed`. The targets are:
+`N passed, N failed`. The make targets are listed below.
 
 | Target       | What it does                                                        |
 |--------------|---------------------------------------------------------------------|
@@ -125,7 +127,8 @@ coverage, the formal proofs and the mutants and ends with a line
 | `make mutant-equiv` | the equivalence proofs of surviving mutants                  |
 | `make vectors` | regenerates the TLP header vectors and compares them           |
 
-The team tools and the step each runs are described in `tools/README.rst`.
+The team tools and the step each runs are described in the Eboli-HIF Tools
+and Flow (`tools/README.rst`).
 
 ## Implementation
 
@@ -136,8 +139,8 @@ laid out unit by unit at a reduced build (3 VFs, 32 TLB entries, 128 tags and
 a 32 KB buffer), from one flow configuration and one SDC. One call of
 `make pnr` lays out the units side by side, the largest first, and records
 the commit it ran on. The layout build, the units and the reasons are given
-in the Eboli-HIF Synthesis Notes (`syn/README.rst`), and the results in
-`doc/verification.rst`.
+in the Eboli-HIF Synthesis Notes (`syn/README.rst`), and the results in the
+Eboli-HIF Verification Report (`doc/verification.rst`), section 10.
 
 One call of `make pnr` on the release RTL laid out nine of the twelve units
 with every check met, proved every routed netlist equal to the RTL and
@@ -145,16 +148,23 @@ passed the gate-level check. The completion buffer passed in a second run
 with the register-file setting that the Makefile now holds. The invalidation
 unit and the DMA requester still leave router faults beside their register
 files, and the whole block misses the clock by 15 ps in synthesis on a path
-into the DMA requester's read issue lists (`doc/known_issues.rst`).
+into the DMA requester's read issue lists (Eboli-HIF Known Issues,
+section 3).
 
 ## Documents
 
-- `doc/interface.rst`: the specification of ports, registers, tables, rings,
-  errors, deadlines and ordering.
-- `doc/architecture.rst` and `doc/unit_interfaces.rst`: the microarchitecture
-  and the contracts between units.
-- `doc/design_review.rst`: review findings, fixes and the tests that cover them.
-- `doc/protocol_models.rst`: the Murphi models of the fence and the tag
-  lifecycle and the rules they fixed.
-- `doc/verification.rst` and `doc/known_issues.rst`: what was run, the
-  measured results, and what is missing or failing.
+- The Eboli-HIF Host Interface Specification (`doc/interface.rst`) gives the
+  ports, registers, tables, rings, errors, deadlines and ordering.
+- The Eboli-HIF Microarchitecture (`doc/architecture.rst`) and the Eboli-HIF
+  Unit Interfaces (`doc/unit_interfaces.rst`) give the microarchitecture and
+  the contracts between units.
+- The Eboli-HIF Design Review Record (`doc/design_review.rst`) lists the
+  review findings, their fixes and the tests that cover them.
+- The Eboli-HIF Protocol Models (`doc/protocol_models.rst`) describes the
+  Murphi models of the fence and the tag lifecycle and the rules they fixed.
+- The Eboli-HIF Verification Report (`doc/verification.rst`) gives what was
+  run and the measured results, and the Eboli-HIF Known Issues
+  (`doc/known_issues.rst`) gives what is missing or failing.
+- The Eboli-HIF Synthesis Notes (`syn/README.rst`) and the Eboli-HIF Tools
+  and Flow (`tools/README.rst`) describe the synthesis and layout setup and
+  the tools of each step.
