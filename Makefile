@@ -81,7 +81,8 @@ PNR_SETTINGS_ebl_dma_req ?= CORE_UTILIZATION=25 PLACE_DENSITY=0.55 SETUP_SLACK_M
                             EBL_MACRO_HALO=20 EBL_MACRO_INSET=25
 PNR_SETTINGS_ebl_cpl_buf ?= CORE_UTILIZATION=35 PLACE_DENSITY=0.55 SETUP_SLACK_MARGIN=30 \
                             EBL_MACRO_HALO=20 EBL_MACRO_INSET=25
-PNR_SETTINGS_ebl_inval  ?= EBL_MACRO_HALO=20
+PNR_SETTINGS_ebl_inval  ?= CORE_UTILIZATION=20 EBL_MACRO_HALO=20 \
+                           MACRO_PLACEMENT_TCL=$(abspath syn/ebl_inval_macros.tcl)
 PNR_LIMIT_S_ebl_dma_req  ?= 9000
 PNR_LIMIT_S_ebl_cpl_buf  ?= 14400
 PNR_EQUIV_LIMIT_S_ebl_dma_req ?= 7200
