@@ -29,25 +29,25 @@ module ebl_tx_arb
   // Declarations
   // ==========================================================================
 
-  localparam int SRC_W = $clog2(TX_SOURCES);
-  localparam int WEIGHT_W = 16;
-  localparam int WEIGHT_MIN = 64;
-  localparam int WEIGHT_INDEX_W = 6;
-  localparam int WEIGHT_LANES = WEIGHT_W / 8;
-  localparam int REG_WORD_SHIFT = 2;
-  localparam int REG_BLOCK_SHIFT = REG_WORD_SHIFT + WEIGHT_INDEX_W;
-  localparam int REG_DATA_W = 32;
-  localparam int DEFICIT_W = 20;
-  localparam int BYTES_W = 13;
-  localparam int ORDER_DEPTH = 8;
-  localparam int SIZE_W = $bits(ebl_size_code_t);
-  localparam int ORDER_W = SRC_W + FUNC_W + SIZE_W;
-  localparam int GRANT_W = $clog2(GNT_DEPTH + 1);
-  localparam int INFLIGHT_W = 6;
-  localparam int OTHER_BYTES = 64;
-  localparam int READ_BYTES = 512;
-  localparam int LINE_BYTES = 128;
-  localparam int FUNC_IDX_W = (NF > 1) ? $clog2(NF) : 1;
+  localparam int SRC_W                   = $clog2(TX_SOURCES);
+  localparam int WEIGHT_W                = 16;
+  localparam int WEIGHT_MIN              = 64;
+  localparam int WEIGHT_INDEX_W          = 6;
+  localparam int WEIGHT_LANES            = WEIGHT_W / 8;
+  localparam int REG_WORD_SHIFT          = 2;
+  localparam int REG_BLOCK_SHIFT         = REG_WORD_SHIFT + WEIGHT_INDEX_W;
+  localparam int REG_DATA_W              = 32;
+  localparam int DEFICIT_W               = 20;
+  localparam int BYTES_W                 = 13;
+  localparam int ORDER_DEPTH             = 8;
+  localparam int SIZE_W                  = $bits(ebl_size_code_t);
+  localparam int ORDER_W                 = SRC_W + FUNC_W + SIZE_W;
+  localparam int GRANT_W                 = $clog2(GNT_DEPTH + 1);
+  localparam int INFLIGHT_W              = 6;
+  localparam int OTHER_BYTES             = 64;
+  localparam int READ_BYTES              = 512;
+  localparam int LINE_BYTES              = 128;
+  localparam int FUNC_IDX_W              = (NF > 1) ? $clog2(NF) : 1;
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
 
   // posted sources
@@ -67,8 +67,8 @@ module ebl_tx_arb
   logic [           TX_SOURCES-1:0][    FUNC_W-1:0] src_req_func;
   logic [           TX_SOURCES-1:0][      PA_W-1:0] src_req_addr;
   logic [           TX_SOURCES-1:0][     LEN_W-1:0] src_req_len;
-  logic [           TX_SOURCES-1:0][           3:0] src_req_first_be;
-  logic [           TX_SOURCES-1:0][           3:0] src_req_last_be;
+  logic [           TX_SOURCES-1:0][      BE_W-1:0] src_req_first_be;
+  logic [           TX_SOURCES-1:0][      BE_W-1:0] src_req_last_be;
   logic [           TX_SOURCES-1:0][     TAG_W-1:0] src_req_tag;
   logic [           TX_SOURCES-1:0]                 src_req_ns;
   logic [           TX_SOURCES-1:0][  COOKIE_W-1:0] src_req_cookie;
@@ -207,7 +207,8 @@ module ebl_tx_arb
       .done_cookie (done_cookie)
   );
 
-  // the function is taken from the grant order, the line count from the length
+  // The function is taken from the grant order and the line count from the
+  // length.
   logic unused_source_fields;
   assign unused_source_fields = ^{src_req_func, src_data_last};
 
@@ -218,7 +219,7 @@ module ebl_tx_arb
   // With room for two maximum TLPs a class is open every cycle. With room
   // for one only, the cycle after a pick of that class is skipped, because
   // the gate does not yet include that pick.
-  assign posted_open = gate_two[FC_POSTED] || (gate_one[FC_POSTED] && !picked_posted_q);
+  assign posted_open    = gate_two[FC_POSTED] || (gate_one[FC_POSTED] && !picked_posted_q);
   assign nonposted_open = gate_two[FC_NONPOSTED] || (gate_one[FC_NONPOSTED] && !picked_nonposted_q);
 
   always_comb begin
@@ -518,8 +519,8 @@ module ebl_tx_arb
     end
   end
 
-  assign accept_data = accept_write ? FC_DATA_W'((accept_dws + (LEN_W + 1)'(3)) >> 2) : '0;
-  assign accept_bytes = accept_counted ? BYTES_W'({accept_dws, 2'b00}) : BYTES_W'(OTHER_BYTES);
+  assign accept_data     = accept_write ? FC_DATA_W'((accept_dws + (LEN_W + 1)'(3)) >> 2) : '0;
+  assign accept_bytes    = accept_counted ? BYTES_W'({accept_dws, 2'b00}) : BYTES_W'(OTHER_BYTES);
   assign accept_reserved = reserved_bytes(order_source, order_size);
 
   // A completion stays in the packer for a cycle at least, so the gate has
@@ -589,7 +590,7 @@ module ebl_tx_arb
       REG_DRR_WEIGHT[REG_ADDR_W-1:REG_BLOCK_SHIFT]) &&
       (int'(weight_index) < NF) && (regs.req_func == '0);
   assign regs.req_ready = rst_n && run;
-  assign reg_take = regs.req_valid && run;
+  assign reg_take       = regs.req_valid && run;
 
   // byte lane merge
   always_comb begin
@@ -606,7 +607,7 @@ module ebl_tx_arb
     end
   end
 
-  // weights are global registers, so only rst_n restores them
+  // The weights are global registers and only rst_n restores them.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int f = 0; f < NF; f++) begin

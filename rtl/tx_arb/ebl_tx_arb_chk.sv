@@ -5,8 +5,11 @@
 module ebl_tx_arb_chk
   import ebl_pkg::*;
 #(
-    parameter int NF      = 33,
-    parameter int GRANT_W = $clog2(GNT_DEPTH + 1)
+    parameter int NF         = 33,
+    parameter int SRC_W      = 3,
+    parameter int DEFICIT_W  = 20,
+    parameter int INFLIGHT_W = 6,
+    parameter int GRANT_W    = $clog2(GNT_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,7 +40,7 @@ module ebl_tx_arb_chk
     input logic [TX_SOURCES-1:0][ FUNC_W-1:0] src_req_func,
     input logic [TX_SOURCES-1:0][GRANT_W-1:0] waiting_q,
 
-    input logic [       2:0] order_source,
+    input logic [ SRC_W-1:0] order_source,
     input logic [FUNC_W-1:0] order_func,
     input logic              order_full,
     input logic              order_empty,
@@ -54,13 +57,13 @@ module ebl_tx_arb_chk
     input logic [SEGS-1:0]            issue_drop,
     input logic [SEGS-1:0][TAG_W-1:0] issue_tag,
 
-    input logic [NF-1:0][19:0] deficit,
-    input logic [NF-1:0]       backlog,
-    input logic [NF-1:0]       posted_pass,
-    input logic [NF-1:0]       nonposted_pass,
-    input logic [NF-1:0][ 5:0] inflight_q,
-    input logic [NF-1:0]       bme,
-    input logic [NF-1:0]       quiesce
+    input logic [NF-1:0][ DEFICIT_W-1:0] deficit,
+    input logic [NF-1:0]                 backlog,
+    input logic [NF-1:0]                 posted_pass,
+    input logic [NF-1:0]                 nonposted_pass,
+    input logic [NF-1:0][INFLIGHT_W-1:0] inflight_q,
+    input logic [NF-1:0]                 bme,
+    input logic [NF-1:0]                 quiesce
 );
 
   // ==========================================================================
@@ -81,18 +84,11 @@ module ebl_tx_arb_chk
     end
   end
 
-  // a start waiting for tx_ready is withdrawn when the link goes down
+  // A start that waits for tx_ready is withdrawn when the link goes down.
   a_tx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tx_valid && !tx_ready |=> !link_port || tx_valid && $stable(
-      tx_sop
-  ) && $stable(
-      tx_eop
-  ) && $stable(
-      tx_hdr
-  ) && $stable(
-      tx_last_dw
-  ));
+    tx_valid && !tx_ready |=> !link_port ||
+        tx_valid && $stable(tx_sop) && $stable(tx_eop) && $stable(tx_hdr) && $stable(tx_last_dw));
 
   a_tx_reset :
   assert property (@(posedge clk) !rst_n |-> !tx_valid);
@@ -100,7 +96,7 @@ module ebl_tx_arb_chk
   a_tx_no_start_down :
   assert property (@(posedge clk) disable iff (!rst_n) tx_valid && (tx_sop != '0) |-> link_port);
 
-  // segment 0 is always used, a TLP in progress continues without a gap
+  // Segment use and continuity
   a_tx_seg0_active :
   assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> tx_sop[0] || open_q);
 
@@ -118,8 +114,8 @@ module ebl_tx_arb_chk
   // Sources
   // ==========================================================================
 
-  // the picked function's bits, read by compare so a one-function build
-  // needs no narrow index
+  // The picked function's bits are read by compare, so a one-function build
+  // needs no narrow index.
   logic [TX_SOURCES-1:0] pick_rdy;
   logic                  pick_bme;
   logic                  pick_quiesce;
@@ -171,13 +167,12 @@ module ebl_tx_arb_chk
   a_one_data_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(src_data_valid & src_data_ready));
 
-  // completions are taken and discarded while the link is down
+  // Completions dropped at link down
   a_cpl_gate :
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_valid && cpl_ready |-> cpl_open || !link_up);
 
-  // every read granted ends once, accepted by the controller or dropped,
-  // and its tag goes to the tag manager either way
+  // Granted reads end once
   for (genvar s = 0; s < SEGS; s++) begin : g_read_end
     a_read_reported :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -188,7 +183,7 @@ module ebl_tx_arb_chk
       issue_valid[s] || issue_drop[s] |-> done_valid[s] && done_read[s]);
   end
 
-  // from the first cycle of reset, whatever the state before it
+  // Ready low during reset
   a_ready_reset :
   assert property (@(posedge clk)
     !rst_n |-> (src_gnt == '0) && (src_req_ready == '0) && (src_data_ready == '0) && !cpl_ready);
@@ -207,14 +202,17 @@ module ebl_tx_arb_chk
   logic          [FC_CLASSES-1:0][FC_DATA_W-1:0] data_sent;
   logic          [FC_CLASSES-1:0]                over_limit;
   logic          [      SEGS-1:0]                sent_data;
-  logic          [      SEGS-1:0][         10:0] sent_dws;
+  logic          [      SEGS-1:0][    LEN_W:0]     sent_dws;
   ebl_fc_class_e [      SEGS-1:0]                sent_class;
+  ebl_tlp_dw0_t  [      SEGS-1:0]                sent_dw0;
 
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
-      sent_data[s] = tx_hdr[s][30];
-      sent_dws[s] = (tx_hdr[s][9:0] == '0) ? 11'd1024 : {1'b0, tx_hdr[s][9:0]};
-      sent_class[s] = (tx_hdr[s][28:24] == TYPE_CPL) ? FC_COMPLETION :
+      sent_dw0[s]   = tx_hdr[s][DW_W-1:0];
+      sent_data[s]  = sent_dw0[s].fmt[1];
+      sent_dws[s]   = (sent_dw0[s].length == '0) ? (LEN_W + 1)'(MAX_PAYLOAD_DWS) :
+                                                   {1'b0, sent_dw0[s].length};
+      sent_class[s] = (sent_dw0[s].pkt_type == TYPE_CPL) ? FC_COMPLETION :
           (sent_data[s] ? FC_POSTED : FC_NONPOSTED);
     end
   end
@@ -260,10 +258,12 @@ module ebl_tx_arb_chk
   // ==========================================================================
 
   for (genvar f = 0; f < NF; f++) begin : g_func
-    // never below -2^18 nor above two of the largest weight and eight refunds
+    // The deficit stays above -2^18 and below two of the largest weight and
+    // eight refunds.
     a_deficit_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-      deficit[f][19] ? deficit[f][19:18] == 2'b11 : deficit[f] <= 20'h27FFF);
+      deficit[f][DEFICIT_W-1] ? deficit[f][DEFICIT_W-1:DEFICIT_W-2] == 2'b11 :
+                                deficit[f] <= DEFICIT_W'('h27FFF));
 
     a_inflight_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n) inflight_q[f] != '1);
@@ -298,7 +298,10 @@ module ebl_tx_arb_chk
 endmodule
 
 bind ebl_tx_arb ebl_tx_arb_chk #(
-    .NF(NF)
+    .NF        (NF),
+    .SRC_W     (SRC_W),
+    .DEFICIT_W (DEFICIT_W),
+    .INFLIGHT_W(INFLIGHT_W)
 ) u_ebl_tx_arb_chk (
     .clk           (clk),
     .rst_n         (rst_n),

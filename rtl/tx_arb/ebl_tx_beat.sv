@@ -68,8 +68,8 @@ module ebl_tx_beat
   } segment_t;
 
   localparam int QUEUE_DEPTH = 5;
-  localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int PUSH_ROOM = QUEUE_DEPTH - SEGS;
+  localparam int COUNT_W     = $clog2(QUEUE_DEPTH + 1);
+  localparam int PUSH_ROOM   = QUEUE_DEPTH - SEGS;
 
   typedef enum logic [1:0] {
     PICK_NONE,
@@ -89,7 +89,7 @@ module ebl_tx_beat
   logic                       cpl_valid_q;
   segment_t                   cpl_q;
   segment_t                   cpl_segment;
-  logic     [      HDR_W-1:0] cpl_header;
+  ebl_cpl_raw_t               cpl_header;
 
   logic                       open_q;
   logic                       out_load;
@@ -102,7 +102,7 @@ module ebl_tx_beat
   logic                       out_valid_q;
   logic     [       SEGS-1:0] out_active_q;
 
-  // starts dropped at a link down
+  // Dropped starts
   logic     [       SEGS-1:0] out_stale_q;
   logic     [       SEGS-1:0] stale_load;
   logic     [       SEGS-1:0] queue_marked;
@@ -152,7 +152,7 @@ module ebl_tx_beat
     end
   end
 
-  // entries shift down by the pops, pushes land behind what remains
+  // Shift by pops, append pushes
   always_comb begin
     kept = count_q - COUNT_W'(pop_count);
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
@@ -180,24 +180,25 @@ module ebl_tx_beat
   // ==========================================================================
 
   always_comb begin
-    cpl_header          = '0;
-    cpl_header[31:29]   = cpl.has_data ? FMT_3DW_DATA : FMT_3DW_NODATA;
-    cpl_header[28:24]   = TYPE_CPL;
-    cpl_header[23]      = cpl.hdr.tag[9];
-    cpl_header[22:20]   = cpl.hdr.tc;
-    cpl_header[19]      = cpl.hdr.tag[8];
-    cpl_header[18]      = cpl.hdr.attr[ATTR_IDO];
-    cpl_header[14]      = cpl.hdr.ep;
-    cpl_header[13]      = cpl.hdr.attr[ATTR_RO];
-    cpl_header[12]      = cpl.hdr.attr[ATTR_NS];
-    cpl_header[9:0]     = cpl.hdr.length;
-    cpl_header[63:48]   = cpl.hdr.completer;
-    cpl_header[47:45]   = cpl.hdr.status;
-    cpl_header[44]      = cpl.hdr.bcm;
-    cpl_header[43:32]   = cpl.hdr.byte_count;
-    cpl_header[95:80]   = cpl.hdr.requester;
-    cpl_header[79:72]   = cpl.hdr.tag[7:0];
-    cpl_header[70:64]   = cpl.hdr.lower_addr;
+    cpl_header                       = '0;
+    cpl_header.dw0.fmt               = cpl.has_data ? FMT_3DW_DATA : FMT_3DW_NODATA;
+    cpl_header.dw0.pkt_type          = TYPE_CPL;
+    cpl_header.dw0.t9                = cpl.hdr.tag[9];
+    cpl_header.dw0.tc                = cpl.hdr.tc;
+    cpl_header.dw0.t8                = cpl.hdr.tag[8];
+    cpl_header.dw0.attr_high         = cpl.hdr.attr[ATTR_IDO];
+    cpl_header.dw0.ep                = cpl.hdr.ep;
+    cpl_header.dw0.attr_low[ATTR_RO] = cpl.hdr.attr[ATTR_RO];
+    cpl_header.dw0.attr_low[ATTR_NS] = cpl.hdr.attr[ATTR_NS];
+    cpl_header.dw0.length            = cpl.hdr.length;
+    cpl_header.dw1.completer         = cpl.hdr.completer;
+    cpl_header.dw1.status            = cpl.hdr.status;
+    cpl_header.dw1.bcm               = cpl.hdr.bcm;
+    cpl_header.dw1.byte_count        = cpl.hdr.byte_count;
+    cpl_header.dw2.requester         = cpl.hdr.requester;
+    cpl_header.dw2.tag               = cpl.hdr.tag[7:0];
+    cpl_header.dw2.lower_addr        = cpl.hdr.lower_addr;
+
     cpl_segment         = '0;
     cpl_segment.sop     = 1'b1;
     cpl_segment.eop     = 1'b1;
@@ -275,11 +276,11 @@ module ebl_tx_beat
     start_next = (pick1 == PICK_CPL) || (pick1 == PICK_NEXT && queue_q[1].sop);
   end
 
-  assign formed = pick0 != PICK_NONE;
+  assign formed   = pick0 != PICK_NONE;
   assign out_load = !out_valid_q || ctl.ready || all_killed;
 
   assign drop_second = (pick0 == PICK_HEAD) && head_doomed && start_next;
-  assign pick1_kept = drop_second ? PICK_NONE : pick1;
+  assign pick1_kept  = drop_second ? PICK_NONE : pick1;
 
   always_comb begin
     pop_count = '0;
@@ -374,12 +375,12 @@ module ebl_tx_beat
     end
   end
 
-  assign kill[0] = out_active_q[0] && (out_q[0].sop ? (!link_up || out_stale_q[0]) : cut_q);
-  assign kill[1] = out_active_q[1] && (out_q[1].sop ? (!link_up || out_stale_q[1]) : kill[0]);
+  assign kill[0]    = out_active_q[0] && (out_q[0].sop ? (!link_up || out_stale_q[0]) : cut_q);
+  assign kill[1]    = out_active_q[1] && (out_q[1].sop ? (!link_up || out_stale_q[1]) : kill[0]);
   assign all_killed = out_valid_q && kill[0] && (kill[1] || !out_active_q[1]);
-  assign leave = out_valid_q && (ctl.ready || all_killed);
+  assign leave      = out_valid_q && (ctl.ready || all_killed);
 
-  // fate of the TLP left open behind the beat
+  // Open TLP behind the beat
   always_comb begin
     cut_now = cut_q;
     if (out_valid_q) begin

@@ -11,21 +11,21 @@ module ebl_tx_credit
     input logic rst_n,
 
     input logic                                 link_up,
-    input logic [        NF-1:0][          2:0] mps,
+    input ebl_size_code_t [NF-1:0]              mps,
     input logic [FC_CLASSES-1:0][ FC_HDR_W-1:0] hdr_limit,
     input logic [FC_CLASSES-1:0][FC_DATA_W-1:0] data_limit,
     input logic [FC_CLASSES-1:0]                hdr_inf,
     input logic [FC_CLASSES-1:0]                data_inf,
 
     // reservation for a picked TLP
-    input logic       pick_valid,
-    input logic       pick_posted,
-    input logic [2:0] pick_size,
+    input logic           pick_valid,
+    input logic           pick_posted,
+    input ebl_size_code_t pick_size,
 
     // accepted request cost
     input logic                 accept_valid,
     input logic                 accept_posted,
-    input logic [          2:0] accept_size,
+    input ebl_size_code_t       accept_size,
     input logic [FC_DATA_W-1:0] accept_data,
 
     // taken MMIO completion
@@ -40,7 +40,7 @@ module ebl_tx_credit
   // Declarations
   // ==========================================================================
 
-  localparam logic [2:0] SIZE_CODE_MAX = 3'd5;
+  localparam ebl_size_code_t SIZE_CODE_MAX = 3'd5;
 
   logic                                 pick_q;
   logic                                 pick_posted_q;
@@ -52,8 +52,8 @@ module ebl_tx_credit
   logic                                 cpl_data_q;
 
   logic [SIZE_CODE_MAX:0]               size_seen;
-  logic [            2:0]               size_max;
-  logic [            2:0]               size_max_q;
+  ebl_size_code_t                       size_max;
+  ebl_size_code_t                       size_max_q;
   logic [ FC_CLASSES-1:0][FC_HDR_W-1:0] hdr_less_one_q;
   logic [ FC_CLASSES-1:0][FC_HDR_W-1:0] hdr_less_two_q;
   logic [  FC_DATA_W-1:0]               posted_less_one_q;
@@ -83,11 +83,11 @@ module ebl_tx_credit
   // Helpers
   // ==========================================================================
 
-  function automatic logic [FC_DATA_W-1:0] size_credits(input logic [2:0] code);
+  function automatic logic [FC_DATA_W-1:0] size_credits(input ebl_size_code_t code);
     return FC_DATA_W'(8) << code;
   endfunction
 
-  function automatic logic [2:0] size_clamp(input logic [2:0] code);
+  function automatic ebl_size_code_t size_clamp(input ebl_size_code_t code);
     return (code > SIZE_CODE_MAX) ? SIZE_CODE_MAX : code;
   endfunction
 
@@ -130,7 +130,7 @@ module ebl_tx_credit
   // Limits less one and two maximum TLPs
   // ==========================================================================
 
-  // largest MPS of any function, as an OR of one-hot codes
+  // Largest MPS of all functions
   always_comb begin
     size_seen = '0;
     for (int f = 0; f < NF; f++) begin
@@ -205,12 +205,12 @@ module ebl_tx_credit
   end
 
   assign posted_used_next = posted_used_q + posted_delta;
-  assign posted_room_one = (posted_less_one_q - posted_used_q) - posted_delta;
-  assign posted_room_two = (posted_less_two_q - posted_used_q) - posted_delta;
+  assign posted_room_one  = (posted_less_one_q - posted_used_q) - posted_delta;
+  assign posted_room_two  = (posted_less_two_q - posted_used_q) - posted_delta;
 
   assign cpl_used_next = cpl_used_q + FC_DATA_W'(cpl_q && cpl_data_q);
 
-  // counters restart from zero at link up
+  // Restart at link up
   always_ff @(posedge clk) begin
     if (!rst_n || !link_up) begin
       hdr_used_q    <= '0;

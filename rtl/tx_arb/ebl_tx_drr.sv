@@ -38,10 +38,10 @@ module ebl_tx_drr
   // Declarations
   // ==========================================================================
 
-  localparam int FUNC_IDX_W = (NF > 1) ? $clog2(NF) : 1;
-  localparam int SRC_IDX_W = $clog2(TX_SOURCES);
-  localparam int HOLD_W = 5;
-  localparam int DEBT_BYTES = 16384;
+  localparam int FUNC_IDX_W                   = (NF > 1) ? $clog2(NF) : 1;
+  localparam int SRC_IDX_W                    = $clog2(TX_SOURCES);
+  localparam int HOLD_W                       = 5;
+  localparam int DEBT_BYTES                   = 16384;
   localparam logic [DEFICIT_W-1:0] DEBT_LIMIT = -DEFICIT_W'(DEBT_BYTES);
 
   function automatic logic in_deep_debt(input logic [DEFICIT_W-1:0] value);

@@ -24,8 +24,8 @@ module ebl_tx_packer
     input  logic [TX_SOURCES-1:0]               req_write,
     input  logic [TX_SOURCES-1:0][    PA_W-1:0] req_addr,
     input  logic [TX_SOURCES-1:0][   LEN_W-1:0] req_len,
-    input  logic [TX_SOURCES-1:0][         3:0] req_first_be,
-    input  logic [TX_SOURCES-1:0][         3:0] req_last_be,
+    input  logic [TX_SOURCES-1:0][    BE_W-1:0] req_first_be,
+    input  logic [TX_SOURCES-1:0][    BE_W-1:0] req_last_be,
     input  logic [TX_SOURCES-1:0][   TAG_W-1:0] req_tag,
     input  logic [TX_SOURCES-1:0]               req_ns,
     input  logic [TX_SOURCES-1:0][COOKIE_W-1:0] req_cookie,
@@ -58,10 +58,10 @@ module ebl_tx_packer
   // Declarations
   // ==========================================================================
 
-  localparam int LINE_DW = BEAT_W / 32;
+  localparam int LINE_DW  = BEAT_W / 32;
   localparam int OFFSET_W = $clog2(LINE_DW);
-  localparam int REM_W = LEN_W + 1;
-  localparam int TAKE_W = OFFSET_W + 2;
+  localparam int REM_W    = LEN_W + 1;
+  localparam int TAKE_W   = OFFSET_W + 2;
 
   // request being packed
   logic                busy_q;
@@ -70,8 +70,8 @@ module ebl_tx_packer
   logic                write_q;
   logic [    PA_W-1:0] addr_q;
   logic [   LEN_W-1:0] len_q;
-  logic [         3:0] first_be_q;
-  logic [         3:0] last_be_q;
+  logic [    BE_W-1:0] first_be_q;
+  logic [    BE_W-1:0] last_be_q;
   logic [   TAG_W-1:0] tag_q;
   logic                ns_q;
   logic [COOKIE_W-1:0] cookie_q;
@@ -98,15 +98,15 @@ module ebl_tx_packer
   logic                head_write;
   logic [    PA_W-1:0] head_addr;
   logic [   LEN_W-1:0] head_len;
-  logic [         3:0] head_first_be;
-  logic [         3:0] head_last_be;
+  logic [    BE_W-1:0] head_first_be;
+  logic [    BE_W-1:0] head_last_be;
   logic [   TAG_W-1:0] head_tag;
   logic                head_ns;
   logic [COOKIE_W-1:0] head_cookie;
   logic [   REM_W-1:0] head_dws;
   logic                four_dw;
   logic [   RID_W-1:0] requester;
-  logic [   HDR_W-1:0] header;
+  ebl_req_raw_t        header;
   logic [  BEAT_W-1:0] rotated;
 
   // ==========================================================================
@@ -188,9 +188,9 @@ module ebl_tx_packer
   assign accept = order_valid && head_valid && (!busy_q || done);
   assign preload = accept && head_write && line_valid && (line_source == order_source) && !consume;
 
-  assign head_dws = (head_len == '0) ? REM_W'(1 << LEN_W) : REM_W'(head_len);
+  assign head_dws     = (head_len == '0) ? REM_W'(1 << LEN_W) : REM_W'(head_len);
   assign accept_write = head_write;
-  assign accept_dws = head_dws;
+  assign accept_dws   = head_dws;
 
   always_comb begin
     req_ready  = '0;
@@ -255,7 +255,7 @@ module ebl_tx_packer
   // Header
   // ==========================================================================
 
-  // 3DW below 4 GB, 4DW above, TC 0 and no snoop from the request
+  // Request header
   assign four_dw = |addr_q[PA_W-1:32];
 
   always_comb begin
@@ -265,26 +265,27 @@ module ebl_tx_packer
         requester = rid[f];
       end
     end
-    header        = '0;
-    header[31:29] = {1'b0, write_q, four_dw};
-    header[28:24] = TYPE_MEM;
-    header[23]    = tag_q[9];
-    header[19]    = tag_q[8];
-    header[12]    = ns_q;
-    header[9:0]   = len_q;
-    header[63:48] = requester;
-    header[47:40] = tag_q[7:0];
-    header[39:36] = last_be_q;
-    header[35:32] = first_be_q;
+
+    header                       = '0;
+    header.dw0.fmt               = {1'b0, write_q, four_dw};
+    header.dw0.pkt_type          = TYPE_MEM;
+    header.dw0.t9                = tag_q[9];
+    header.dw0.t8                = tag_q[8];
+    header.dw0.attr_low[ATTR_NS] = ns_q;
+    header.dw0.length            = len_q;
+    header.dw1.requester         = requester;
+    header.dw1.tag               = tag_q[7:0];
+    header.dw1.last_be           = last_be_q;
+    header.dw1.first_be          = first_be_q;
     if (four_dw) begin
-      header[95:64]  = addr_q[63:32];
-      header[127:96] = {addr_q[31:2], 2'b00};
+      header.dw2 = addr_q[63:32];
+      header.dw3 = {addr_q[31:2], 2'b00};
     end else begin
-      header[95:64] = {addr_q[31:2], 2'b00};
+      header.dw2 = {addr_q[31:2], 2'b00};
     end
   end
 
-  // the address is DW aligned, the first byte enables cover its low bits
+  // The address is DW aligned and the first byte enables cover its low bits.
   logic unused_addr_bits;
   assign unused_addr_bits = ^addr_q[1:0];
 
@@ -292,7 +293,7 @@ module ebl_tx_packer
   // Payload rotation
   // ==========================================================================
 
-  // DW k of the chunk is DW offset+k of the held line followed by the next
+  // DW k of the chunk is DW offset+k of the held line and the next line.
   assign rotated = BEAT_W'({line, held_q} >> (32 * offset));
 
   always_ff @(posedge clk) begin

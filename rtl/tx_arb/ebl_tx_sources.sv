@@ -21,8 +21,8 @@ module ebl_tx_sources
     output logic [TX_SOURCES-1:0][  FUNC_W-1:0] req_func,
     output logic [TX_SOURCES-1:0][    PA_W-1:0] req_addr,
     output logic [TX_SOURCES-1:0][   LEN_W-1:0] req_len,
-    output logic [TX_SOURCES-1:0][         3:0] req_first_be,
-    output logic [TX_SOURCES-1:0][         3:0] req_last_be,
+    output logic [TX_SOURCES-1:0][    BE_W-1:0] req_first_be,
+    output logic [TX_SOURCES-1:0][    BE_W-1:0] req_last_be,
     output logic [TX_SOURCES-1:0][   TAG_W-1:0] req_tag,
     output logic [TX_SOURCES-1:0]               req_ns,
     output logic [TX_SOURCES-1:0][COOKIE_W-1:0] req_cookie,
@@ -43,10 +43,10 @@ module ebl_tx_sources
   // gathered from the sources
   assign rdy[TXS_DMA_RD] = src_dma_rd.rdy;
   assign rdy[TXS_DMA_WR] = src_dma_wr.rdy;
-  assign rdy[TXS_WALK] = src_walk.rdy;
-  assign rdy[TXS_RING] = src_ring.rdy;
+  assign rdy[TXS_WALK]   = src_walk.rdy;
+  assign rdy[TXS_RING]   = src_ring.rdy;
   assign rdy[TXS_INV_WR] = src_inv_wr.rdy;
-  assign rdy[TXS_MSIX] = src_msix.rdy;
+  assign rdy[TXS_MSIX]   = src_msix.rdy;
 
 
   assign req_valid = {
@@ -152,51 +152,51 @@ module ebl_tx_sources
   // returned to the sources
   assign src_dma_rd.gnt = gnt[TXS_DMA_RD];
   assign src_dma_wr.gnt = gnt[TXS_DMA_WR];
-  assign src_walk.gnt = gnt[TXS_WALK];
-  assign src_ring.gnt = gnt[TXS_RING];
+  assign src_walk.gnt   = gnt[TXS_WALK];
+  assign src_ring.gnt   = gnt[TXS_RING];
   assign src_inv_wr.gnt = gnt[TXS_INV_WR];
-  assign src_msix.gnt = gnt[TXS_MSIX];
+  assign src_msix.gnt   = gnt[TXS_MSIX];
 
   assign src_dma_rd.gnt_func = gnt_func;
   assign src_dma_wr.gnt_func = gnt_func;
-  assign src_walk.gnt_func = gnt_func;
-  assign src_ring.gnt_func = gnt_func;
+  assign src_walk.gnt_func   = gnt_func;
+  assign src_ring.gnt_func   = gnt_func;
   assign src_inv_wr.gnt_func = gnt_func;
-  assign src_msix.gnt_func = gnt_func;
+  assign src_msix.gnt_func   = gnt_func;
 
   assign src_dma_rd.req_ready = req_ready[TXS_DMA_RD];
   assign src_dma_wr.req_ready = req_ready[TXS_DMA_WR];
-  assign src_walk.req_ready = req_ready[TXS_WALK];
-  assign src_ring.req_ready = req_ready[TXS_RING];
+  assign src_walk.req_ready   = req_ready[TXS_WALK];
+  assign src_ring.req_ready   = req_ready[TXS_RING];
   assign src_inv_wr.req_ready = req_ready[TXS_INV_WR];
-  assign src_msix.req_ready = req_ready[TXS_MSIX];
+  assign src_msix.req_ready   = req_ready[TXS_MSIX];
 
   assign src_dma_rd.data_ready = data_ready[TXS_DMA_RD];
   assign src_dma_wr.data_ready = data_ready[TXS_DMA_WR];
-  assign src_walk.data_ready = data_ready[TXS_WALK];
-  assign src_ring.data_ready = data_ready[TXS_RING];
+  assign src_walk.data_ready   = data_ready[TXS_WALK];
+  assign src_ring.data_ready   = data_ready[TXS_RING];
   assign src_inv_wr.data_ready = data_ready[TXS_INV_WR];
-  assign src_msix.data_ready = data_ready[TXS_MSIX];
+  assign src_msix.data_ready   = data_ready[TXS_MSIX];
 
   assign src_dma_rd.done = done[TXS_DMA_RD];
   assign src_dma_wr.done = done[TXS_DMA_WR];
-  assign src_walk.done = done[TXS_WALK];
-  assign src_ring.done = done[TXS_RING];
+  assign src_walk.done   = done[TXS_WALK];
+  assign src_ring.done   = done[TXS_RING];
   assign src_inv_wr.done = done[TXS_INV_WR];
-  assign src_msix.done = done[TXS_MSIX];
+  assign src_msix.done   = done[TXS_MSIX];
 
   assign src_dma_rd.done_cookie = done_cookie;
   assign src_dma_wr.done_cookie = done_cookie;
-  assign src_walk.done_cookie = done_cookie;
-  assign src_ring.done_cookie = done_cookie;
+  assign src_walk.done_cookie   = done_cookie;
+  assign src_ring.done_cookie   = done_cookie;
   assign src_inv_wr.done_cookie = done_cookie;
-  assign src_msix.done_cookie = done_cookie;
+  assign src_msix.done_cookie   = done_cookie;
 
   assign src_dma_rd.done_lost = done_lost;
   assign src_dma_wr.done_lost = done_lost;
-  assign src_walk.done_lost = done_lost;
-  assign src_ring.done_lost = done_lost;
+  assign src_walk.done_lost   = done_lost;
+  assign src_ring.done_lost   = done_lost;
   assign src_inv_wr.done_lost = done_lost;
-  assign src_msix.done_lost = done_lost;
+  assign src_msix.done_lost   = done_lost;
 
 endmodule
