@@ -24,18 +24,19 @@ module ebl_cpl_buf
            ebl_err_ev_if.src               err_tmo
 );
 
-  localparam int ITAGS = int_pool(NF);
-  localparam int CTX_DEPTH = NUM_TAGS + ITAGS;
-  localparam int CTX_IDX_W = $clog2(CTX_DEPTH);
-  localparam int DMA_IDX_W = $clog2(NUM_TAGS);
-  localparam int ITAG_W = $clog2(ITAGS);
-  localparam int BLK_NUM = RDBUF_BYTES / BLK_BYTES;
-  localparam int BANKS = 8;
+  localparam int ITAGS       = int_pool(NF);
+  localparam int CTX_DEPTH   = NUM_TAGS + ITAGS;
+  localparam int CTX_IDX_W   = $clog2(CTX_DEPTH);
+  localparam int DMA_IDX_W   = $clog2(NUM_TAGS);
+  localparam int ITAG_W      = $clog2(ITAGS);
+  localparam int BLK_NUM     = RDBUF_BYTES / BLK_BYTES;
+  localparam int BANKS       = 8;
   localparam int WQ_INFLIGHT = 5;
-  // one entry to accept on, the rest for beats already past the decision
-  localparam int WQ_DEPTH = WQ_INFLIGHT + 1;
-  localparam int DONE_SRCS = SEGS + 1;
-  localparam int LIVE_TAG_W = $clog2(CTX_DEPTH + 1);
+  // One entry accepts a beat and the rest hold beats already past the
+  // decision.
+  localparam int WQ_DEPTH    = WQ_INFLIGHT + 1;
+  localparam int DONE_SRCS   = SEGS + 1;
+  localparam int LIVE_TAG_W  = $clog2(CTX_DEPTH + 1);
   localparam int LIVE_SLOT_W = $clog2(RD_SLOTS + 1);
 
   // ==========================================================================
@@ -60,14 +61,13 @@ module ebl_cpl_buf
     assign lane_shift[l] = cpl.hdr[l].lower_addr[BLK_SHIFT-1:2];
   end
 
-  // A completion is placed from its own header, so the last DW index, the
-  // chunk offset and the slot's low address bits are not needed here.
+  // Unused completion fields
   logic unused_fields;
   assign unused_fields = ^{cpl.last_dw, rdctx.ctx_offset, rdctx.open_addr};
 
-  assign ctx_in_range  = (32'(rdctx.ctx_tag) < CTX_DEPTH);
-  assign ctx_tag       = CTX_IDX_W'(rdctx.ctx_tag);
-  assign dma_ctx       = rdctx.ctx_valid && !rdctx.ctx_internal;
+  assign ctx_in_range = (32'(rdctx.ctx_tag) < CTX_DEPTH);
+  assign ctx_tag      = CTX_IDX_W'(rdctx.ctx_tag);
+  assign dma_ctx      = rdctx.ctx_valid && !rdctx.ctx_internal;
 
   // ==========================================================================
   // Checks and context look-up
@@ -299,7 +299,7 @@ module ebl_cpl_buf
   logic         [ TAG_W-1:0] timeout_tag;
   ebl_req_raw_t              timeout_hdr;
 
-  // requester ID looked up a cycle ahead of the port
+  // Requester ID a cycle ahead
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       timeout_valid <= 1'b0;
@@ -328,7 +328,7 @@ module ebl_cpl_buf
   assign err1.code  = d_err_code[1];
   assign err1.hdr   = d_err_hdr[1];
 
-  // timed-out request header, as the logger captures it
+  // Timed-out request header
   always_comb begin
     timeout_hdr               = '0;
     timeout_hdr.dw0.fmt       = FMT_4DW_NODATA;
@@ -355,7 +355,7 @@ module ebl_cpl_buf
   logic [           1:0][BLK_ID_W-1:0] blk_free_block;
   logic [   BLK_NUM-1:0]               blk_queued;
   logic [   BLK_NUM-1:0]               blk_written;
-  // observed by the bound checker only
+  // Checker-only signals
   /* verilator lint_off UNUSEDSIGNAL */
   logic [BANKS*SEGS-1:0]               wq_push;
   logic [BANKS*SEGS-1:0]               wq_full;
@@ -433,7 +433,7 @@ module ebl_cpl_buf
   logic              drain_release_quarantine;
   logic [FUNC_W-1:0] drain_release_func;
   logic [FUNC_W-1:0] slot_free_func;
-  // observed by the bound checker only
+  // Checker-only signals
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SLOT_W-1:0] r_slot;
   logic              r_fifo_push;

@@ -8,13 +8,13 @@ module ebl_cpl_buf_align
     input logic clk,
     input logic rst_n,
 
-    // completion lanes, taken when accept is set
+    // Completion lanes
     input logic [SEGS-1:0]              lane_accept,
     input logic [SEGS-1:0]              lane_first,
     input logic [SEGS-1:0][DWIDX_W-1:0] lane_shift,
     input logic [SEGS-1:0][  SEG_W-1:0] lane_data,
 
-    // blocks, aligned with the tag update outputs
+    // Blocks at tag update time
     output logic [SEGS-1:0][SEG_W-1:0] d_main,
     output logic [SEGS-1:0][SEG_W-1:0] d_extra
 );
@@ -53,7 +53,7 @@ module ebl_cpl_buf_align
 
   logic [SEGS-1:0][SEG_W-1:0] a_rotated;
 
-  // the upper half of the doubled segment is the segment rotated up
+  // The upper half of the doubled segment is the segment rotated up.
   always_comb begin
     for (int l = 0; l < SEGS; l++) begin
       logic [2*SEG_W-1:0] doubled;

@@ -22,7 +22,7 @@ module ebl_cpl_buf_bank
     input logic [SEGS-1:0][SEG_W-1:0]               write_main,
     input logic [SEGS-1:0][SEG_W-1:0]               write_extra,
 
-    // drain reads, data one cycle later
+    // Drain reads, one-cycle latency
     input  logic [1:0]               read,
     input  logic [1:0][BLK_ID_W-1:0] read_block,
     output logic [1:0][   SEG_W-1:0] read_data,
@@ -45,9 +45,9 @@ module ebl_cpl_buf_bank
     output logic [ BANKS-1:0][BLK_ID_W-1:0] bank_write_block
 );
 
-  localparam int BANK_W = $clog2(BANKS);
-  localparam int ROWS = BLK_NUM / BANKS;
-  localparam int ROW_W = BLK_ID_W - BANK_W;
+  localparam int BANK_W  = $clog2(BANKS);
+  localparam int ROWS    = BLK_NUM / BANKS;
+  localparam int ROW_W   = BLK_ID_W - BANK_W;
   localparam int ENTRY_W = ROW_W + SEG_W;
   localparam int COUNT_W = $clog2(WQ_DEPTH + 1);
 
@@ -157,7 +157,7 @@ module ebl_cpl_buf_bank
         end
       end
 
-      // alternate between the lanes when both wait
+      // Alternate lanes when both wait
       bank_lane[b]  = q_empty[b][0] || (!q_empty[b][1] && lane_turn[b]);
       bank_write[b] = !bank_read[b] && !q_empty[b][bank_lane[b]];
       for (int l = 0; l < SEGS; l++) begin

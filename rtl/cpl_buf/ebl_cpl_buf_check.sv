@@ -14,15 +14,15 @@ module ebl_cpl_buf_check
     input logic clk,
     input logic rst_n,
 
-    // completion lanes, taken when accept is set
-    input logic         [SEGS-1:0]            lane_accept,
-    input logic         [SEGS-1:0]            lane_first,
-    input logic         [SEGS-1:0]            lane_last,
-    input logic         [SEGS-1:0]            lane_malformed,
-    input logic         [SEGS-1:0][      3:0] lane_piece,
-    input ebl_cpl_hdr_t [SEGS-1:0]            lane_hdr,
-    input logic         [SEGS-1:0][HDR_W-1:0] lane_raw_hdr,
-    input logic         [  NF-1:0][RID_W-1:0] func_rid,
+    // Completion lanes
+    input logic         [SEGS-1:0]                   lane_accept,
+    input logic         [SEGS-1:0]                   lane_first,
+    input logic         [SEGS-1:0]                   lane_last,
+    input logic         [SEGS-1:0]                   lane_malformed,
+    input logic         [SEGS-1:0][LANE_PIECE_W-1:0] lane_piece,
+    input ebl_cpl_hdr_t [SEGS-1:0]                   lane_hdr,
+    input logic         [SEGS-1:0][       HDR_W-1:0] lane_raw_hdr,
+    input logic         [  NF-1:0][       RID_W-1:0] func_rid,
 
     // static context writes
     input logic                                    ctx_valid,
@@ -31,8 +31,8 @@ module ebl_cpl_buf_check
     input logic                                    ctx_dest,
     input logic [        FUNC_W-1:0]               ctx_func,
     input logic [        SLOT_W-1:0]               ctx_slot,
-    input logic [               9:0]               ctx_bytes,
-    input logic [               6:0]               ctx_addr,
+    input logic [ CHUNK_BYTES_W-1:0]               ctx_bytes,
+    input logic [          LA_W-1:0]               ctx_addr,
     input logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blocks,
 
     // retire lane
@@ -40,11 +40,11 @@ module ebl_cpl_buf_check
     input logic        [TAG_W-1:0] retire_tag,
     input ebl_retire_e             retire_reason,
 
-    // tags being read from the dynamic state this cycle
+    // Tags read this cycle
     output logic [     SEGS-1:0][CTX_IDX_W-1:0] read_tag,
     output logic [CTX_IDX_W-1:0]                read_retire_tag,
 
-    // lane results, one stage before the tag update
+    // Lane results before tag update
     output logic [SEGS-1:0]                                   c_valid,
     output logic [SEGS-1:0]                                   c_first,
     output logic [SEGS-1:0]                                   c_last,
@@ -69,7 +69,7 @@ module ebl_cpl_buf_check
     output logic [SEGS-1:0][CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] c_blocks,
     output logic [SEGS-1:0][         HDR_W-1:0]               c_raw_hdr,
 
-    // retire results, aligned with the lanes
+    // Retire results
     output logic                        rc_valid,
     output logic        [CTX_IDX_W-1:0] rc_tag,
     output logic                        rc_in_range,
@@ -80,16 +80,16 @@ module ebl_cpl_buf_check
     output logic        [   FUNC_W-1:0] rc_func
 );
 
-  localparam int BLOCKS_W = CHUNK_MAX_BLKS * BLK_ID_W;
-  localparam int LANE_CTX_W = FUNC_W + 2 + SLOT_W + CHUNK_BYTES_W + LA_W + BLOCKS_W;
-  localparam int RET_CTX_W = FUNC_W + 2 + SLOT_W;
-  localparam int RID_IDX_W = (NF > 1) ? $clog2(NF) : 1;
-  localparam int LEN_EFF_W = LEN_W + 1;
-  localparam int COVER_W = LEN_EFF_W + 2;
+  localparam int BLOCKS_W    = CHUNK_MAX_BLKS * BLK_ID_W;
+  localparam int LANE_CTX_W  = FUNC_W + 2 + SLOT_W + CHUNK_BYTES_W + LA_W + BLOCKS_W;
+  localparam int RET_CTX_W   = FUNC_W + 2 + SLOT_W;
+  localparam int RID_IDX_W   = (NF > 1) ? $clog2(NF) : 1;
+  localparam int LEN_EFF_W   = LEN_W + 1;
+  localparam int COVER_W     = LEN_EFF_W + 2;
   localparam int PIECE_SHIFT = $clog2(SEG_DW);
-  localparam int EXPECT_W = CHUNK_MAX_BLKS + 1;
+  localparam int EXPECT_W    = CHUNK_MAX_BLKS + 1;
   localparam int SPAN_MASK_W = 2 * CHUNK_MAX_BLKS;
-  localparam int DW_BYTES = DW_W / 8;
+  localparam int DW_BYTES    = DW_W / 8;
 
   // ==========================================================================
   // Input stage
@@ -184,7 +184,6 @@ module ebl_cpl_buf_check
       a_tag[l] = a_in_range[l] ? CTX_IDX_W'(a_hdr[l].tag) : '0;
       a_rid_func[l] = a_rid_found[l] ? FUNC_W'(a_rid_idx[l]) : '0;
 
-      // a length field of zero means 1,024 DWs
       a_len[l] = (a_hdr[l].length == '0) ? LEN_EFF_W'(MAX_PAYLOAD_DWS) : {1'b0, a_hdr[l].length};
       a_cover[l] = {a_len[l], 2'b00} - COVER_W'(a_hdr[l].lower_addr[1:0]);
       a_pieces[l] = CPL_PIECES_W'((a_len[l] - 1'b1) >> PIECE_SHIFT) + CPL_PIECES_W'(1);
@@ -352,11 +351,11 @@ module ebl_cpl_buf_check
 
       {b_func[l], b_internal[l], b_dest[l], b_slot[l], b_bytes[l], b_addr[l], b_blocks[l]} = b_ctx[l];
 
-      // the tag's function gives the requester ID to match
+      // Requester ID match
       func_idx = (32'(b_func[l]) < NF) ? RID_IDX_W'(b_func[l]) : '0;
       b_rid_ok[l] = (32'(b_func[l]) < NF) && (b_requester[l] == func_rid[func_idx]);
 
-      // byte count and lower address place the completion in the request
+      // Placement within the request
       count_ok = (b_byte_count[l] != '0) && (b_byte_count[l] <= BC_W'(b_bytes[l]));
       offset = b_bytes[l] - CHUNK_BYTES_W'(b_byte_count[l]);
       expect_la = b_addr[l] + offset[LA_W-1:0];
@@ -365,7 +364,7 @@ module ebl_cpl_buf_check
       length_ok = b_len_small[l] && (ends_request ? (excess <= COVER_W'(DW_BYTES - 1)) : b_end_aligned[l]);
       b_place_ok[l] = count_ok && (b_lower_addr[l] == expect_la) && length_ok;
 
-      // blocks of the request and of this completion
+      // Request and completion blocks
       start_pos = CHUNK_BYTES_W'(b_addr[l][BLK_SHIFT-1:0]) + offset;
       end_pos = CHUNK_BYTES_W'(b_addr[l][BLK_SHIFT-1:0]) + b_bytes[l] - CHUNK_BYTES_W'(1);
       b_first_blk[l] = CHUNK_BLK_W'(start_pos >> BLK_SHIFT);

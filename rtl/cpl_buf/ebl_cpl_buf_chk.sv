@@ -37,7 +37,7 @@ module ebl_cpl_buf_chk
     input logic [             SLOT_W-1:0]               ctx_slot,
     input logic [BURST_CHUNK_INDEX_W-1:0]               ctx_chunk,
     input logic [      CHUNK_BYTES_W-1:0]               ctx_bytes,
-    // the half-beat bit of the address does not move a block
+    // The half-beat bit of the address does not move a block.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [               LA_W-1:0]               ctx_addr,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -81,7 +81,7 @@ module ebl_cpl_buf_chk
 );
 
   localparam int CTX_IDX_W = $clog2(CTX_DEPTH);
-  localparam int BANK_W = $clog2(BANKS);
+  localparam int BANK_W    = $clog2(BANKS);
 
   // ==========================================================================
   // Handshakes
@@ -99,7 +99,7 @@ module ebl_cpl_buf_chk
   ))
   else $error("completion lanes changed while held");
 
-  // only a bank write queue near full, or the RAMs starting up, hold the link
+  // Only a nearly full bank write queue or RAM start-up holds the link.
   lane_ready_cause :
   assert property (@(posedge clk) disable iff (!rst_n) lane_ready == (bank_room && bank_running))
   else $error("completion lanes held for a reason other than the bank write queues");
@@ -128,7 +128,7 @@ module ebl_cpl_buf_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(r_fifo_push && r_fifo_full))
   else $error("push into a full R queue");
 
-  // the write queues are sized to fill only behind the beats in flight
+  // The write queues are sized to fill only behind the beats in flight.
   write_queue_fills :
   cover property (@(posedge clk) disable iff (!rst_n) |wq_full);
 
@@ -183,7 +183,7 @@ module ebl_cpl_buf_chk
   // Every block that holds a byte of a DMA chunk is owed from the chunk's
   // context write until the drain frees it, whether the chunk completed or
   // was retired, and the tag is released only once its blocks are all back.
-  localparam int OWED_W = $clog2(CHUNK_MAX_BLKS + 2);
+  localparam int OWED_W    = $clog2(CHUNK_MAX_BLKS + 2);
   localparam int DMA_IDX_W = $clog2(NUM_TAGS);
   localparam int CTX_END_W = CHUNK_BYTES_W + 1;
 
@@ -197,7 +197,7 @@ module ebl_cpl_buf_chk
 
   assign ctx_end  = CTX_END_W'(ctx_addr[BLK_SHIFT-1:0]) + CTX_END_W'(ctx_bytes) + CTX_END_W'(BLK_BYTES - 1);
   assign ctx_span = (ctx_end >> BLK_SHIFT) > CTX_END_W'(CHUNK_MAX_BLKS) ? '1 : OWED_W'(ctx_end >> BLK_SHIFT);
-  assign ctx_dma = ctx_valid && !ctx_internal && 32'(ctx_tag) < NUM_TAGS;
+  assign ctx_dma  = ctx_valid && !ctx_internal && 32'(ctx_tag) < NUM_TAGS;
 
   always_comb begin
     tag_owed_next = tag_owed;

@@ -24,7 +24,7 @@ module ebl_cpl_buf_drain
     input logic [AXI_LEN_W-1:0] open_len,
     input logic [   FUNC_W-1:0] open_func,
 
-    // static context of DMA tags, in chunk order within a slot
+    // Static context of DMA tags
     input logic                                         ctx_valid,
     input logic [          DMA_IDX_W-1:0]               ctx_tag,
     input logic [             SLOT_W-1:0]               ctx_slot,
@@ -34,7 +34,7 @@ module ebl_cpl_buf_drain
     input logic [               LA_W-1:0]               ctx_addr,
     input logic [     CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blocks,
 
-    // slots whose chunks are all finished
+    // Finished slots
     input  logic                      pick_valid,
     input  logic [        SLOT_W-1:0] pick_slot,
     input  logic [BURST_CHUNKS_W-1:0] pick_chunks,
@@ -80,17 +80,17 @@ module ebl_cpl_buf_drain
     output logic              r_fifo_full
 );
 
-  localparam int BLOCKS_W = CHUNK_MAX_BLKS * BLK_ID_W;
-  localparam int SLOT_INFO_W = DMA_ID_W + AXI_LEN_W + FUNC_W;
-  localparam int CHUNK_CTX_W = FUNC_W + CHUNK_BYTES_W + LA_W + BLOCKS_W;
-  localparam int PICK_W = SLOT_W + BURST_CHUNKS_W + 1;
-  localparam int BEAT_CNT_W = AXI_LEN_W + 1;
-  localparam int R_COUNT_W = $clog2(R_DEPTH + 1);
-  localparam int SLOT_FIFO_DEPTH = 4;
-  localparam int CHUNK_FIFO_DEPTH = 4;
-  localparam int SLOT_FIFO_COUNT_W = $clog2(SLOT_FIFO_DEPTH + 1);
+  localparam int BLOCKS_W           = CHUNK_MAX_BLKS * BLK_ID_W;
+  localparam int SLOT_INFO_W        = DMA_ID_W + AXI_LEN_W + FUNC_W;
+  localparam int CHUNK_CTX_W        = FUNC_W + CHUNK_BYTES_W + LA_W + BLOCKS_W;
+  localparam int PICK_W             = SLOT_W + BURST_CHUNKS_W + 1;
+  localparam int BEAT_CNT_W         = AXI_LEN_W + 1;
+  localparam int R_COUNT_W          = $clog2(R_DEPTH + 1);
+  localparam int SLOT_FIFO_DEPTH    = 4;
+  localparam int CHUNK_FIFO_DEPTH   = 4;
+  localparam int SLOT_FIFO_COUNT_W  = $clog2(SLOT_FIFO_DEPTH + 1);
   localparam int CHUNK_FIFO_COUNT_W = $clog2(CHUNK_FIFO_DEPTH + 1);
-  localparam int R_ENTRY_W = DMA_DATA_W + DMA_ID_W + 2 + 1 + SLOT_W + FUNC_W;
+  localparam int R_ENTRY_W          = DMA_DATA_W + DMA_ID_W + 2 + 1 + SLOT_W + FUNC_W;
 
   typedef struct packed {
     logic                                    slot_error;
@@ -192,7 +192,7 @@ module ebl_cpl_buf_drain
   logic                         sf_empty;
   logic [           PICK_W-1:0] sf_head;
   logic [SLOT_FIFO_COUNT_W-1:0] sf_count;
-  // the slot FIFO is kept from filling by pick_ready
+  // The slot FIFO is kept from filling by pick_ready.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                         sf_full;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -213,7 +213,7 @@ module ebl_cpl_buf_drain
       .count    (sf_count)
   );
 
-  // leaves room for the pick already registered
+  // Room for the registered pick
   assign pick_ready = (sf_count <= SLOT_FIFO_COUNT_W'(SLOT_FIFO_DEPTH - 2));
 
   // ==========================================================================
@@ -242,7 +242,7 @@ module ebl_cpl_buf_drain
   logic                                  cf_pop;
   chunk_t                                cf_head;
   logic                                  cf_empty;
-  // the fetcher looks at full only, and the R credits at r_used
+  // The fetcher looks at full only, and the R credits at r_used.
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [CHUNK_FIFO_COUNT_W-1:0] cf_count;
   logic         [         R_COUNT_W-1:0] r_count;
@@ -383,7 +383,7 @@ module ebl_cpl_buf_drain
     logic [BEAT_CNT_W:0] pos_low;
     logic [BEAT_CNT_W:0] pos_high;
 
-    // an upper-half start leaves the first beat without its low block
+    // An upper-half start leaves the first beat without its low block.
     pos_high = {beat, 1'b0} + (BEAT_CNT_W + 1)'(!cf_head.upper);
     pos_low = pos_high - 1'b1;
     present[0] = !(cf_head.upper && beat == '0) && (pos_low < (BEAT_CNT_W + 1)'(cf_head.blocks_used));
@@ -391,7 +391,7 @@ module ebl_cpl_buf_drain
     beat_block[0] = cf_head.blocks[pos_low[CHUNK_BLK_INDEX_W-1:0]];
     beat_block[1] = cf_head.blocks[pos_high[CHUNK_BLK_INDEX_W-1:0]];
 
-    // a good chunk waits for its data, a failed one for its queued writes
+    // A good chunk waits for its data and a failed one for its queued writes.
     for (int k = 0; k < 2; k++) begin
       settled[k] = !present[k] ||
           (cf_head.okay ? blk_written[beat_block[k]] : !blk_queued[beat_block[k]]);
@@ -486,7 +486,7 @@ module ebl_cpl_buf_drain
   logic [DMA_DATA_W-1:0] beat_data;
   logic [    FUNC_W-1:0] r_func;
 
-  // blocks outside the chunk and failed beats go out as zeros
+  // Blocks outside the chunk and failed beats go out as zeros.
   assign beat_data = {
     p2_keep[1] ? read_data[1] : {SEG_W{1'b0}}, p2_keep[0] ? read_data[0] : {SEG_W{1'b0}}
   };

@@ -14,7 +14,7 @@ module ebl_cpl_buf_icpl
     input logic clk,
     input logic rst_n,
 
-    // tags finished, source 0 is the retire lane and 1 + s is lane s
+    // Finished tags. Source 0 is the retire lane and source 1 + s is lane s.
     input logic             [DONE_SRCS-1:0]             done,
     input logic             [DONE_SRCS-1:0]             done_internal,
     input logic             [DONE_SRCS-1:0][ITAG_W-1:0] done_itag,
@@ -173,13 +173,13 @@ module ebl_cpl_buf_icpl
   assign release_valid = out_valid;
   assign release_tag   = out_tag;
 
-  assign walk_valid    = out_valid && !out_silent && (out_dest == ITAG_WALK);
-  assign walk_tag      = out_tag;
-  assign walk_status   = out_status;
-  assign walk_data     = out_data;
-  assign inval_valid   = out_valid && !out_silent && (out_dest == ITAG_INVAL);
-  assign inval_tag     = out_tag;
-  assign inval_status  = out_status;
-  assign inval_data    = out_data;
+  assign walk_valid   = out_valid && !out_silent && (out_dest == ITAG_WALK);
+  assign walk_tag     = out_tag;
+  assign walk_status  = out_status;
+  assign walk_data    = out_data;
+  assign inval_valid  = out_valid && !out_silent && (out_dest == ITAG_INVAL);
+  assign inval_tag    = out_tag;
+  assign inval_status = out_status;
+  assign inval_data   = out_data;
 
 endmodule

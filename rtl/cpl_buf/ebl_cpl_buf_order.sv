@@ -11,7 +11,7 @@ module ebl_cpl_buf_order
     input logic clk,
     input logic rst_n,
 
-    // slot linked at the tail of its ID
+    // Slot linked at ID tail
     input logic                open_valid,
     input logic [  SLOT_W-1:0] open_slot,
     input logic [DMA_ID_W-1:0] open_id,
@@ -56,7 +56,7 @@ module ebl_cpl_buf_order
   // ==========================================================================
 
   logic [RD_SLOTS-1:0]                     pick_req;
-  // the index is enough, the one-hot grant is left unused
+  // Only the index is used and the one-hot grant is left unconnected.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RD_SLOTS-1:0]                     pick_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -76,8 +76,8 @@ module ebl_cpl_buf_order
 
   // A round holds every slot that was ready when it began and serves each as
   // it reaches the head of its ID, so no slot waits for a later one.
-  assign round_left = round_q & eligible;
-  assign round_over = (round_left == '0);
+  assign round_left  = round_q & eligible;
+  assign round_over  = (round_left == '0);
   assign round_start = round_over && pick_ready && (eligible != '0);
 
   // The pick sees only the registered idle flag, to keep the round's end off
@@ -191,7 +191,7 @@ module ebl_cpl_buf_order
       slot_done   <= '0;
       ready_q     <= '0;
     end else begin
-      // sources that finish tags of one slot in one cycle add up
+      // Sources that finish tags of one slot in one cycle add up.
       for (int e = 0; e < DONE_SRCS; e++) begin
         logic [DONE_CNT_W-1:0] hits;
 

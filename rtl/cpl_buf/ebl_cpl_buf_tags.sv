@@ -15,7 +15,7 @@ module ebl_cpl_buf_tags
     input logic clk,
     input logic rst_n,
 
-    // dynamic state reads for the stage before the update
+    // Dynamic state reads
     input logic [     SEGS-1:0][CTX_IDX_W-1:0] read_tag,
     input logic [CTX_IDX_W-1:0]                read_retire_tag,
 
@@ -60,7 +60,7 @@ module ebl_cpl_buf_tags
     input logic [     SEGS-1:0]                release_now,
     input logic [     SEGS-1:0][CTX_IDX_W-1:0] release_now_tag,
 
-    // drain look-up of a finished tag
+    // Drain look-up of finished tags
     input  logic [DMA_IDX_W-1:0] drain_tag,
     output logic                 drain_okay,
     output logic                 drain_quarantine,
@@ -75,7 +75,7 @@ module ebl_cpl_buf_tags
     output ebl_err_code_e [SEGS-1:0]             d_err_code,
     output logic          [SEGS-1:0][ HDR_W-1:0] d_err_hdr,
 
-    // tags finished, source 0 is the retire lane and 1 + s is lane s
+    // Finished tags. Source 0 is the retire lane and source 1 + s is lane s.
     output logic             [SEGS:0]             d_done,
     output logic             [SEGS:0]             d_done_internal,
     output logic             [SEGS:0][SLOT_W-1:0] d_done_slot,
@@ -92,12 +92,12 @@ module ebl_cpl_buf_tags
     output logic [ TAG_W-1:0] d_timeout_tag
 );
 
-  localparam int SOURCES = SEGS + 1;
-  localparam int SRC_RETIRE = 0;
+  localparam int SOURCES     = SEGS + 1;
+  localparam int SRC_RETIRE  = 0;
   localparam int GROUP_SHIFT = 4;
   localparam int BLK_INDEX_W = $clog2(CHUNK_MAX_BLKS);
-  localparam int BLK_SUM_W = 5;
-  localparam int GROUPS = (CTX_DEPTH + (1 << GROUP_SHIFT) - 1) >> GROUP_SHIFT;
+  localparam int BLK_SUM_W   = 5;
+  localparam int GROUPS      = (CTX_DEPTH + (1 << GROUP_SHIFT) - 1) >> GROUP_SHIFT;
 
   typedef enum logic [1:0] {
     TAG_FREE     = 2'd0,
@@ -346,7 +346,7 @@ module ebl_cpl_buf_tags
       logic [BLK_SUM_W-1:0] main_index;
       logic [BLK_SUM_W-1:0] extra_index;
 
-      // same-tag merge with the sources already applied this cycle
+      // Same-tag merge
       lane_cur[l] = forward(
         c_dyn[l],
         prev_we,
@@ -389,7 +389,7 @@ module ebl_cpl_buf_tags
           lane_event[l] = 1'b1;
           lane_code[l]  = ERR_CPL_UNEXPECT;
         end else if (c_status[l] != CPL_SC) begin
-          // reserved status values count as UR
+          // Reserved status values count as UR.
           retire_bad    = 1'b1;
           lane_event[l] = 1'b1;
           if (c_status[l] == CPL_CA) begin
@@ -442,7 +442,7 @@ module ebl_cpl_buf_tags
         lane_done[l]      = 1'b1;
       end
 
-      // the last piece of a completion that fills the map finishes the tag
+      // The last piece of a completion that fills the map finishes the tag.
       if (takes && c_last[l] && lane_new[l].received == c_expect[l]) begin
         lane_new[l].state = TAG_COMPLETE;
         lane_new[l].term  = 1'b1;
@@ -450,8 +450,8 @@ module ebl_cpl_buf_tags
         lane_done[l]      = 1'b1;
       end
 
-      // piece k completes block k of the completion, the last piece may
-      // also hold the whole of the next one
+      // Piece k completes block k of the completion. The last piece may also
+      // hold the whole of the next block.
       main_index  = BLK_SUM_W'(c_first_blk[l]) + BLK_SUM_W'(c_piece[l]);
       extra_index = main_index + BLK_SUM_W'(1);
       if (takes && may_write && !c_internal[l]) begin
