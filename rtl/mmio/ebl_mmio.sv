@@ -28,16 +28,16 @@ module ebl_mmio
   // Sizes
   // ==========================================================================
 
-  localparam int WR_OUT_W = 6;
-  localparam int BUS_SLOTS = 1 << $bits(ebl_reg_unit_e);
+  localparam int WR_OUT_W                = 6;
+  localparam int BUS_SLOTS               = 1 << $bits(ebl_reg_unit_e);
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
-  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
+  localparam int FIDX_W                  = (NF > 1) ? $clog2(NF) : 1;
 
   // local registers
-  localparam int ID_FUNC = 0;
+  localparam int ID_FUNC    = 0;
   localparam int ID_NUM_VFS = 8;
   localparam int ID_VERSION = 16;
-  localparam int VERSION_W = 16;
+  localparam int VERSION_W  = 16;
 
   typedef ebl_mmio_entry_t entry_t;
 
@@ -77,11 +77,11 @@ module ebl_mmio
   logic              head_np;
   logic              head_be_zero;
 
-  assign head_view = head.func;
-  assign head_quiesced  = ({1'b0, head_view} < FUNC_LIMIT) ? func.quiesce[head_view[FIDX_W-1:0]] : 1'b0;
-  assign head_read = head.kind == HREQ_MRD;
-  assign head_np = (head.kind == HREQ_MRD) || (head.kind == HREQ_NP_UR);
-  assign head_be_zero = (head.first_be == '0) && (!head.two_dw || (head.last_be == '0));
+  assign head_view     = head.func;
+  assign head_quiesced = ({1'b0, head_view} < FUNC_LIMIT) ? func.quiesce[head_view[FIDX_W-1:0]] : 1'b0;
+  assign head_read     = head.kind == HREQ_MRD;
+  assign head_np       = (head.kind == HREQ_MRD) || (head.kind == HREQ_NP_UR);
+  assign head_be_zero  = (head.first_be == '0) && (!head.two_dw || (head.last_be == '0));
 
   // doorbells take whole DWs only
   logic head_db_ok;
@@ -101,7 +101,7 @@ module ebl_mmio
     ST_REG_DONE
   } state_e;
 
-  // window reads, handed to their function's own queue
+  // Window reads to own queues
   logic                                           win_push;
   logic            [        NF-1:0]               win_refuse;
   logic            [        NF-1:0]               win_live;
@@ -156,7 +156,7 @@ module ebl_mmio
   logic            [    FUNC_W-1:0]               evt_func;
   logic                                           evt_take;
 
-  // register access of the current DW
+  // Register access of current DW
   logic            [REG_ADDR_W-1:0]               part_addr;
   logic            [      BE_W-1:0]               part_be;
   logic            [      DW_W-1:0]               part_wdata;
@@ -219,7 +219,8 @@ module ebl_mmio
       ST_HEAD: begin
         if (head_valid && !win_first) begin
           if (head_quiesced && (head.region != REGION_NONE)) begin
-            // queued before the function reset, dropped without a trace
+            // Requests queued before the function reset are dropped without a
+            // trace.
             queue_pop = 1'b1;
           end else if ((head.kind == HREQ_NP_UR) || (head.kind == HREQ_P_UR)
                        || (head.region == REGION_NONE)) begin
@@ -271,7 +272,7 @@ module ebl_mmio
             end
           end else if (head.region == REGION_WINDOW) begin
             if (!head_read && head_wr_failed) begin
-              // the function's given-up writes still wait for their B
+              // Given-up writes awaiting B
               queue_pop = 1'b1;
               err_load  = 1'b1;
               err_code  = ERR_WIN_WR_TIMEOUT;
@@ -282,7 +283,7 @@ module ebl_mmio
               win_push  = 1'b1;
               queue_pop = 1'b1;
             end else if (cpl_free) begin
-              // both read IDs held, the own queue full or writes given up
+              // Read IDs held, queue full or writes given up
               queue_pop  = 1'b1;
               cpl_load   = 1'b1;
               cpl_status = CPL_CA;
@@ -344,7 +345,7 @@ module ebl_mmio
   logic [ MM_DATA_W-1:0] r_data;
   logic [AXI_RESP_W-1:0] r_resp;
 
-  // the dispatcher's own completion and event go first
+  // The dispatcher's own completion and event go first.
   assign win_out_quiesced = ({1'b0, win_out_func} < FUNC_LIMIT)
                             && func.quiesce[win_out_func[FIDX_W-1:0]];
   assign win_take = win_out_valid && (win_out_quiesced || (cpl_free && !cpl_load && !err_load));
@@ -433,7 +434,7 @@ module ebl_mmio
 
         ST_REG: begin
           if (!head_read && (part_be == '0)) begin
-            // nothing to write in this DW
+            // Nothing to write in this DW
             part  <= 1'b1;
             state <= (head.two_dw && !part) ? ST_REG : ST_REG_DONE;
           end else if ((part_owner == REG_UNIT_MMIO) || (part_owner == REG_UNIT_NONE)) begin
@@ -673,8 +674,8 @@ module ebl_mmio
   // Global status and reset acknowledge
   // ==========================================================================
 
-  localparam int GS_LINK_UP = 0;
-  localparam int GS_FLR = 1;
+  localparam int GS_LINK_UP  = 0;
+  localparam int GS_FLR      = 1;
   localparam int GS_AXI_BUSY = 2;
 
   always_comb begin

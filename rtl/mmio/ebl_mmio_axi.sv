@@ -12,7 +12,7 @@ module ebl_mmio_axi
     input logic               rst_n,
           ebl_axi_mmio_if.mst axi,
 
-    // window write from the head of the request queue
+    // Window write from queue head
     input  logic                 win_valid,
     output logic                 win_taken,
     input  logic [   FUNC_W-1:0] win_func,
@@ -42,17 +42,17 @@ module ebl_mmio_axi
     output logic [ MM_DATA_W-1:0] r_data,
     output logic [AXI_RESP_W-1:0] r_resp,
 
-    // window and write timeout in cycles, at least WIN_TIMEOUT_MIN
+    // Timeout in cycles
     input logic [DW_W-1:0] timeout,
 
-    // writes of each function: counted for a read's wait, finished, given up
+    // Write counts per function
     output logic [NF-1:0][WR_OUT_W-1:0] wr_wait,
     output logic [NF-1:0]               wr_done,
     output logic [NF-1:0]               wr_give_up,
     output logic [NF-1:0]               wr_failed,
     output logic [NF-1:0]               wr_open,
 
-    // write timeout events towards the error stage
+    // Write timeout events
     output logic              evt_valid,
     output logic [FUNC_W-1:0] evt_func,
     input  logic              evt_take,
@@ -64,17 +64,17 @@ module ebl_mmio_axi
   // Sizes
   // ==========================================================================
 
-  localparam int CHAN_DEPTH = 2;
-  localparam int CHAN_CNT_W = $clog2(CHAN_DEPTH + 1);
-  localparam int AW_W = MM_ID_W + MM_ADDR_W + 3;
-  localparam int W_W = MM_DATA_W + MM_STRB_W;
-  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
-  localparam int AGE_W = 4;
-  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(9);
-  localparam int TICK_W = DW_W - WIN_TICK_SHIFT;
+  localparam int CHAN_DEPTH                 = 2;
+  localparam int CHAN_CNT_W                 = $clog2(CHAN_DEPTH + 1);
+  localparam int AW_W                       = MM_ID_W + MM_ADDR_W + 3;
+  localparam int W_W                        = MM_DATA_W + MM_STRB_W;
+  localparam int FIDX_W                     = (NF > 1) ? $clog2(NF) : 1;
+  localparam int AGE_W                      = 4;
+  localparam logic [AGE_W-1:0] AGE_LIMIT    = AGE_W'(9);
+  localparam int TICK_W                     = DW_W - WIN_TICK_SHIFT;
   localparam logic [AXI_SIZE_W-1:0] SIZE_4B = AXI_SIZE_W'(2);
   localparam logic [AXI_SIZE_W-1:0] SIZE_8B = AXI_SIZE_W'(3);
-  localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
+  localparam logic [FUNC_W:0] FUNC_LIMIT    = (FUNC_W + 1)'(NF);
 
   function automatic logic [FIDX_W-1:0] func_index(input logic [FUNC_W-1:0] number);
     return ({1'b0, number} < FUNC_LIMIT) ? number[FIDX_W-1:0] : '0;
@@ -121,10 +121,10 @@ module ebl_mmio_axi
   assign win_can     = win_valid && issue_ok && room[func_index(win_func)];
   assign db_can      = db_valid && !db_drop && issue_ok && room[func_index(db_func)];
 
-  assign win_taken   = win_can && (!db_can || !prefer_db);
-  assign db_issue    = db_can && (!win_can || prefer_db);
-  assign db_ready    = db_issue || db_gone_any;
-  assign issue       = win_taken || db_issue;
+  assign win_taken = win_can && (!db_can || !prefer_db);
+  assign db_issue  = db_can && (!win_can || prefer_db);
+  assign db_ready  = db_issue || db_gone_any;
+  assign issue     = win_taken || db_issue;
 
   always_comb begin
     // Writes and doorbells of a function share ID {f, 0}, so its B

@@ -47,19 +47,19 @@ module ebl_mmio_axi_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     win_valid && !win_taken |-> !issue_ok || !room[FIDX_W'(win_func)] || db_ready);
 
-  // nothing is issued behind given-up writes, whose B would be mistaken
+  // Nothing is issued behind given-up writes, whose B would be mistaken.
   a_no_issue_failed :
   assert property (@(posedge clk) disable iff (!rst_n)
     (win_taken |-> !wr_failed[FIDX_W'(win_func)]) and (db_issue |-> !wr_failed[FIDX_W'(db_func)]));
 
-  // a forwarded doorbell was counted at its take
+  // Forwarded doorbells counted at take
   a_db_counted :
   assert property (@(posedge clk) disable iff (!rst_n) db_ready |-> pend[FIDX_W'(db_func)] != '0);
 
   a_drop_failed :
   assert property (@(posedge clk) disable iff (!rst_n) db_ready && db_drop |-> !db_issue);
 
-  // every B belongs to a live or given-up write of its function
+  // Every B belongs to a live or given-up write of its function.
   a_b_known :
   assert property (@(posedge clk) disable iff (!rst_n)
     b_taken |-> (live[FIDX_W'(bid[MM_ID_W-1:1])] != '0) || (late[FIDX_W'(bid[MM_ID_W-1:1])] != '0));
@@ -81,12 +81,12 @@ module ebl_mmio_axi_chk
     a_age_bound :
     assert property (@(posedge clk) disable iff (!rst_n) int'(age[f]) <= AGE_MAX);
 
-    // at the limit every live write is given up and the event waits
+    // At the limit every live write is given up and the event waits.
     a_timeout_gives_up :
     assert property (@(posedge clk) disable iff (!rst_n)
       wr_give_up[f] |=> (live[f] == '0) && (late[f] != '0) && wr_failed[f] && evt_pend[f]);
 
-    // writes without B always age towards their timeout
+    // Writes without B age towards timeout
     a_live_ages :
     assert property (@(posedge clk) disable iff (!rst_n)
       (int'(age[f]) == AGE_MAX) && (live[f] != '0) |-> wr_give_up[f] || (b_taken

@@ -5,55 +5,57 @@
 module ebl_mmio_chk
   import ebl_pkg::*;
 #(
-    parameter int NF       = 33,
-    parameter int WR_OUT_W = 6
+    parameter int NF         = 33,
+    parameter int WR_OUT_W   = 6,
+    parameter int BUS_SLOTS  = 1 << $bits(ebl_reg_unit_e),
+    parameter int DB_COUNT_W = $clog2((1 << $clog2(NF * DOORBELLS)) + 1)
 ) (
-    input logic                                                                       clk,
-    input logic                                                                       rst_n,
-    input logic         [                                       NF-1:0]               quiesce,
-    input logic         [                                       NF-1:0]               flr_ack,
-    input logic                                                                       hreq_ready,
-    input logic                                                                       np_ready,
-    input logic                                                                       cpl_valid,
-    input logic                                                                       cpl_ready,
-    input ebl_cpl_hdr_t                                                               cpl_hdr,
-    input logic                                                                       err_valid,
-    input logic         [                               ERR_CODE_W-1:0]               err_code,
-    input logic         [                                          7:0]               bus_req_valid,
-    input logic                                                                       awvalid,
-    input logic                                                                       awready,
-    input logic         [                                MM_ADDR_W-1:0]               awaddr,
-    input logic         [                                  MM_ID_W-1:0]               awid,
-    input logic                                                                       wvalid,
-    input logic                                                                       wready,
-    input logic         [                                MM_STRB_W-1:0]               wstrb,
-    input logic                                                                       arvalid,
-    input logic                                                                       arready,
-    input logic                                                                       bready,
-    input logic                                                                       rready,
-    input logic         [                                MM_ADDR_W-1:0]               araddr,
-    input logic         [                                  MM_ID_W-1:0]               arid,
-    input logic         [                                       NF-1:0][WR_OUT_W-1:0] wr_wait,
-    input logic                                                                       at_head,
-    input logic                                                                       head_valid,
-    input logic                                                                       head_from_np,
-    input logic                                                                       win_first,
-    input logic                                                                       queue_pop,
-    input logic                                                                       go_db,
-    input logic                                                                       go_reg,
-    input logic                                                                       win_write,
-    input logic         [                                          1:0]               head_kind,
-    input logic         [                                          2:0]               head_region,
-    input logic                                                                       head_oversize,
-    input logic                                                                       head_poisoned,
-    input logic                                                                       head_quiesced,
-    input logic                                                                       head_be_zero,
-    input logic                                                                       head_failed,
-    input logic                                                                       err_load,
-    input logic         [                               ERR_CODE_W-1:0]               err_load_code,
-    input logic         [                                       NF-1:0]               live_any,
-    input logic                                                                       db_push,
-    input logic         [$clog2((1 << $clog2(NF * DOORBELLS)) + 1)-1:0]               db_count
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic           [        NF-1:0]               quiesce,
+    input logic           [        NF-1:0]               flr_ack,
+    input logic                                          hreq_ready,
+    input logic                                          np_ready,
+    input logic                                          cpl_valid,
+    input logic                                          cpl_ready,
+    input ebl_cpl_hdr_t                                  cpl_hdr,
+    input logic                                          err_valid,
+    input logic           [ERR_CODE_W-1:0]               err_code,
+    input logic           [ BUS_SLOTS-1:0]               bus_req_valid,
+    input logic                                          awvalid,
+    input logic                                          awready,
+    input logic           [ MM_ADDR_W-1:0]               awaddr,
+    input logic           [   MM_ID_W-1:0]               awid,
+    input logic                                          wvalid,
+    input logic                                          wready,
+    input logic           [ MM_STRB_W-1:0]               wstrb,
+    input logic                                          arvalid,
+    input logic                                          arready,
+    input logic                                          bready,
+    input logic                                          rready,
+    input logic           [ MM_ADDR_W-1:0]               araddr,
+    input logic           [   MM_ID_W-1:0]               arid,
+    input logic           [        NF-1:0][WR_OUT_W-1:0] wr_wait,
+    input logic                                          at_head,
+    input logic                                          head_valid,
+    input logic                                          head_from_np,
+    input logic                                          win_first,
+    input logic                                          queue_pop,
+    input logic                                          go_db,
+    input logic                                          go_reg,
+    input logic                                          win_write,
+    input ebl_hreq_kind_e                                head_kind,
+    input ebl_region_e                                   head_region,
+    input logic                                          head_oversize,
+    input logic                                          head_poisoned,
+    input logic                                          head_quiesced,
+    input logic                                          head_be_zero,
+    input logic                                          head_failed,
+    input logic                                          err_load,
+    input logic           [ERR_CODE_W-1:0]               err_load_code,
+    input logic           [        NF-1:0]               live_any,
+    input logic                                          db_push,
+    input logic           [DB_COUNT_W-1:0]               db_count
 );
 
   // ==========================================================================
@@ -72,24 +74,19 @@ module ebl_mmio_chk
 
   a_cpl_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && !cpl_ready |=> cpl_valid && $stable(
-      cpl_hdr
-  ));
+    cpl_valid && !cpl_ready |=> cpl_valid && $stable(cpl_hdr));
 
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
-      {awaddr, awid}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    awvalid && !awready |=> awvalid && $stable({awaddr, awid}));
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
-      wstrb
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wvalid && !wready |=> wvalid && $stable(wstrb));
 
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
-      {araddr, arid}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arvalid && !arready |=> arvalid && $stable({araddr, arid}));
 
   a_one_bus :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bus_req_valid));
@@ -101,7 +98,7 @@ module ebl_mmio_chk
   // Ordering and doorbells
   // ==========================================================================
 
-  // every doorbell is queued at most once
+  // Doorbell queue bound
   a_db_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(db_count) <= NF * DOORBELLS);
 
@@ -124,9 +121,9 @@ module ebl_mmio_chk
     at_head && head_valid && !head_from_np && !win_first
     |-> queue_pop || go_db || go_reg || win_write);
 
-  // a window write of a function with given-up writes is dropped and logged
+  // Dropped window writes
   logic head_window;
-  assign head_window = (head_kind == 2'(HREQ_MWR)) && (head_region == 3'(REGION_WINDOW))
+  assign head_window = (head_kind == HREQ_MWR) && (head_region == REGION_WINDOW)
                        && !head_quiesced && !head_oversize && !head_poisoned && !head_be_zero;
 
   a_failed_write_dropped :
@@ -140,8 +137,9 @@ module ebl_mmio_chk
 endmodule
 
 bind ebl_mmio ebl_mmio_chk #(
-    .NF      (NF),
-    .WR_OUT_W(WR_OUT_W)
+    .NF       (NF),
+    .WR_OUT_W (WR_OUT_W),
+    .BUS_SLOTS(BUS_SLOTS)
 ) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -32,7 +32,7 @@ module ebl_mmio_cpl
     input logic [MM_DATA_W-1:0] win_data,
     input logic                 win_failed,
 
-    // write timeout event, taken when no other event is sent
+    // Write timeout event
     input  logic              evt_valid,
     input  logic [FUNC_W-1:0] evt_func,
     output logic              evt_take,
@@ -49,17 +49,17 @@ module ebl_mmio_cpl
   // ==========================================================================
 
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
-  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
+  localparam int FIDX_W                  = (NF > 1) ? $clog2(NF) : 1;
 
   // header DW0 and DW1 fields
-  localparam int HDR_T9 = 23;
-  localparam int HDR_TC = 20;
-  localparam int HDR_T8 = 19;
-  localparam int HDR_IDO = 18;
-  localparam int HDR_RO = 13;
-  localparam int HDR_NS = 12;
-  localparam int HDR_TAG = DW_W + 8;
-  localparam int HDR_REQ = DW_W + 16;
+  localparam int HDR_T9       = 23;
+  localparam int HDR_TC       = 20;
+  localparam int HDR_T8       = 19;
+  localparam int HDR_IDO      = 18;
+  localparam int HDR_RO       = 13;
+  localparam int HDR_NS       = 12;
+  localparam int HDR_TAG      = DW_W + 8;
+  localparam int HDR_REQ      = DW_W + 16;
   localparam int BYTE_INDEX_W = 2;
 
   typedef ebl_mmio_entry_t entry_t;
@@ -90,7 +90,7 @@ module ebl_mmio_cpl
     return index;
   endfunction
 
-  // bytes of a memory read, a length of zero meaning 1,024 DWs
+  // Byte count of a memory read
   function automatic logic [BC_W-1:0] read_bytes(input logic [LEN_W-1:0] length,
                                                  input logic [BE_W-1:0] first_be,
                                                  input logic [BE_W-1:0] last_be);
@@ -136,7 +136,7 @@ module ebl_mmio_cpl
     win_entry.raw      = win_raw;
   end
 
-  // the dispatcher and the window reads never load in the same cycle
+  // The dispatcher and the window reads never load in the same cycle.
   assign src        = win_load ? win_entry : head;
   assign src_load   = cpl_load || win_load;
   assign src_status = win_load ? (win_failed ? CPL_CA : CPL_SC) : cpl_status;
@@ -148,8 +148,8 @@ module ebl_mmio_cpl
   assign unused_source_fields = ^{src.data, src.region, src.oversize, src.poisoned};
 
   assign src_completer = ({1'b0, src.func} < FUNC_LIMIT) ? rid[src.func[FIDX_W-1:0]] : rid[0];
-  assign cpl_free = !cpl.valid;
-  assign cpl_busy = cpl.valid;
+  assign cpl_free      = !cpl.valid;
+  assign cpl_busy      = cpl.valid;
 
   always_comb begin
     src_attr           = '0;
@@ -217,7 +217,7 @@ module ebl_mmio_cpl
     end
   end
 
-  // a write timeout has no request of its own, so its header is zero
+  // A write timeout has no request of its own, so its header is zero.
   always_ff @(posedge clk) begin
     if (src_err) begin
       err.func <= src.func;

@@ -17,19 +17,20 @@ module ebl_mmio_db
     input logic [  DB_W-1:0] store_index,
     input logic [  DW_W-1:0] store_value,
 
-    // functions with a doorbell not yet forwarded
+    // Functions with unforwarded doorbells
     output logic [NF-1:0] live_any,
 
-    // a window read marks the function's live doorbells, which it waits for
+    // A window read marks the live doorbells of its function and waits for
+    // them.
     input  logic              mark_valid,
     input  logic [FUNC_W-1:0] mark_func,
     output logic [    NF-1:0] marked_any,
 
-    // a doorbell taken for forwarding, counted as an outstanding write
+    // Doorbell taken for forwarding
     output logic              commit_valid,
     output logic [FUNC_W-1:0] commit_func,
 
-    // forwarded doorbells towards the AXI master
+    // Forwarded doorbells to AXI master
     output logic              fwd_valid,
     input  logic              fwd_ready,
     output logic [FUNC_W-1:0] fwd_func,
@@ -41,16 +42,16 @@ module ebl_mmio_db
   // Sizes
   // ==========================================================================
 
-  localparam int ENTRIES = NF * DOORBELLS;
-  localparam int DEPTH = 1 << $clog2(ENTRIES);
+  localparam int ENTRIES                 = NF * DOORBELLS;
+  localparam int DEPTH                   = 1 << $clog2(ENTRIES);
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
-  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
-  localparam int ADDR_W = $clog2(DEPTH);
-  localparam int COUNT_W = $clog2(DEPTH + 1);
-  localparam int ID_W = FUNC_W + DB_W;
-  localparam int OUT_DEPTH = 4;
-  localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int FWD_W = FUNC_W + DB_W + DW_W;
+  localparam int FIDX_W                  = (NF > 1) ? $clog2(NF) : 1;
+  localparam int ADDR_W                  = $clog2(DEPTH);
+  localparam int COUNT_W                 = $clog2(DEPTH + 1);
+  localparam int ID_W                    = FUNC_W + DB_W;
+  localparam int OUT_DEPTH               = 4;
+  localparam int OUT_CNT_W               = $clog2(OUT_DEPTH + 1);
+  localparam int FWD_W                   = FUNC_W + DB_W + DW_W;
 
   function automatic logic [ADDR_W-1:0] slot(input logic [FUNC_W-1:0] number,
                                              input logic [DB_W-1:0] index);
@@ -154,7 +155,7 @@ module ebl_mmio_db
   logic                 out_full;
   logic                 out_empty;
 
-  // one pop in flight per free output slot
+  // One pop per free output slot
   assign pop = (count != '0) && ((32'(out_count) + 32'(take_valid) + 32'(value_valid)) < OUT_DEPTH);
 
   always_ff @(posedge clk) begin
@@ -195,8 +196,8 @@ module ebl_mmio_db
   // ==========================================================================
 
   assign {take_func, take_index} = index_rdata;
-  assign commit_valid = take_live;
-  assign commit_func = take_func;
+  assign commit_valid            = take_live;
+  assign commit_func             = take_func;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -23,17 +23,17 @@ module ebl_mmio_queue
   // ==========================================================================
 
   localparam int QUEUE_DEPTH = 16;
-  localparam int QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int NP_DEPTH = 16;
-  localparam int NP_COUNT_W = $clog2(NP_DEPTH + 1);
+  localparam int QCOUNT_W    = $clog2(QUEUE_DEPTH + 1);
+  localparam int NP_DEPTH    = 16;
+  localparam int NP_COUNT_W  = $clog2(NP_DEPTH + 1);
   // Non-posted requests that can still arrive after np_ready falls: those
   // the parser holds (at most 9) and the function manager's register.
   localparam int NP_UPSTREAM = 10;
-  localparam int SEQ_W = QCOUNT_W + 1;
+  localparam int SEQ_W       = QCOUNT_W + 1;
 
   typedef ebl_mmio_entry_t entry_t;
 
-  // a non-posted request waits for the posted requests that came before it
+  // A non-posted request waits for the posted requests that came before it.
   typedef struct packed {
     logic [SEQ_W-1:0] posted_seq;
     entry_t           entry;

@@ -106,7 +106,7 @@ module ebl_mmio_regbus
     bus_err[REG_UNIT_MSIX]    = reg_msix.rsp_err;
   end
 
-  // the MMIO slot is served locally and the last slot names no unit
+  // The MMIO slot is served locally and the last slot names no unit.
   logic unused_slots;
   assign unused_slots = req_valid[REG_UNIT_MMIO] ^ req_valid[REG_UNIT_NONE];
 

@@ -12,7 +12,7 @@ module ebl_mmio_win
     input logic          rst_n,
     input logic [NF-1:0] quiesce,
 
-    // window reads taken off the non-posted queue
+    // Window reads from the queue
     input  logic              push_valid,
     input  logic [FUNC_W-1:0] push_func,
     input  logic [ HDR_W-1:0] push_raw,
@@ -22,14 +22,14 @@ module ebl_mmio_win
     input  logic [  BE_W-1:0] push_last_be,
     output logic [    NF-1:0] refuse,
 
-    // writes of each function, from the AXI master and the doorbells
+    // Writes of each function
     input logic [NF-1:0][WR_OUT_W-1:0] wr_wait,
     input logic [NF-1:0]               wr_done,
     input logic [NF-1:0]               wr_give_up,
     input logic [NF-1:0]               wr_failed,
     input logic [NF-1:0]               marked_any,
 
-    // window timeout in cycles, at least WIN_TIMEOUT_MIN
+    // Timeout in cycles
     input logic [DW_W-1:0] timeout,
 
     // AR and R channels
@@ -43,7 +43,7 @@ module ebl_mmio_win
     input  logic [ MM_DATA_W-1:0] r_data,
     input  logic [AXI_RESP_W-1:0] r_resp,
 
-    // finished reads, one at a time towards the completion stage
+    // Finished reads to completions
     output logic                 out_valid,
     input  logic                 out_take,
     output logic [   FUNC_W-1:0] out_func,
@@ -63,17 +63,17 @@ module ebl_mmio_win
   // Sizes
   // ==========================================================================
 
-  localparam int SLOTS = WIN_SLOTS;
-  localparam int SLOT_IDX_W = $clog2(SLOTS);
-  localparam int OWN_DEPTH = 2;
-  localparam int OWN_CNT_W = $clog2(OWN_DEPTH + 1);
-  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
-  localparam int OWN_ADDR_W = FIDX_W + 1;
-  localparam int ENTRY_W = HDR_W + BAR0_W + 1 + 4 + 4;
-  localparam int AR_W = MM_ID_W + MM_ADDR_W + 3;
+  localparam int SLOTS                      = WIN_SLOTS;
+  localparam int SLOT_IDX_W                 = $clog2(SLOTS);
+  localparam int OWN_DEPTH                  = 2;
+  localparam int OWN_CNT_W                  = $clog2(OWN_DEPTH + 1);
+  localparam int FIDX_W                     = (NF > 1) ? $clog2(NF) : 1;
+  localparam int OWN_ADDR_W                 = FIDX_W + 1;
+  localparam int ENTRY_W                    = HDR_W + BAR0_W + 1 + 4 + 4;
+  localparam int AR_W                       = MM_ID_W + MM_ADDR_W + 3;
   localparam logic [AXI_SIZE_W-1:0] SIZE_4B = AXI_SIZE_W'(2);
   localparam logic [AXI_SIZE_W-1:0] SIZE_8B = AXI_SIZE_W'(3);
-  localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
+  localparam logic [FUNC_W:0] FUNC_LIMIT    = (FUNC_W + 1)'(NF);
 
   typedef enum logic [1:0] {
     SLOT_FREE,
@@ -143,7 +143,7 @@ module ebl_mmio_win
   assign push_view = func_index(push_func);
   assign push_ok   = push_valid && !quiesce[push_view];
 
-  // the RAM write is one cycle behind the count
+  // The RAM write is one cycle behind the count.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       push_q <= 1'b0;
@@ -290,11 +290,11 @@ module ebl_mmio_win
   logic       take_issue;
   logic       take_id;
 
-  assign take_func = pick_func_q;
-  assign take_busy = id_busy[take_func];
-  assign take_held = id_held[take_func];
+  assign take_func   = pick_func_q;
+  assign take_busy   = id_busy[take_func];
+  assign take_held   = id_held[take_func];
   assign take_reject = (&take_held) || head_fail[take_func];
-  assign take_id = take_busy[0] || take_held[0];
+  assign take_id     = take_busy[0] || take_held[0];
   assign take_valid  = pick_q && slot_found && (own_count[take_func] != '0) && !quiesce[take_func]
                        && (take_reject || (!(&(take_busy | take_held)) && head_ready[take_func]));
   assign take_issue = take_valid && !take_reject;
@@ -406,7 +406,7 @@ module ebl_mmio_win
       slot_r_hit[s]    = r_q && slot_has_id[s] && (slot_id[s] == r_id_q)
                          && (slot_state[s] == SLOT_WAIT);
       slot_expire[s] = (slot_state[s] == SLOT_WAIT) && slot_due_q[s];
-      // the ID of a read given up stays held until its response
+      // The ID of a read given up stays held until its response.
       slot_lose[s]     = slot_has_id[s] && !slot_r_hit[s]
                          && (slot_expire[s] || (slot_quiesced[s] && !slot_done[s]));
     end
@@ -501,7 +501,8 @@ module ebl_mmio_win
         taken  = take_valid && (take_func == FIDX_W'(f));
         pushed = push_ok && (push_view == FIDX_W'(f));
         for (int i = 0; i < 2; i++) begin
-          // a late response frees a held ID, a timeout or reset holds a busy one
+          // A late response frees a held ID, and a timeout or reset holds a
+          // busy one.
           id_busy[f][i] <= (id_busy[f][i] && !id_answer[f][i] && !id_lose[f][i])
                            || (take_issue && taken && (take_id == 1'(i)));
           id_held[f][i] <= (id_held[f][i] && !id_answer[f][i]) || (id_busy[f][i] && id_lose[f][i]);
@@ -565,7 +566,7 @@ module ebl_mmio_win
     end
   end
 
-  // a single window DW comes on its address lane
+  // Single DW on its address lane
   always_ff @(posedge clk) begin
     if (out_load) begin
       out_func     <= slot_id[done_pick][MM_ID_W-1:1];

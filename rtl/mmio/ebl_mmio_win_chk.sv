@@ -5,11 +5,14 @@
 module ebl_mmio_win_chk
   import ebl_pkg::*;
 #(
-    parameter int NF        = 33,
-    parameter int SLOTS     = 8,
-    parameter int OWN_DEPTH = 2,
-    parameter int FIDX_W    = 6,
-    parameter int WR_OUT_W  = 6
+    parameter int         NF         = 33,
+    parameter int         SLOTS      = 8,
+    parameter int         OWN_DEPTH  = 2,
+    parameter int         FIDX_W     = 6,
+    parameter int         WR_OUT_W   = 6,
+    parameter logic [1:0] STATE_FREE = 2'd0,
+    parameter logic [1:0] STATE_FILL = 2'd1,
+    parameter logic [1:0] STATE_WAIT = 2'd2
 ) (
     input logic                                              clk,
     input logic                                              rst_n,
@@ -50,15 +53,11 @@ module ebl_mmio_win_chk
     input logic [MM_DATA_W-1:0]                              out_data
 );
 
-  localparam logic [1:0] STATE_FILL = 2'd1;
-  localparam logic [1:0] STATE_WAIT = 2'd2;
-
   // ==========================================================================
   // Tracking slots and read IDs
   // ==========================================================================
 
-  // A busy ID is exactly a slot that tracks its read, so at most eight reads
-  // are tracked and at most two per function.
+  // Busy IDs and tracked reads
   int tracked;
   int busy_ids;
 
@@ -87,7 +86,7 @@ module ebl_mmio_win_chk
     always_comb begin
       per_func = 0;
       for (int s = 0; s < SLOTS; s++) begin
-        if (slot_state[s] != 2'd0 && slot_has_id[s] && slot_owner[s][f]) begin
+        if (slot_state[s] != STATE_FREE && slot_has_id[s] && slot_owner[s][f]) begin
           per_func++;
         end
       end
@@ -105,43 +104,40 @@ module ebl_mmio_win_chk
     a_quiesce_flush :
     assert property (@(posedge clk) disable iff (!rst_n) quiesce[f] |=> own_count[f] == '0);
 
-    // A queued read never waits for more writes than its function still has
-    // open, so every wait ends with their B responses or their timeout.
+    // Queued read waits
     for (genvar e = 0; e < OWN_DEPTH; e++) begin : g_entry
       logic present;
       assign present = (int'(own_count[f]) == OWN_DEPTH)
                        || ((own_count[f] != '0) && (own_rd[f] == 1'(e)));
 
       a_wait_bounded :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
-          rst_n
-      ) && present && !entry_mark[f][e] && !entry_fail[f][e] |-> entry_count[f][e] <= $past(
-          wr_wait[f]
-      ));
+      assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && present && !entry_mark[f][e] && !entry_fail[f][e]
+        |-> entry_count[f][e] <= $past(wr_wait[f]));
 
-      // a timeout of the function's writes fails every queued read
+      // Write timeout fails reads
       a_give_up_fails :
       assert property (@(posedge clk) disable iff (!rst_n)
         wr_give_up[f] && present && !quiesce[f] |=> entry_fail[f][e]);
     end
   end
 
-  // an ID is never taken while busy or held
+  // Read issue
   a_id_free_on_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
     take_issue |-> !id_busy[take_func][take_id] && !id_held[take_func][take_id]);
 
-  // a read leaves only after its function's earlier writes and doorbells
+  // A read leaves only after the earlier writes and doorbells of its function.
   a_read_after_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
     take_issue |-> head_ready[take_func] && !head_fail[take_func]);
 
-  // a read behind given-up writes is answered without an AR
+  // A read behind given-up writes is answered without an AR.
   a_failed_read_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
     take_valid && head_fail[take_func] |-> !take_issue);
 
-  // no read is queued for a function with given-up writes
+  // Read queueing
   a_push_not_failed :
   assert property (@(posedge clk) disable iff (!rst_n) push_ok |-> !wr_failed[push_view]);
 
@@ -151,7 +147,7 @@ module ebl_mmio_win_chk
   a_push_allowed :
   assert property (@(posedge clk) disable iff (!rst_n) push_ok |-> !refuse[push_view]);
 
-  // every response belongs to an ID in use
+  // Responses to IDs in use
   a_r_known :
   assert property (@(posedge clk) disable iff (!rst_n)
     r_q |-> id_busy[r_id_q[MM_ID_W-1:1]][r_id_q[0]] || id_held[r_id_q[MM_ID_W-1:1]][r_id_q[0]]);
@@ -165,24 +161,23 @@ module ebl_mmio_win_chk
 
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ar_valid && !ar_ready |=> ar_valid && $stable(
-      {ar_id, ar_addr}
-  ));
+    ar_valid && !ar_ready |=> ar_valid && $stable({ar_id, ar_addr}));
 
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_take |=> out_valid && $stable(
-      {out_raw, out_data}
-  ));
+    out_valid && !out_take |=> out_valid && $stable({out_raw, out_data}));
 
 endmodule
 
 bind ebl_mmio_win ebl_mmio_win_chk #(
-    .NF       (NF),
-    .SLOTS    (SLOTS),
-    .OWN_DEPTH(OWN_DEPTH),
-    .FIDX_W   (FIDX_W),
-    .WR_OUT_W (WR_OUT_W)
+    .NF        (NF),
+    .SLOTS     (SLOTS),
+    .OWN_DEPTH (OWN_DEPTH),
+    .FIDX_W    (FIDX_W),
+    .WR_OUT_W  (WR_OUT_W),
+    .STATE_FREE(SLOT_FREE),
+    .STATE_FILL(SLOT_FILL),
+    .STATE_WAIT(SLOT_WAIT)
 ) u_chk (
     .clk        (clk),
     .rst_n      (rst_n),
