@@ -22,22 +22,22 @@ module ebl_msix
   // Sizes and table layout
   // ==========================================================================
 
-  localparam int CNT_W = 16;
-  localparam int ENTRY_W = 96;
-  localparam int TABLE_ENTRIES = NF * VECTORS;
-  localparam int TABLE_DEPTH = 1 << $clog2(TABLE_ENTRIES);
+  localparam int CNT_W                   = 16;
+  localparam int ENTRY_W                 = 96;
+  localparam int TABLE_ENTRIES           = NF * VECTORS;
+  localparam int TABLE_DEPTH             = 1 << $clog2(TABLE_ENTRIES);
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
-  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
-  localparam int TABLE_ADDR_W = $clog2(TABLE_DEPTH);
-  localparam int MSG_W = FUNC_W + VEC_W + PA_W + DW_W;
-  localparam int FLIGHT_W = $clog2(GNT_DEPTH + 1);
-  localparam int ENTRY_DW_W = 2;
+  localparam int FIDX_W                  = (NF > 1) ? $clog2(NF) : 1;
+  localparam int TABLE_ADDR_W            = $clog2(TABLE_DEPTH);
+  localparam int MSG_W                   = FUNC_W + VEC_W + PA_W + DW_W;
+  localparam int FLIGHT_W                = $clog2(GNT_DEPTH + 1);
+  localparam int ENTRY_DW_W              = 2;
 
   // DW of a table entry
   localparam logic [ENTRY_DW_W-1:0] DW_ADDR_LO = ENTRY_DW_W'(0);
   localparam logic [ENTRY_DW_W-1:0] DW_ADDR_HI = ENTRY_DW_W'(1);
-  localparam logic [ENTRY_DW_W-1:0] DW_DATA = ENTRY_DW_W'(2);
-  localparam logic [ENTRY_DW_W-1:0] DW_CTRL = ENTRY_DW_W'(3);
+  localparam logic [ENTRY_DW_W-1:0] DW_DATA    = ENTRY_DW_W'(2);
+  localparam logic [ENTRY_DW_W-1:0] DW_CTRL    = ENTRY_DW_W'(3);
 
   function automatic logic [TABLE_ADDR_W-1:0] table_addr(input logic [FUNC_W-1:0] entry_func,
                                                          input logic [VEC_W-1:0] entry_vector);
@@ -63,7 +63,8 @@ module ebl_msix
   logic [      FUNC_W-1:0] sweep_pick;
   logic                    sweep_start;
 
-  // padded to every function number, so the search has whole groups
+  // The vector is padded to every function number, so the search has whole
+  // groups.
   ebl_ffs2 #(
       .N(MAX_FUNCS)
   ) u_sweep_pick (
@@ -180,7 +181,7 @@ module ebl_msix
     end
   end
 
-  // lowest unmasked eligible vector of every function
+  // Lowest eligible vector per function
   always_comb begin
     for (int f = 0; f < NF; f++) begin
       sendable[f] = eligible[f] & ~mask[f];
@@ -225,7 +226,7 @@ module ebl_msix
           new_waiting  = new_waiting & ~request[f];
           new_next     = new_next & ~request[f];
 
-          // a waiting set emptied by the merge hands over to next
+          // A waiting set emptied by the merge hands over to the next set.
           if ((new_waiting == '0) && (new_next != '0)) begin
             new_waiting     = new_next;
             new_waiting_rec = new_next_rec;
@@ -305,7 +306,7 @@ module ebl_msix
     msg_vec_q    <= grant_vec_q;
   end
 
-  // payload lines replicate the DW, so it sits at every DW position
+  // Payload lines replicate the DW, so it sits at every DW position.
   logic [FUNC_W-1:0] head_func;
   logic [ VEC_W-1:0] head_vec;
   logic [  PA_W-1:0] head_addr;
@@ -351,8 +352,8 @@ module ebl_msix
   assign tx.req_func     = head_func;
   assign tx.req_addr     = head_addr;
   assign tx.req_len      = LEN_W'(1);
-  assign tx.req_first_be = 4'hF;
-  assign tx.req_last_be  = 4'h0;
+  assign tx.req_first_be = {BE_W{1'b1}};
+  assign tx.req_last_be  = '0;
   assign tx.req_tag      = '0;
   assign tx.req_ns       = 1'b0;
   assign tx.req_cookie   = COOKIE_W'({head_func, head_vec});
@@ -414,17 +415,17 @@ module ebl_msix
   logic       [   VECTORS-1:0] mask_view;
 
   assign regs.req_ready = rst_n && ready_q && (reg_state == REG_IDLE);
-  assign reg_func_ok = {1'b0, reg_func} < FUNC_LIMIT;
-  assign reg_view = reg_func;
-  assign reg_quiesced = ({1'b0, reg_view} < FUNC_LIMIT) ? func.quiesce[reg_view[FIDX_W-1:0]] : 1'b0;
-  assign mask_view = ({1'b0, reg_view} < FUNC_LIMIT) ? mask[reg_view[FIDX_W-1:0]] : '0;
+  assign reg_func_ok    = {1'b0, reg_func} < FUNC_LIMIT;
+  assign reg_view       = reg_func;
+  assign reg_quiesced   = ({1'b0, reg_view} < FUNC_LIMIT) ? func.quiesce[reg_view[FIDX_W-1:0]] : 1'b0;
+  assign mask_view      = ({1'b0, reg_view} < FUNC_LIMIT) ? mask[reg_view[FIDX_W-1:0]] : '0;
   assign pending_view   = ({1'b0, reg_view} < FUNC_LIMIT)
                           ? (eligible[reg_view[FIDX_W-1:0]] | waiting[reg_view[FIDX_W-1:0]] | next[reg_view[FIDX_W-1:0]]) : '0;
-  assign reg_in_table = (reg_addr >= REG_MSIX_TABLE) && (reg_addr <= REG_MSIX_TABLE_END);
-  assign reg_in_pba = (reg_addr >= REG_MSIX_PBA) && (reg_addr <= REG_MSIX_PBA_END);
-  assign reg_vec = reg_addr[4+:VEC_W];
-  assign reg_dw = reg_addr[2+:ENTRY_DW_W];
-  assign reg_ram_read = (reg_state == REG_READ) && !grant_q;
+  assign reg_in_table  = (reg_addr >= REG_MSIX_TABLE) && (reg_addr <= REG_MSIX_TABLE_END);
+  assign reg_in_pba    = (reg_addr >= REG_MSIX_PBA) && (reg_addr <= REG_MSIX_PBA_END);
+  assign reg_vec       = reg_addr[4+:VEC_W];
+  assign reg_dw        = reg_addr[2+:ENTRY_DW_W];
+  assign reg_ram_read  = (reg_state == REG_READ) && !grant_q;
   assign reg_ram_write = (reg_state == REG_WRITE) && !grant_q;
 
   always_comb begin
@@ -443,7 +444,7 @@ module ebl_msix
     end
   end
 
-  // entry DW merge for a write
+  // Entry DW write merge
   always_ff @(posedge clk) begin
     if (reg_state == REG_WAIT) begin
       reg_entry <= ram_rdata;
@@ -541,7 +542,7 @@ module ebl_msix
     end
   end
 
-  // vector masks, set on reset of the function
+  // Vector masks, set at function reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mask <= '1;

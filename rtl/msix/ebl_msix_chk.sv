@@ -71,7 +71,7 @@ module ebl_msix_chk
   a_rdy_init :
   assert property (@(posedge clk) !init_done |-> (rdy == '0));
 
-  // from the first cycle of reset, whatever the state before it
+  // Outputs idle during reset
   a_ready_reset :
   assert property (@(posedge clk)
     !rst_n |-> !irq_ready && !inval_ready && !reg_req_ready && (rdy == '0));
@@ -106,14 +106,14 @@ module ebl_msix_chk
   end
 
   for (genvar f = 0; f < NF; f++) begin : g_func
-    // one message at most per pending vector
+    // One message per pending vector
     a_sets_disjoint :
     assert property (@(posedge clk) disable iff (!rst_n)
       ((eligible[f] & waiting[f]) == '0) && ((eligible[f] & next[f]) == '0)
       && ((waiting[f] & next[f]) == '0));
 
-    // a requested vector, pending or not, waits for the writes accepted
-    // before this request
+    // A requested vector, pending or not, waits for the writes accepted
+    // before the request.
     for (genvar v = 0; v < VECTORS; v++) begin : g_vec
       a_request_joins :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -122,7 +122,7 @@ module ebl_msix_chk
             || (next[f][v] && (next_rec[f] == accepted_q[f])));
     end
 
-    // the next set is only filled while a waiting set exists
+    // The next set is filled only while a waiting set exists.
     a_next_needs_waiting :
     assert property (@(posedge clk) disable iff (!rst_n) (next[f] != '0) |-> (waiting[f] != '0));
 
