@@ -27,8 +27,8 @@ module ebl_func_mgr
     ebl_hreq_if.src hreq_out
 );
 
-  localparam int SIZE_CODE_W = 3;
-  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
+  localparam int SIZE_CODE_W             = 3;
+  localparam int FIDX_W                  = (NF > 1) ? $clog2(NF) : 1;
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
 
   // ==========================================================================
@@ -107,7 +107,7 @@ module ebl_func_mgr
   // BAR decode
   // ==========================================================================
 
-  localparam logic [BAR_W-1:0] BAR_REGS = BAR_W'(0);
+  localparam logic [BAR_W-1:0] BAR_REGS      = BAR_W'(0);
   localparam logic [BAR_W-1:0] BAR_DOORBELLS = BAR_W'(2);
 
   ebl_region_e              region;
@@ -177,7 +177,7 @@ module ebl_func_mgr
     end
   end
 
-  // region and offset of the parser side are recomputed here
+  // The region and offset of the parser side are recomputed here.
   logic unused_parser_decode;
   assign unused_parser_decode = ^{hreq_in.region, hreq_in.offset};
 

@@ -28,7 +28,7 @@ module ebl_func_mgr_chk
   // ==========================================================================
 
   for (genvar f = 0; f < NF; f++) begin : g_func
-    // quiesce rises only on a request or a link loss
+    // Quiesce rises only on a request or a link loss.
     a_quiesce_rise :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         quiesce[f]
@@ -36,7 +36,7 @@ module ebl_func_mgr_chk
         flr_req[f] || (link_state && !link_up)
     ));
 
-    // quiesce falls exactly with the done pulse
+    // Quiesce falls with the done pulse.
     a_quiesce_fall :
     assert property (@(posedge clk) disable iff (!rst_n) $fell(quiesce[f]) |-> flr_done[f]);
 

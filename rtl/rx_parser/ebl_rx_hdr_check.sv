@@ -24,12 +24,12 @@ module ebl_rx_hdr_check
   // ==========================================================================
 
   localparam logic [TYPE_W-1:0] TYPE_FETCH_ADD = TYPE_W'('b01100);
-  localparam logic [TYPE_W-1:0] TYPE_SWAP = TYPE_W'('b01101);
-  localparam logic [TYPE_W-1:0] TYPE_CAS = TYPE_W'('b01110);
-  localparam int DWS_W = LEN_W + 1;
-  localparam int PAGE_DWS = 1024;
-  localparam int MPS_MIN_DWS = SIZE_MIN_BYTES * 8 / DW_W;
-  localparam ebl_size_code_t MPS_CODE_MAX = ebl_size_code_t'(5);
+  localparam logic [TYPE_W-1:0] TYPE_SWAP      = TYPE_W'('b01101);
+  localparam logic [TYPE_W-1:0] TYPE_CAS       = TYPE_W'('b01110);
+  localparam int DWS_W                         = LEN_W + 1;
+  localparam int PAGE_DWS                      = 1024;
+  localparam int MPS_MIN_DWS                   = SIZE_MIN_BYTES * 8 / DW_W;
+  localparam ebl_size_code_t MPS_CODE_MAX      = ebl_size_code_t'(5);
 
   ebl_req_raw_t                    req_view;
   ebl_cpl_raw_t                    cpl_view;
@@ -70,14 +70,14 @@ module ebl_rx_hdr_check
   assign status   = cpl_view.dw1.status;
   assign cpl_rsvd = cpl_view.dw2.rsvd;
 
-  // identity fields, tags and the page offset matter only further on
+  // Fields used further on
   logic unused_fields;
   assign unused_fields = ^{req_view.dw1.requester, req_view.dw1.tag, req_view.dw0.t9,
                            req_view.dw0.t8, req_view.dw0.attr_high, addr[DW_W-1:PAGE_SHIFT],
                            cpl_view};
 
-  assign dws = (length == '0) ? DWS_W'(PAGE_DWS) : DWS_W'(length);
-  assign max_dws = DWS_W'(MPS_MIN_DWS) << ((mps > MPS_CODE_MAX) ? MPS_CODE_MAX : mps);
+  assign dws      = (length == '0) ? DWS_W'(PAGE_DWS) : DWS_W'(length);
+  assign max_dws  = DWS_W'(MPS_MIN_DWS) << ((mps > MPS_CODE_MAX) ? MPS_CODE_MAX : mps);
   assign has_data = fmt[1];
 
   // ==========================================================================
@@ -153,12 +153,13 @@ module ebl_rx_hdr_check
   logic contiguous_last;
   logic need_contiguous;
 
-  // No digest, no translated or LN traffic, and hints only on memory requests
+  // No digest, no translated or LN traffic, and hints only on memory
+  // requests.
   assign bad_common = td || (at != '0) || ln || (th && !(memory || atomic));
 
   assign bad_length = has_data && (dws > max_dws);
 
-  // 4 KB crossing, 64-bit form below 4 GB, reserved address bits
+  // 4 KB crossing, 64-bit form below 4 GB and reserved address bits.
   assign bad_memory = memory && (
       ({1'b0, addr[PAGE_SHIFT-1:2]} + dws > DWS_W'(PAGE_DWS)) ||
       (fmt[0] && addr[PA_W-1:DW_W] == '0) ||
@@ -166,8 +167,8 @@ module ebl_rx_hdr_check
 
   // Holes are allowed only in a single DW or in one aligned QW.
   assign contiguous_first = first_be inside {4'b1111, 4'b1110, 4'b1100, 4'b1000};
-  assign contiguous_last = last_be inside {4'b1111, 4'b0111, 4'b0011, 4'b0001};
-  assign need_contiguous = (dws > DWS_W'(2)) || (dws == DWS_W'(2) && addr[2]);
+  assign contiguous_last  = last_be inside {4'b1111, 4'b0111, 4'b0011, 4'b0001};
+  assign need_contiguous  = (dws > DWS_W'(2)) || (dws == DWS_W'(2) && addr[2]);
 
   always_comb begin
     bad_byte_enables = 1'b0;
@@ -198,7 +199,7 @@ module ebl_rx_hdr_check
     end
   end
 
-  // Completions come only for TC 0 reads, data only with success
+  // Completions come only for TC 0 reads, and carry data only with success.
   assign bad_cpl = (cpl || cpl_lock) && ((tc != '0) || cpl_rsvd ||
       !(status inside {CPL_SC, CPL_UR, CPL_CRS, CPL_CA}) ||
       (has_data != (status == CPL_SC)));
@@ -214,8 +215,8 @@ module ebl_rx_hdr_check
   // unsupported request with data is answered UR, which takes precedence.
   assign poisoned_write = mem_wr && ep;
   assign unexpected_cpl = cpl_lock;
-  assign is_cpl = cpl;
-  assign is_request = known && !cpl && !cpl_lock;
+  assign is_cpl         = cpl;
+  assign is_request     = known && !cpl && !cpl_lock;
 
   always_comb begin
     if (mem_rd) begin
@@ -229,7 +230,7 @@ module ebl_rx_hdr_check
     end
   end
 
-  // the piece and DW that must carry the end of the payload
+  // Piece and DW of payload end
   assign last_piece = has_data ? 6'((dws - DWS_W'(1)) >> 4) : 6'd0;
   assign last_dw    = DWIDX_W'(dws - DWS_W'(1));
 

@@ -94,7 +94,7 @@ module ebl_rx_pair_queue #(
   assign empty    = bank_empty[read_bank_q];
   assign count    = COUNT_W'(bank_count[0]) + COUNT_W'(bank_count[1]);
 
-  // the owner sizes its pushes from count, so a full bank is never written
+  // The owner sizes its pushes from count, so a full bank is never written.
   logic unused_full;
   assign unused_full = ^bank_full;
 

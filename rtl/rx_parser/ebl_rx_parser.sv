@@ -21,20 +21,21 @@ module ebl_rx_parser
   // Declarations
   // ==========================================================================
 
-  localparam int PIECE_W = 7;
+  localparam int PIECE_W   = 7;
   localparam int REQ_DEPTH = 8;
-  // entries that can still arrive after the room flag was computed: the
-  // beats in the input and check stages and the beat accepted next
+  // Entries that can still arrive after the room flag was computed are the
+  // beats in the input and check stages and the beat accepted next.
   localparam int IN_FLIGHT = 3 * SEGS;
-  // non-posted requests held here before rx_np_ready falls
-  localparam int NP_HOLD = 4;
-  localparam int NP_COUNT_W = $clog2(2 * REQ_DEPTH + IN_FLIGHT + 1);
-  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
+  // Non-posted requests are held here before rx_np_ready falls.
+  localparam int NP_HOLD                 = 4;
+  localparam int NP_COUNT_W              = $clog2(2 * REQ_DEPTH + IN_FLIGHT + 1);
+  localparam int FIDX_W                  = (NF > 1) ? $clog2(NF) : 1;
   localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
-  localparam int REQ_W = 1 + $bits(ebl_hreq_kind_e) + HDR_W + FUNC_W + BAR_W + MM_DATA_W;
-  localparam int REQ_COUNT_W = $clog2(2 * REQ_DEPTH + 1);
+  localparam int REQ_W                   =
+      1 + $bits(ebl_hreq_kind_e) + HDR_W + FUNC_W + BAR_W + MM_DATA_W;
+  localparam int REQ_COUNT_W             = $clog2(2 * REQ_DEPTH + 1);
 
-  // what the checks found out about one TLP, kept while it lasts
+  // Check results of one TLP
   typedef struct packed {
     logic [HDR_W-1:0]         hdr;
     logic [FUNC_W-1:0]        func;
@@ -64,17 +65,17 @@ module ebl_rx_parser
   logic           [     BEAT_W-1:0]              in_data_q;
   logic           [       SEGS-1:0]              in_np_q;
 
-  // header checks of the two start segments
+  // Start segment header checks
   ebl_size_code_t [       SEGS-1:0]              seg_mps;
   logic           [       SEGS-1:0][ FUNC_W-1:0] seg_rid_func;
   tlp_info_t      [       SEGS-1:0]              start_info;
 
-  // TLP still open at the end of the last beat
+  // TLP open after last beat
   logic                                          open_q;
   tlp_info_t                                     open_info_q;
   logic           [    PIECE_W-1:0]              open_piece_q;
 
-  // segments of the beat in the check stage
+  // Check stage segments
   logic           [       SEGS-1:0]              seg_active;
   tlp_info_t      [       SEGS-1:0]              seg_info;
   logic           [       SEGS-1:0][PIECE_W-1:0] seg_piece;
@@ -109,7 +110,7 @@ module ebl_rx_parser
   logic                                          room_q;
   logic                                          req_pop;
 
-  // non-posted requests between the port and the function manager
+  // Non-posted request queue
   logic           [       SEGS-1:0]              port_np;
   logic           [       SEGS-1:0]              np_leave;
   logic           [ NP_COUNT_W-1:0]              np_count_q;
@@ -212,13 +213,13 @@ module ebl_rx_parser
         .last_dw       (start_info[s].last_dw)
     );
 
-    assign start_info[s].hdr = in_hdr_q[s];
+    assign start_info[s].hdr  = in_hdr_q[s];
     assign start_info[s].func = in_func_q[s];
     assign start_info[s].log_func = (start_info[s].cpl || start_info[s].unexpected) ?
         seg_rid_func[s] : in_func_q[s];
-    assign start_info[s].bar = in_bar_q[s];
+    assign start_info[s].bar       = in_bar_q[s];
     assign start_info[s].nonposted = in_np_q[s];
-    assign start_info[s].data = in_data_q[SEG_W*s+:MM_DATA_W];
+    assign start_info[s].data      = in_data_q[SEG_W*s+:MM_DATA_W];
   end
 
   // ==========================================================================
@@ -355,7 +356,7 @@ module ebl_rx_parser
 
   // A vendor-defined type 1 message is dropped here without an event. Every
   // other message goes on as HREQ_P_UR and is logged by the MMIO target.
-  localparam int MSG_CODE_W = 8;
+  localparam int MSG_CODE_W                          = 8;
   localparam logic [MSG_CODE_W-1:0] MSG_VENDOR_TYPE1 = MSG_CODE_W'('h7F);
 
   logic [SEGS-1:0] vendor_msg;
@@ -452,28 +453,28 @@ module ebl_rx_parser
 
   ebl_req_raw_t req_raw;
 
-  assign hreq.valid = !req_empty;
-  assign hreq.kind = ebl_hreq_kind_e'(req_head[REQ_W-2-:$bits(ebl_hreq_kind_e)]);
-  assign req_raw = req_head[REQ_W-2-$bits(ebl_hreq_kind_e)-:HDR_W];
-  assign hreq.func = req_head[BAR_W+MM_DATA_W+:FUNC_W];
-  assign hreq.bar = req_head[MM_DATA_W+:BAR_W];
-  assign hreq.data = req_head[MM_DATA_W-1:0];
+  assign hreq.valid   = !req_empty;
+  assign hreq.kind    = ebl_hreq_kind_e'(req_head[REQ_W-2-:$bits(ebl_hreq_kind_e)]);
+  assign req_raw      = req_head[REQ_W-2-$bits(ebl_hreq_kind_e)-:HDR_W];
+  assign hreq.func    = req_head[BAR_W+MM_DATA_W+:FUNC_W];
+  assign hreq.bar     = req_head[MM_DATA_W+:BAR_W];
+  assign hreq.data    = req_head[MM_DATA_W-1:0];
   assign hreq.raw_hdr = req_raw;
-  assign hreq.region = REGION_NONE;
-  assign hreq.offset = '0;
+  assign hreq.region  = REGION_NONE;
+  assign hreq.offset  = '0;
 
-  // the low two address bits carry the processing hint, not the address
-  assign hreq.hdr.fmt = req_raw.dw0.fmt;
-  assign hreq.hdr.pkt_type = req_raw.dw0.pkt_type;
-  assign hreq.hdr.tc = req_raw.dw0.tc;
-  assign hreq.hdr.attr = {req_raw.dw0.attr_high, req_raw.dw0.attr_low};
-  assign hreq.hdr.td = req_raw.dw0.td;
-  assign hreq.hdr.ep = req_raw.dw0.ep;
-  assign hreq.hdr.length = req_raw.dw0.length;
+  // The low two address bits carry the processing hint, not the address.
+  assign hreq.hdr.fmt       = req_raw.dw0.fmt;
+  assign hreq.hdr.pkt_type  = req_raw.dw0.pkt_type;
+  assign hreq.hdr.tc        = req_raw.dw0.tc;
+  assign hreq.hdr.attr      = {req_raw.dw0.attr_high, req_raw.dw0.attr_low};
+  assign hreq.hdr.td        = req_raw.dw0.td;
+  assign hreq.hdr.ep        = req_raw.dw0.ep;
+  assign hreq.hdr.length    = req_raw.dw0.length;
   assign hreq.hdr.requester = req_raw.dw1.requester;
-  assign hreq.hdr.tag = {req_raw.dw0.t9, req_raw.dw0.t8, req_raw.dw1.tag};
-  assign hreq.hdr.last_be = req_raw.dw1.last_be;
-  assign hreq.hdr.first_be = req_raw.dw1.first_be;
+  assign hreq.hdr.tag       = {req_raw.dw0.t9, req_raw.dw0.t8, req_raw.dw1.tag};
+  assign hreq.hdr.last_be   = req_raw.dw1.last_be;
+  assign hreq.hdr.first_be  = req_raw.dw1.first_be;
   assign hreq.hdr.addr      = req_raw.dw0.fmt[0] ? {req_raw.dw2, req_raw.dw3[DW_W-1:2], 2'b00} :
       {DW_W'(0), req_raw.dw2[DW_W-1:2], 2'b00};
 

@@ -45,7 +45,7 @@ module ebl_rx_parser_chk
   // Controller framing
   // ==========================================================================
 
-  // a TLP starts only between TLPs
+  // Starts only between TLPs
   a_start_outside :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid_q && open_q |-> !in_sop_q[0]);
 
@@ -92,16 +92,16 @@ module ebl_rx_parser_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     int'(req_count) + int'(req_push[0]) + int'(req_push[1]) <= REQ_CAP);
 
-  // every event reaches the logger, one port per segment
+  // Every event reaches the logger, one port per segment.
   a_ev_sent :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid == $past(ev_push));
 
-  // only request room and a refused completion lane lower rx_ready
+  // Only request room and a refused completion lane lower rx_ready.
   a_ready_causes :
   assert property (@(posedge clk) disable iff (!rst_n)
     !rx_ready |-> !room || ((|lane_valid) && !lane_ready));
 
-  // no push while the route stage is held
+  // No push while route is held
   a_push_moving :
   assert property (@(posedge clk) disable iff (!rst_n) stall |-> req_push == '0 && ev_push == '0);
 
