@@ -3,7 +3,7 @@
 # ============================================================================
 # Run as: gatesyn tools/synth.tcl TOP FILELIST OUTDIR SDC
 # The cells come from the environment: SYNTH_LIBS, SYNTH_MACRO_LIBS,
-# SYNTH_LEFS, SYNTH_DONT_USE, SYNTH_DEFINES and SYNTH_THREADS.
+# SYNTH_LEFS, SYNTH_DONT_USE, SYNTH_DEFINES, SYNTH_THREADS and SYNTH_EFFORT.
 
 # ----------------------------------------------------------------------------
 # Arguments
@@ -31,6 +31,7 @@ set lefs        [setting SYNTH_LEFS]
 set dont_use    [setting SYNTH_DONT_USE]
 set defines     [setting SYNTH_DEFINES]
 set threads     [setting SYNTH_THREADS 1]
+set effort      [setting SYNTH_EFFORT medium]
 
 # ----------------------------------------------------------------------------
 # File list
@@ -100,7 +101,7 @@ set_thread_count $threads
 # Constraints and synthesis
 # ----------------------------------------------------------------------------
 read_sdc $sdc
-synthesize
+synthesize -effort $effort
 
 # ----------------------------------------------------------------------------
 # Results
