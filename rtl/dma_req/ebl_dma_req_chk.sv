@@ -6,9 +6,9 @@ module ebl_dma_req_chk
   import ebl_pkg::*;
   import ebl_dma_pkg::*;
 #(
-    parameter  int NF          = 33,
-    parameter  int NUM_TAGS    = 512,
-    parameter  int BLK_ID_W    = 11,
+    parameter int NF       = 33,
+    parameter int NUM_TAGS = 512,
+    parameter int BLK_ID_W = 11,
     localparam int BANKS       = 8,
     localparam int BANK_W      = 3,
     localparam int INT_COUNT_W = $clog2(INT_TAG_CAP + 1),
@@ -23,12 +23,12 @@ module ebl_dma_req_chk
     input logic reset_quar,
 
     // AXI address and response channels
-    input logic                arready,
-    input logic                awready,
-    input logic                bvalid,
-    input logic                bready,
-    input logic [DMA_ID_W-1:0] bid,
-    input logic [         1:0] bresp,
+    input logic                  arready,
+    input logic                  awready,
+    input logic                  bvalid,
+    input logic                  bready,
+    input logic [  DMA_ID_W-1:0] bid,
+    input logic [AXI_RESP_W-1:0] bresp,
 
     // descriptors and lines
     input logic                                      desc_alloc,
@@ -123,7 +123,7 @@ module ebl_dma_req_chk
   // AXI ports
   // ==========================================================================
 
-  // no address is taken until the reset quarantine of every tag is over
+  // No address before reset quarantine ends
   a_ar_quarantine :
   assert property (reset_quar |-> !arready);
   a_aw_quarantine :
@@ -156,7 +156,7 @@ module ebl_dma_req_chk
   // Tags
   // ==========================================================================
 
-  // a tag is never allocated twice
+  // Tag allocated once
   a_tag_found :
   assert property (tag_alloc |-> tag_alloc_found && tag_alloc_free);
   a_int_free :
@@ -168,13 +168,13 @@ module ebl_dma_req_chk
   a_retire_live :
   assert property (retire_valid |-> !retire_free);
 
-  // a tag is never handed out while a retire for it is still on its way
+  // No tag reuse before retire
   a_alloc_lane :
   assert property (tag_alloc |-> !alloc_in_lane);
   a_int_lane :
   assert property (int_take |-> !int_in_lane);
 
-  // internal tags of a function never exceed the cap
+  // Internal tag cap
   for (genvar f = 0; f < NF; f++) begin : g_int_cap
     a_int_cap :
     assert property (int_used[f] <= INT_COUNT_W'(INT_TAG_CAP));
@@ -184,8 +184,8 @@ module ebl_dma_req_chk
   // Blocks
   // ==========================================================================
 
-  // a block is handed out only when free and freed exactly once
-  localparam int BLK_NUM = 1 << BLK_ID_W;
+  // Block allocate and free
+  localparam int BLK_NUM   = 1 << BLK_ID_W;
   localparam int BANK_BLKS = BLK_NUM / BANKS;
 
   // A shadow map of the free blocks: every block starts free, leaves its
@@ -227,7 +227,7 @@ module ebl_dma_req_chk
   a_blk_alloc_free :
   assert property (blk_alloc_go |-> &alloc_was_free);
   for (genvar s = 0; s < SEGS; s++) begin : g_free
-    // a block is never on two free lists, nor twice on one
+    // Block free lists
     a_blk_free_once :
     assert property (free_valid[s] |-> !free_was_free[s]);
   end
@@ -241,14 +241,14 @@ module ebl_dma_req_chk
     assign bank_free = (BLK_ID_W-1)'(BANK_BLKS) - (BLK_ID_W-1)'(fresh_row[b])
                      + (BLK_ID_W-1)'(list_count[b]) + (BLK_ID_W-1)'(list_head_valid[b]);
 
-    // the list never overflows, and the reservation never exceeds the pool
+    // List and reservation bounds
     a_list_bound :
     assert property (32'(list_count[b]) + 32'(list_head_valid[b]) <= BANK_BLKS);
     a_rsv_in_pool :
     assert property ((BLK_ID_W - 1)'(blk_avail[b]) <= bank_free);
   end
 
-  // Reserved blocks, as proved in dv/formal/ebl_blocks_formal.sv. Chunks take
+  // Reserved blocks, as proved by the ebl_blocks job. Chunks take
   // their blocks from the reservations in order, and a chunk covered by them
   // finds a head, or a refill under way, in every bank it takes.
   int blk_rsv_left;
@@ -278,7 +278,7 @@ module ebl_dma_req_chk
   // Read engine
   // ==========================================================================
 
-  // a pick always finds room, and a head resolves one way only
+  // Pick room and head outcome
   a_rd_pick_room :
   assert property (rd_pick_valid |-> rd_iq_count < IQ_COUNT_W'(IQ_DEPTH) || rd_iq_pop);
   a_rd_resolve :
@@ -286,7 +286,7 @@ module ebl_dma_req_chk
   a_rd_burst_room :
   assert property (rd_burst_push |-> !rd_burst_full);
 
-  // an own context waits under an internal one and does not change
+  // Own context under internal one
   a_rd_ctx_held :
   assert property (rd_own_valid && rd_int_ctx |=> rd_own_valid && $stable(rd_own_tag));
   a_rd_arm_sent :
@@ -325,7 +325,7 @@ module ebl_dma_req_chk
   // Translation
   // ==========================================================================
 
-  // a cancelled descriptor gets no result from the next cycle on
+  // No result after cancel
   for (genvar k = 0; k < XLATE_LANES; k++) begin : g_lane
     a_cancel_quiet :
     assert property (cancel_valid ##1 rsp_valid[k] |-> rsp_desc[k] != $past(cancel_desc));
@@ -362,7 +362,7 @@ bind ebl_dma_req ebl_dma_req_chk #(
     .dtag_avail(dtag_avail),
     .rsv_tags(rsv_tags),
     .retire_valid(u_tags.retire_found),
-    .retire_free(u_tags.state[u_tags.retire_pick] == 2'd0),
+    .retire_free(u_tags.state[u_tags.retire_pick] == TS_FREE),
     .alloc_in_lane(u_tags.retire_lane[$clog2(NUM_TAGS+ebl_pkg::INT_TAGS)'(u_tags.alloc_tag)]),
     .int_in_lane(u_tags.retire_lane[NUM_TAGS+int'(u_tags.int_index)]),
     .int_used(u_tags.int_used),

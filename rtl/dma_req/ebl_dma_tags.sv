@@ -25,7 +25,7 @@ module ebl_dma_tags
     input  logic [BURST_BLKS_W-1:0] rsv_blocks,
     output logic [         TAG_W:0] dtag_avail,
 
-    // DMA tag allocation, one per cycle, always covered by a reservation
+    // DMA tag allocation
     input  logic                    alloc_valid,
     input  logic [      FUNC_W-1:0] alloc_func,
     input  logic [  TICK_CNT_W-1:0] alloc_stamp,
@@ -41,16 +41,16 @@ module ebl_dma_tags
     input logic             push_valid,
     input logic [TAG_W-1:0] push_tag,
 
-    // listed tags whose retire is due, dropped by the issue list
+    // Retires due
     output logic             stale_valid,
     output logic [TAG_W-1:0] stale_tag,
 
-    // reads accepted by the controller, or dropped at a link down
+    // Reads taken or dropped
     input logic [SEGS-1:0]            issue_valid,
     input logic [SEGS-1:0]            issue_drop,
     input logic [SEGS-1:0][TAG_W-1:0] issue_tag,
 
-    // contexts given back by the buffer
+    // Returned contexts
     input logic [SEGS-1:0]            release_valid,
     input logic [SEGS-1:0][TAG_W-1:0] release_tag,
     input logic [SEGS-1:0]            release_quar,
@@ -70,7 +70,7 @@ module ebl_dma_tags
     input  logic [ITAG_USERS-1:0][        TAG_W-1:0] int_tx_gnt_tag,
     output logic [     ITAGS-1:0]                    int_due,
 
-    // internal tag context, ahead of the read engine on the context port
+    // Internal tag context
     output logic                               int_ctx_valid,
     output logic           [        TAG_W-1:0] int_ctx_tag,
     output ebl_itag_dest_e                     int_ctx_dest,
@@ -82,7 +82,7 @@ module ebl_dma_tags
     output logic        [TAG_W-1:0] retire_tag,
     output ebl_retire_e             retire_reason,
 
-    // fence counts released with the tag
+    // Fence count release
     output logic [SEGS-1:0]             fence_dec,
     output logic [SEGS-1:0][FUNC_W-1:0] fence_func,
     output logic [SEGS-1:0]             fence_epoch,
@@ -98,17 +98,10 @@ module ebl_dma_tags
   // Tag state
   // ==========================================================================
 
-  localparam int TAGS = NUM_TAGS + ITAGS;
+  localparam int TAGS   = NUM_TAGS + ITAGS;
   localparam int DTAG_W = $clog2(NUM_TAGS);
   localparam int ITAG_W = $clog2(ITAGS);
   localparam int ICNT_W = $clog2(INT_TAG_CAP + 1);
-
-  typedef enum logic [1:0] {
-    TS_FREE,
-    TS_RSV,
-    TS_SENT,
-    TS_QUAR
-  } tag_state_e;
 
   tag_state_e  [    TAGS-1:0]                   state;
   logic        [    TAGS-1:0]                   retired;
@@ -128,7 +121,7 @@ module ebl_dma_tags
   logic        [NUM_TAGS-1:0]                   epoch;
   logic        [NUM_TAGS-1:0][CHUNK_BLKS_W-1:0] nblocks;
 
-  localparam int TIDX_W = $clog2(TAGS);
+  localparam int              TIDX_W   = $clog2(TAGS);
   localparam logic [TAGS-1:0] DMA_TAGS = {{ITAGS{1'b0}}, {NUM_TAGS{1'b1}}};
 
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
@@ -139,7 +132,7 @@ module ebl_dma_tags
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // tag and function numbers stay inside their arrays
+  // Index helpers
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [TIDX_W-1:0] ti(input logic [TAG_W-1:0] tag);
     return (tag < TAG_W'(TAGS)) ? TIDX_W'(tag) : '0;
@@ -159,7 +152,7 @@ module ebl_dma_tags
   logic [   ITAGS-1:0] int_free;
   logic [  ITAG_W-1:0] int_index;
   logic [  DTAG_W-1:0] dma_index;
-  // found is read only by the bound checker
+  // Only the bound checker reads found.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                alloc_found;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -260,8 +253,8 @@ module ebl_dma_tags
   // after it sees the tag due and reports a grant two cycles after it, so a
   // pending internal tag waits three cycles before its retire can be picked.
   // By then every grant given before the user saw it due has listed it.
-  localparam int SETTLE_W = 2;
-  localparam logic [SETTLE_W-1:0] SETTLED = SETTLE_W'(3);
+  localparam int                  SETTLE_W = 2;
+  localparam logic [SETTLE_W-1:0] SETTLED  = SETTLE_W'(3);
 
   logic [ITAGS-1:0][SETTLE_W-1:0] settle;
   logic [ TAGS-1:0]               settled;
@@ -361,7 +354,7 @@ module ebl_dma_tags
     assign live[t] = (state[t] == TS_RSV || state[t] == TS_SENT) && !retired[t] && !pending[t];
     assign expired[t] = live[t] && aged[t];
     assign swept[t] = live[t] && sweep_on && (owner[t] == sweep_func);
-    // a quarantine that has run out still waits for a retire on the lane
+    // An expired quarantine still waits for a retire on the lane.
     assign quar_done[t] = (state[t] == TS_QUAR) && !listed[t] && !retire_lane[t] &&
         (held[t] || quar_aged[t]);
   end
@@ -372,7 +365,7 @@ module ebl_dma_tags
   logic              qexit_found;
   logic [ TAG_W-1:0] qexit_tag;
 
-  // a tag released in this cycle is no longer the manager's to retire
+  // A tag released in this cycle is not retired by the manager.
   logic [  TAGS-1:0] releasing;
   logic              qexit_q;
   logic [ TAG_W-1:0] qexit_tag_q;
@@ -460,7 +453,7 @@ module ebl_dma_tags
         end
       end
 
-      // flush from the issue list and drops by internal users
+      // Flushes and internal drops
       if (flush_valid) begin
         listed[ti(flush_tag)] <= 1'b0;
         if (live[ti(flush_tag)] && !releasing[ti(flush_tag)]) begin
@@ -493,7 +486,7 @@ module ebl_dma_tags
         pushed[ti(push_tag)] <= 1'b1;
       end
 
-      // retire lane, or a notice to the issue list
+      // Retire lane or notice
       if (retire_found) begin
         if (retire_listed) begin
           told[ti(retire_pick)] <= 1'b1;
@@ -517,7 +510,7 @@ module ebl_dma_tags
         end
       end
 
-      // internal reads granted, and accepted by the controller
+      // Internal reads
       for (int u = 0; u < 2; u++) begin
         if (int_report[u]) begin
           listed[ti(int_tx_gnt_tag[u])] <= 1'b1;
@@ -541,7 +534,7 @@ module ebl_dma_tags
         end
       end
 
-      // release, quarantined unless the terminating completion arrived
+      // Release, quarantined unless completed
       for (int s = 0; s < SEGS; s++) begin
         if (release_valid[s]) begin
           pending[ti(release_tag[s])] <= 1'b0;
@@ -581,7 +574,7 @@ module ebl_dma_tags
     end
   end
 
-  // internal deadline stamps, written with the issue stamps
+  // Internal deadline stamps
   always_ff @(posedge clk) begin
     for (int i = 0; i < ITAGS; i++) begin
       if (issue_write[NUM_TAGS+i]) begin
@@ -697,7 +690,7 @@ module ebl_dma_tags
     end
   end
 
-  // internal tags given back and contexts released
+  // Returned tags and contexts
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
       int_put[s]      = release_free[s] && (int'(release_tag[s]) >= NUM_TAGS);

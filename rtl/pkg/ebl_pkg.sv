@@ -8,62 +8,63 @@ package ebl_pkg;
   // Build limits
   // ==========================================================================
 
-  localparam int MAX_FUNCS = 64;
-  localparam int FUNC_W = 6;
-  localparam int PASID_W = 20;
-  localparam int VA_W = 48;
-  localparam int PA_W = 64;
+  localparam int MAX_FUNCS  = 64;
+  localparam int FUNC_W     = 6;
+  localparam int PASID_W    = 20;
+  localparam int VA_W       = 48;
+  localparam int PA_W       = 64;
   localparam int PAGE_SHIFT = 12;
-  localparam int VPN_W = VA_W - PAGE_SHIFT;
-  localparam int PFN_W = 40;
+  localparam int VPN_W      = VA_W - PAGE_SHIFT;
+  localparam int PFN_W      = 40;
 
   // tags and blocks
-  localparam int TAG_W = 10;
-  localparam int INT_TAGS = 128;
-  localparam int INT_TAG_CAP = 8;
-  localparam int INT_TAG_PF_CAP = 7;
-  localparam int BLK_BYTES = 64;
-  localparam int BLK_SHIFT = 6;
-  localparam int CHUNK_MAX_BLKS = 8;
-  localparam int BURST_MAX_BLKS = 64;
-  localparam int BURST_MAX_TAGS = 32;
-  localparam int MAX_READ_BYTES = 512;
-  localparam int CHUNK_BLK_W = 4;
-  localparam int CHUNK_BLK_INDEX_W = $clog2(CHUNK_MAX_BLKS);
-  localparam int CHUNK_BYTES_W = 10;
-  localparam int BURST_CHUNKS_W = $clog2(BURST_MAX_TAGS + 1);
+  localparam int TAG_W               = 10;
+  localparam int INT_TAGS            = 128;
+  localparam int INT_TAG_CAP         = 8;
+  localparam int INT_TAG_PF_CAP      = 7;
+  localparam int BLK_BYTES           = 64;
+  localparam int BLK_SHIFT           = 6;
+  localparam int CHUNK_MAX_BLKS      = 8;
+  localparam int BURST_MAX_BLKS      = 64;
+  localparam int BURST_MAX_TAGS      = 32;
+  localparam int MAX_READ_BYTES      = 512;
+  localparam int CHUNK_BLK_W         = 4;
+  localparam int CHUNK_BLK_INDEX_W   = $clog2(CHUNK_MAX_BLKS);
+  localparam int CHUNK_BYTES_W       = 10;
+  localparam int BURST_CHUNKS_W      = $clog2(BURST_MAX_TAGS + 1);
   localparam int BURST_CHUNK_INDEX_W = $clog2(BURST_MAX_TAGS);
-  localparam int BURST_OFFSET_W = 12;
+  localparam int BURST_OFFSET_W      = 12;
 
   // DMA descriptors and order slots
-  localparam int DESC_NUM = 256;
-  localparam int DESC_W = 8;
-  localparam int RD_SLOTS = 256;
-  localparam int WR_SLOTS = 256;
-  localparam int SLOT_W = 8;
-  localparam int WLINES = 256;
-  localparam int WLINE_W = 8;
+  localparam int DESC_NUM     = 256;
+  localparam int DESC_W       = 8;
+  localparam int DESC_COUNT_W = $clog2(DESC_NUM + 1);
+  localparam int RD_SLOTS     = 256;
+  localparam int WR_SLOTS     = 256;
+  localparam int SLOT_W       = 8;
+  localparam int WLINES       = 256;
+  localparam int WLINE_W      = 8;
 
   // translation
-  localparam int MISS_ENTRIES = 16;
-  localparam int MISS_CAP = 8;
-  localparam int WALKS = 8;
-  localparam int WALK_CAP = 4;
-  localparam int UPPER_ENTRIES = 32;
-  localparam int LEAF_LINES = 32;
-  localparam int LEAF_FUNC_CAP = 16;
-  localparam int PREFETCH_AHEAD = 4;
-  localparam int PREFETCH_SLOTS = 16;
+  localparam int MISS_ENTRIES    = 16;
+  localparam int MISS_CAP        = 8;
+  localparam int WALKS           = 8;
+  localparam int WALK_CAP        = 4;
+  localparam int UPPER_ENTRIES   = 32;
+  localparam int LEAF_LINES      = 32;
+  localparam int LEAF_FUNC_CAP   = 16;
+  localparam int PREFETCH_AHEAD  = 4;
+  localparam int PREFETCH_SLOTS  = 16;
   localparam int NEIGHBOUR_LINES = 4;
-  localparam int CTX_ENTRIES = 128;
-  localparam int CTX_ENTRY_W = 64;
-  localparam int XLATE_LANES = 2;
-  localparam int INV_ORDER_W = 6;
+  localparam int CTX_ENTRIES     = 128;
+  localparam int CTX_ENTRY_W     = 64;
+  localparam int XLATE_LANES     = 2;
+  localparam int INV_ORDER_W     = 6;
 
   // deadlines
-  localparam int TICK_CNT_W = 6;
+  localparam int TICK_CNT_W    = 6;
   localparam int TIMEOUT_TICKS = 8;
-  localparam int QUAR_TICKS = 17;
+  localparam int QUAR_TICKS    = 17;
 
   // Internal tag pool of a build with the given number of functions. INT_TAGS
   // is the largest pool, so tags from NUM_TAGS + INT_TAGS up are never used.
@@ -75,34 +76,34 @@ package ebl_pkg;
   // Link side
   // ==========================================================================
 
-  localparam int DW_W = 32;
-  localparam int SEGS = 2;
-  localparam int SEG_W = 512;
-  localparam int SEG_DW = SEG_W / DW_W;
-  localparam int BEAT_W = SEGS * SEG_W;
-  localparam int HDR_W = 128;
-  localparam int DWIDX_W = 4;
-  localparam int BAR_W = 3;
-  localparam int RID_W = 16;
-  localparam int LEN_W = 10;
-  localparam int BC_W = 12;
-  localparam int LA_W = 7;
-  localparam int BE_W = 4;
-  localparam int FMT_W = 3;
-  localparam int TYPE_W = 5;
-  localparam int TC_W = 3;
-  localparam int ATTR_W = 3;
-  localparam int AT_W = 2;
-  localparam int CPL_STATUS_W = 3;
-  localparam int HDR_TAG_W = 8;
+  localparam int DW_W            = 32;
+  localparam int SEGS            = 2;
+  localparam int SEG_W           = 512;
+  localparam int SEG_DW          = SEG_W / DW_W;
+  localparam int BEAT_W          = SEGS * SEG_W;
+  localparam int HDR_W           = 128;
+  localparam int DWIDX_W         = 4;
+  localparam int BAR_W           = 3;
+  localparam int RID_W           = 16;
+  localparam int LEN_W           = 10;
+  localparam int BC_W            = 12;
+  localparam int LA_W            = 7;
+  localparam int BE_W            = 4;
+  localparam int FMT_W           = 3;
+  localparam int TYPE_W          = 5;
+  localparam int TC_W            = 3;
+  localparam int ATTR_W          = 3;
+  localparam int AT_W            = 2;
+  localparam int CPL_STATUS_W    = 3;
+  localparam int HDR_TAG_W       = 8;
   localparam int MAX_PAYLOAD_DWS = 1024;
-  localparam int PIECE_INDEX_W = $clog2(MAX_PAYLOAD_DWS / SEG_DW);
-  localparam int LANE_PIECE_W = 4;
-  localparam int CPL_PIECES_W = 7;
+  localparam int PIECE_INDEX_W   = $clog2(MAX_PAYLOAD_DWS / SEG_DW);
+  localparam int LANE_PIECE_W    = 4;
+  localparam int CPL_PIECES_W    = 7;
 
   // flow-control counters
-  localparam int FC_HDR_W = 8;
-  localparam int FC_DATA_W = 12;
+  localparam int FC_HDR_W   = 8;
+  localparam int FC_DATA_W  = 12;
   localparam int FC_CLASSES = 3;
 
   typedef enum logic [1:0] {
@@ -121,14 +122,14 @@ package ebl_pkg;
     FMT_PREFIX     = 3'b100
   } ebl_tlp_fmt_e;
 
-  localparam logic [TYPE_W-1:0] TYPE_MEM = TYPE_W'('b00000);
+  localparam logic [TYPE_W-1:0] TYPE_MEM    = TYPE_W'('b00000);
   localparam logic [TYPE_W-1:0] TYPE_MEM_LK = TYPE_W'('b00001);
-  localparam logic [TYPE_W-1:0] TYPE_IO = TYPE_W'('b00010);
-  localparam logic [TYPE_W-1:0] TYPE_CFG0 = TYPE_W'('b00100);
-  localparam logic [TYPE_W-1:0] TYPE_CFG1 = TYPE_W'('b00101);
-  localparam logic [TYPE_W-1:0] TYPE_CPL = TYPE_W'('b01010);
+  localparam logic [TYPE_W-1:0] TYPE_IO     = TYPE_W'('b00010);
+  localparam logic [TYPE_W-1:0] TYPE_CFG0   = TYPE_W'('b00100);
+  localparam logic [TYPE_W-1:0] TYPE_CFG1   = TYPE_W'('b00101);
+  localparam logic [TYPE_W-1:0] TYPE_CPL    = TYPE_W'('b01010);
   localparam logic [TYPE_W-1:0] TYPE_CPL_LK = TYPE_W'('b01011);
-  localparam logic [TYPE_W-1:0] TYPE_MSG = TYPE_W'('b10000);
+  localparam logic [TYPE_W-1:0] TYPE_MSG    = TYPE_W'('b10000);
 
   typedef enum logic [CPL_STATUS_W-1:0] {
     CPL_SC  = 3'b000,
@@ -137,22 +138,22 @@ package ebl_pkg;
     CPL_CA  = 3'b100
   } ebl_cpl_status_e;
 
-  // attribute bits as carried inside the block
-  localparam int ATTR_NS = 0;
-  localparam int ATTR_RO = 1;
+  // Attribute bit positions
+  localparam int ATTR_NS  = 0;
+  localparam int ATTR_RO  = 1;
   localparam int ATTR_IDO = 2;
 
-  // MPS and MRRS encodings of the device control register
+  // MPS and MRRS codes
   typedef logic [2:0] ebl_size_code_t;
 
-  localparam int SIZE_BYTES_W = 13;
+  localparam int SIZE_BYTES_W   = 13;
   localparam int SIZE_MIN_BYTES = 128;
 
   function automatic logic [SIZE_BYTES_W-1:0] size_code_bytes(input ebl_size_code_t code);
     return SIZE_BYTES_W'(SIZE_MIN_BYTES) << code;
   endfunction
 
-  // raw header DWs, in the order the link carries them
+  // Raw header DWs in link order
   typedef struct packed {
     logic [FMT_W-1:0]  fmt;
     logic [TYPE_W-1:0] pkt_type;
@@ -238,27 +239,28 @@ package ebl_pkg;
   // GPU side
   // ==========================================================================
 
-  localparam int DMA_DATA_W = 1024;
-  localparam int DMA_STRB_W = DMA_DATA_W / 8;
-  localparam int DMA_ID_W = 8;
-  localparam int DMA_ADDR_W = VA_W;
-  localparam int DMA_USER_W = FUNC_W + PASID_W;
-  localparam int AXI_LEN_W = 8;
-  localparam int AXI_SIZE_W = 3;
-  localparam int AXI_BURST_W = 2;
-  localparam int AXI_RESP_W = 2;
-  localparam int DMA_SIZE = 7;
+  localparam int DMA_DATA_W    = 1024;
+  localparam int DMA_STRB_W    = DMA_DATA_W / 8;
+  localparam int LINE_OFFSET_W = $clog2(DMA_STRB_W);
+  localparam int DMA_ID_W      = 8;
+  localparam int DMA_ADDR_W    = VA_W;
+  localparam int DMA_USER_W    = FUNC_W + PASID_W;
+  localparam int AXI_LEN_W     = 8;
+  localparam int AXI_SIZE_W    = 3;
+  localparam int AXI_BURST_W   = 2;
+  localparam int AXI_RESP_W    = 2;
+  localparam int DMA_SIZE      = 7;
 
   localparam int MM_DATA_W = 64;
   localparam int MM_STRB_W = MM_DATA_W / 8;
   localparam int MM_ADDR_W = 17;
-  localparam int MM_ID_W = FUNC_W + 1;
+  localparam int MM_ID_W   = FUNC_W + 1;
   localparam int MM_USER_W = FUNC_W;
 
-  localparam int VEC_W = 4;
-  localparam int VECTORS = 16;
+  localparam int VEC_W     = 4;
+  localparam int VECTORS   = 16;
   localparam int DOORBELLS = 16;
-  localparam int DB_W = 4;
+  localparam int DB_W      = 4;
 
   typedef enum logic [1:0] {
     AXI_OKAY   = 2'b00,
@@ -273,16 +275,16 @@ package ebl_pkg;
     BURST_WRAP  = 2'b10
   } ebl_axi_burst_e;
 
-  // MMIO master address map, function in AxUSER
+  // The MMIO master carries the function in AxUSER.
   localparam logic [MM_ADDR_W-1:0] MM_DOORBELL_BASE = MM_ADDR_W'('h1_0000);
 
-  // window reads: tracking slots and timeout register
-  localparam int WIN_SLOTS = 8;
-  localparam int WIN_TICK_SHIFT = 3;
+  // Window read slots and timeout
+  localparam int              WIN_SLOTS         = 8;
+  localparam int              WIN_TICK_SHIFT    = 3;
   localparam logic [DW_W-1:0] WIN_TIMEOUT_RESET = DW_W'('h0001_0000);
-  localparam logic [DW_W-1:0] WIN_TIMEOUT_MIN = DW_W'('h0000_0400);
+  localparam logic [DW_W-1:0] WIN_TIMEOUT_MIN   = DW_W'('h0000_0400);
 
-  // window writes and doorbell forwards of one function without B
+  // Unanswered window writes per function
   localparam int WIN_WR_LIMIT = 16;
 
   // ==========================================================================
@@ -297,12 +299,12 @@ package ebl_pkg;
     REGION_NONE     = 3'd4
   } ebl_region_e;
 
-  localparam int BAR0_W = 16;
-  localparam int BAR2_W = 12;
-  localparam int REG_ADDR_W = 13;
-  localparam int BAR0_REG_END = 'h0FFF;
+  localparam int BAR0_W        = 16;
+  localparam int BAR2_W        = 12;
+  localparam int REG_ADDR_W    = 13;
+  localparam int BAR0_REG_END  = 'h0FFF;
   localparam int BAR0_MSIX_END = 'h1FFF;
-  localparam int BAR2_DB_END = 'h03F;
+  localparam int BAR2_DB_END   = 'h03F;
 
   // host request kinds after parsing
   typedef enum logic [1:0] {
@@ -312,7 +314,7 @@ package ebl_pkg;
     HREQ_P_UR  = 2'd3
   } ebl_hreq_kind_e;
 
-  // host request as the MMIO target queues it
+  // Queued host request
   typedef struct packed {
     ebl_hreq_kind_e       kind;
     ebl_region_e          region;
@@ -336,12 +338,12 @@ package ebl_pkg;
 
   // error logger
   localparam logic [REG_ADDR_W-1:0] REG_ERR_STATUS = REG_ADDR_W'('h010);
-  localparam logic [REG_ADDR_W-1:0] REG_ERR_FIRST = REG_ADDR_W'('h014);
-  localparam logic [REG_ADDR_W-1:0] REG_ERR_LOST = REG_ADDR_W'('h018);
-  localparam logic [REG_ADDR_W-1:0] REG_ERR_HDR0 = REG_ADDR_W'('h020);
-  localparam logic [REG_ADDR_W-1:0] REG_ERR_HDR1 = REG_ADDR_W'('h024);
-  localparam logic [REG_ADDR_W-1:0] REG_ERR_HDR2 = REG_ADDR_W'('h028);
-  localparam logic [REG_ADDR_W-1:0] REG_ERR_HDR3 = REG_ADDR_W'('h02C);
+  localparam logic [REG_ADDR_W-1:0] REG_ERR_FIRST  = REG_ADDR_W'('h014);
+  localparam logic [REG_ADDR_W-1:0] REG_ERR_LOST   = REG_ADDR_W'('h018);
+  localparam logic [REG_ADDR_W-1:0] REG_ERR_HDR0   = REG_ADDR_W'('h020);
+  localparam logic [REG_ADDR_W-1:0] REG_ERR_HDR1   = REG_ADDR_W'('h024);
+  localparam logic [REG_ADDR_W-1:0] REG_ERR_HDR2   = REG_ADDR_W'('h028);
+  localparam logic [REG_ADDR_W-1:0] REG_ERR_HDR3   = REG_ADDR_W'('h02C);
 
   // DMA status
   localparam logic [REG_ADDR_W-1:0] REG_DMA_STATUS = REG_ADDR_W'('h040);
@@ -349,50 +351,50 @@ package ebl_pkg;
   // translation
   localparam logic [REG_ADDR_W-1:0] REG_PASID_BASE_LO = REG_ADDR_W'('h100);
   localparam logic [REG_ADDR_W-1:0] REG_PASID_BASE_HI = REG_ADDR_W'('h104);
-  localparam logic [REG_ADDR_W-1:0] REG_PASID_SIZE = REG_ADDR_W'('h108);
+  localparam logic [REG_ADDR_W-1:0] REG_PASID_SIZE    = REG_ADDR_W'('h108);
 
   // command ring
   localparam logic [REG_ADDR_W-1:0] REG_CMD_BASE_LO = REG_ADDR_W'('h200);
   localparam logic [REG_ADDR_W-1:0] REG_CMD_BASE_HI = REG_ADDR_W'('h204);
-  localparam logic [REG_ADDR_W-1:0] REG_CMD_SIZE = REG_ADDR_W'('h208);
-  localparam logic [REG_ADDR_W-1:0] REG_CMD_HEAD = REG_ADDR_W'('h20C);
-  localparam logic [REG_ADDR_W-1:0] REG_CMD_TAIL = REG_ADDR_W'('h210);
-  localparam logic [REG_ADDR_W-1:0] REG_CMD_STATUS = REG_ADDR_W'('h214);
-  localparam logic [REG_ADDR_W-1:0] REG_CMD_CTRL = REG_ADDR_W'('h218);
+  localparam logic [REG_ADDR_W-1:0] REG_CMD_SIZE    = REG_ADDR_W'('h208);
+  localparam logic [REG_ADDR_W-1:0] REG_CMD_HEAD    = REG_ADDR_W'('h20C);
+  localparam logic [REG_ADDR_W-1:0] REG_CMD_TAIL    = REG_ADDR_W'('h210);
+  localparam logic [REG_ADDR_W-1:0] REG_CMD_STATUS  = REG_ADDR_W'('h214);
+  localparam logic [REG_ADDR_W-1:0] REG_CMD_CTRL    = REG_ADDR_W'('h218);
 
   // fault ring
   localparam logic [REG_ADDR_W-1:0] REG_FLT_BASE_LO = REG_ADDR_W'('h300);
   localparam logic [REG_ADDR_W-1:0] REG_FLT_BASE_HI = REG_ADDR_W'('h304);
-  localparam logic [REG_ADDR_W-1:0] REG_FLT_SIZE = REG_ADDR_W'('h308);
-  localparam logic [REG_ADDR_W-1:0] REG_FLT_HEAD = REG_ADDR_W'('h30C);
-  localparam logic [REG_ADDR_W-1:0] REG_FLT_TAIL = REG_ADDR_W'('h310);
-  localparam logic [REG_ADDR_W-1:0] REG_FLT_STATUS = REG_ADDR_W'('h314);
-  localparam logic [REG_ADDR_W-1:0] REG_FLT_CTRL = REG_ADDR_W'('h318);
+  localparam logic [REG_ADDR_W-1:0] REG_FLT_SIZE    = REG_ADDR_W'('h308);
+  localparam logic [REG_ADDR_W-1:0] REG_FLT_HEAD    = REG_ADDR_W'('h30C);
+  localparam logic [REG_ADDR_W-1:0] REG_FLT_TAIL    = REG_ADDR_W'('h310);
+  localparam logic [REG_ADDR_W-1:0] REG_FLT_STATUS  = REG_ADDR_W'('h314);
+  localparam logic [REG_ADDR_W-1:0] REG_FLT_CTRL    = REG_ADDR_W'('h318);
   localparam logic [REG_ADDR_W-1:0] REG_INVAL_LIMIT = REG_ADDR_W'('h400);
 
-  // PF global registers, seen only by function 0
-  localparam logic [REG_ADDR_W-1:0] REG_CPL_TIMEOUT = REG_ADDR_W'('h800);
+  // PF global registers (function 0 only)
+  localparam logic [REG_ADDR_W-1:0] REG_CPL_TIMEOUT   = REG_ADDR_W'('h800);
   localparam logic [REG_ADDR_W-1:0] REG_GLOBAL_STATUS = REG_ADDR_W'('h804);
-  localparam logic [REG_ADDR_W-1:0] REG_WIN_TIMEOUT = REG_ADDR_W'('h808);
-  localparam logic [REG_ADDR_W-1:0] REG_DRR_WEIGHT = REG_ADDR_W'('h900);
-  localparam logic [REG_ADDR_W-1:0] REG_TAG_QUOTA = REG_ADDR_W'('hA00);
-  localparam logic [REG_ADDR_W-1:0] REG_BLK_QUOTA = REG_ADDR_W'('hB00);
-  localparam logic [REG_ADDR_W-1:0] REG_DESC_QUOTA = REG_ADDR_W'('hC00);
-  localparam logic [REG_ADDR_W-1:0] REG_WLINE_QUOTA = REG_ADDR_W'('hD00);
+  localparam logic [REG_ADDR_W-1:0] REG_WIN_TIMEOUT   = REG_ADDR_W'('h808);
+  localparam logic [REG_ADDR_W-1:0] REG_DRR_WEIGHT    = REG_ADDR_W'('h900);
+  localparam logic [REG_ADDR_W-1:0] REG_TAG_QUOTA     = REG_ADDR_W'('hA00);
+  localparam logic [REG_ADDR_W-1:0] REG_BLK_QUOTA     = REG_ADDR_W'('hB00);
+  localparam logic [REG_ADDR_W-1:0] REG_DESC_QUOTA    = REG_ADDR_W'('hC00);
+  localparam logic [REG_ADDR_W-1:0] REG_WLINE_QUOTA   = REG_ADDR_W'('hD00);
   localparam logic [REG_ADDR_W-1:0] REG_PF_GLOBAL_END = REG_ADDR_W'('hDFF);
 
   // MSI-X table and pending bits
-  localparam logic [REG_ADDR_W-1:0] REG_MSIX_TABLE = REG_ADDR_W'('h1000);
+  localparam logic [REG_ADDR_W-1:0] REG_MSIX_TABLE     = REG_ADDR_W'('h1000);
   localparam logic [REG_ADDR_W-1:0] REG_MSIX_TABLE_END = REG_ADDR_W'('h10FF);
-  localparam logic [REG_ADDR_W-1:0] REG_MSIX_PBA = REG_ADDR_W'('h1800);
-  localparam logic [REG_ADDR_W-1:0] REG_MSIX_PBA_END = REG_ADDR_W'('h1807);
+  localparam logic [REG_ADDR_W-1:0] REG_MSIX_PBA       = REG_ADDR_W'('h1800);
+  localparam logic [REG_ADDR_W-1:0] REG_MSIX_PBA_END   = REG_ADDR_W'('h1807);
 
   // reset values
-  localparam logic [DW_W-1:0] CPL_TIMEOUT_RESET = DW_W'('h0001_0000);
-  localparam logic [DW_W-1:0] CPL_TIMEOUT_MIN = DW_W'('h0000_0400);
-  localparam int DRR_WEIGHT_W = 16;
-  localparam logic [DRR_WEIGHT_W-1:0] DRR_WEIGHT_RESET = DRR_WEIGHT_W'(512);
-  localparam int VERSION = 'h0100;
+  localparam logic [DW_W-1:0]         CPL_TIMEOUT_RESET = DW_W'('h0001_0000);
+  localparam logic [DW_W-1:0]         CPL_TIMEOUT_MIN   = DW_W'('h0000_0400);
+  localparam int                      DRR_WEIGHT_W      = 16;
+  localparam logic [DRR_WEIGHT_W-1:0] DRR_WEIGHT_RESET  = DRR_WEIGHT_W'(512);
+  localparam int                      VERSION           = 'h0100;
 
   // register bus owners
   typedef enum logic [2:0] {
@@ -405,7 +407,6 @@ package ebl_pkg;
     REG_UNIT_MSIX  = 3'd6,
     REG_UNIT_NONE  = 3'd7
   } ebl_reg_unit_e;
-
 
   function automatic ebl_reg_unit_e reg_owner(input logic [REG_ADDR_W-1:0] addr, input logic is_pf);
     ebl_reg_unit_e owner;
@@ -465,21 +466,21 @@ package ebl_pkg;
   // Translation tables
   // ==========================================================================
 
-  // table entry bits, shared by PASID-table entries and PTEs
-  localparam int PTE_V = 0;
-  localparam int PTE_LEAF = 1;
-  localparam int PTE_R = 2;
-  localparam int PTE_W = 3;
-  localparam int PTE_NS = 4;
+  // Table entry bits
+  localparam int PTE_V       = 0;
+  localparam int PTE_LEAF    = 1;
+  localparam int PTE_R       = 2;
+  localparam int PTE_W       = 3;
+  localparam int PTE_NS      = 4;
   localparam int PTE_SIZE64K = 5;
   localparam int PTE_ADDR_LO = 12;
   localparam int PTE_ADDR_HI = 51;
 
-  localparam logic [63:0] PTE_RSVD_MASK = 64'hFFF0_0000_0000_0FC0;
+  localparam logic [63:0] PTE_RSVD_MASK  = 64'hFFF0_0000_0000_0FC0;
   localparam logic [63:0] PTE_TABLE_RSVD = 64'hFFF0_0000_0000_0FFC;
-  localparam logic [63:0] PTE_2M_RSVD = 64'h0000_0000_001F_F000;
-  localparam logic [63:0] PTE_64K_RSVD = 64'h0000_0000_0000_F000;
-  localparam logic [63:0] PASID_RSVD = 64'hFFF0_0000_0000_0FFE;
+  localparam logic [63:0] PTE_2M_RSVD    = 64'h0000_0000_001F_F000;
+  localparam logic [63:0] PTE_64K_RSVD   = 64'h0000_0000_0000_F000;
+  localparam logic [63:0] PASID_RSVD     = 64'hFFF0_0000_0000_0FFE;
 
   typedef enum logic [1:0] {
     PAGE_4K  = 2'd0,
@@ -507,7 +508,7 @@ package ebl_pkg;
     FLT_BME         = 4'd10
   } ebl_fault_e;
 
-  // translation result seen by the DMA requester
+  // Translation result
   typedef enum logic [1:0] {
     XLATE_HIT   = 2'd0,
     XLATE_FAULT = 2'd1,
@@ -529,7 +530,7 @@ package ebl_pkg;
     CMD_WAIT      = 4'd4
   } ebl_cmd_op_e;
 
-  // command, 16 bytes, little-endian DWs in host memory
+  // Command ring entry
   typedef struct packed {
     logic [63:0]        addr;
     logic [31:0]        dw1;
@@ -555,7 +556,7 @@ package ebl_pkg;
     CMD_ERR_RANGE  = 3'd4
   } ebl_cmd_err_e;
 
-  // fault record, 16 bytes, little-endian DWs in host memory
+  // Fault record
   typedef struct packed {
     logic [63:0]        va;
     logic [11:0]        rsvd2;
@@ -582,14 +583,16 @@ package ebl_pkg;
   } ebl_tx_source_e;
 
   localparam int TX_SOURCES = 6;
-  localparam int COOKIE_W = 16;
-  localparam int GNT_DEPTH = 4;
+  localparam int COOKIE_W   = 16;
+  localparam int GNT_DEPTH  = 4;
 
-  // internal tag users and completion outcomes
+  // Internal tag users
   typedef enum logic [0:0] {
     ITAG_WALK  = 1'b0,
     ITAG_INVAL = 1'b1
   } ebl_itag_dest_e;
+
+  localparam int ITAG_USERS = 2;
 
   typedef enum logic [2:0] {
     ICPL_OK      = 3'd0,
@@ -601,7 +604,7 @@ package ebl_pkg;
     ICPL_FLUSH   = 3'd6
   } ebl_icpl_status_e;
 
-  // retirement reasons on the retire lane
+  // Retire reasons
   typedef enum logic [1:0] {
     RET_TIMEOUT = 2'd0,
     RET_FLR     = 2'd1,
