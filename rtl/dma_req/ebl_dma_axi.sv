@@ -53,7 +53,7 @@ module ebl_dma_axi
     output logic [       FUNC_W-1:0] open_func,
     output logic                     reject_arm,
 
-    // write data stored, picked write heads
+    // Write data and picked heads
     output logic                                    dd_valid,
     output logic [    DESC_W-1:0]                   dd_desc,
     output logic [   WINFO_W-1:0]                   dd_info,
@@ -71,7 +71,7 @@ module ebl_dma_axi
     output logic [        NF-1:0]                   wr_busy,
     output logic [        NF-1:0][LINE_COUNT_W-1:0] wline_rsv,
 
-    // write transmit source and write order
+    // Write source and order
     ebl_tx_src_if.src   tx_wr,
     ebl_wr_order_if.dma wr_order,
 

@@ -17,13 +17,13 @@ module ebl_dma_blk
     output logic                    rsv_fits,
     input  logic                    rsv_commit,
 
-    // one chunk a cycle, one block from each of up to eight banks
+    // Chunk allocation
     input  logic [  CHUNK_BLKS_W-1:0]               alloc_num,
     output logic                                    alloc_ready,
     input  logic                                    alloc_go,
     output logic [CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] alloc_block,
 
-    // blocks given back by the buffer, never two of one bank in a cycle
+    // The buffer never gives back two blocks of one bank in a cycle.
     input logic [SEGS-1:0]               free_valid,
     input logic [SEGS-1:0][BLK_ID_W-1:0] free_block
 );
@@ -32,11 +32,11 @@ module ebl_dma_blk
   // Geometry
   // ==========================================================================
 
-  localparam int BANKS = 8;
-  localparam int BANK_W = 3;
+  localparam int BANKS     = 8;
+  localparam int BANK_W    = 3;
   localparam int BANK_BLKS = BLK_NUM / BANKS;
-  localparam int ROW_W = BLK_ID_W - BANK_W;
-  localparam int CNT_W = ROW_W + 1;
+  localparam int ROW_W     = BLK_ID_W - BANK_W;
+  localparam int CNT_W     = ROW_W + 1;
 
   // ==========================================================================
   // Bank take masks
@@ -48,7 +48,7 @@ module ebl_dma_blk
   logic [ BANKS-1:0][ROW_W-1:0] head_row;
   logic [ BANKS-1:0]            freed;
 
-  // lane l takes bank alloc_ptr + l
+  // Lane l takes bank alloc_ptr + l.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       take[b] = alloc_num[BANK_W] || ((BANK_W'(b) - alloc_ptr) < alloc_num[BANK_W-1:0]);
@@ -105,7 +105,7 @@ module ebl_dma_blk
     assign pop          = alloc_go && take[b];
     assign list_pop     = pop && !fresh_left;
 
-    // the registered read refills the head while the list holds entries
+    // Head refill
     assign list_read[b] = (list_count[b] != '0) && (list_pop || !list_head_valid[b]);
 
     always_comb begin

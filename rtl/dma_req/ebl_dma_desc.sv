@@ -20,29 +20,29 @@ module ebl_dma_desc
     input logic [TICK_CNT_W-1:0] tick_count,
 
     // allocation and acceptance
-    output logic                       desc_found,
-    output logic [DESC_IDX_W-1:0]      desc_index,
-    input  logic                       desc_alloc,
-    input  logic [    FUNC_W-1:0]      desc_alloc_func,
-    output logic [        NF-1:0][8:0] desc_used,
-    input  logic                       acc_valid,
-    input  logic [DESC_IDX_W-1:0]      acc_desc,
-    input  logic [    FUNC_W-1:0]      acc_func,
-    input  logic                       acc_write,
-    input  logic                       acc_err,
-    input  logic [TICK_CNT_W-1:0]      acc_stamp,
-    input  logic [  DESC_D_W-1:0]      acc_data,
+    output logic                                    desc_found,
+    output logic [DESC_IDX_W-1:0]                   desc_index,
+    input  logic                                    desc_alloc,
+    input  logic [    FUNC_W-1:0]                   desc_alloc_func,
+    output logic [        NF-1:0][DESC_COUNT_W-1:0] desc_used,
+    input  logic                                    acc_valid,
+    input  logic [DESC_IDX_W-1:0]                   acc_desc,
+    input  logic [    FUNC_W-1:0]                   acc_func,
+    input  logic                                    acc_write,
+    input  logic                                    acc_err,
+    input  logic [TICK_CNT_W-1:0]                   acc_stamp,
+    input  logic [  DESC_D_W-1:0]                   acc_data,
 
     // translation results
-    input  logic [          1:0]                 res_valid,
-    input  logic [          1:0][DESC_IDX_W-1:0] res_desc,
-    input  logic [          1:0]                 res_hit,
-    input  logic [          1:0]                 res_epoch,
-    input  logic [          1:0][    XRES_W-1:0] res_data,
-    input  logic [NUM_DESCS-1:0]                 x_done,
-    input  logic [NUM_DESCS-1:0]                 x_idle,
-    output logic [          1:0]                 fence_inc,
-    output logic [          1:0][    FUNC_W-1:0] fence_inc_func,
+    input  logic [XLATE_LANES-1:0]                 res_valid,
+    input  logic [XLATE_LANES-1:0][DESC_IDX_W-1:0] res_desc,
+    input  logic [XLATE_LANES-1:0]                 res_hit,
+    input  logic [XLATE_LANES-1:0]                 res_epoch,
+    input  logic [XLATE_LANES-1:0][    XRES_W-1:0] res_data,
+    input  logic [  NUM_DESCS-1:0]                 x_done,
+    input  logic [  NUM_DESCS-1:0]                 x_idle,
+    output logic [XLATE_LANES-1:0]                 fence_inc,
+    output logic [XLATE_LANES-1:0][    FUNC_W-1:0] fence_inc_func,
 
     // write data complete
     input logic                  dd_valid,
@@ -53,7 +53,7 @@ module ebl_dma_desc
     output logic [1:0]                 ret_valid,
     output logic [1:0][DESC_IDX_W-1:0] ret_desc,
 
-    // read head to the read engine
+    // Read head
     input  logic              rd_engine_free,
     input  logic              rd_pop,
     input  logic              rd_return,
@@ -63,11 +63,11 @@ module ebl_dma_desc
     output logic              rd_pick_valid,
     output logic              rd_urgent_wait,
 
-    // write head to the write engine
+    // Write head
     input  logic [NF-1:0] wr_idle,
     output logic          wr_pick_valid,
 
-    // picked head, shared by both engines
+    // Picked head
     output logic [    FUNC_W-1:0] pick_func,
     output logic                  pick_err,
     output logic                  pick_xdone,
@@ -83,7 +83,7 @@ module ebl_dma_desc
 
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
 
-  // upper function bits are zero for a valid function
+  // Upper function bits are zero for a valid function.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [FIDX_W-1:0] fi(input logic [FUNC_W-1:0] f);
     return ({1'b0, f} < (FUNC_W + 1)'(NF)) ? FIDX_W'(f) : '0;
@@ -133,7 +133,7 @@ module ebl_dma_desc
   );
 
   always_comb begin
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 0; k < XLATE_LANES; k++) begin
       fence_inc[k]      = res_valid[k] && res_hit[k] && !picked_raw[res_desc[k]];
       fence_inc_func[k] = owner[res_desc[k]];
     end
@@ -146,22 +146,22 @@ module ebl_dma_desc
   localparam int RD = 0;
   localparam int WR = 1;
 
-  logic [1:0][NF-1:0][DESC_IDX_W-1:0] head;
-  logic [1:0][NF-1:0][DESC_IDX_W-1:0] tail;
-  logic [1:0][NF-1:0][           8:0] count;
-  logic [1:0][NF-1:0]                 head_xr;
-  logic [1:0][NF-1:0]                 head_dd;
-  logic [1:0][NF-1:0][TICK_CNT_W-1:0] head_stamp;
-  logic [1:0][NF-1:0]                 head_late;
-  logic [1:0][NF-1:0]                 filled;
-  logic [1:0][NF-1:0][DESC_IDX_W-1:0] second;
+  logic [1:0][NF-1:0][  DESC_IDX_W-1:0] head;
+  logic [1:0][NF-1:0][  DESC_IDX_W-1:0] tail;
+  logic [1:0][NF-1:0][DESC_COUNT_W-1:0] count;
+  logic [1:0][NF-1:0]                   head_xr;
+  logic [1:0][NF-1:0]                   head_dd;
+  logic [1:0][NF-1:0][  TICK_CNT_W-1:0] head_stamp;
+  logic [1:0][NF-1:0]                   head_late;
+  logic [1:0][NF-1:0]                   filled;
+  logic [1:0][NF-1:0][  DESC_IDX_W-1:0] second;
 
   // Read heads are picked ahead of their predecessors' outcome. Each
   // function keeps the count in the engine, the next one to pick and the
   // one behind it. The one behind is held in flops so that a pick walks one
   // link of the queue, not two, after the grant.
   localparam int AHEAD_MAX = 4;
-  localparam int AHEAD_W = 3;
+  localparam int AHEAD_W   = 3;
 
   logic [        NF-1:0][   AHEAD_W-1:0] ahead;
   logic [        NF-1:0][DESC_IDX_W-1:0] next_rd;
@@ -192,7 +192,7 @@ module ebl_dma_desc
     end
   end
 
-  // the descriptor behind the one being picked, for the next pick
+  // Descriptor behind the pick
   assign after_desc = after_rd[fi(rd_gnt_idx)];
   assign after_xr   = x_done[after_desc] || err[after_desc];
   assign after_link = next[after_desc];
@@ -210,15 +210,15 @@ module ebl_dma_desc
     end else begin
       for (int q = 0; q < 2; q++) begin
         for (int f = 0; f < NF; f++) begin
-          logic                  popping;
-          logic                  pushing;
-          logic                  changed;
-          logic [DESC_IDX_W-1:0] head_next;
-          logic                  xr_next;
-          logic                  dd_next;
-          logic [TICK_CNT_W-1:0] stamp_next;
-          logic [           8:0] count_next;
-          logic                  late_next;
+          logic                    popping;
+          logic                    pushing;
+          logic                    changed;
+          logic [  DESC_IDX_W-1:0] head_next;
+          logic                    xr_next;
+          logic                    dd_next;
+          logic [  TICK_CNT_W-1:0] stamp_next;
+          logic [DESC_COUNT_W-1:0] count_next;
+          logic                    late_next;
 
           popping    = pop[q] && pop_func[q] == FUNC_W'(f);
           pushing    = acc_valid && acc_func == FUNC_W'(f) && acc_write == (q == WR);
@@ -228,13 +228,13 @@ module ebl_dma_desc
           dd_next    = head_dd[q][f];
           stamp_next = head_stamp[q][f];
 
-          if (popping && count[q][f] > 9'd1) begin
+          if (popping && count[q][f] > DESC_COUNT_W'(1)) begin
             changed    = 1'b1;
             head_next  = pop_next[q];
             xr_next    = x_done[pop_next[q]] || err[pop_next[q]];
             dd_next    = data_done[pop_next[q]];
             stamp_next = stamp[pop_next[q]];
-          end else if (pushing && (count[q][f] == '0 || (popping && count[q][f] == 9'd1))) begin
+          end else if (pushing && (count[q][f] == '0 || (popping && count[q][f] == DESC_COUNT_W'(1)))) begin
             changed    = 1'b1;
             head_next  = acc_desc;
             xr_next    = acc_err;
@@ -242,8 +242,8 @@ module ebl_dma_desc
             stamp_next = acc_stamp;
           end
 
-          // results landing on the new or the old head
-          for (int k = 0; k < 2; k++) begin
+          // Results on the head
+          for (int k = 0; k < XLATE_LANES; k++) begin
             if (res_valid[k] && res_desc[k] == head_next) begin
               xr_next = 1'b1;
             end
@@ -254,16 +254,16 @@ module ebl_dma_desc
 
           // The deadline of a head is compared a cycle ahead, from the stamp
           // already held, and a new head waits one cycle for its own flag.
-          count_next = count[q][f] + 9'(pushing) - 9'(popping);
+          count_next = count[q][f] + DESC_COUNT_W'(pushing) - DESC_COUNT_W'(popping);
           late_next  = !changed && (count[q][f] != '0)
                     && ((tick_count - head_stamp[q][f]) >= TICK_CNT_W'(TIMEOUT_TICKS));
 
           if (pushing) begin
             tail[q][f] <= acc_desc;
           end
-          if (popping && count[q][f] > 9'd1) begin
-            second[q][f] <= (count[q][f] > 9'd2) ? second_link[q] : acc_desc;
-          end else if (pushing && !popping && count[q][f] == 9'd1) begin
+          if (popping && count[q][f] > DESC_COUNT_W'(1)) begin
+            second[q][f] <= (count[q][f] > DESC_COUNT_W'(2)) ? second_link[q] : acc_desc;
+          end else if (pushing && !popping && count[q][f] == DESC_COUNT_W'(1)) begin
             second[q][f] <= acc_desc;
           end
           count[q][f]      <= count_next;
@@ -279,17 +279,17 @@ module ebl_dma_desc
           end
 
           if (q == RD) begin
-            logic                  taking;
-            logic                  sent_back;
-            logic [   AHEAD_W-1:0] ahead_next;
-            logic [DESC_IDX_W-1:0] pick_next;
-            logic                  pick_xr;
-            logic [DESC_IDX_W-1:0] behind_next;
-            logic [           8:0] left;
+            logic                    taking;
+            logic                    sent_back;
+            logic [     AHEAD_W-1:0] ahead_next;
+            logic [  DESC_IDX_W-1:0] pick_next;
+            logic                    pick_xr;
+            logic [  DESC_IDX_W-1:0] behind_next;
+            logic [DESC_COUNT_W-1:0] left;
 
             taking      = take_rd && rd_gnt_idx == FUNC_W'(f);
             sent_back   = (rd_return || rd_yield) && rd_done_func == FUNC_W'(f);
-            left        = count[RD][f] - 9'(ahead[f]);
+            left        = count[RD][f] - DESC_COUNT_W'(ahead[f]);
             pick_next   = next_rd[f];
             pick_xr     = next_xr[f];
             behind_next = after_rd[f];
@@ -300,24 +300,24 @@ module ebl_dma_desc
               ahead_next = '0;
               pick_next  = head_next;
               pick_xr    = xr_next;
-              if (popping && count[RD][f] > 9'd1) begin
-                behind_next = (count[RD][f] > 9'd2) ? second_link[RD] : acc_desc;
+              if (popping && count[RD][f] > DESC_COUNT_W'(1)) begin
+                behind_next = (count[RD][f] > DESC_COUNT_W'(2)) ? second_link[RD] : acc_desc;
               end else begin
-                behind_next = (count[RD][f] > 9'd1) ? pop_next[RD] : acc_desc;
+                behind_next = (count[RD][f] > DESC_COUNT_W'(1)) ? pop_next[RD] : acc_desc;
               end
             end else begin
               ahead_next = ahead[f] + AHEAD_W'(taking) - AHEAD_W'(popping);
-              if (taking && left > 9'd1) begin
+              if (taking && left > DESC_COUNT_W'(1)) begin
                 pick_next   = after_desc;
                 pick_xr     = after_xr;
-                behind_next = (left > 9'd2) ? after_link : acc_desc;
+                behind_next = (left > DESC_COUNT_W'(2)) ? after_link : acc_desc;
               end else if ((taking || !next_ok[f]) && pushing) begin
                 pick_next = acc_desc;
                 pick_xr   = acc_err;
-              end else if (pushing && left == 9'd1) begin
+              end else if (pushing && left == DESC_COUNT_W'(1)) begin
                 behind_next = acc_desc;
               end
-              for (int k = 0; k < 2; k++) begin
+              for (int k = 0; k < XLATE_LANES; k++) begin
                 if (res_valid[k] && res_desc[k] == pick_next) begin
                   pick_xr = 1'b1;
                 end
@@ -328,9 +328,9 @@ module ebl_dma_desc
             next_rd[f] <= pick_next;
             after_rd[f] <= behind_next;
             next_xr[f] <= pick_xr;
-            next_ok[f] <= count_next > 9'(ahead_next);
+            next_ok[f] <= count_next > DESC_COUNT_W'(ahead_next);
 
-            // urgent heads registered a cycle ahead, off the arbiter inputs
+            // Urgent heads, a cycle ahead
             rd_urgent[f] <= ahead_next == '0 && count_next != '0
                          && (quiesce[f] || !bme[f] || late_next);
           end
@@ -377,8 +377,8 @@ module ebl_dma_desc
       end
       for (int f = 0; f < NF; f++) begin
         desc_used[f] <= desc_used[f]
-                      + 9'(desc_alloc && desc_alloc_func == FUNC_W'(f))
-                      - 9'(free_found && owner[free_desc] == FUNC_W'(f));
+                      + DESC_COUNT_W'(desc_alloc && desc_alloc_func == FUNC_W'(f))
+                      - DESC_COUNT_W'(free_found && owner[free_desc] == FUNC_W'(f));
       end
       for (int q = 0; q < 2; q++) begin
         if (pop[q]) begin
@@ -388,7 +388,7 @@ module ebl_dma_desc
       if (dd_valid) begin
         data_done[dd_desc] <= 1'b1;
       end
-      for (int k = 0; k < 2; k++) begin
+      for (int k = 0; k < XLATE_LANES; k++) begin
         if (res_valid[k]) begin
           counted[res_desc[k]] <= res_hit[k] && !picked_raw[res_desc[k]];
         end
@@ -402,7 +402,7 @@ module ebl_dma_desc
       err[acc_desc]   <= acc_err;
       stamp[acc_desc] <= acc_stamp;
     end
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 0; k < XLATE_LANES; k++) begin
       if (res_valid[k]) begin
         epoch[res_desc[k]] <= res_epoch[k];
         xbank[res_desc[k]] <= 1'(k);
@@ -473,7 +473,7 @@ module ebl_dma_desc
   assign rd_urgent_wait = |rd_urgent;
   assign rd_req = rd_urgent_wait ? rd_urgent : rd_cand;
 
-  // unused outputs of the library block are left open
+  // Unused library outputs
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_rr_arb #(
       .N(NF)
@@ -488,7 +488,7 @@ module ebl_dma_desc
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // unused outputs of the library block are left open
+  // Unused library outputs
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_rr_arb #(
       .N(NF)
@@ -546,10 +546,10 @@ module ebl_dma_desc
   // the cycle of the take is counted and goes with the head. A later answer
   // is neither counted nor marked done, because the engine holds the head as
   // untranslated and will not release a count for it.
-  logic [1:0] sel_hit;
+  logic [XLATE_LANES-1:0] sel_hit;
 
   always_comb begin
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 0; k < XLATE_LANES; k++) begin
       sel_hit[k] = fence_inc[k] && res_desc[k] == sel_desc;
     end
   end
@@ -582,8 +582,8 @@ module ebl_dma_desc
   // Descriptor RAMs
   // ==========================================================================
 
-  logic [1:0][XRES_W-1:0] xres_rdata;
-  logic                   pick_xbank;
+  logic [XLATE_LANES-1:0][XRES_W-1:0] xres_rdata;
+  logic                                pick_xbank;
 
   always_ff @(posedge clk) begin
     if (take_rd || take_wr) begin
@@ -617,7 +617,7 @@ module ebl_dma_desc
       .rdata(pick_winfo)
   );
 
-  for (genvar k = 0; k < 2; k++) begin : g_xres
+  for (genvar k = 0; k < XLATE_LANES; k++) begin : g_xres
     ebl_ram_1r1w #(
         .WIDTH(XRES_W),
         .DEPTH(NUM_DESCS)

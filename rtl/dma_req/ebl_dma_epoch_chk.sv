@@ -6,8 +6,8 @@ module ebl_dma_epoch_chk
   import ebl_pkg::*;
   import ebl_dma_pkg::*;
 #(
-    parameter  int NF            = 33,
-    parameter  int NUM_TAGS      = 512,
+    parameter int NF       = 33,
+    parameter int NUM_TAGS = 512,
     localparam int EPOCHS        = 2,
     localparam int FAULT_DEPTH   = 4,
     localparam int RD_HEADS_W    = 3,
@@ -28,7 +28,7 @@ module ebl_dma_epoch_chk
   default disable iff (!rst_n);
 
   // ==========================================================================
-  // Epoch fence, as proved in dv/formal/ebl_fence_formal.sv
+  // Epoch fence (ebl_fence proof)
   // ==========================================================================
 
   localparam int DTAG_W = $clog2(NUM_TAGS);
@@ -93,7 +93,7 @@ module ebl_dma_epoch_chk
       && u_axi.u_wr_path.u_wr.x_fault == FLT_NONE |-> u_axi.u_wr_path.u_wr.pick_counted);
 
   // A read whose translation hit is counted, and one without an error lies in
-  // one page, as assumed by dv/formal/ebl_xfence_rd_formal.sv.
+  // one page, as the ebl_xfence_rd proof assumes.
   a_rd_pick_counted :
   assert property (u_rd_path.u_rd.pick_valid && u_rd_path.u_rd.pick_xdone
       && u_rd_path.u_rd.in_head.fault == FLT_NONE |-> u_rd_path.u_rd.pick_counted);
@@ -103,7 +103,7 @@ module ebl_dma_epoch_chk
   assert property (u_rd_path.u_rd.pick_valid && !u_rd_path.u_rd.pick_err
       |-> 32'(u_rd_path.u_rd.in_head.va[PAGE_SHIFT-1:LINE_OFFSET_W]) + 32'(u_rd_path.u_rd.in_len) < (1 << LINE_INDEX_W));
 
-  // Read counts, as proved in dv/formal/ebl_xfence_rd_formal.sv. A
+  // Read counts, as proved by the ebl_xfence_rd job. A
   // committed read is counted, and each of its chunks takes one tag with the
   // read's function and epoch.
   logic [    RD_BURSTS-1:0][      FUNC_W-1:0] rd_burst_func;
@@ -153,7 +153,7 @@ module ebl_dma_epoch_chk
   a_fence_read_tag_count :
   assert property (rd_go_final |-> rd_burst_tags + 1'b1 == rd_burst_chunks[0]);
 
-  // Read tags, as proved in dv/formal/ebl_xfence_rdt_formal.sv. The count of a
+  // Read tags, as proved by the ebl_xfence_rdt job. The count of a
   // read tag is released once, in the cycle after the buffer gives the tag
   // back, under the function and epoch the tag was allocated with.
   logic [NUM_TAGS-1:0]             rd_tag_out;
@@ -244,7 +244,7 @@ module ebl_dma_epoch_chk
         |-> !rd_tag_listed[u_tags.release_tag[s][DTAG_W-1:0]]);
   end
 
-  // Descriptor hand-off, as proved in dv/formal/ebl_xfence_desc_formal.sv. A
+  // Descriptor hand-off, as proved by the ebl_xfence_desc job. A
   // result is the TLB answer of its lane, once for each acceptance, and a hit
   // is counted for the descriptor's function unless an engine holds the
   // descriptor untranslated. A lookup is sent for its descriptor's function,

@@ -14,12 +14,12 @@ module ebl_dma_fence
 
     input logic [NF-1:0] epoch,
 
-    // translations taken, counted under their epoch
+    // Translations taken
     input logic [XLATE_LANES-1:0]             inc_valid,
     input logic [XLATE_LANES-1:0][FUNC_W-1:0] inc_func,
     input logic [XLATE_LANES-1:0]             inc_epoch,
 
-    // a read's count handed to its tags
+    // Read counts to tags
     input logic                    add_valid,
     input logic [BURST_TAGS_W-1:0] add_count,
     input logic [      FUNC_W-1:0] add_func,
@@ -30,14 +30,14 @@ module ebl_dma_fence
     input logic [DEC_N-1:0][FUNC_W-1:0] dec_func,
     input logic [DEC_N-1:0]             dec_epoch,
 
-    // lookups still in the TLB pipeline
+    // Lookups in the TLB
     input logic [LOOK_STAGES-1:0]             look_valid,
     input logic [LOOK_STAGES-1:0][FUNC_W-1:0] look_func,
 
     output logic [NF-1:0] noncur_idle
 );
 
-  localparam int CNT_W = 11;
+  localparam int CNT_W  = 11;
   localparam int EPOCHS = 2;
 
   logic [NF-1:0][EPOCHS-1:0][CNT_W-1:0] count;

@@ -14,24 +14,24 @@ module ebl_dma_front
     input logic rst_n,
 
     // read and write address channels
-    input  logic                  arvalid,
-    output logic                  arready,
-    input  logic [  DMA_ID_W-1:0] arid,
-    input  logic [DMA_ADDR_W-1:0] araddr,
-    input  logic [ AXI_LEN_W-1:0] arlen,
-    input  logic [           2:0] arsize,
-    input  logic [           1:0] arburst,
-    input  logic [DMA_USER_W-1:0] aruser,
-    input  logic                  awvalid,
-    output logic                  awready,
-    input  logic [  DMA_ID_W-1:0] awid,
-    input  logic [DMA_ADDR_W-1:0] awaddr,
-    input  logic [ AXI_LEN_W-1:0] awlen,
-    input  logic [           2:0] awsize,
-    input  logic [           1:0] awburst,
-    input  logic [DMA_USER_W-1:0] awuser,
-    output logic [        NF-1:0] rd_avail,
-    output logic [        NF-1:0] wr_avail,
+    input  logic                   arvalid,
+    output logic                   arready,
+    input  logic [   DMA_ID_W-1:0] arid,
+    input  logic [ DMA_ADDR_W-1:0] araddr,
+    input  logic [  AXI_LEN_W-1:0] arlen,
+    input  logic [ AXI_SIZE_W-1:0] arsize,
+    input  logic [AXI_BURST_W-1:0] arburst,
+    input  logic [ DMA_USER_W-1:0] aruser,
+    input  logic                   awvalid,
+    output logic                   awready,
+    input  logic [   DMA_ID_W-1:0] awid,
+    input  logic [ DMA_ADDR_W-1:0] awaddr,
+    input  logic [  AXI_LEN_W-1:0] awlen,
+    input  logic [ AXI_SIZE_W-1:0] awsize,
+    input  logic [AXI_BURST_W-1:0] awburst,
+    input  logic [ DMA_USER_W-1:0] awuser,
+    output logic [         NF-1:0] rd_avail,
+    output logic [         NF-1:0] wr_avail,
 
     // function state and limits
     input logic [          NF-1:0]                   bme,
@@ -55,7 +55,7 @@ module ebl_dma_front
     input logic                slot_free_valid,
     input logic [  SLOT_W-1:0] slot_free,
 
-    // accepted request, descriptor taken in the same cycle
+    // Accepted request
     output logic                  desc_alloc,
     output logic [    FUNC_W-1:0] desc_alloc_func,
     output logic                  acc_valid,
@@ -66,7 +66,7 @@ module ebl_dma_front
     output logic [TICK_CNT_W-1:0] acc_stamp,
     output logic [  DESC_D_W-1:0] acc_data,
 
-    // read slot opened at the buffer
+    // Read slot open
     output logic                     open_valid,
     output logic [       SLOT_W-1:0] open_slot,
     output logic [     DMA_ID_W-1:0] open_id,
@@ -75,7 +75,7 @@ module ebl_dma_front
     output logic [       FUNC_W-1:0] open_func,
     output logic                     reject_arm,
 
-    // write data order and line reservation
+    // Write order and lines
     output logic                     wq_push,
     output logic [       DESC_W-1:0] wq_desc,
     output logic [    AXI_LEN_W-1:0] wq_len,
@@ -93,7 +93,7 @@ module ebl_dma_front
 
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
 
-  // upper function bits are zero for a valid function
+  // Upper function bits are zero for a valid function.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [FIDX_W-1:0] fi(input logic [FUNC_W-1:0] f);
     return ({1'b0, f} < (FUNC_W + 1)'(NF)) ? FIDX_W'(f) : '0;
@@ -110,22 +110,22 @@ module ebl_dma_front
 
   // The handshake is the acceptance. A request that cannot be taken waits on
   // the channel with its ready low, so its deadline starts when it is taken.
-  localparam int REJ_MAX = 4;
-  localparam int IDS = 1 << DMA_ID_W;
-  localparam int READ_COUNT_W = $clog2(RD_SLOTS + 1);
-  localparam int WRITE_COUNT_W = $clog2(WR_SLOTS + 1);
+  localparam int REJ_MAX        = 4;
+  localparam int IDS            = 1 << DMA_ID_W;
+  localparam int READ_COUNT_W   = $clog2(RD_SLOTS + 1);
+  localparam int WRITE_COUNT_W  = $clog2(WR_SLOTS + 1);
   localparam int REJECT_COUNT_W = $clog2(REJ_MAX + 1);
-  localparam int PAGE_LINES = 1 << LINE_INDEX_W;
-  localparam int LINE_SUM_W = LINE_COUNT_W + 1;
-  localparam int DESC_SUM_W = DESC_COUNT_W + 1;
+  localparam int PAGE_LINES     = 1 << LINE_INDEX_W;
+  localparam int LINE_SUM_W     = LINE_COUNT_W + 1;
+  localparam int DESC_SUM_W     = DESC_COUNT_W + 1;
 
   typedef struct packed {
-    logic [DMA_ID_W-1:0]   id;
-    logic [DMA_ADDR_W-1:0] addr;
-    logic [AXI_LEN_W-1:0]  len;
-    logic [2:0]            size;
-    logic [1:0]            burst;
-    logic [DMA_USER_W-1:0] user;
+    logic [DMA_ID_W-1:0]    id;
+    logic [DMA_ADDR_W-1:0]  addr;
+    logic [AXI_LEN_W-1:0]   len;
+    logic [AXI_SIZE_W-1:0]  size;
+    logic [AXI_BURST_W-1:0] burst;
+    logic [DMA_USER_W-1:0]  user;
   } ax_t;
 
   ax_t  ar;
@@ -168,11 +168,12 @@ module ebl_dma_front
   // Checks
   // ==========================================================================
 
-  // a burst of 128-byte beats must stay inside its 4 KB page
+  // A burst must stay inside its 4 KB page.
   function automatic logic shape_bad(input logic [LINE_INDEX_W-1:0] line,
-                                     input logic [AXI_LEN_W-1:0] len, input logic [2:0] size,
-                                     input logic [1:0] burst);
-    return burst != BURST_INCR || size != 3'(DMA_SIZE) || (LINE_COUNT_W'(line) + LINE_COUNT_W'(len)) > LINE_COUNT_W'(PAGE_LINES - 1);
+                                     input logic [AXI_LEN_W-1:0] len,
+                                     input logic [AXI_SIZE_W-1:0] size,
+                                     input logic [AXI_BURST_W-1:0] burst);
+    return burst != BURST_INCR || size != AXI_SIZE_W'(DMA_SIZE) || (LINE_COUNT_W'(line) + LINE_COUNT_W'(len)) > LINE_COUNT_W'(PAGE_LINES - 1);
   endfunction
 
   logic [      FUNC_W-1:0] ar_func;
@@ -245,7 +246,7 @@ module ebl_dma_front
         prefer_aw <= ar_take;
       end
 
-      // read slots and read ID owners
+      // Read slots and ID owners
       if (ar_take) begin
         slot_map[slot_index] <= 1'b0;
         slot_id[slot_index]  <= ar.id;
@@ -261,7 +262,7 @@ module ebl_dma_front
         rd_id_count[slot_id[slot_free]] <= rd_id_count[slot_id[slot_free]] - 1'b1;
       end
 
-      // write ID owners and outstanding writes
+      // Write ID owners
       if (aw_take) begin
         wr_id_func[aw.id] <= aw_func;
       end
@@ -282,7 +283,7 @@ module ebl_dma_front
     end
   end
 
-  // accepted request to the queues, one cycle later
+  // Request to the queues
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       acc_valid  <= 1'b0;
@@ -318,7 +319,7 @@ module ebl_dma_front
     end
   end
 
-  // write data order and line reservation, in the cycle of acceptance
+  // Write order at acceptance
   assign wq_push    = aw_take;
   assign wq_desc    = desc_index;
   assign wq_len     = aw.len;

@@ -17,52 +17,52 @@ module ebl_dma_itags
     input logic reset_quar,
 
     // requests, walker first
-    input  logic [      1:0]             req_valid,
-    input  logic [      1:0]             req_prefetch,
-    input  logic [      1:0][FUNC_W-1:0] req_func,
-    input  logic [      1:0][       6:0] req_addr,
-    output logic [      1:0]             gnt,
-    output logic [TAG_W-1:0]             gnt_tag,
-    output logic [   NF-1:0]             func_full,
-    output logic [   NF-1:0]             func_pf_full,
+    input  logic [ITAG_USERS-1:0]                    req_valid,
+    input  logic [ITAG_USERS-1:0]                    req_prefetch,
+    input  logic [ITAG_USERS-1:0][       FUNC_W-1:0] req_func,
+    input  logic [ITAG_USERS-1:0][LINE_OFFSET_W-1:0] req_addr,
+    output logic [ITAG_USERS-1:0]                    gnt,
+    output logic [     TAG_W-1:0]                    gnt_tag,
+    output logic [        NF-1:0]                    func_full,
+    output logic [        NF-1:0]                    func_pf_full,
 
-    // pool state kept by the tag array
+    // Pool state
     input  logic [ ITAGS-1:0] pool_free,
     output logic              take,
     output logic [ITAG_W-1:0] take_index,
     output logic [ TAG_W-1:0] take_tag,
     output logic [FUNC_W-1:0] take_func,
 
-    // taken tags not yet granted, still live in the tag array
-    output logic [1:0][TAG_W-1:0] busy_tag,
-    input  logic [1:0]            busy_live,
+    // Taken tags before grant
+    output logic [ITAG_USERS-1:0][TAG_W-1:0] busy_tag,
+    input  logic [ITAG_USERS-1:0]            busy_live,
 
-    // a taken tag whose request went away before its grant
+    // Withdrawn request
     output logic             cancel_valid,
     output logic [TAG_W-1:0] cancel_tag,
 
-    // static context, ahead of the read engine on the context port
-    output logic                        ctx_valid,
-    output logic           [ TAG_W-1:0] ctx_tag,
-    output ebl_itag_dest_e              ctx_dest,
-    output logic           [FUNC_W-1:0] ctx_func,
-    output logic           [       6:0] ctx_addr,
+    // Static context
+    output logic                               ctx_valid,
+    output logic           [        TAG_W-1:0] ctx_tag,
+    output ebl_itag_dest_e                     ctx_dest,
+    output logic           [       FUNC_W-1:0] ctx_func,
+    output logic           [LINE_OFFSET_W-1:0] ctx_addr,
 
-    // internal tags given back to the pool, and contexts released
+    // Returned tags and contexts
     input logic [  SEGS:0]             put_valid,
     input logic [  SEGS:0][FUNC_W-1:0] put_func,
     input logic [SEGS-1:0]             rel_valid,
     input logic [SEGS-1:0][FUNC_W-1:0] rel_func,
 
-    // per-function counts, quarantined tags included in used
+    // Per-function counts
     output logic [NF-1:0][ICNT_W-1:0] int_used,
     output logic [NF-1:0]             int_live_func
 );
 
-  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
-  localparam int POOL_W = $clog2(ITAGS + 1);
+  localparam int FIDX_W  = (NF > 1) ? $clog2(NF) : 1;
+  localparam int POOL_W  = $clog2(ITAGS + 1);
   localparam int SPARE_W = POOL_W + 1;
-  localparam int FCNT_W = $clog2(NF + 1);
+  localparam int FCNT_W  = $clog2(NF + 1);
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [FIDX_W-1:0] fi(input logic [FUNC_W-1:0] f);
@@ -107,17 +107,17 @@ module ebl_dma_itags
   // Take
   // ==========================================================================
 
-  logic [1:0]             busy;
-  logic [1:0][FUNC_W-1:0] busy_func;
-  logic [1:0]             withdrawn;
-  logic [1:0]             at_cap;
-  logic [1:0]             held_off;
-  logic [1:0]             ready;
-  logic                   prio;
-  logic                   user;
-  logic                   found;
-  logic [1:0]             gnt_due;
-  logic [1:0]             ctx_due;
+  logic [ITAG_USERS-1:0]             busy;
+  logic [ITAG_USERS-1:0][FUNC_W-1:0] busy_func;
+  logic [ITAG_USERS-1:0]             withdrawn;
+  logic [ITAG_USERS-1:0]             at_cap;
+  logic [ITAG_USERS-1:0]             held_off;
+  logic [ITAG_USERS-1:0]             ready;
+  logic                              prio;
+  logic                              user;
+  logic                              found;
+  logic [ITAG_USERS-1:0]             gnt_due;
+  logic [ITAG_USERS-1:0]             ctx_due;
 
   ebl_ffs2 #(
       .N(ITAGS)
@@ -130,7 +130,7 @@ module ebl_dma_itags
   // The cap counts tags taken but not yet granted, so a request of the
   // other user waits here until the grant.
   always_comb begin
-    for (int u = 0; u < 2; u++) begin
+    for (int u = 0; u < ITAG_USERS; u++) begin
       logic [ICNT_W-1:0] held;
       held        = int_used[fi(req_func[u])];
       at_cap[u]   = (held >= ICNT_W'(req_prefetch[u] ? INT_TAG_PF_CAP : INT_TAG_CAP));
@@ -153,7 +153,7 @@ module ebl_dma_itags
   // through the buffer without quarantine, as no read was ever sent. A tag
   // that a function reset retired meanwhile is not granted either.
   always_comb begin
-    for (int u = 0; u < 2; u++) begin
+    for (int u = 0; u < ITAG_USERS; u++) begin
       gnt[u] = gnt_due[u] && req_valid[u] && !withdrawn[u] && busy_live[u];
     end
   end
@@ -170,7 +170,7 @@ module ebl_dma_itags
       ctx_valid <= take;
       gnt_due   <= ctx_due;
       ctx_due   <= '0;
-      for (int u = 0; u < 2; u++) begin
+      for (int u = 0; u < ITAG_USERS; u++) begin
         if (busy[u] && !req_valid[u]) begin
           withdrawn[u] <= 1'b1;
         end
@@ -267,7 +267,7 @@ module ebl_dma_itags
       logic              taking;
       granted = int_used[f];
       taking  = 1'b0;
-      for (int u = 0; u < 2; u++) begin
+      for (int u = 0; u < ITAG_USERS; u++) begin
         if (busy[u] && busy_func[u] == FUNC_W'(f)) begin
           granted = granted - 1'b1;
           taking  = 1'b1;

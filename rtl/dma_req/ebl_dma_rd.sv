@@ -60,7 +60,7 @@ module ebl_dma_rd
     output logic                                       tag_alloc_epoch,
     input  logic [         TAG_W-1:0]                  tag_alloc_tag,
 
-    // internal tag contexts go first on the context port
+    // Internal contexts go first on the context port.
     input logic                               int_ctx_valid,
     input logic           [        TAG_W-1:0] int_ctx_tag,
     input ebl_itag_dest_e                     int_ctx_dest,
@@ -72,7 +72,7 @@ module ebl_dma_rd
     input  logic [SLOT_W-1:0] reject_slot,
     output logic              reject_room,
 
-    // contexts and arms to the buffer
+    // Contexts and arms
     output logic                                              ctx_valid,
     output logic           [         TAG_W-1:0]               ctx_tag,
     output logic                                              ctx_internal,
@@ -113,7 +113,7 @@ module ebl_dma_rd
 
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
 
-  // upper function bits are zero for a valid function
+  // Upper function bits are zero for a valid function.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [FIDX_W-1:0] fi(input logic [FUNC_W-1:0] f);
     return ({1'b0, f} < (FUNC_W + 1)'(NF)) ? FIDX_W'(f) : '0;
@@ -193,7 +193,7 @@ module ebl_dma_rd
 
   // Three entries cover a pick in flight and the head in the check, so the
   // pick needs only registered state to go ahead every cycle.
-  localparam int IQ_DEPTH = 3;
+  localparam int IQ_DEPTH   = 3;
   localparam int IQ_COUNT_W = $clog2(IQ_DEPTH + 1);
 
   head_t [  IQ_DEPTH-1:0] iq;
@@ -243,7 +243,7 @@ module ebl_dma_rd
     end
   end
 
-  // the top entry reads as empty when the queue shifts
+  // The top entry reads as empty when the queue shifts.
   head_t [IQ_DEPTH:0] iq_pad;
 
   assign iq_pad = {head_t'(0), iq};
@@ -357,7 +357,7 @@ module ebl_dma_rd
     return err || !xdone || fault != FLT_NONE || expired || in_reset || !master;
   endfunction
 
-  // function state of every entry, passed to the check as arguments
+  // Function state per entry
   logic [IQ_DEPTH-1:0] entry_reset;
   logic [IQ_DEPTH-1:0] entry_master;
 
@@ -368,7 +368,7 @@ module ebl_dma_rd
     end
   end
 
-  // bad heads queued behind a head that waits for space
+  // Bad heads behind a waiting head
   logic behind_bad;
 
   always_comb begin
@@ -546,7 +546,7 @@ module ebl_dma_rd
   // Arm port
   // ==========================================================================
 
-  localparam int REJECT_DEPTH = 4;
+  localparam int REJECT_DEPTH   = 4;
   localparam int REJECT_COUNT_W = $clog2(REJECT_DEPTH + 1);
 
   logic                      reject_empty;
@@ -554,7 +554,7 @@ module ebl_dma_rd
   logic [REJECT_COUNT_W-1:0] reject_count;
   logic                      reject_pop;
 
-  // unused outputs of the library block are left open
+  // Unused library outputs
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_sync_fifo #(
       .WIDTH(SLOT_W),

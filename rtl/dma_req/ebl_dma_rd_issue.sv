@@ -18,7 +18,7 @@ module ebl_dma_rd_issue
 
     // reads whose context is written
     input logic              push_valid,
-    // DMA tags stay below NUM_TAGS, so the upper tag bits are never read
+    // DMA tags stay below NUM_TAGS, so the upper tag bits are never read.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [ TAG_W-1:0] push_tag,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -46,7 +46,7 @@ module ebl_dma_rd_issue
     output logic                req_ns,
     output logic [COOKIE_W-1:0] req_cookie,
 
-    // hand-off and flush to the tag manager
+    // Hand-off and flush
     output logic             sent_valid,
     output logic [TAG_W-1:0] sent_tag,
     output logic             flush_valid,
@@ -215,7 +215,7 @@ module ebl_dma_rd_issue
     end
   end
 
-  // links are written behind the second entry only
+  // Links are written behind the second entry only.
   ebl_ram_1r1w #(
       .WIDTH(DTAG_W),
       .DEPTH(NUM_TAGS)
@@ -266,7 +266,7 @@ module ebl_dma_rd_issue
     grant_func <= pop_func;
   end
 
-  // unused outputs of the library block are left open
+  // Unused library outputs
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_sync_fifo #(
       .WIDTH(REQ_W),

@@ -66,7 +66,7 @@ module ebl_dma_rd_path
     input  logic [       TAG_W-1:0]                  stale_tag,
     output logic [          NF-1:0]                  lists_empty,
 
-    // internal tag contexts go first on the context port
+    // Internal contexts go first on the context port.
     input logic                               int_ctx_valid,
     input logic           [        TAG_W-1:0] int_ctx_tag,
     input ebl_itag_dest_e                     int_ctx_dest,
@@ -78,7 +78,7 @@ module ebl_dma_rd_path
     input  logic [SLOT_W-1:0] reject_slot,
     output logic              reject_room,
 
-    // contexts, arms and freed blocks at the buffer
+    // Buffer contexts and blocks
     output logic                                              ctx_valid,
     output logic           [         TAG_W-1:0]               ctx_tag,
     output logic                                              ctx_internal,

@@ -29,7 +29,7 @@ module ebl_dma_rd_split
     output logic                    room,
     input  logic                    arm_hold,
 
-    // blocks and tags, one chunk a cycle
+    // Blocks and tags
     output logic [  CHUNK_BLKS_W-1:0]               blk_alloc_num,
     input  logic                                    blk_ready,
     output logic                                    blk_alloc_go,
@@ -41,7 +41,7 @@ module ebl_dma_rd_split
     output logic                                    tag_alloc_epoch,
     input  logic [         TAG_W-1:0]               tag_alloc_tag,
 
-    // internal tag contexts go first on the context port
+    // Internal contexts go first on the context port.
     input logic                               int_ctx_valid,
     input logic           [        TAG_W-1:0] int_ctx_tag,
     input ebl_itag_dest_e                     int_ctx_dest,
@@ -67,7 +67,7 @@ module ebl_dma_rd_split
     output logic [FUNC_W-1:0] issue_func,
     output logic [ MRD_W-1:0] issue_info,
 
-    // slot armed as its last context leaves
+    // Slot arm
     output logic                    arm_valid,
     output logic [      SLOT_W-1:0] arm_slot,
     output logic [BURST_TAGS_W-1:0] arm_chunks
@@ -92,7 +92,7 @@ module ebl_dma_rd_split
     logic                    first_only;
   } burst_t;
 
-  localparam int BURSTS = 2;
+  localparam int BURSTS        = 2;
   localparam int BURST_COUNT_W = $clog2(BURSTS + 1);
 
   burst_t                     push_burst;
@@ -116,7 +116,7 @@ module ebl_dma_rd_split
           first_only: push_first_only
       };
 
-  // unused outputs of the library block are left open
+  // Unused library outputs
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_sync_fifo #(
       .WIDTH($bits(burst_t)),
@@ -135,7 +135,7 @@ module ebl_dma_rd_split
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // a burst a cycle passes, because the splitter frees a slot as it fills one
+  // A burst a cycle passes, because the splitter frees a slot as it fills one.
   assign room = (burst_count < BURST_COUNT_W'(BURSTS));
 
   // ==========================================================================
@@ -232,14 +232,14 @@ module ebl_dma_rd_split
     end
   end
 
-  // memory read: address, DW count and byte enables
+  // Memory read fields
   always_comb begin
     logic [LEN_W-1:0] dwords;
     logic [ BE_W-1:0] first_be;
     logic [ BE_W-1:0] last_be;
     dwords   = LEN_W'((chunk_last >> 2) - (chunk_start >> 2)) + LEN_W'(1);
-    first_be = 4'b1111 << chunk_start[1:0];
-    last_be  = 4'b1111 >> (2'd3 - chunk_last[1:0]);
+    first_be = {BE_W{1'b1}} << chunk_start[1:0];
+    last_be  = {BE_W{1'b1}} >> (2'd3 - chunk_last[1:0]);
     if (dwords == LEN_W'(1)) begin
       first_be = first_be & last_be;
       last_be  = 4'b0000;

@@ -44,7 +44,7 @@ module ebl_dma_regs
 
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
 
-  // function numbers past the last function read entry 0
+  // Function numbers past the last function read entry 0.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [FIDX_W-1:0] fi(input logic [FUNC_W-1:0] f);
     return ({1'b0, f} < (FUNC_W + 1)'(NF)) ? FIDX_W'(f) : '0;
@@ -55,24 +55,24 @@ module ebl_dma_regs
   // Limits and reset values
   // ==========================================================================
 
-  localparam int DESC_MIN = 1;
-  localparam int DESC_MAX = DESC_NUM;
-  localparam int TAG_MIN = BURST_MAX_TAGS;
-  localparam int TAG_MAX = NUM_TAGS;
-  localparam int BLK_MIN = BURST_MAX_BLKS;
-  localparam int BLK_MAX = BLK_NUM;
+  localparam int DESC_MIN  = 1;
+  localparam int DESC_MAX  = DESC_NUM;
+  localparam int TAG_MIN   = BURST_MAX_TAGS;
+  localparam int TAG_MAX   = NUM_TAGS;
+  localparam int BLK_MIN   = BURST_MAX_BLKS;
+  localparam int BLK_MAX   = BLK_NUM;
   localparam int WLINE_MIN = BURST_MAX_TAGS;
   localparam int WLINE_MAX = WLINES;
 
-  localparam int DESC_RST = DESC_NUM / 4;
-  localparam int TAG_RST = NUM_TAGS / 4;
-  localparam int BLK_RST = BLK_NUM / 4;
+  localparam int DESC_RST  = DESC_NUM / 4;
+  localparam int TAG_RST   = NUM_TAGS / 4;
+  localparam int BLK_RST   = BLK_NUM / 4;
   localparam int WLINE_RST = WLINES / 4;
 
-  localparam int TICK_SHIFT = 3;
-  localparam int PERIOD_W = REG_W - TICK_SHIFT;
-  localparam int TAG_FIELD_W = 10;
-  localparam int BLK_FIELD_W = 12;
+  localparam int TICK_SHIFT   = 3;
+  localparam int PERIOD_W     = REG_W - TICK_SHIFT;
+  localparam int TAG_FIELD_W  = 10;
+  localparam int BLK_FIELD_W  = 12;
   localparam int DESC_FIELD_W = 9;
   localparam int LINE_FIELD_W = 9;
 
@@ -221,7 +221,7 @@ module ebl_dma_regs
     end
   end
 
-  // response one cycle after the request
+  // Registered response
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid <= 1'b0;

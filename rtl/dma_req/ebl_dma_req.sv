@@ -37,11 +37,11 @@ module ebl_dma_req
 
   localparam int BLK_NUM = RDBUF_BYTES / BLK_BYTES;
 
-  // descriptor data, translation result, write line info, read request
+  // Descriptor RAM fields
   localparam int DESC_D_W = VA_W + PASID_W + AXI_LEN_W + SLOT_W;
-  localparam int XRES_W = PFN_W + 1 + $bits(ebl_fault_e);
-  localparam int WINFO_W = WLINE_W + 2 * LINE_OFFSET_W + 2;
-  localparam int MRD_W = PFN_W + PAGE_SHIFT + LEN_W + 2 * BE_W + 1;
+  localparam int XRES_W   = PFN_W + 1 + $bits(ebl_fault_e);
+  localparam int WINFO_W  = WLINE_W + 2 * LINE_OFFSET_W + 2;
+  localparam int MRD_W    = PFN_W + PAGE_SHIFT + LEN_W + 2 * BE_W + 1;
 
   // ==========================================================================
   // Registers and tick

@@ -69,7 +69,7 @@ module ebl_dma_tags_chk
   // Take and grant
   // ==========================================================================
 
-  // a tag is taken only from the free pool, never live or quarantined
+  // Take from the free pool
   a_take_free :
   assert property (take |-> take_free && !take_in_lane)
   else $error("internal tag taken while live or quarantined");
@@ -82,7 +82,7 @@ module ebl_dma_tags_chk
   assert property (take && take_prefetch |-> take_held < ICNT_W'(INT_TAG_PF_CAP))
   else $error("prefetch tag taken at the prefetch cap");
 
-  // a grant goes only to a raised request, with a tag that is still its own
+  // Grant to a raised request
   for (genvar u = 0; u < ITAG_USERS; u++) begin : g_user
     a_gnt_raised :
     assert property (gnt[u] |-> req_valid[u])
@@ -95,21 +95,21 @@ module ebl_dma_tags_chk
   assert property (|gnt |-> gnt_live)
   else $error("internal tag granted after it left its owner");
 
-  // users take a tag as not due in the cycle of its grant
+  // Users take a tag as not due in the cycle of its grant.
   a_gnt_not_due :
   assert property (|gnt |-> !gnt_due)
   else $error("internal tag granted while due");
 
   // ==========================================================================
-  // Tag reuse, as proved in dv/formal/ebl_tags_formal.sv
+  // Tag reuse (ebl_tags proof)
   // ==========================================================================
 
   // A tag is outstanding from its allocation to its release, and one
   // released with quarantine stays closed until QUAR_TICKS quarantine ticks
   // after its last issue. The ticks are counted here without wrapping.
-  localparam int TAGS = NUM_TAGS + ITAGS;
+  localparam int TAGS           = NUM_TAGS + ITAGS;
   localparam int RETIRE_LATENCY = 3;
-  localparam int TIDX_W = $clog2(TAGS);
+  localparam int TIDX_W         = $clog2(TAGS);
 
   logic        [          TAGS-1:0]            shadow_out;
   logic        [          TAGS-1:0]            shadow_quar;
@@ -162,7 +162,7 @@ module ebl_dma_tags_chk
       lane_valid <= {lane_valid[RETIRE_LATENCY-2:0], retire_valid};
       lane_tag   <= {lane_tag[RETIRE_LATENCY-2:0], retire_tag};
 
-      // releases, then issues and allocations of the same cycle
+      // Releases, then issues
       for (int s = 0; s < SEGS; s++) begin
         if (release_valid[s] && int'(release_tag[s]) < TAGS) begin
           shadow_out[ti(release_tag[s])]  <= 1'b0;
@@ -190,7 +190,7 @@ module ebl_dma_tags_chk
     end
   end
 
-  // a tag is never handed out while outstanding, quarantined or retiring
+  // No reuse of busy tags
   a_tag_reuse_dma :
   assert property (alloc_valid |-> alloc_clear)
   else $error("DMA tag %0d reused while outstanding or quarantined", alloc_tag);
@@ -222,11 +222,13 @@ module ebl_dma_tags_chk
     assert property (tx_gnt_valid[u] |-> report_live[u])
     else $error("internal read granted on tag %0d after its retire", tx_gnt_tag[u]);
   end
+
   for (genvar s = 0; s < SEGS; s++) begin : g_issue
     a_issue_listed :
     assert property (issue_valid[s] |-> issue_listed[s])
     else $error("internal read %0d accepted before its grant was reported", issue_tag[s]);
   end
+
   // A granted internal read leaves the list when the controller takes it or
   // the arbiter drops it at a link down. Either has ended every read of a
   // function by the end of its reset.
@@ -278,7 +280,7 @@ module ebl_dma_tags_chk
     else $error("function %0d holds more than the internal cap", f);
   end
 
-  // one free tag is kept for every function that holds none
+  // Spare tag per idle function
   a_reserve :
   assert property (32'(free_count) >= 32'(empty_funcs))
   else $error("free internal tags below the functions that hold none");

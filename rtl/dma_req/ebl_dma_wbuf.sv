@@ -29,7 +29,7 @@ module ebl_dma_wbuf
     input  logic [     DMA_ID_W-1:0] wq_id,
     output logic                     wq_room,
 
-    // line reservation at AW and lines given back
+    // Line reservation and return
     input  logic                                      lrsv_valid,
     input  logic [      FUNC_W-1:0]                   lrsv_func,
     input  logic [LINE_COUNT_W-1:0]                   lrsv_count,
@@ -39,7 +39,7 @@ module ebl_dma_wbuf
     output logic [          NF-1:0][LINE_COUNT_W-1:0] wline_rsv,
     output logic [LINE_COUNT_W-1:0]                   wline_rsv_total,
 
-    // line reads for the write engine
+    // Line reads
     input  logic                               rd_en,
     input  logic [   WLINE_W-1:0]              rd_line,
     output logic                               rd_grant,
@@ -51,7 +51,7 @@ module ebl_dma_wbuf
     output logic [ DESC_W-1:0] dd_desc,
     output logic [WINFO_W-1:0] dd_info,
 
-    // rejected writes, answered once their data is drained
+    // Rejected writes
     output logic                reject_valid,
     input  logic                reject_ready,
     output logic [DMA_ID_W-1:0] reject_id
@@ -62,8 +62,8 @@ module ebl_dma_wbuf
   // ==========================================================================
 
   localparam int WQ_DEPTH = 16;
-  localparam int WQ_W = DESC_W + AXI_LEN_W + 7 + 2 + DMA_ID_W;
-  localparam int POS_W = 7;
+  localparam int WQ_W     = DESC_W + AXI_LEN_W + 7 + 2 + DMA_ID_W;
+  localparam int POS_W    = 7;
 
   typedef struct packed {
     logic [DESC_W-1:0]        desc;
@@ -85,7 +85,7 @@ module ebl_dma_wbuf
   logic                          beat_last;
   logic [         AXI_LEN_W-1:0] beat_count;
 
-  // unused outputs of the library block are left open
+  // Unused library outputs
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_sync_fifo #(
       .WIDTH(WQ_W),
@@ -322,7 +322,7 @@ module ebl_dma_wbuf
 
   logic reject_empty;
 
-  // unused outputs of the library block are left open
+  // Unused library outputs
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_sync_fifo #(
       .WIDTH(DMA_ID_W),

@@ -69,13 +69,13 @@ module ebl_dma_wr
     input  logic [  DMA_ID_W-1:0]              reject_id,
 
     // write response channel
-    output logic                bvalid,
-    input  logic                bready,
-    output logic [DMA_ID_W-1:0] bid,
-    output logic [         1:0] bresp,
-    output logic                bdone_valid,
-    output logic [DMA_ID_W-1:0] bdone_id,
-    output logic                bdone_reject,
+    output logic                  bvalid,
+    input  logic                  bready,
+    output logic [  DMA_ID_W-1:0] bid,
+    output logic [AXI_RESP_W-1:0] bresp,
+    output logic                  bdone_valid,
+    output logic [  DMA_ID_W-1:0] bdone_id,
+    output logic                  bdone_reject,
 
     // fault reports
     output logic                     fault_valid,
@@ -94,7 +94,7 @@ module ebl_dma_wr
 
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
 
-  // upper function bits are zero for a valid function
+  // Upper function bits are zero for a valid function.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [FIDX_W-1:0] fi(input logic [FUNC_W-1:0] f);
     return ({1'b0, f} < (FUNC_W + 1)'(NF)) ? FIDX_W'(f) : '0;
@@ -131,9 +131,9 @@ module ebl_dma_wr
     logic                    discard;
   } job_t;
 
-  localparam int JOB_W = $bits(job_t);
-  localparam int JOB_D = 8;
-  localparam int FLT_W = FUNC_W + PASID_W + VA_W + $bits(ebl_fault_e);
+  localparam int JOB_W  = $bits(job_t);
+  localparam int JOB_D  = 8;
+  localparam int FLT_W  = FUNC_W + PASID_W + VA_W + $bits(ebl_fault_e);
   localparam int MREQ_W = FUNC_W + PA_W + LEN_W + 2 * BE_W + 1 + COOKIE_W;
 
   wr_mode_e   [           NF-1:0]                   mode;
@@ -249,8 +249,8 @@ module ebl_dma_wr
     g1_boundary = ((g1_cur >> g1_shift) + 1'b1) << g1_shift;
     g1_end      = g1_last ? g1_last_byte : g1_boundary - 1'b1;
     g1_dwords   = LEN_W'((g1_end >> 2) - (g1_cur >> 2)) + LEN_W'(1);
-    g1_first_be = 4'b1111 << g1_cur[1:0];
-    g1_last_be  = 4'b1111 >> (2'd3 - g1_end[1:0]);
+    g1_first_be = {BE_W{1'b1}} << g1_cur[1:0];
+    g1_last_be  = {BE_W{1'b1}} >> (2'd3 - g1_end[1:0]);
     if ((g1_end >> 2) == (g1_cur >> 2)) begin
       g1_first_be = g1_first_be & g1_last_be;
       g1_last_be  = 4'b0000;
@@ -318,7 +318,7 @@ module ebl_dma_wr
       .idx  (slv_func)
   );
 
-  // one job push a cycle, the grant pipeline first
+  // Job push, grant pipeline first
   assign slv_take = slv_found && !g1_valid && job_room;
 
   always_ff @(posedge clk) begin
@@ -330,7 +330,7 @@ module ebl_dma_wr
       wr_retired <= '0;
     end else begin
       for (int f = 0; f < NF; f++) begin
-        logic [7:0] out_next;
+        logic [              7:0] out_next;
         logic [ORDER_COUNT_W-1:0] ret_next;
         out_next = mwr_out[f];
         ret_next = wr_retired[f];
@@ -399,7 +399,7 @@ module ebl_dma_wr
   logic [MREQ_W-1:0] mreq;
   logic              mreq_empty;
 
-  // unused outputs of the library block are left open
+  // Unused library outputs
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_sync_fifo #(
       .WIDTH(MREQ_W),
@@ -454,7 +454,7 @@ module ebl_dma_wr
     job_push = g1_valid || (slv_take && nlines[fi(slv_func)] != '0);
   end
 
-  // unused outputs of the library block are left open
+  // Unused library outputs
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_sync_fifo #(
       .WIDTH(JOB_W),
@@ -473,7 +473,7 @@ module ebl_dma_wr
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // room for every grant the arbiter may still make
+  // Room for pending grants
   assign job_room = (int'(job_count) <= JOB_D - GNT_DEPTH - 2);
 
   logic [          NF-1:0][WLINE_W-1:0] cur_line;
@@ -526,7 +526,7 @@ module ebl_dma_wr
   assign lfree_line  = line;
   assign lfree_func  = line_func;
 
-  // unused outputs of the library block are left open
+  // Unused library outputs
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_sync_fifo #(
       .WIDTH(DMA_DATA_W + 1),
@@ -650,7 +650,7 @@ module ebl_dma_wr
   logic [FLT_W-1:0] fault_data;
   logic             fault_empty;
 
-  // unused outputs of the library block are left open
+  // Unused library outputs
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_sync_fifo #(
       .WIDTH(FLT_W),

@@ -29,9 +29,9 @@ module ebl_dma_wr_path
     output logic                  bvalid,
     input  logic                  bready,
     output logic [  DMA_ID_W-1:0] bid,
-    output logic [           1:0] bresp,
+    output logic [AXI_RESP_W-1:0] bresp,
 
-    // accepted writes and their line reservations
+    // Accepted writes
     input  logic                                       wq_push,
     input  logic [       DESC_W-1:0]                   wq_desc,
     input  logic [    AXI_LEN_W-1:0]                   wq_len,
@@ -49,7 +49,7 @@ module ebl_dma_wr_path
     output logic [     DMA_ID_W-1:0]                   bdone_id,
     output logic                                       bdone_reject,
 
-    // write data stored, picked write heads
+    // Write data and picked heads
     output logic                  dd_valid,
     output logic [    DESC_W-1:0] dd_desc,
     output logic [   WINFO_W-1:0] dd_info,
@@ -69,7 +69,7 @@ module ebl_dma_wr_path
     // write transmit source
     ebl_tx_src_if.src tx_wr,
 
-    // retired writes, fault reports and fence counts
+    // Retires, faults and fence counts
     output logic       [         NF-1:0][ORDER_COUNT_W-1:0] wr_retired,
     output logic                                            fault_valid,
     input  logic                                            fault_ack,

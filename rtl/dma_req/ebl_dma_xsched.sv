@@ -56,14 +56,14 @@ module ebl_dma_xsched
     output logic [  NUM_DESCS-1:0]                 x_done,
     output logic [  NUM_DESCS-1:0]                 x_idle,
 
-    // lookups in the TLB pipeline, for the fence
+    // Lookups in the TLB
     output logic [LOOK_STAGES-1:0]             look_valid,
     output logic [LOOK_STAGES-1:0][FUNC_W-1:0] look_func
 );
 
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
 
-  // upper function bits are zero for a valid function
+  // Upper function bits are zero for a valid function.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [FIDX_W-1:0] fi(input logic [FUNC_W-1:0] f);
     return ({1'b0, f} < (FUNC_W + 1)'(NF)) ? FIDX_W'(f) : '0;
@@ -120,7 +120,7 @@ module ebl_dma_xsched
     end
   end
 
-  // unused outputs of the library block are left open
+  // Unused library outputs
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_rr_arb #(
       .N(NF)
@@ -138,7 +138,7 @@ module ebl_dma_xsched
   assign pick_desc = uhead[fi(pick_func)];
   assign pick_drop = dead[pick_desc] || fbit(quiesce, pick_func);
 
-  // pushes: a new descriptor, then a lookup sent back for retry
+  // New descriptors, then retries
   logic                  push_new;
   logic                  push_retry;
   logic [    FUNC_W-1:0] retry_func;
@@ -198,7 +198,7 @@ module ebl_dma_xsched
         remain  = ucount[f] - DESC_COUNT_W'(popping);
         ucount[f] <= remain + DESC_COUNT_W'(first) + DESC_COUNT_W'(second);
 
-        // head, a retry goes back to the front of its list
+        // A retry goes back to the front of its list.
         if (second) begin
           uhead[f] <= retry_desc_q;
         end else if (remain == '0) begin
@@ -384,7 +384,7 @@ module ebl_dma_xsched
         xstate[q3_desc] <= XS_NONE;
       end
 
-      // lane 0 answers every lookup, lane 1 the parked ones
+      // Lane 0 answers every lookup, and lane 1 the parked ones.
       if (rsp_live[0]) begin
         unique case (rsp_status[0])
           XLATE_PARK:  xstate[rsp_desc[0]] <= XS_PARKED;
@@ -396,7 +396,7 @@ module ebl_dma_xsched
         xstate[rsp_desc[1]] <= dead[rsp_desc[1]] ? XS_NONE : XS_DONE;
       end
 
-      // a cancelled lookup gets no result from the cycle after the cancel
+      // A cancelled lookup gets no result from the cycle after the cancel.
       if (cancel_found) begin
         xstate[cancel_pick] <= XS_CANCEL;
       end
