@@ -5,7 +5,7 @@
 interface ebl_cpl_lane_if;
   import ebl_pkg::*;
 
-  // one piece per segment, header fields repeated on every piece
+  // Header fields are repeated on every piece of a completion.
   logic         [SEGS-1:0]                   valid;
   logic                                      ready;
   logic         [SEGS-1:0]                   first;

@@ -5,7 +5,7 @@
 interface ebl_err_ev_if;
   import ebl_pkg::*;
 
-  // never stalls, the logger counts an event it cannot queue as lost
+  // The logger never stalls, and counts an event it cannot queue as lost.
   logic                       valid;
   logic          [FUNC_W-1:0] func;
   ebl_err_code_e              code;

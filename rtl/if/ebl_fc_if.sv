@@ -5,7 +5,7 @@
 interface ebl_fc_if;
   import ebl_pkg::*;
 
-  // credit limits per class, PCIe flow-control counters
+  // Credit limits per class
   logic [FC_CLASSES-1:0][ FC_HDR_W-1:0] hdr_limit;
   logic [FC_CLASSES-1:0][FC_DATA_W-1:0] data_limit;
   logic [FC_CLASSES-1:0]                hdr_inf;

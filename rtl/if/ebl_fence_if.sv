@@ -7,7 +7,7 @@ interface ebl_fence_if #(
 );
   import ebl_pkg::*;
 
-  // no request translated under the non-current epoch is in flight
+  // Set when no request of the old epoch is in flight.
   logic [NF-1:0] noncur_idle;
 
   modport dma(output noncur_idle);

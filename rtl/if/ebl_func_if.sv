@@ -7,7 +7,7 @@ interface ebl_func_if #(
 );
   import ebl_pkg::*;
 
-  // state from the controller, registered by the function manager
+  // Registered controller state
   logic                               link_up;
   logic           [NF-1:0]            bme;
   ebl_size_code_t [NF-1:0]            mps;
@@ -16,7 +16,7 @@ interface ebl_func_if #(
   logic           [NF-1:0]            msix_mask;
   logic           [NF-1:0][RID_W-1:0] rid;
 
-  // function reset, held until every unit has acknowledged
+  // Function reset and acknowledges
   logic           [NF-1:0]            quiesce;
 
   modport mgr(

@@ -13,10 +13,10 @@ interface ebl_hreq_if;
   logic           [   FUNC_W-1:0] func;
   logic           [    BAR_W-1:0] bar;
   logic           [MM_DATA_W-1:0] data;
-  // filled in by the function manager
+  // Function manager fields
   ebl_region_e                    region;
   logic           [   BAR0_W-1:0] offset;
-  // non-posted queue space, back towards the controller
+  // Non-posted queue space
   logic                           np_ready;
 
   modport src(

@@ -7,7 +7,7 @@ interface ebl_inv_if #(
 );
   import ebl_pkg::*;
 
-  // applied by every cache in the cycle it is valid
+  // Every cache applies the broadcast in the cycle it is valid.
   logic                            valid;
   ebl_inv_kind_e                   kind;
   logic          [     FUNC_W-1:0] func;
@@ -15,7 +15,7 @@ interface ebl_inv_if #(
   logic          [      VPN_W-1:0] vpn;
   logic          [INV_ORDER_W-1:0] order;
 
-  // current epoch per function, flipped with the broadcast
+  // Current epoch per function
   logic          [         NF-1:0] epoch;
 
   modport src(

@@ -16,7 +16,7 @@ interface ebl_itag_if #(
   logic                    gnt;
   logic [       TAG_W-1:0] gnt_tag;
 
-  // the user gives up a tag whose result it no longer wants
+  // Tag given up by its user
   logic                    drop_valid;
   logic [       TAG_W-1:0] drop_tag;
 
@@ -25,7 +25,7 @@ interface ebl_itag_if #(
   logic [          NF-1:0] func_full;
   logic [          NF-1:0] func_pf_full;
 
-  // transmit grant of a read, reported two cycles after it
+  // The transmit grant of a read is reported two cycles after it.
   logic                    tx_gnt_valid;
   logic [       TAG_W-1:0] tx_gnt_tag;
 

@@ -7,7 +7,7 @@ interface ebl_rdctx_if #(
 );
   import ebl_pkg::*;
 
-  // read slot linked at the tail of its AXI ID, at AR acceptance
+  // Read slot link at AR
   logic                                                   open_valid;
   logic           [             SLOT_W-1:0]               open_slot;
   logic           [           DMA_ID_W-1:0]               open_id;
@@ -15,13 +15,13 @@ interface ebl_rdctx_if #(
   logic           [               LA_W-1:0]               open_addr;
   logic           [             FUNC_W-1:0]               open_func;
 
-  // slot reserved with all its chunks, or answered without any TLP
+  // Slot reservation or direct answer
   logic                                                   arm_valid;
   logic           [             SLOT_W-1:0]               arm_slot;
   logic           [     BURST_CHUNKS_W-1:0]               arm_chunks;
   logic                                                   arm_error;
 
-  // static tag context, written before the first request of the slot
+  // Static tag context
   logic                                                   ctx_valid;
   logic           [              TAG_W-1:0]               ctx_tag;
   logic                                                   ctx_internal;
@@ -34,17 +34,17 @@ interface ebl_rdctx_if #(
   logic           [               LA_W-1:0]               ctx_addr;
   logic           [     CHUNK_MAX_BLKS-1:0][BLK_ID_W-1:0] ctx_blocks;
 
-  // retire lane, timeout, function reset or stale walk
+  // Retire lane
   logic                                                   retire_valid;
   logic           [              TAG_W-1:0]               retire_tag;
   ebl_retire_e                                            retire_reason;
 
-  // tag contexts given back, quarantined if cut short
+  // Contexts given back
   logic           [               SEGS-1:0]               release_valid;
   logic           [               SEGS-1:0][   TAG_W-1:0] release_tag;
   logic           [               SEGS-1:0]               release_quarantine;
 
-  // blocks and slots given back by the drain
+  // Drained blocks and slots
   logic           [               SEGS-1:0]               free_valid;
   logic           [               SEGS-1:0][BLK_ID_W-1:0] free_block;
   logic                                                   slot_free_valid;

@@ -5,7 +5,7 @@
 interface ebl_reg_if;
   import ebl_pkg::*;
 
-  // one request outstanding, answered by rsp_valid
+  // One request is outstanding at a time.
   logic                  req_valid;
   logic                  req_ready;
   logic                  req_write;

@@ -7,7 +7,7 @@ interface ebl_tx_src_if #(
 );
   import ebl_pkg::*;
 
-  // per-function head ready, grant of one function
+  // Head ready and grant
   logic [      NF-1:0]               rdy;
   logic                              gnt;
   logic [  FUNC_W-1:0]               gnt_func;
@@ -25,13 +25,13 @@ interface ebl_tx_src_if #(
   logic                              req_ns;
   logic [COOKIE_W-1:0]               req_cookie;
 
-  // payload of a write, 128-byte lines aligned to the address
+  // Write payload lines
   logic                              data_valid;
   logic                              data_ready;
   logic [  BEAT_W-1:0]               data;
   logic                              data_last;
 
-  // header accepted by the controller, or the TLP dropped at a link down
+  // Header taken or dropped
   logic [    SEGS-1:0]               done;
   logic [    SEGS-1:0]               done_lost;
   logic [    SEGS-1:0][COOKIE_W-1:0] done_cookie;

@@ -9,7 +9,7 @@ interface ebl_wr_order_if #(
 
   localparam int CNT_W = 16;
 
-  // writes accepted at AW and retired at the function queue head
+  // Accepted and retired writes
   logic [NF-1:0][CNT_W-1:0] accepted;
   logic [NF-1:0][CNT_W-1:0] retired;
 

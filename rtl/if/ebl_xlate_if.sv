@@ -7,7 +7,7 @@ interface ebl_xlate_if #(
 );
   import ebl_pkg::*;
 
-  // lookup, one a cycle, never refused
+  // Lookup, never refused
   logic                                            req_valid;
   logic              [     DESC_W-1:0]             req_desc;
   logic              [     FUNC_W-1:0]             req_func;
@@ -15,7 +15,7 @@ interface ebl_xlate_if #(
   logic              [      VPN_W-1:0]             req_vpn;
   logic                                            req_write;
 
-  // lane 0 answers each lookup two cycles later, lane 1 carries wakeups
+  // Lane 0 answers each lookup two cycles later, and lane 1 carries wakeups.
   logic              [XLATE_LANES-1:0]             rsp_valid;
   logic              [XLATE_LANES-1:0][DESC_W-1:0] rsp_desc;
   ebl_xlate_status_e [XLATE_LANES-1:0]             rsp_status;
@@ -24,7 +24,7 @@ interface ebl_xlate_if #(
   ebl_fault_e        [XLATE_LANES-1:0]             rsp_fault;
   logic              [XLATE_LANES-1:0]             rsp_epoch;
 
-  // a cancelled descriptor gets no result from the next cycle on
+  // A cancelled descriptor gets no result from the next cycle on.
   logic                                            cancel_valid;
   logic              [     DESC_W-1:0]             cancel_desc;
 

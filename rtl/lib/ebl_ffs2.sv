@@ -13,15 +13,15 @@ module ebl_ffs2 #(
     output logic [IDX_W-1:0] idx
 );
 
-  localparam int PAD_W = GROUPS * GROUP;
+  localparam int PAD_W       = GROUPS * GROUP;
   localparam int GROUP_SEL_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
-  localparam int SUB_W = $clog2(GROUP);
+  localparam int SUB_W       = $clog2(GROUP);
 
   logic [            PAD_W-1:0]            padded;
   logic [           GROUPS-1:0]            group_any;
   logic [ (1<<GROUP_SEL_W)-1:0][SUB_W-1:0] group_idx;
   logic [      GROUP_SEL_W-1:0]            first_group;
-  // upper index bits stay unused when N is not a multiple of the group
+  // Upper index bits stay unused when N is not a multiple of the group.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [GROUP_SEL_W+SUB_W-1:0]            full_idx;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -27,7 +27,7 @@ module ebl_fill_slots #(
       .idx  (free_index)
   );
 
-  // the same key is rewritten, else the lowest free slot, else a rotating victim
+  // Same key, else lowest free slot, else rotating victim.
   always_comb begin
     target = '0;
     if (|same_key) begin
@@ -47,7 +47,7 @@ module ebl_fill_slots #(
     end
   end
 
-  // an install wins over a drop of the same slot in one cycle
+  // An install wins over a drop of the same slot.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid <= '0;

@@ -16,13 +16,13 @@ module ebl_ram_1r1w #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  // register-file tiling, taken only for arrays above the flop limit
-  localparam int MACRO_W = 64;
-  localparam int TILE_D = (DEPTH % 128 == 0) ? 128 : 64;
+  // Register-file tiling above the flop limit
+  localparam int MACRO_W    = 64;
+  localparam int TILE_D     = (DEPTH % 128 == 0) ? 128 : 64;
   localparam bit FITS_TILES = (DEPTH % 64 == 0) && (WIDTH * DEPTH > 4096);
-  localparam int COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
-  localparam int ROWS = DEPTH / TILE_D;
-  localparam int TILE_A = $clog2(TILE_D);
+  localparam int COLS       = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int ROWS       = DEPTH / TILE_D;
+  localparam int TILE_A     = $clog2(TILE_D);
 
 `ifdef EBL_RAM_MACROS
   localparam bit USE_MACROS = 1'b1;
@@ -79,7 +79,7 @@ module ebl_ram_1r1w #(
       end
     end
 
-    // rows padded to a power of two so the select never leaves the array
+    // Rows are padded to a power of two so the select stays inside the array.
     logic [(1<<ROW_W)-1:0][COLS*MACRO_W-1:0] row_rdata_pad;
 
     assign row_rdata_pad = $bits(row_rdata_pad)'(row_rdata);

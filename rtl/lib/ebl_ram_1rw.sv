@@ -15,13 +15,13 @@ module ebl_ram_1rw #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  // macro tiling, taken only for arrays above the flop limit
-  localparam int MACRO_W = 256;
-  localparam int TILE_D = (DEPTH % 256 == 0) ? 256 : 64;
+  // Macro tiling above the flop limit
+  localparam int MACRO_W    = 256;
+  localparam int TILE_D     = (DEPTH % 256 == 0) ? 256 : 64;
   localparam bit FITS_TILES = (DEPTH % 64 == 0) && (WIDTH * DEPTH > 4096);
-  localparam int COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
-  localparam int ROWS = DEPTH / TILE_D;
-  localparam int TILE_A = $clog2(TILE_D);
+  localparam int COLS       = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int ROWS       = DEPTH / TILE_D;
+  localparam int TILE_A     = $clog2(TILE_D);
 
 `ifdef EBL_RAM_MACROS
   localparam bit USE_MACROS = 1'b1;
@@ -70,7 +70,7 @@ module ebl_ram_1rw #(
       end
     end
 
-    // rows padded to a power of two so the select never leaves the array
+    // Rows are padded to a power of two so the select stays inside the array.
     logic [(1<<ROW_W)-1:0][COLS*MACRO_W-1:0] row_rdata_pad;
 
     assign row_rdata_pad = $bits(row_rdata_pad)'(row_rdata);

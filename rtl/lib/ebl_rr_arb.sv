@@ -22,7 +22,7 @@ module ebl_rr_arb #(
   logic             plain_found;
   logic [IDX_W-1:0] plain_idx;
 
-  // requests at or above the pointer win first
+  // Requests at or above pointer
   assign masked_req = req & mask;
 
   ebl_ffs2 #(
@@ -51,7 +51,7 @@ module ebl_rr_arb #(
     end
   end
 
-  // pointer as a thermometer mask past the last grant
+  // Thermometer mask past grant
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mask <= '1;
