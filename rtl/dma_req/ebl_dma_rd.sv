@@ -386,11 +386,8 @@ module ebl_dma_rd
   assign same = prev_commit && (prev_func == head.func);
   assign tag_need = (BURST_TAGS_W + 1)'(head.chunks) + (same ? (BURST_TAGS_W + 1)'(prev_chunks) : '0);
   assign blk_need = (BURST_BLKS_W + 1)'(head.blocks) + (same ? (BURST_BLKS_W + 1)'(prev_blocks) : '0);
-  assign quota_ok = (TAG_W'(tag_need) <= tag_room[fi(
-      head.func
-  )]) && (BLK_COUNT_W'(blk_need) <= blk_room[fi(
-      head.func
-  )]);
+  assign quota_ok = (TAG_W'(tag_need) <= tag_room[fi(head.func)]) &&
+                    (BLK_COUNT_W'(blk_need) <= blk_room[fi(head.func)]);
   assign pool_ok = (dtag_avail >= (TAG_W + 1)'(head.chunks)) && blk_fits;
 
   // A bad head leaves through the error register. With that register busy,

@@ -183,35 +183,19 @@ module ebl_dma_regs
             timeout <= timeout_next;
           end
           SEL_TAG: begin
-            tag_quota[fi(
-                index
-            )] <= TAG_W'(clamp(
-                REG_W'(new_value[TAG_FIELD_W-1:0]), TAG_MIN, TAG_MAX
-            ));
+            tag_quota[fi(index)] <= TAG_W'(clamp(REG_W'(new_value[TAG_FIELD_W-1:0]), TAG_MIN, TAG_MAX));
             quota_write <= 1'b1;
           end
           SEL_BLK: begin
-            blk_quota[fi(
-                index
-            )] <= BLK_COUNT_W'(clamp(
-                REG_W'(new_value[BLK_FIELD_W-1:0]), BLK_MIN, BLK_MAX
-            ));
+            blk_quota[fi(index)] <= BLK_COUNT_W'(clamp(REG_W'(new_value[BLK_FIELD_W-1:0]), BLK_MIN, BLK_MAX));
             quota_write <= 1'b1;
           end
           SEL_DESC: begin
-            desc_quota[fi(
-                index
-            )] <= DESC_COUNT_W'(clamp(
-                REG_W'(new_value[DESC_FIELD_W-1:0]), DESC_MIN, DESC_MAX
-            ));
+            desc_quota[fi(index)] <= DESC_COUNT_W'(clamp(REG_W'(new_value[DESC_FIELD_W-1:0]), DESC_MIN, DESC_MAX));
             quota_write <= 1'b1;
           end
           SEL_WLINE: begin
-            wline_quota[fi(
-                index
-            )] <= LINE_COUNT_W'(clamp(
-                REG_W'(new_value[LINE_FIELD_W-1:0]), WLINE_MIN, WLINE_MAX
-            ));
+            wline_quota[fi(index)] <= LINE_COUNT_W'(clamp(REG_W'(new_value[LINE_FIELD_W-1:0]), WLINE_MIN, WLINE_MAX));
             quota_write <= 1'b1;
           end
           default: begin

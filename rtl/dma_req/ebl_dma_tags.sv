@@ -234,14 +234,9 @@ module ebl_dma_tags
       .int_live_func(int_live_func)
   );
 
-  for (genvar u = 0; u < 2; u++) begin : g_busy_live
-    assign int_busy_live[u] = (state[ti(
-        int_busy_tag[u]
-    )] == TS_SENT) && !pending[ti(
-        int_busy_tag[u]
-    )] && !retired[ti(
-        int_busy_tag[u]
-    )];
+  for (genvar u = 0; u < ITAG_USERS; u++) begin : g_busy_live
+    assign int_busy_live[u] = (state[ti(int_busy_tag[u])] == TS_SENT) &&
+        !pending[ti(int_busy_tag[u])] && !retired[ti(int_busy_tag[u])];
   end
 
   // ==========================================================================
@@ -423,7 +418,7 @@ module ebl_dma_tags
       release_free[s] = release_valid[s] && (state[ti(release_tag[s])] == TS_SENT) &&
           !release_quar[s] && !listed[ti(release_tag[s])] && !release_hold[s];
     end
-    for (int u = 0; u < 2; u++) begin
+    for (int u = 0; u < ITAG_USERS; u++) begin
       int_report[u] = int_tx_gnt_valid[u] && (state[ti(int_tx_gnt_tag[u])] == TS_SENT) &&
           !releasing[ti(int_tx_gnt_tag[u])];
     end
@@ -464,14 +459,9 @@ module ebl_dma_tags
       // A drop only tells the buffer that the line is unwanted. The tag stays
       // live, so it still times out, and it is freed without quarantine when
       // its terminating completion arrives.
-      for (int u = 0; u < 2; u++) begin
-        if (int_drop_valid[u] && live[ti(
-                int_drop_tag[u]
-            )] && !dropped[ti(
-                int_drop_tag[u]
-            )] && !releasing[ti(
-                int_drop_tag[u]
-            )]) begin
+      for (int u = 0; u < ITAG_USERS; u++) begin
+        if (int_drop_valid[u] && live[ti(int_drop_tag[u])] && !dropped[ti(int_drop_tag[u])] &&
+            !releasing[ti(int_drop_tag[u])]) begin
           pending[ti(int_drop_tag[u])] <= 1'b1;
           dropped[ti(int_drop_tag[u])] <= 1'b1;
           reason[ti(int_drop_tag[u])]  <= RET_STALE;
@@ -511,7 +501,7 @@ module ebl_dma_tags
       end
 
       // Internal reads
-      for (int u = 0; u < 2; u++) begin
+      for (int u = 0; u < ITAG_USERS; u++) begin
         if (int_report[u]) begin
           listed[ti(int_tx_gnt_tag[u])] <= 1'b1;
         end
