@@ -44,7 +44,7 @@ module ebl_dma_regs
 
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
 
-  // function numbers past the last function read entry 0
+  // Function numbers past the last function read entry 0.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [FIDX_W-1:0] fi(input logic [FUNC_W-1:0] f);
     return ({1'b0, f} < (FUNC_W + 1)'(NF)) ? FIDX_W'(f) : '0;
@@ -55,24 +55,24 @@ module ebl_dma_regs
   // Limits and reset values
   // ==========================================================================
 
-  localparam int DESC_MIN = 1;
-  localparam int DESC_MAX = DESC_NUM;
-  localparam int TAG_MIN = BURST_MAX_TAGS;
-  localparam int TAG_MAX = NUM_TAGS;
-  localparam int BLK_MIN = BURST_MAX_BLKS;
-  localparam int BLK_MAX = BLK_NUM;
+  localparam int DESC_MIN  = 1;
+  localparam int DESC_MAX  = DESC_NUM;
+  localparam int TAG_MIN   = BURST_MAX_TAGS;
+  localparam int TAG_MAX   = NUM_TAGS;
+  localparam int BLK_MIN   = BURST_MAX_BLKS;
+  localparam int BLK_MAX   = BLK_NUM;
   localparam int WLINE_MIN = BURST_MAX_TAGS;
   localparam int WLINE_MAX = WLINES;
 
-  localparam int DESC_RST = DESC_NUM / 4;
-  localparam int TAG_RST = NUM_TAGS / 4;
-  localparam int BLK_RST = BLK_NUM / 4;
+  localparam int DESC_RST  = DESC_NUM / 4;
+  localparam int TAG_RST   = NUM_TAGS / 4;
+  localparam int BLK_RST   = BLK_NUM / 4;
   localparam int WLINE_RST = WLINES / 4;
 
-  localparam int TICK_SHIFT = 3;
-  localparam int PERIOD_W = REG_W - TICK_SHIFT;
-  localparam int TAG_FIELD_W = 10;
-  localparam int BLK_FIELD_W = 12;
+  localparam int TICK_SHIFT   = 3;
+  localparam int PERIOD_W     = REG_W - TICK_SHIFT;
+  localparam int TAG_FIELD_W  = 10;
+  localparam int BLK_FIELD_W  = 12;
   localparam int DESC_FIELD_W = 9;
   localparam int LINE_FIELD_W = 9;
 
@@ -183,35 +183,19 @@ module ebl_dma_regs
             timeout <= timeout_next;
           end
           SEL_TAG: begin
-            tag_quota[fi(
-                index
-            )] <= TAG_W'(clamp(
-                REG_W'(new_value[TAG_FIELD_W-1:0]), TAG_MIN, TAG_MAX
-            ));
+            tag_quota[fi(index)] <= TAG_W'(clamp(REG_W'(new_value[TAG_FIELD_W-1:0]), TAG_MIN, TAG_MAX));
             quota_write <= 1'b1;
           end
           SEL_BLK: begin
-            blk_quota[fi(
-                index
-            )] <= BLK_COUNT_W'(clamp(
-                REG_W'(new_value[BLK_FIELD_W-1:0]), BLK_MIN, BLK_MAX
-            ));
+            blk_quota[fi(index)] <= BLK_COUNT_W'(clamp(REG_W'(new_value[BLK_FIELD_W-1:0]), BLK_MIN, BLK_MAX));
             quota_write <= 1'b1;
           end
           SEL_DESC: begin
-            desc_quota[fi(
-                index
-            )] <= DESC_COUNT_W'(clamp(
-                REG_W'(new_value[DESC_FIELD_W-1:0]), DESC_MIN, DESC_MAX
-            ));
+            desc_quota[fi(index)] <= DESC_COUNT_W'(clamp(REG_W'(new_value[DESC_FIELD_W-1:0]), DESC_MIN, DESC_MAX));
             quota_write <= 1'b1;
           end
           SEL_WLINE: begin
-            wline_quota[fi(
-                index
-            )] <= LINE_COUNT_W'(clamp(
-                REG_W'(new_value[LINE_FIELD_W-1:0]), WLINE_MIN, WLINE_MAX
-            ));
+            wline_quota[fi(index)] <= LINE_COUNT_W'(clamp(REG_W'(new_value[LINE_FIELD_W-1:0]), WLINE_MIN, WLINE_MAX));
             quota_write <= 1'b1;
           end
           default: begin
@@ -221,7 +205,7 @@ module ebl_dma_regs
     end
   end
 
-  // response one cycle after the request
+  // Registered response
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid <= 1'b0;
