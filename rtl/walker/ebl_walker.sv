@@ -4,6 +4,7 @@
 
 module ebl_walker
   import ebl_pkg::*;
+  import ebl_walker_pkg::*;
 #(
     parameter int NF = 33
 ) (
@@ -20,16 +21,16 @@ module ebl_walker
            ebl_inv_if.dst              inv
 );
 
-  localparam int SLOTS = WALKS + PREFETCH_SLOTS;
+  localparam int SLOTS      = WALKS + PREFETCH_SLOTS;
   localparam int SLOT_IDX_W = $clog2(SLOTS);
-  localparam int CLEAR_W = (NF > 1) ? $clog2(NF) : 1;
+  localparam int CLEAR_W    = (NF > 1) ? $clog2(NF) : 1;
 
   // ==========================================================================
   // Declarations
   // ==========================================================================
 
   logic             [        NF-1:0][PA_W-PAGE_SHIFT-1:0] pasid_base;
-  logic             [        NF-1:0][                4:0] pasid_size;
+  logic             [        NF-1:0][     PASID_SIZE_W-1:0] pasid_size;
 
   // function reset
   logic             [        NF-1:0]                      cleared_q;
@@ -43,13 +44,13 @@ module ebl_walker
   logic             [   PASID_W-1:0]                      upper_lookup_pasid;
   logic             [     VPN_W-1:0]                      upper_lookup_vpn;
   logic                                                   upper_hit;
-  logic             [           2:0]                      upper_hit_level;
+  logic             [     LEVEL_W-1:0]                      upper_hit_level;
   logic             [     PFN_W-1:0]                      upper_hit_table;
   logic                                                   upper_install_valid;
-  logic             [           2:0]                      upper_install_level;
+  logic             [     LEVEL_W-1:0]                      upper_install_level;
   logic             [     PFN_W-1:0]                      upper_install_table;
   logic                                                   leaf_hit;
-  logic             [          63:0]                      leaf_hit_pte;
+  logic             [     ENTRY_W-1:0]                      leaf_hit_pte;
   logic             [     SEG_W-1:0]                      leaf_hit_line;
   logic                                                   leaf_mark_used;
   logic                                                   leaf_install_valid;
@@ -88,7 +89,7 @@ module ebl_walker
   logic                                                   neighbour_write;
   logic                                                   neighbour_ns;
   logic                                                   neighbour_lost;
-  logic             [          63:0]                      neighbour_pte;
+  logic             [     ENTRY_W-1:0]                      neighbour_pte;
   logic             [        NF-1:0]                      neighbour_held;
 
   // prefetch
@@ -394,7 +395,7 @@ module ebl_walker
     end
   end
 
-  // the caches and registers are cleared, and no slot holds work of the function
+  // Reset acknowledge
   assign flr_ack = cleared_q & func.quiesce & ~func_active;
 
 endmodule

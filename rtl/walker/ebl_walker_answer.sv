@@ -25,7 +25,7 @@ module ebl_walker_answer
     input  logic           [SLOTS-1:0]              slot_ns,
     output logic           [SLOTS-1:0]              taken,
 
-    // neighbour installs go in cycles without an answer
+    // Neighbour installs
     input  logic                         neighbour_valid,
     output logic                         neighbour_ready,
     input  logic           [ FUNC_W-1:0] neighbour_func,

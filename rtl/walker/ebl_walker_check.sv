@@ -12,7 +12,7 @@ module ebl_walker_check
     output ebl_page_size_e               size
 );
 
-  // the first failing check names the fault
+  // First failing check wins
   always_comb begin
     fault = FLT_NONE;
     size  = PAGE_4K;
@@ -20,15 +20,15 @@ module ebl_walker_check
       fault = FLT_PTE_INV;
     end else if ((entry & PTE_RSVD_MASK) != '0) begin
       fault = FLT_PTE_RSVD;
-    end else if (level >= 3'd3 && entry[PTE_LEAF]) begin
+    end else if (level >= LEVEL_3 && entry[PTE_LEAF]) begin
       fault = FLT_LEVEL;
-    end else if (level == 3'd1 && !entry[PTE_LEAF]) begin
+    end else if (level == LEVEL_1 && !entry[PTE_LEAF]) begin
       fault = FLT_LEVEL;
     end else if (!entry[PTE_LEAF]) begin
       if ((entry & PTE_TABLE_RSVD) != '0) begin
         fault = FLT_PTE_RSVD;
       end
-    end else if (level == 3'd2) begin
+    end else if (level == LEVEL_2) begin
       size = PAGE_2M;
       if (entry[PTE_SIZE64K] || (entry & PTE_2M_RSVD) != '0) begin
         fault = FLT_PTE_RSVD;

@@ -4,6 +4,7 @@
 
 module ebl_walker_chk
   import ebl_pkg::*;
+  import ebl_walker_pkg::*;
 #(
     parameter int NF = 33
 ) (
@@ -32,7 +33,7 @@ module ebl_walker_chk
     input logic               neighbour_valid,
     input logic               neighbour_ready,
     input logic [ FUNC_W-1:0] neighbour_func,
-    input logic [       63:0] neighbour_pte,
+    input logic [ENTRY_W-1:0] neighbour_pte,
     input logic [     NF-1:0] neighbour_held,
     input logic               neighbour_lost,
     input logic               inv_valid,
@@ -66,10 +67,10 @@ module ebl_walker_chk
 
   // The walker holds a request in its input register beside its slots, and
   // a slot is free again in the cycle its answer is in the output register.
-  localparam int OPEN = WALKS + 2;
+  localparam int OPEN  = WALKS + 2;
   localparam int CNT_W = $clog2(OPEN + 1);
 
-  // failures are counted for a testbench's verdict
+  // Failure count
   int                            failures = 0;
 
   logic [ OPEN-1:0]              open_valid_q;
@@ -138,9 +139,8 @@ module ebl_walker_chk
                      && open_vpn_q[i] == walk_rsp_vpn) begin
           open_valid_q[i] <= 1'b0;
           removed = 1'b1;
-        end else if (!taken && !open_valid_q[i] && walk_req_valid && walk_req_ready && !func_bit(
-                quiesce, walk_req_func
-            )) begin
+        end else if (!taken && !open_valid_q[i] && walk_req_valid && walk_req_ready
+                     && !func_bit(quiesce, walk_req_func)) begin
           open_valid_q[i] <= 1'b1;
           open_func_q[i]  <= walk_req_func;
           open_pasid_q[i] <= walk_req_pasid;
@@ -153,9 +153,7 @@ module ebl_walker_chk
 
   a_answer_once :
   assert property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid && !walk_rsp_neighbour
-      && !func_bit(
-      quiesce, walk_rsp_func
-  ) |-> answer_known)
+      && !func_bit(quiesce, walk_rsp_func) |-> answer_known)
   else failed("a_answer_once");
 
   a_open_room :
@@ -165,9 +163,7 @@ module ebl_walker_chk
 
   a_walk_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_req_valid && walk_req_ready |-> !func_bit(
-      func_busy, walk_req_func
-  ))
+      walk_req_valid && walk_req_ready |-> !func_bit(func_busy, walk_req_func))
   else failed("a_walk_not_busy");
 
   for (genvar f = 0; f < NF; f++) begin : g_func
@@ -188,7 +184,7 @@ module ebl_walker_chk
 
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_walker_check u_nb_check (
-      .level(3'd1),
+      .level(LEVEL_1),
       .entry(neighbour_pte),
       .fault(neighbour_fault),
       .size ()
@@ -201,24 +197,22 @@ module ebl_walker_chk
 
   a_nb_not_in_inv :
   assert property (@(posedge clk) disable iff (!rst_n)
-      neighbour_valid && neighbour_ready |-> !(inv_valid && inv_func == neighbour_func) && !func_bit(
-      quiesce, neighbour_func
-  ))
+      neighbour_valid && neighbour_ready
+      |-> !(inv_valid && inv_func == neighbour_func) && !func_bit(quiesce, neighbour_func))
   else failed("a_nb_not_in_inv");
 
-  // nothing queued before an invalidation of the function survives it
+  // Invalidation drops queued installs
   a_nb_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) inv_valid |=> !func_bit(
-      neighbour_held, $past(inv_func)
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) inv_valid
+      |=> !func_bit(neighbour_held, $past(inv_func)))
   else failed("a_nb_dropped");
 
   // ==========================================================================
   // Leaf-line buffer
   // ==========================================================================
 
-  // lines only ever join a function when one is placed, so the count of the
-  // function of the last placed line is checked
+  // Lines only ever join a function when one is placed, so the count is
+  // checked for the function of the last placed line.
   logic                    placed_q;
   logic [LEAF_LINES-1:0]   placed_line_q;
   logic [FUNC_W-1:0]       placed_func;
@@ -265,11 +259,8 @@ module ebl_walker_chk
   // ==========================================================================
 
   a_tag_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_req_valid |-> !func_bit(
-      tag_func_full, tag_req_func
-  ) && !func_bit(
-      quiesce, tag_req_func
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) tag_req_valid
+      |-> !func_bit(tag_func_full, tag_req_func) && !func_bit(quiesce, tag_req_func))
   else failed("a_tag_allowed");
 
   // The walker registers bus master enable, so a tag is asked for only if
@@ -281,24 +272,17 @@ module ebl_walker_chk
   end
 
   a_tag_bme :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_req_valid |-> func_bit(
-      bme_q, tag_req_func
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) tag_req_valid
+      |-> func_bit(bme_q, tag_req_func))
   else failed("a_tag_bme");
 
-  // held until the grant, or withdrawn because the function filled up, is
-  // reset or lost its bus master enable
+  // Tag request held or withdrawn
   a_tag_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tag_req_valid && !tag_gnt |=> (tag_req_valid && $stable(
-      {tag_req_func, tag_req_addr}
-  )) || func_bit(
-      tag_func_full, $past(tag_req_func)
-  ) || func_bit(
-      quiesce, $past(tag_req_func)
-  ) || !func_bit(
-      bme_q, $past(tag_req_func)
-  ))
+      tag_req_valid && !tag_gnt
+      |=> (tag_req_valid && $stable({tag_req_func, tag_req_addr}))
+      || func_bit(tag_func_full, $past(tag_req_func)) || func_bit(quiesce, $past(tag_req_func))
+      || !func_bit(bme_q, $past(tag_req_func)))
   else failed("a_tag_held");
 
   a_gnt_requested :

@@ -109,7 +109,7 @@ module ebl_walker_entry
     end
   end
 
-  // the registered request counts towards its function's walks
+  // Walks per function
   always_comb begin
     walk.func_busy = '0;
     func_active    = '0;

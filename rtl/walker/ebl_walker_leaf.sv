@@ -4,6 +4,7 @@
 
 module ebl_walker_leaf
   import ebl_pkg::*;
+  import ebl_walker_pkg::*;
 #(
     parameter int LINES = LEAF_LINES,
     parameter int CAP   = LEAF_FUNC_CAP
@@ -16,14 +17,14 @@ module ebl_walker_leaf
     input  logic [PASID_W-1:0] lookup_pasid,
     input  logic [  VPN_W-1:0] lookup_vpn,
     output logic               hit,
-    output logic [       63:0] hit_pte,
+    output logic [  ENTRY_W-1:0] hit_pte,
     output logic [  SEG_W-1:0] hit_line,
 
     // demand use of a hit
     input logic mark_used,
 
-    // a line read from a level 1 table, PTEs unchecked, used when a demand
-    // walk read it and unused when a prefetch did
+    // A line read from a level 1 table, with its PTEs unchecked. It is marked
+    // used when a demand walk read it and unused when a prefetch did.
     input logic               install_valid,
     input logic               install_used,
     input logic [ FUNC_W-1:0] install_func,
@@ -43,9 +44,9 @@ module ebl_walker_leaf
 );
 
   localparam int LINE_W = VPN_W - 3;
-  localparam int PTES = SEG_W / 64;
-  localparam int IDX_W = $clog2(LINES);
-  localparam int CNT_W = $clog2(LINES + 1);
+  localparam int PTES   = SEG_W / 64;
+  localparam int IDX_W  = $clog2(LINES);
+  localparam int CNT_W  = $clog2(LINES + 1);
 
   typedef struct packed {
     logic               used;
@@ -66,7 +67,7 @@ module ebl_walker_leaf
   logic     [LINES-1:0][ LINE_W-1:0] line_q;
   logic     [LINES-1:0][  SEG_W-1:0] data_q;
 
-  // older_q[i][j] is set when line i was last touched before line j
+  // older_q[i][j] is set when line i was last touched before line j.
   logic     [LINES-1:0][  LINES-1:0] older_q;
 
   logic     [LINES-1:0]              lookup_hit;
@@ -95,7 +96,7 @@ module ebl_walker_leaf
   logic     [LINES-1:0]              placed;
   logic     [LINES-1:0]              touched;
 
-  // oldest member of a set, one-hot because the age order is total
+  // Oldest member of a set
   function automatic logic [LINES-1:0] oldest(input logic [LINES-1:0] members,
                                               input logic [LINES-1:0][LINES-1:0] older);
     logic [LINES-1:0] pick;
@@ -108,7 +109,8 @@ module ebl_walker_leaf
     return pick;
   endfunction
 
-  // an invalidation covers the eight pages of a line when it covers any
+  // An invalidation covers all eight pages of a line when it covers any of
+  // them.
   function automatic logic covers(input logic [FUNC_W-1:0] func, input logic [PASID_W-1:0] pasid,
                                   input logic [LINE_W-1:0] line_number);
     logic match;
@@ -145,7 +147,7 @@ module ebl_walker_leaf
   always_comb begin
     hit_pte = '0;
     for (int p = 0; p < PTES; p++) begin
-      if (lookup_vpn[2:0] == 3'(p)) begin
+      if (lookup_vpn[ENTRY_INDEX_W-1:0] == ENTRY_INDEX_W'(p)) begin
         hit_pte = hit_line[64*p+:64];
       end
     end
@@ -155,7 +157,7 @@ module ebl_walker_leaf
   // Invalidation
   // ==========================================================================
 
-  // range mask over the line number, bit i standing for page number bit i+3
+  // Range mask over line number
   always_comb begin
     for (int i = 0; i < LINE_W; i++) begin
       range_mask[i] = (i + 3) >= int'(inv.order);
@@ -249,7 +251,7 @@ module ebl_walker_leaf
   // Line state
   // ==========================================================================
 
-  // an install wins over a drop of the same line in one cycle
+  // Install wins over drop
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_q <= '0;

@@ -4,6 +4,7 @@
 
 module ebl_walker_neighbour
   import ebl_pkg::*;
+  import ebl_walker_pkg::*;
 #(
     parameter int NF    = 33,
     parameter int LINES = NEIGHBOUR_LINES
@@ -25,7 +26,7 @@ module ebl_walker_neighbour
     input logic [  VPN_W-1:0] hit_vpn,
     input logic [  SEG_W-1:0] hit_line,
 
-    // one install a cycle, taken when no walk is answered
+    // Installs, one per cycle
     output logic                         install_valid,
     input  logic                         install_ready,
     output logic           [ FUNC_W-1:0] install_func,
@@ -42,19 +43,19 @@ module ebl_walker_neighbour
     input logic          [FUNC_W-1:0] clear_func,
     input logic          [    NF-1:0] quiesce,
 
-    // a used line whose neighbours found no queue entry
+    // Used line not queued
     output logic lost,
 
     // checker signals
-    output logic [   63:0] install_pte,
+    output logic [ENTRY_W-1:0] install_pte,
     output logic [NF-1:0] held
 );
 
-  localparam int PTES = SEG_W / 64;
+  localparam int PTES   = SEG_W / 64;
   localparam int LINE_W = VPN_W - 3;
-  localparam int IDX_W = (LINES > 1) ? $clog2(LINES) : 1;
+  localparam int IDX_W  = (LINES > 1) ? $clog2(LINES) : 1;
 
-  // the ring pointers wrap by overflow
+  // Ring pointers wrap by overflow
   if (LINES != (1 << IDX_W)) begin : g_lines_check
     $error("LINES must be a power of two");
   end
@@ -77,15 +78,15 @@ module ebl_walker_neighbour
   logic                                            hit_keep;
   logic    [PTES-1:0]                              done_mask;
   logic    [PTES-1:0]                              hit_mask;
-  logic    [    63:0]                              done_demand;
-  logic    [    63:0]                              hit_demand;
+  logic    [ENTRY_W-1:0]                              done_demand;
+  logic    [ENTRY_W-1:0]                              hit_demand;
 
   // queued lines
   logic    [LINES-1:0][           PTES-1:0]        mask_q;
   logic    [LINES-1:0][         FUNC_W-1:0]        func_q;
   logic    [LINES-1:0][        PASID_W-1:0]        pasid_q;
   logic    [LINES-1:0][         LINE_W-1:0]        line_q;
-  logic    [LINES-1:0][           PTES-1:0][ 63:0] pte_q;
+  logic    [LINES-1:0][           PTES-1:0][ENTRY_W-1:0] pte_q;
 
   logic    [LINES-1:0]                             live;
   logic    [LINES-1:0]                             dropped;
@@ -107,8 +108,8 @@ module ebl_walker_neighbour
   logic    [IDX_W-1:0]                             pick_index;
   logic    [PTES-1:0]                              pick_mask;
   logic                                            pte_found;
-  logic    [      2:0]                             pte_index;
-  logic    [     63:0]                             pte;
+  logic    [ENTRY_INDEX_W-1:0]                             pte_index;
+  logic    [  ENTRY_W-1:0]                             pte;
   logic                                            take;
 
   function automatic logic func_bit(input logic [NF-1:0] vec, input logic [FUNC_W-1:0] index);
@@ -122,7 +123,7 @@ module ebl_walker_neighbour
     return bit_value;
   endfunction
 
-  // any invalidation of the function, or its reset, drops its installs
+  // Invalidation or reset drops installs
   function automatic logic cleared(input logic [FUNC_W-1:0] func);
     return (inv.valid && inv.func == func) || (clear_valid && clear_func == func)
         || func_bit(quiesce, func);
@@ -165,10 +166,10 @@ module ebl_walker_neighbour
     done_demand = '0;
     hit_demand  = '0;
     for (int p = 0; p < PTES; p++) begin
-      if (done_q.vpn[2:0] == 3'(p)) begin
+      if (done_q.vpn[ENTRY_INDEX_W-1:0] == ENTRY_INDEX_W'(p)) begin
         done_demand = done_q.line[64*p+:64];
       end
-      if (hit_q.vpn[2:0] == 3'(p)) begin
+      if (hit_q.vpn[ENTRY_INDEX_W-1:0] == ENTRY_INDEX_W'(p)) begin
         hit_demand = hit_q.line[64*p+:64];
       end
     end
@@ -183,23 +184,23 @@ module ebl_walker_neighbour
 
     /* verilator lint_off PINCONNECTEMPTY */
     ebl_walker_check u_done_check (
-        .level(3'd1),
+        .level(LEVEL_1),
         .entry(done_q.line[64*p+:64]),
         .fault(done_fault),
         .size ()
     );
 
     ebl_walker_check u_hit_check (
-        .level(3'd1),
+        .level(LEVEL_1),
         .entry(hit_q.line[64*p+:64]),
         .fault(hit_fault),
         .size ()
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
-    assign done_mask[p] = done_fault == FLT_NONE && done_q.vpn[2:0] != 3'(p)
+    assign done_mask[p] = done_fault == FLT_NONE && done_q.vpn[ENTRY_INDEX_W-1:0] != ENTRY_INDEX_W'(p)
         && !(done_demand[PTE_SIZE64K] && done_q.line[64*p+PTE_SIZE64K]);
-    assign hit_mask[p] = hit_fault == FLT_NONE && hit_q.vpn[2:0] != 3'(p)
+    assign hit_mask[p] = hit_fault == FLT_NONE && hit_q.vpn[ENTRY_INDEX_W-1:0] != ENTRY_INDEX_W'(p)
         && !(hit_demand[PTE_SIZE64K] && hit_q.line[64*p+PTE_SIZE64K]);
   end
 
@@ -226,7 +227,7 @@ module ebl_walker_neighbour
   assign done_keep = done_q.valid && !cleared(done_q.func) && (|done_mask) && !done_same;
   assign hit_keep  = hit_q.valid && !cleared(hit_q.func) && (|hit_mask) && !hit_same;
 
-  // the completion goes in first, at the tail, and the buffer hit after it
+  // Completion first, then buffer hit
   assign room = (IDX_W + 1)'(LINES) - count_q;
 
   always_comb begin
@@ -276,10 +277,11 @@ module ebl_walker_neighbour
         end
       end
     end
-    install_vpn[2:0] = pte_index;
+    install_vpn[ENTRY_INDEX_W-1:0] = pte_index;
   end
 
-  // an install of a function is held back in the cycle it is invalidated
+  // An install of a function is held back in the cycle the function is
+  // invalidated.
   assign install_valid = pick_valid && pte_found && !cleared(install_func);
   assign install_size  = pte[PTE_SIZE64K] ? PAGE_64K : PAGE_4K;
   assign install_pfn   = pte[PTE_ADDR_HI:PTE_ADDR_LO];

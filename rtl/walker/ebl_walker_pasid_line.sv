@@ -34,7 +34,7 @@ module ebl_walker_pasid_line
   logic [        PASID_W-4:0] pick_pasid;
   logic [PA_W-PAGE_SHIFT-1:0] pick_base;
 
-  // only the index of the grant is used
+  // Grant index only
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_rr_arb #(
       .N(SLOTS)
@@ -66,7 +66,7 @@ module ebl_walker_pasid_line
     end
   end
 
-  // the base and PASID are registered ahead of the 58-bit add
+  // The base and PASID are registered ahead of the 58-bit add.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       line_valid <= 1'b0;

@@ -5,17 +5,24 @@
 package ebl_walker_pkg;
   import ebl_pkg::*;
 
-  localparam int TABLE_LINE_W = PA_W - BLK_SHIFT;
-  localparam int ENTRY_W = 64;
+  localparam int TABLE_LINE_W  = PA_W - BLK_SHIFT;
+  localparam int ENTRY_W       = 64;
   localparam int ENTRY_INDEX_W = 3;
-  localparam int PASID_SIZE_W = 5;
+  localparam int PASID_SIZE_W  = 5;
 
-  // levels 4 to 1 are the page tables, level 5 is the PASID table
-  localparam int LEVEL_W = 3;
+  // Levels 4 to 1 are the page tables and level 5 is the PASID table. Level 0
+  // marks a slot that has no table level yet.
+  localparam int                 LEVEL_W     = 3;
+  localparam logic [LEVEL_W-1:0] LEVEL_NONE  = 3'd0;
+  localparam logic [LEVEL_W-1:0] LEVEL_1     = 3'd1;
+  localparam logic [LEVEL_W-1:0] LEVEL_2     = 3'd2;
+  localparam logic [LEVEL_W-1:0] LEVEL_3     = 3'd3;
+  localparam logic [LEVEL_W-1:0] LEVEL_4     = 3'd4;
+  localparam logic [LEVEL_W-1:0] LEVEL_PASID = 3'd5;
 
-  // W_LOOK is the cache lookup of the start step, W_PASID and W_ADDR
-  // compute the PASID-table line, and W_ABORT waits for the reader to let
-  // go of the slot before a restart or a free
+  // W_LOOK is the cache lookup of the start step. W_PASID and W_ADDR compute
+  // the PASID-table line, and W_ABORT waits for the reader to release the
+  // slot before a restart or a free.
   typedef enum logic [3:0] {
     W_FREE,
     W_START,
@@ -44,15 +51,14 @@ package ebl_walker_pkg;
     ebl_page_size_e size;
   } check_t;
 
-  // line of a table that holds a page's entry at one level, and the entry in
-  // it, each level taking its own bits of the page number
+  // Table indexing per level
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [5:0] line_index(input logic [LEVEL_W-1:0] level,
                                             input logic [VPN_W-1:0] vpn);
     case (level)
-      3'd4:    return vpn[35:30];
-      3'd3:    return vpn[26:21];
-      3'd2:    return vpn[17:12];
+      LEVEL_4: return vpn[35:30];
+      LEVEL_3: return vpn[26:21];
+      LEVEL_2: return vpn[17:12];
       default: return vpn[8:3];
     endcase
   endfunction
@@ -60,9 +66,9 @@ package ebl_walker_pkg;
   function automatic logic [ENTRY_INDEX_W-1:0] entry_index(input logic [LEVEL_W-1:0] level,
                                                            input logic [VPN_W-1:0] vpn);
     case (level)
-      3'd4:    return vpn[29:27];
-      3'd3:    return vpn[20:18];
-      3'd2:    return vpn[11:9];
+      LEVEL_4: return vpn[29:27];
+      LEVEL_3: return vpn[20:18];
+      LEVEL_2: return vpn[11:9];
       default: return vpn[2:0];
     endcase
   endfunction
@@ -74,14 +80,14 @@ package ebl_walker_pkg;
     return TABLE_LINE_W'({table_pfn, line_index(level, vpn)});
   endfunction
 
-  // VA bits that an entry read at this level covers, as a page number mask
+  // Region covered by level
   function automatic logic [VPN_W-1:0] region_mask(input logic [LEVEL_W-1:0] level);
     logic [VPN_W-1:0] mask;
     mask = '1;
     case (level)
-      3'd1:    mask[2:0] = '0;
-      3'd2:    mask[8:0] = '0;
-      3'd3:    mask[17:0] = '0;
+      LEVEL_1: mask[2:0] = '0;
+      LEVEL_2: mask[8:0] = '0;
+      LEVEL_3: mask[17:0] = '0;
       default: mask[26:0] = '0;
     endcase
     return mask;

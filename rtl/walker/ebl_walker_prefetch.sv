@@ -29,9 +29,9 @@ module ebl_walker_prefetch
 );
 
   localparam int LINE_W = VPN_W - 3;
-  localparam int IDX_W = (STREAMS > 1) ? $clog2(STREAMS) : 1;
+  localparam int IDX_W  = (STREAMS > 1) ? $clog2(STREAMS) : 1;
 
-  // a stream follows one function and PASID, next is the next line to fetch
+  // Prefetch streams
   logic [STREAMS-1:0]              valid_q;
   logic [STREAMS-1:0]              active_q;
   logic [STREAMS-1:0][ FUNC_W-1:0] func_q;
@@ -40,7 +40,7 @@ module ebl_walker_prefetch
   logic [STREAMS-1:0][ LINE_W-1:0] next_q;
   logic [STREAMS-1:0][ LINE_W-1:0] limit_q;
 
-  // the use is registered, because it is formed from the buffer lookup
+  // The use is registered because it is formed from the buffer lookup.
   logic                            use_valid_q;
   logic [ FUNC_W-1:0]              use_func_q;
   logic [PASID_W-1:0]              use_pasid_q;
@@ -87,7 +87,7 @@ module ebl_walker_prefetch
   // Streams
   // ==========================================================================
 
-  // any invalidation of the stream's function, or its reset, stops it
+  // Invalidation or reset stops streams
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
       owner[s] = valid_q[s] && func_q[s] == use_func_q && pasid_q[s] == use_pasid_q;

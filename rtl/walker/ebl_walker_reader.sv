@@ -23,13 +23,12 @@ module ebl_walker_reader
     // halted slots
     input logic [SLOTS-1:0] halted,
 
-    // slots whose read holds no tag and owes no request, slots whose read
-    // holds its tag, and slots whose read waits to ask for one
+    // Slot read states
     output logic [SLOTS-1:0] idle,
     output logic [SLOTS-1:0] holding,
     output logic [SLOTS-1:0] waiting,
 
-    // completion of a slot's read, one cycle after the line arrived
+    // Read completion
     output logic                              done_valid,
     output logic             [SLOT_IDX_W-1:0] done_slot,
     output ebl_icpl_status_e                  done_status,
@@ -68,7 +67,7 @@ module ebl_walker_reader
   logic             [     TAG_W-1:0]            head_tag;
   logic             [     TAG_W-1:0]            drop_tag;
 
-  // tag request, one at a time
+  // Tag request
   logic                                         ask_valid_q;
   logic             [SLOT_IDX_W-1:0]            ask_slot_q;
   logic             [     SLOTS-1:0]            tag_wanted;
@@ -186,11 +185,8 @@ module ebl_walker_reader
   // reaches its tag cap through the other user of the pool, and the slot
   // asks again later. It is withdrawn too when bus master enable clears, so
   // that no tag is taken for a read that cannot be sent.
-  assign withdraw = ask_valid_q && (ask_halted || func_bit(
-      quiesce, ask_func
-  ) || func_bit(
-      demand_mask[ask_slot_q] ? itag.func_full : itag.func_pf_full, ask_func
-  ));
+  assign withdraw = ask_valid_q && (ask_halted || func_bit(quiesce, ask_func)
+      || func_bit(demand_mask[ask_slot_q] ? itag.func_full : itag.func_pf_full, ask_func));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -242,8 +238,8 @@ module ebl_walker_reader
     end
   end
 
-  // a grant takes the lowest ready slot of its function, aborted or not,
-  // because every grant is owed one request
+  // A grant takes the lowest ready slot of its function, aborted or not,
+  // because every grant is owed one request.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       grant_candidates[s] = state_q[s] == R_TX && !tag_due[s] && slot_func[s] == tx.gnt_func;
@@ -265,7 +261,7 @@ module ebl_walker_reader
     end
   end
 
-  // grant report, two cycles after the grant
+  // Grant report
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       granted_q    <= '0;
@@ -314,8 +310,8 @@ module ebl_walker_reader
   assign tx.req_func     = head_func;
   assign tx.req_addr     = {head_line, BLK_SHIFT'(0)};
   assign tx.req_len      = LEN_W'(SEG_DW);
-  assign tx.req_first_be = 4'hF;
-  assign tx.req_last_be  = 4'hF;
+  assign tx.req_first_be = {BE_W{1'b1}};
+  assign tx.req_last_be  = {BE_W{1'b1}};
   assign tx.req_tag      = head_tag;
   assign tx.req_ns       = 1'b0;
   assign tx.req_cookie   = COOKIE_W'(fifo_head);

@@ -4,6 +4,7 @@
 
 module ebl_walker_regs
   import ebl_pkg::*;
+  import ebl_walker_pkg::*;
 #(
     parameter int NF = 33
 ) (
@@ -12,29 +13,29 @@ module ebl_walker_regs
 
     ebl_reg_if.dev regs,
 
-    // function reset returns the function's registers to zero
+    // Function reset
     input logic              clear_valid,
     input logic [FUNC_W-1:0] clear_func,
 
     // PASID table base and size
     output logic [NF-1:0][PA_W-PAGE_SHIFT-1:0] pasid_base,
-    output logic [NF-1:0][                4:0] pasid_size
+    output logic [NF-1:0][     PASID_SIZE_W-1:0] pasid_size
 );
 
   localparam int BASE_W = PA_W - PAGE_SHIFT;
-  localparam int LO_W = 32 - PAGE_SHIFT;
+  localparam int LO_W   = 32 - PAGE_SHIFT;
 
   logic [NF-1:0][BASE_W-1:0] base_q;
-  logic [NF-1:0][       4:0] size_q;
+  logic [NF-1:0][PASID_SIZE_W-1:0] size_q;
   logic                      rsp_valid_q;
-  logic [  31:0]             rsp_rdata_q;
+  logic [  DW_W-1:0]             rsp_rdata_q;
   logic                      rsp_err_q;
-  logic [  31:0]             read_value;
+  logic [  DW_W-1:0]             read_value;
   logic                      known;
-  logic [  31:0]             lo_value;
-  logic [  31:0]             hi_value;
-  logic [  31:0]             size_value;
-  logic [  31:0]             write_mask;
+  logic [  DW_W-1:0]             lo_value;
+  logic [  DW_W-1:0]             hi_value;
+  logic [  DW_W-1:0]             size_value;
+  logic [  DW_W-1:0]             write_mask;
 
   assign pasid_base = base_q;
   assign pasid_size = size_q;
@@ -51,7 +52,7 @@ module ebl_walker_regs
       if (regs.req_func == FUNC_W'(f)) begin
         lo_value   = {base_q[f][LO_W-1:0], {PAGE_SHIFT{1'b0}}};
         hi_value   = base_q[f][BASE_W-1:LO_W];
-        size_value = 32'(size_q[f]);
+        size_value = DW_W'(size_q[f]);
       end
     end
     for (int b = 0; b < 4; b++) begin

@@ -93,7 +93,7 @@ module ebl_walker_slot_update
       set_result[s] = 1'b0;
       read_start[s] = 1'b0;
 
-      // a stale demand walk restarts, anything else of the slot is dropped
+      // Kill, restart or drop
       if ((killed[s] || stale[s]) && state_q[s] != W_ABORT) begin
         state_next[s] = W_ABORT;
       end else begin
@@ -123,7 +123,7 @@ module ebl_walker_slot_update
                 end else if (leaf_hit) begin
                   state_next[s] = is_demand[s] ? W_DONE : W_FREE;
                   set_result[s] = 1'b1;
-                  new_top[s]    = 3'd1;
+                  new_top[s]    = LEVEL_1;
                 end else if (look_inflight) begin
                   state_next[s] = is_demand[s] ? W_JOIN : W_FREE;
                 end else if (upper_hit) begin
@@ -148,8 +148,8 @@ module ebl_walker_slot_update
                 read_start[s] = 1'b1;
                 set_line[s]   = 1'b1;
                 new_level[s]  = 3'd4;
-                new_top[s]    = 3'd4;
-                new_line[s]   = table_line(ctx_table, 3'd4, vpn_q[s]);
+                new_top[s]    = LEVEL_4;
+                new_line[s]   = table_line(ctx_table, LEVEL_4, vpn_q[s]);
               end else begin
                 state_next[s] = W_PASID;
               end
@@ -167,7 +167,7 @@ module ebl_walker_slot_update
               state_next[s] = W_READ;
               read_start[s] = 1'b1;
               set_line[s]   = 1'b1;
-              new_level[s]  = 3'd5;
+              new_level[s]  = LEVEL_PASID;
               new_line[s]   = addr_line;
             end
           end
@@ -177,7 +177,7 @@ module ebl_walker_slot_update
               if (done_status != ICPL_OK) begin
                 state_next[s] = is_demand[s] ? W_DONE : W_FREE;
                 set_result[s] = 1'b1;
-              end else if (level_q[s] == 3'd5) begin
+              end else if (level_q[s] == LEVEL_PASID) begin
                 if (!done_entry[PTE_V] || (done_entry & PASID_RSVD) != '0) begin
                   state_next[s] = W_DONE;
                   set_result[s] = 1'b1;
@@ -185,8 +185,8 @@ module ebl_walker_slot_update
                   read_start[s] = 1'b1;
                   set_line[s]   = 1'b1;
                   new_level[s]  = 3'd4;
-                  new_top[s]    = 3'd4;
-                  new_line[s]   = table_line(done_entry[PTE_ADDR_HI:PTE_ADDR_LO], 3'd4, vpn_q[s]);
+                  new_top[s]    = LEVEL_4;
+                  new_line[s]   = table_line(done_entry[PTE_ADDR_HI:PTE_ADDR_LO], LEVEL_4, vpn_q[s]);
                 end
               end else if (done_check.fault != FLT_NONE || done_entry[PTE_LEAF]) begin
                 state_next[s] = is_demand[s] ? W_DONE : W_FREE;
@@ -240,7 +240,7 @@ module ebl_walker_slot_update
   // Results
   // ==========================================================================
 
-  // the start step and a completion write different slots
+  // Start step
   always_comb begin
     if (look_fault_bme) begin
       look_result = fault_result(FLT_BME);
@@ -251,7 +251,7 @@ module ebl_walker_slot_update
     end
     if (done_status != ICPL_OK) begin
       done_result = fault_result(FLT_READ_ERR);
-    end else if (done_level == 3'd5) begin
+    end else if (done_level == LEVEL_PASID) begin
       done_result = fault_result(done_entry[PTE_V] ? FLT_PASID_RSVD : FLT_PASID_INV);
     end else begin
       done_result = leaf_result(done_check.fault, done_check.size, done_entry);

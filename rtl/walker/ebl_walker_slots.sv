@@ -139,7 +139,7 @@ module ebl_walker_slots
   logic        [       VPN_W-1:0]                   range_mask;
 
   view_t       [       SLOTS-1:0]                   view;
-  // each user of a chosen slot reads only the fields it needs
+  // Slot views
   /* verilator lint_off UNUSEDSIGNAL */
   view_t                                            look;
   view_t                                            ctx_view;
@@ -351,7 +351,7 @@ module ebl_walker_slots
     end
   end
 
-  // only the index of the grant is used
+  // Grant index only
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_rr_arb #(
       .N(SLOTS)
@@ -384,8 +384,8 @@ module ebl_walker_slots
   assign upper_lookup_pasid = look.pasid;
   assign upper_lookup_vpn = look.vpn;
 
-  // the caches are read after any invalidation of this cycle has landed,
-  // so a lookup in an invalidation cycle is simply repeated
+  // The caches are read after an invalidation of this cycle has landed, so a
+  // lookup in an invalidation cycle is simply repeated.
   assign look_live = look_valid_q && look.state == W_LOOK && !look.killed && !inv.valid;
   assign look_demand = look.demand;
 
@@ -424,16 +424,17 @@ module ebl_walker_slots
   end
 
   ebl_walker_check u_look_check (
-      .level(3'd1),
+      .level(LEVEL_1),
       .entry(leaf_hit_pte),
       .fault(look_check.fault),
       .size (look_check.size)
   );
+
   assign ctx_issue = look_live && look_demand && !look_fault_bme && !look_fault_range
       && !leaf_hit && !look_inflight && !upper_hit;
 
   assign ctx.lookup_valid = ctx_issue;
-  assign ctx.lookup_func = look.func;
+  assign ctx.lookup_func  = look.func;
   assign ctx.lookup_pasid = look.pasid;
 
   // ==========================================================================
@@ -451,8 +452,8 @@ module ebl_walker_slots
 
   assign ctx_slot = ctx_slot_q[1];
 
-  // the cache holds checked entries only, and one that fails the check again
-  // is read from the table like a miss
+  // The cache holds checked entries only. An entry that fails the check again
+  // is read from the table like a miss.
   assign ctx_good = ctx.rsp_hit && ctx.rsp_entry[PTE_V] && (ctx.rsp_entry & PASID_RSVD) == '0;
   assign ctx_live = ctx_valid_q[1] && ctx.rsp_valid && ctx_view.state == W_CTX
       && !ctx_view.stale && !ctx_view.killed;
@@ -488,7 +489,7 @@ module ebl_walker_slots
 
   always_comb begin
     logic [ENTRY_INDEX_W-1:0] index;
-    index = done.level == 3'd5 ? done.pasid[ENTRY_INDEX_W-1:0] : entry_index(done.level, done.vpn);
+    index = done.level == LEVEL_PASID ? done.pasid[ENTRY_INDEX_W-1:0] : entry_index(done.level, done.vpn);
     done_entry = done_line[ENTRY_W*index+:ENTRY_W];
   end
 
@@ -504,19 +505,19 @@ module ebl_walker_slots
   assign install_pasid = done.pasid;
   assign install_line_number = done.vpn[VPN_W-1:3];
 
-  assign ctx.install_valid = done_live && done_status == ICPL_OK && done.level == 3'd5
+  assign ctx.install_valid = done_live && done_status == ICPL_OK && done.level == LEVEL_PASID
       && done_entry[PTE_V] && (done_entry & PASID_RSVD) == '0;
   assign ctx.install_func = done.func;
   assign ctx.install_pasid = done.pasid;
   assign ctx.install_entry = done_entry;
 
   assign upper_install_valid = done_live && done_status == ICPL_OK
-      && done.level >= 3'd2 && done.level <= 3'd4
+      && done.level >= LEVEL_2 && done.level <= LEVEL_4
       && done_check.fault == FLT_NONE && !done_entry[PTE_LEAF];
   assign upper_install_level = done.level;
   assign upper_install_table = done_entry[PTE_ADDR_HI:PTE_ADDR_LO];
 
-  assign leaf_install_valid = done_live && done_status == ICPL_OK && done.level == 3'd1;
+  assign leaf_install_valid = done_live && done_status == ICPL_OK && done.level == LEVEL_1;
   assign leaf_install_used = done.demand;
 
   // A finished leaf line read sends every joined walk back to its start.
@@ -533,12 +534,11 @@ module ebl_walker_slots
     end
   end
 
-  // a demand walk that took its PTE from a leaf line tells the prefetcher,
-  // and the line's other PTEs are installed
+  // Leaf hit and neighbour fill
   assign look_used = look_live && look_demand && leaf_hit && !look_fault_bme && !look_fault_range;
   assign leaf_mark_used = look_used;
   assign neighbour_hit_valid = look_used;
-  assign neighbour_done_valid = done_live && done.demand && done.level == 3'd1 && done_status == ICPL_OK;
+  assign neighbour_done_valid = done_live && done.demand && done.level == LEVEL_1 && done_status == ICPL_OK;
   assign neighbour_done_vpn = done.vpn;
 
   always_comb begin
@@ -546,7 +546,7 @@ module ebl_walker_slots
     use_func = done.func;
     use_pasid = done.pasid;
     use_line_number = done.vpn[VPN_W-1:3];
-    if (done_live && done.demand && done.level == 3'd1) begin
+    if (done_live && done.demand && done.level == LEVEL_1) begin
       use_valid = done_status == ICPL_OK;
     end else if (look_used) begin
       use_valid = 1'b1;
@@ -653,7 +653,7 @@ module ebl_walker_slots
     end else begin
       state_q <= state_next;
       for (int s = 0; s < SLOTS; s++) begin
-        top_q[s] <= state_next[s] == W_START ? 3'd0 : new_top[s];
+        top_q[s] <= state_next[s] == W_START ? LEVEL_NONE : new_top[s];
         if (state_next[s] == W_ABORT && state_q[s] != W_ABORT) begin
           restart_q[s] <= is_demand[s] && !killed[s] && !bme_stop[s];
           answer_q[s]  <= is_demand[s] && !killed[s] && bme_stop[s];

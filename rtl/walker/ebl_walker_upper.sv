@@ -4,6 +4,7 @@
 
 module ebl_walker_upper
   import ebl_pkg::*;
+  import ebl_walker_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -13,14 +14,14 @@ module ebl_walker_upper
     input  logic [PASID_W-1:0] lookup_pasid,
     input  logic [ VPN_W-10:0] lookup_prefix,
     output logic               hit,
-    output logic [        2:0] hit_level,
+    output logic [  LEVEL_W-1:0] hit_level,
     output logic [  PFN_W-1:0] hit_table,
 
     // pointer install
     input logic               install_valid,
     input logic [ FUNC_W-1:0] install_func,
     input logic [PASID_W-1:0] install_pasid,
-    input logic [        2:0] install_level,
+    input logic [  LEVEL_W-1:0] install_level,
     input logic [ VPN_W-10:0] install_vpn_prefix,
     input logic [  PFN_W-1:0] install_table,
 
@@ -31,11 +32,11 @@ module ebl_walker_upper
 
   localparam int PREFIX_W = VPN_W - 9;
 
-  // an entry of level l covers the VA bits above 9*(l-1) of the page number
+  // An entry of level l covers the page number bits above 9*(l-1).
   logic [UPPER_ENTRIES-1:0]               valid_q;
   logic [UPPER_ENTRIES-1:0][  FUNC_W-1:0] func_q;
   logic [UPPER_ENTRIES-1:0][ PASID_W-1:0] pasid_q;
-  logic [UPPER_ENTRIES-1:0][         2:0] level_q;
+  logic [UPPER_ENTRIES-1:0][   LEVEL_W-1:0] level_q;
   logic [UPPER_ENTRIES-1:0][PREFIX_W-1:0] prefix_q;
   logic [UPPER_ENTRIES-1:0][   PFN_W-1:0] table_q;
 
@@ -54,12 +55,12 @@ module ebl_walker_upper
   logic                                   install_do;
   logic [     PREFIX_W-1:0]               range_mask;
 
-  function automatic logic [PREFIX_W-1:0] level_mask(input logic [2:0] level);
+  function automatic logic [PREFIX_W-1:0] level_mask(input logic [LEVEL_W-1:0] level);
     logic [PREFIX_W-1:0] mask;
     mask = '1;
-    if (level == 3'd3) begin
+    if (level == LEVEL_3) begin
       mask[8:0] = '0;
-    end else if (level == 3'd4) begin
+    end else if (level == LEVEL_4) begin
       mask[17:0] = '0;
     end
     return mask;
@@ -75,10 +76,10 @@ module ebl_walker_upper
     table_4 = '0;
     for (int i = 0; i < UPPER_ENTRIES; i++) begin
       owner[i] = valid_q[i] && func_q[i] == lookup_func && pasid_q[i] == lookup_pasid;
-      hit_2[i] = owner[i] && level_q[i] == 3'd2 && prefix_q[i] == lookup_prefix;
-      hit_3[i] = owner[i] && level_q[i] == 3'd3
+      hit_2[i] = owner[i] && level_q[i] == LEVEL_2 && prefix_q[i] == lookup_prefix;
+      hit_3[i] = owner[i] && level_q[i] == LEVEL_3
           && prefix_q[i][PREFIX_W-1:9] == lookup_prefix[PREFIX_W-1:9];
-      hit_4[i] = owner[i] && level_q[i] == 3'd4
+      hit_4[i] = owner[i] && level_q[i] == LEVEL_4
           && prefix_q[i][PREFIX_W-1:18] == lookup_prefix[PREFIX_W-1:18];
       if (hit_2[i]) begin
         table_2 = table_2 | table_q[i];
@@ -94,13 +95,13 @@ module ebl_walker_upper
 
   always_comb begin
     hit       = 1'b1;
-    hit_level = 3'd2;
+    hit_level = LEVEL_2;
     hit_table = table_2;
     if (!(|hit_2)) begin
-      hit_level = 3'd3;
+      hit_level = LEVEL_3;
       hit_table = table_3;
       if (!(|hit_3)) begin
-        hit_level = 3'd4;
+        hit_level = LEVEL_4;
         hit_table = table_4;
         hit       = |hit_4;
       end
@@ -111,7 +112,7 @@ module ebl_walker_upper
   // Invalidation
   // ==========================================================================
 
-  // range mask over the prefix, bit i standing for page number bit i+9
+  // Range mask over prefix
   always_comb begin
     for (int i = 0; i < PREFIX_W; i++) begin
       range_mask[i] = (i + 9) >= int'(inv.order);
