@@ -77,7 +77,7 @@ module ebl_ctx_cache
     end
   end
 
-  // the key is 26 bits, so compare and select fit in one cycle
+  // Lookup
   always_comb begin
     lookup_entry = '0;
     for (int i = 0; i < CTX_ENTRIES; i++) begin
@@ -143,7 +143,7 @@ module ebl_ctx_cache
   assign install_covered = inv.valid && inv.kind != INV_RANGE && install_func_q == inv.func
       && (inv.kind == INV_FUNC || install_pasid_q == inv.pasid);
 
-  // a function in reset takes no install, before or after its clear
+  // No install in function reset
   always_comb begin
     install_quiesced = 1'b0;
     for (int f = 0; f < NF; f++) begin
@@ -159,8 +159,7 @@ module ebl_ctx_cache
   // Install
   // ==========================================================================
 
-  // an entry of the same key is rewritten, else the lowest free one, else
-  // the entry under a pointer that moves past every victim
+  // Install target
   always_comb begin
     for (int i = 0; i < CTX_ENTRIES; i++) begin
       install_match[i] = valid_q[i] && func_q[i] == install_func_q && pasid_q[i] == install_pasid_q;

@@ -29,7 +29,7 @@ module ebl_ctx_cache_chk
     input logic [CTX_ENTRIES-1:0][PASID_W-1:0] entry_pasid
 );
 
-  // failures are counted for a testbench's verdict
+  // Failure count
   int                              failures = 0;
 
   logic          [CTX_ENTRIES-1:0] same_key;
@@ -52,7 +52,7 @@ module ebl_ctx_cache_chk
     inv_pasid_q <= inv_pasid;
   end
 
-  // the entry written last cycle is the only one of its key
+  // Written entry unique
   always_comb begin
     for (int i = 0; i < CTX_ENTRIES; i++) begin
       same_key[i] = 1'b0;
@@ -85,7 +85,8 @@ module ebl_ctx_cache_chk
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(lookup_valid, 2))
   else failed("a_answer_requested");
 
-  // nothing in scope of an invalidation survives it, a same-cycle install included
+  // Nothing in scope of an invalidation survives it, including an install in
+  // the same cycle.
   a_inv_clears :
   assert property (@(posedge clk) disable iff (!rst_n) in_scope == '0)
   else failed("a_inv_clears");
@@ -101,9 +102,8 @@ module ebl_ctx_cache_chk
   end
 
   a_install_known :
-  assert property (@(posedge clk) disable iff (!rst_n) install_valid |-> !$isunknown(
-      {install_func, install_pasid}
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) install_valid
+      |-> !$isunknown({install_func, install_pasid}))
   else failed("a_install_known");
 
 endmodule

@@ -22,9 +22,9 @@ module ebl_tlb
   // Declarations
   // ==========================================================================
 
-  localparam int CLEAR_W = (NF > 1) ? $clog2(NF) : 1;
+  localparam int CLEAR_W       = (NF > 1) ? $clog2(NF) : 1;
   localparam int PAGE_64K_BITS = 4;
-  localparam int PAGE_2M_BITS = 9;
+  localparam int PAGE_2M_BITS  = 9;
 
   // lookup pipeline
   logic                            compare_valid_q;
@@ -100,7 +100,7 @@ module ebl_tlb
     return bit_value;
   endfunction
 
-  // an invalidation covers a page when any part of the page is in its scope
+  // Invalidation scope test
   function automatic logic inv_covers(
       input logic scope_valid, input ebl_inv_kind_e scope_kind, input logic [FUNC_W-1:0] scope_func,
       input logic [PASID_W-1:0] scope_pasid, input logic [VPN_W-1:0] scope_vpn,
@@ -248,20 +248,10 @@ module ebl_tlb
   always_ff @(posedge clk) begin
     if (walk.rsp_valid) begin
       result_neighbour_q <= walk.rsp_neighbour;
-      result_early_stale_q <= func_bit(
-          func.quiesce, walk.rsp_func
-      ) || (walk.rsp_neighbour && inv.valid && inv.func == walk.rsp_func) || inv_covers(
-          inv.valid,
-          inv.kind,
-          inv.func,
-          inv.pasid,
-          inv.vpn,
-          range_mask,
-          walk.rsp_func,
-          walk.rsp_pasid,
-          walk.rsp_vpn,
-          walk.rsp_size
-      );
+      result_early_stale_q <= func_bit(func.quiesce, walk.rsp_func)
+          || (walk.rsp_neighbour && inv.valid && inv.func == walk.rsp_func)
+          || inv_covers(inv.valid, inv.kind, inv.func, inv.pasid, inv.vpn, range_mask,
+                        walk.rsp_func, walk.rsp_pasid, walk.rsp_vpn, walk.rsp_size);
       result_func_q <= walk.rsp_func;
       result_pasid_q <= walk.rsp_pasid;
       result_vpn_q <= walk.rsp_vpn;
@@ -274,20 +264,12 @@ module ebl_tlb
     end
   end
 
-  assign result_stale = result_early_stale_q || func_bit(
-      func.quiesce, result_func_q
-  ) || (result_neighbour_q && inv.valid && inv.func == result_func_q) || inv_covers(
-      inv.valid,
-      inv.kind,
-      inv.func,
-      inv.pasid,
-      inv.vpn,
-      range_mask,
-      result_func_q,
-      result_pasid_q,
-      result_vpn_q,
-      result_size_q
-  );
+  assign result_stale = result_early_stale_q
+      || func_bit(func.quiesce, result_func_q)
+      || (result_neighbour_q && inv.valid && inv.func == result_func_q)
+      || inv_covers(inv.valid, inv.kind, inv.func, inv.pasid, inv.vpn, range_mask,
+                    result_func_q, result_pasid_q, result_vpn_q, result_size_q);
+
   assign result_usable = result_valid_q && !result_stale;
   assign install_valid = result_usable && result_fault_q == FLT_NONE;
 
@@ -339,7 +321,7 @@ module ebl_tlb
       .miss_full   (xlate.miss_full)
   );
 
-  // the epoch of a wakeup is sampled in its delivery cycle
+  // Wakeup epoch at delivery
   always_comb begin
     xlate.rsp_valid[1]  = wake_valid && !func_bit(func.quiesce, wake_func);
     xlate.rsp_desc[1]   = wake_desc;

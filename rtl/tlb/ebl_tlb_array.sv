@@ -46,7 +46,8 @@ module ebl_tlb_array
   localparam int MID_HI = 8;
   localparam int TOP_LO = 9;
 
-  // vpn[3:0] is ignored for 64 KB and 2 MB pages, vpn[8:4] for 2 MB pages
+  // The low page number bits are ignored for larger pages: vpn[3:0] for 64 KB
+  // and 2 MB pages, and vpn[8:4] for 2 MB pages.
   typedef struct packed {
     logic             skip_low;
     logic             skip_mid;
@@ -217,8 +218,8 @@ module ebl_tlb_array
     end
   end
 
-  // an older entry that overlaps the new page in any size is dropped, so a
-  // lookup never hits two entries
+  // An older entry that overlaps the new page in any size is dropped, so a
+  // lookup never hits two entries.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       overlap[i] = valid_q[i]
@@ -232,7 +233,7 @@ module ebl_tlb_array
     end
   end
 
-  // victim, the lowest free entry or else the pseudo-LRU leaf
+  // Victim selection
   ebl_ffs2 #(
       .N(ENTRIES)
   ) u_free_ffs (

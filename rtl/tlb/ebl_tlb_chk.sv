@@ -59,7 +59,7 @@ module ebl_tlb_chk
     input logic       [FUNC_W-1:0] inv_func
 );
 
-  localparam int DESCS = 1 << DESC_W;
+  localparam int DESCS   = 1 << DESC_W;
   localparam int COUNT_W = $clog2(MISS_NUM + 1);
 
   logic                                lookup_valid_q;
@@ -76,7 +76,7 @@ module ebl_tlb_chk
   logic                                acked_entry_left;
   logic [         NF-1:0]              epoch_q;
 
-  // failures are counted for the testbench's verdict
+  // Failure count
   int                                  failures = 0;
 
   function automatic void failed(string name);
@@ -113,11 +113,11 @@ module ebl_tlb_chk
     answer_func_q <= lookup_func_q;
   end
 
-  // no result for a function in reset
+  // No result in reset
   a_lane0_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[0] == (answer_valid_q && !func_bit(
-      quiesce, answer_func_q
-  )) && (!rsp_valid[0] || rsp_desc[0] == answer_desc_q))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid[0] == (answer_valid_q && !func_bit(quiesce, answer_func_q))
+      && (!rsp_valid[0] || rsp_desc[0] == answer_desc_q))
 
   else failed("a_lane0_answer");
 
@@ -164,18 +164,14 @@ module ebl_tlb_chk
   // ==========================================================================
 
   a_walk_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_valid |-> !func_bit(
-      func_busy, walk_func
-  ) && !func_bit(
-      quiesce, walk_func
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) walk_valid
+      |-> !func_bit(func_busy, walk_func) && !func_bit(quiesce, walk_func))
 
   else failed("a_walk_not_busy");
 
   a_walk_known :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_valid && walk_ready |-> !$isunknown(
-      walk_func
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid && walk_ready |-> !$isunknown(walk_func))
 
   else failed("a_walk_known");
 
@@ -183,7 +179,7 @@ module ebl_tlb_chk
   // Entries
   // ==========================================================================
 
-  // an entry written in the previous cycle overlaps no other valid entry
+  // New entry overlaps nothing
   always_comb begin
     written_index = 0;
     for (int i = 0; i < TLB_ENTRIES; i++) begin
@@ -261,7 +257,7 @@ module ebl_tlb_chk
 
   else failed("a_desc_once");
 
-  // nothing of a function is left once it has acknowledged its reset
+  // Nothing left after reset
   always_comb begin
     acked_entry_left = 1'b0;
     for (int i = 0; i < TLB_ENTRIES; i++) begin
@@ -299,7 +295,7 @@ module ebl_tlb_chk
   else failed("a_nb_not_in_inv");
 
   // ==========================================================================
-  // Invalidation, as proved in dv/formal/ebl_tlb_formal.sv
+  // Invalidation (proof job ebl_tlb)
   // ==========================================================================
 
   // The walk result installed in the cycle of an invalidation lies outside
@@ -339,14 +335,15 @@ module ebl_tlb_chk
   end
 
   // ==========================================================================
-  // Epochs, as proved in dv/formal/ebl_xfence_tlb_formal.sv
+  // Epochs (proof job ebl_xfence_tlb)
   // ==========================================================================
 
   always_ff @(posedge clk) begin
     epoch_q <= epoch;
   end
 
-  // lane 0 carries the epoch of its compare cycle, lane 1 that of delivery
+  // Lane 0 carries the epoch of its compare cycle, and lane 1 that of
+  // delivery.
   a_lane0_epoch :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_valid[0] |-> rsp_epoch[0] == func_bit(epoch_q, answer_func_q))

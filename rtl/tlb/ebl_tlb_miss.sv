@@ -60,11 +60,11 @@ module ebl_tlb_miss
     output logic [NF-1:0] miss_full
 );
 
-  localparam int COUNT_W = $clog2(ENTRIES + 1);
+  localparam int COUNT_W       = $clog2(ENTRIES + 1);
   localparam int PAGE_64K_BITS = 4;
-  localparam int PAGE_2M_BITS = 9;
+  localparam int PAGE_2M_BITS  = 9;
 
-  // NEED waits for a walk request, WALK for an issued walk, READY for lane 1
+  // Miss entry states
   typedef enum logic [1:0] {
     MISS_FREE  = 2'd0,
     MISS_NEED  = 2'd1,
@@ -90,7 +90,7 @@ module ebl_tlb_miss
   logic        [ENTRIES-1:0]              write_q;
   result_t     [ENTRIES-1:0]              result_q;
 
-  // result applied in the previous cycle, for a miss compared in that cycle
+  // Last applied result
   logic                                   last_valid_q;
   logic        [ FUNC_W-1:0]              last_func_q;
   logic        [PASID_W-1:0]              last_pasid_q;
@@ -239,7 +239,7 @@ module ebl_tlb_miss
     end
   end
 
-  // only the index of the walk grant is used
+  // Walk grant index only
   /* verilator lint_off PINCONNECTEMPTY */
   ebl_rr_arb #(
       .N(ENTRIES)
@@ -265,33 +265,17 @@ module ebl_tlb_miss
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      in_result[i] = result_valid && same_page(
-        func_q[i],
-        pasid_q[i],
-        vpn_q[i],
-        result_func,
-        result_pasid,
-        result_vpn,
-        size_mask(
-          result_size)
-      );
+      in_result[i] = result_valid
+          && same_page(func_q[i], pasid_q[i], vpn_q[i], result_func, result_pasid, result_vpn,
+                       size_mask(result_size));
       same_issue[i] = walk_issue &&
           same_page(func_q[i], pasid_q[i], vpn_q[i], walk_func, walk_pasid, walk_vpn, '1);
       same_restart[i] = result_stale &&
           same_page(func_q[i], pasid_q[i], vpn_q[i], result_func, result_pasid, result_vpn, '1);
       same_alloc_walk[i] = state_q[i] == MISS_WALK &&
           same_page(func_q[i], pasid_q[i], vpn_q[i], alloc_func, alloc_pasid, alloc_vpn, '1);
-      in_inv[i] = in_scope(
-        inv.valid,
-        inv.kind,
-        inv.func,
-        inv.pasid,
-        inv.vpn,
-        range_mask,
-        func_q[i],
-        pasid_q[i],
-        vpn_q[i]
-      );
+      in_inv[i] = in_scope(inv.valid, inv.kind, inv.func, inv.pasid, inv.vpn, range_mask, func_q[i],
+                           pasid_q[i], vpn_q[i]);
     end
   end
 
@@ -313,53 +297,31 @@ module ebl_tlb_miss
   // cycle, would otherwise park behind a walk that has already answered.
   always_comb begin
     alloc_result = result_in;
-    if (result_valid && same_page(
-            alloc_func,
-            alloc_pasid,
-            alloc_vpn,
-            result_func,
-            result_pasid,
-            result_vpn,
-            size_mask(
-                result_size)
-        )) begin
+    if (result_valid &&
+        same_page(alloc_func, alloc_pasid, alloc_vpn, result_func, result_pasid, result_vpn,
+                  size_mask(result_size))) begin
       alloc_state = MISS_READY;
-    end else if (last_valid_q && same_page(
-            alloc_func,
-            alloc_pasid,
-            alloc_vpn,
-            last_func_q,
-            last_pasid_q,
-            last_vpn_q,
-            size_mask(
-                last_result_q.size)
-        )) begin
+    end else if (last_valid_q &&
+                 same_page(alloc_func, alloc_pasid, alloc_vpn, last_func_q, last_pasid_q,
+                           last_vpn_q, size_mask(last_result_q.size))) begin
       alloc_state  = MISS_READY;
       alloc_result = last_result_q;
-    end else if (walk_issue && same_page(
-            alloc_func, alloc_pasid, alloc_vpn, walk_func, walk_pasid, walk_vpn, '1
-        )) begin
+    end else if (walk_issue &&
+                 same_page(alloc_func, alloc_pasid, alloc_vpn, walk_func, walk_pasid, walk_vpn,
+                           '1)) begin
       alloc_state = MISS_WALK;
-    end else if (result_stale && same_page(
-            alloc_func, alloc_pasid, alloc_vpn, result_func, result_pasid, result_vpn, '1
-        )) begin
+    end else if (result_stale &&
+                 same_page(alloc_func, alloc_pasid, alloc_vpn, result_func, result_pasid,
+                           result_vpn, '1)) begin
       alloc_state = MISS_NEED;
     end else if (|same_alloc_walk) begin
       alloc_state = MISS_WALK;
     end else begin
       alloc_state = MISS_NEED;
     end
-    if (alloc_state == MISS_READY && in_scope(
-            inv.valid,
-            inv.kind,
-            inv.func,
-            inv.pasid,
-            inv.vpn,
-            range_mask,
-            alloc_func,
-            alloc_pasid,
-            alloc_vpn
-        )) begin
+    if (alloc_state == MISS_READY &&
+        in_scope(inv.valid, inv.kind, inv.func, inv.pasid, inv.vpn, range_mask, alloc_func,
+                 alloc_pasid, alloc_vpn)) begin
       alloc_state = MISS_NEED;
     end
   end
@@ -392,9 +354,8 @@ module ebl_tlb_miss
   assign pick_write = write_q[pick_index];
   assign pick_result = result_q[pick_index];
   assign pick_offset = pick_vpn & ~size_mask(pick_result.size);
-  assign pick_kill = (cancel_valid && pick_desc == cancel_desc) || func_bit(
-      quiesce, pick_func
-  ) || in_inv[pick_index];
+  assign pick_kill = (cancel_valid && pick_desc == cancel_desc)
+      || func_bit(quiesce, pick_func) || in_inv[pick_index];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

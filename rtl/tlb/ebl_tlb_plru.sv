@@ -15,15 +15,15 @@ module ebl_tlb_plru #(
     output logic [ENTRIES-1:0] victim
 );
 
-  // node n has children 2n and 2n+1, the root is node 1, and a set bit
-  // sends the victim search into the upper half
+  // Node n has children 2n and 2n+1 and the root is node 1. A set bit sends
+  // the victim search into the upper half.
   localparam int NODES = ENTRIES;
 
   logic [NODES-1:1] tree;
   logic [NODES-1:1] tree_next;
   logic [IDX_W-1:0] leaf_bits;
 
-  // touch one leaf, every node on its path points away from it
+  // Touch points path away
   function automatic logic [NODES-1:1] touch(input logic [NODES-1:1] bits,
                                              input logic [IDX_W-1:0] leaf);
     logic [NODES-1:1] result;
@@ -37,7 +37,7 @@ module ebl_tlb_plru #(
     return result;
   endfunction
 
-  // hits of the select stage first, then the install of the same cycle
+  // Select stage hits, then install
   always_comb begin
     tree_next = tree;
     if (hit_valid) begin
@@ -56,7 +56,7 @@ module ebl_tlb_plru #(
     end
   end
 
-  // victim leaf, every node on its path points towards it
+  // Victim leaf
   always_comb begin
     leaf_bits = '0;
     for (int leaf = 0; leaf < ENTRIES; leaf++) begin
