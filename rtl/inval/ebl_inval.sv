@@ -23,10 +23,10 @@ module ebl_inval
            ebl_irq_if.src                irq
 );
 
-  localparam int IDX_W = 12;
+  localparam int IDX_W  = 12;
   localparam int BASE_W = PA_W - BLK_SHIFT;
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
-  localparam int REC_W = 4 + 1 + PASID_W + VA_W;
+  localparam int REC_W  = 4 + 1 + PASID_W + VA_W;
 
   // ==========================================================================
   // Ring registers
@@ -132,7 +132,7 @@ module ebl_inval
   logic              wait_valid;
   logic [FUNC_W-1:0] wait_func;
   logic [  PA_W-1:0] wait_addr;
-  logic [      31:0] wait_value;
+  logic [  DW_W-1:0] wait_value;
   logic              wait_irq;
   logic [ VEC_W-1:0] wait_vector;
   logic [    NF-1:0] wait_advance;

@@ -6,7 +6,8 @@ module ebl_inval_chk
   import ebl_pkg::*;
 #(
     parameter int NF           = 33,
-    // must match the unit's own values
+    parameter int IDX_W        = 12,
+    // Same values as the unit
     parameter int EPOCH_SETTLE = 4,
     parameter int GNT_LATENCY  = 4
 ) (
@@ -85,14 +86,14 @@ module ebl_inval_chk
     input logic [                 NF-1:0] wait_end,
 
     // fault ring state
-    input logic                                 take_valid,
-    input logic [$clog2(NF>1?NF : 2)-1:0]       take_func,
-    input logic [                 NF-1:0]       flt_enable,
-    input logic [                 NF-1:0][11:0] flt_mask,
-    input logic [                 NF-1:0][11:0] flt_head,
-    input logic [                 NF-1:0][11:0] flt_tail,
-    input logic [                 NF-1:0]       flt_advance,
-    input logic [                 NF-1:0]       flt_inflight,
+    input logic                                      take_valid,
+    input logic [$clog2(NF>1?NF : 2)-1:0]            take_func,
+    input logic [                 NF-1:0]            flt_enable,
+    input logic [                 NF-1:0][IDX_W-1:0] flt_mask,
+    input logic [                 NF-1:0][IDX_W-1:0] flt_head,
+    input logic [                 NF-1:0][IDX_W-1:0] flt_tail,
+    input logic [                 NF-1:0]            flt_advance,
+    input logic [                 NF-1:0]            flt_inflight,
 
     // queues
     input logic send_push,
@@ -106,8 +107,9 @@ module ebl_inval_chk
     input logic [3:0] irq_queued
 );
 
-  localparam int TAG_SLOTS = 64;
-  localparam int SINCE_W = 4;
+  localparam int TAG_SLOTS  = 64;
+  localparam int TAG_SLOT_W = $clog2(TAG_SLOTS);
+  localparam int SINCE_W    = 4;
 
   function automatic logic bit_of(input logic [NF-1:0] vec, input logic [FUNC_W-1:0] idx);
     logic value;
@@ -157,18 +159,17 @@ module ebl_inval_chk
   end
 
   a_flip_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) inv_valid |-> bit_of(
-      trusted_idle, inv_func
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) inv_valid
+      |-> bit_of(trusted_idle, inv_func));
 
   a_wait_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_valid |-> bit_of(
-      trusted_idle, wait_func
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) wait_valid
+      |-> bit_of(trusted_idle, wait_func));
 
-  // As proved in dv/formal/ebl_xfence_inval_formal.sv, the flag that lets
-  // an invalidation or a WAIT go was sampled two cycles earlier, at least
-  // EPOCH_SETTLE cycles after the last flip, and no flip came between.
+  // The idle flag that lets an invalidation or a WAIT go was sampled two
+  // cycles earlier, at least EPOCH_SETTLE cycles after the last flip, with no
+  // flip since. The fence_trusted property of the ebl_xfence_inv proof holds
+  // the same rule.
   logic [NF-1:0] idle_sample;
   logic [NF-1:0] idle_sample_q1;
   logic [NF-1:0] idle_sample_q2;
@@ -194,17 +195,15 @@ module ebl_inval_chk
   end
 
   a_flip_sampled :
-  assert property (@(posedge clk) disable iff (!rst_n) inv_valid |-> bit_of(
-      idle_sample_q2 & ~flip_q, inv_func
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) inv_valid
+      |-> bit_of(idle_sample_q2 & ~flip_q, inv_func));
 
   a_wait_sampled :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_valid |-> bit_of(
-      idle_sample_q2 & ~flip_q, wait_func
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) wait_valid
+      |-> bit_of(idle_sample_q2 & ~flip_q, wait_func));
 
-  // a WAIT ends only after it was issued, which keeps one command in
-  // execution per function
+  // A WAIT ends only after it was issued, which keeps one command in
+  // execution per function.
   always_ff @(posedge clk) begin
     for (int f = 0; f < NF; f++) begin
       if (!rst_n) begin
@@ -221,11 +220,8 @@ module ebl_inval_chk
   assert property (@(posedge clk) disable iff (!rst_n) (wait_end & ~wait_out) == '0);
 
   a_epoch_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 inv_epoch == ($past(
-      inv_epoch
-  ) ^ $past(
-      flip
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 inv_epoch == ($past(inv_epoch) ^ $past(flip)));
 
   // ==========================================================================
   // One command in execution per function
@@ -264,9 +260,9 @@ module ebl_inval_chk
   // ==========================================================================
 
   logic [FUNC_W-1:0] take_id;
-  logic [      11:0] take_tail;
-  logic [      11:0] take_head;
-  logic [      11:0] take_mask;
+  logic [ IDX_W-1:0] take_tail;
+  logic [ IDX_W-1:0] take_head;
+  logic [ IDX_W-1:0] take_mask;
   logic              take_enable;
 
   always_comb begin
@@ -285,7 +281,7 @@ module ebl_inval_chk
     end
   end
 
-  // a record is written only into a free slot, so FLT_TAIL never passes FLT_HEAD
+  // Record only into free slot
   a_flt_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_valid |-> take_enable && (((take_tail + 1'b1) & take_mask) != take_head));
@@ -301,7 +297,7 @@ module ebl_inval_chk
   logic [       NF-1:0]             owns_tag;
   logic [       NF-1:0]             acked_with_tag;
 
-  // the request being answered, as the grant pairs with it
+  // Request being answered
   always_ff @(posedge clk) begin
     if (itag_req_valid) begin
       pending_func <= itag_req_func;
@@ -313,14 +309,14 @@ module ebl_inval_chk
       tag_owned <= '0;
     end else begin
       if (icpl_valid) begin
-        tag_owned[icpl_tag[5:0]] <= 1'b0;
+        tag_owned[icpl_tag[TAG_SLOT_W-1:0]] <= 1'b0;
       end
       if (itag_drop_valid) begin
-        tag_owned[itag_drop_tag[5:0]] <= 1'b0;
+        tag_owned[itag_drop_tag[TAG_SLOT_W-1:0]] <= 1'b0;
       end
       if (itag_gnt) begin
-        tag_owned[itag_gnt_tag[5:0]] <= 1'b1;
-        tag_func[itag_gnt_tag[5:0]]  <= itag_req_valid ? itag_req_func : pending_func;
+        tag_owned[itag_gnt_tag[TAG_SLOT_W-1:0]] <= 1'b1;
+        tag_func[itag_gnt_tag[TAG_SLOT_W-1:0]]  <= itag_req_valid ? itag_req_func : pending_func;
       end
     end
   end
@@ -339,16 +335,16 @@ module ebl_inval_chk
     end
   end
 
-  // a tag may be granted again in the cycle its answer arrives
+  // A tag may be granted again in the cycle its answer arrives.
   a_gnt_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-      itag_gnt |-> !tag_owned[itag_gnt_tag[5:0]] || (icpl_valid && (icpl_tag == itag_gnt_tag)));
+      itag_gnt |-> !tag_owned[itag_gnt_tag[TAG_SLOT_W-1:0]] || (icpl_valid && (icpl_tag == itag_gnt_tag)));
 
-  // internal tags lie above the DMA range, which has at least 128 tags
+  // Internal tags above DMA range
   a_gnt_internal :
   assert property (@(posedge clk) disable iff (!rst_n) itag_gnt |-> itag_gnt_tag >= TAG_W'(128));
 
-  // a grant follows a request presented at most GNT_LATENCY cycles before
+  // Grant latency
   logic [2:0] req_age;
 
   always_ff @(posedge clk) begin
@@ -367,37 +363,32 @@ module ebl_inval_chk
 
   a_drop_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      itag_drop_valid |-> tag_owned[itag_drop_tag[5:0]]);
+      itag_drop_valid |-> tag_owned[itag_drop_tag[TAG_SLOT_W-1:0]]);
 
   a_answer_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) icpl_valid |-> tag_owned[icpl_tag[5:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) icpl_valid |-> tag_owned[icpl_tag[TAG_SLOT_W-1:0]]);
 
   a_no_drop_of_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(itag_drop_valid && icpl_valid && (itag_drop_tag == icpl_tag)));
 
-  // a ring read is granted only while its function still owns the read's tag
+  // Ring read owns its tag
   a_ring_gnt_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_gnt |-> bit_of(
-      owns_tag, ring_gnt_func
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) ring_gnt
+      |-> bit_of(owns_tag, ring_gnt_func));
 
   a_read_tag_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ring_req_valid |-> tag_owned[ring_req_tag[5:0]]);
+      ring_req_valid |-> tag_owned[ring_req_tag[TAG_SLOT_W-1:0]]);
 
   a_req_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) itag_req_valid |-> !bit_of(
-      itag_func_full, itag_req_func
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) itag_req_valid
+      |-> !bit_of(itag_func_full, itag_req_func));
 
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      itag_req_valid && !itag_gnt ##1 itag_req_valid |-> $stable(
-      itag_req_func
-  ) && $stable(
-      itag_req_addr
-  ));
+      itag_req_valid && !itag_gnt ##1 itag_req_valid
+      |-> $stable(itag_req_func) && $stable(itag_req_addr));
 
   a_line_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -407,7 +398,7 @@ module ebl_inval_chk
     a_one_tag :
     assert property (@(posedge clk) disable iff (!rst_n) owned_count[f] <= 2'd1);
 
-    // every granted tag is answered or dropped before the reset is acknowledged
+    // Tags settled before reset acknowledge
     a_ack_without_tag :
     assert property (@(posedge clk) disable iff (!rst_n) !acked_with_tag[f]);
   end
@@ -418,27 +409,13 @@ module ebl_inval_chk
 
   a_ring_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ring_req_valid && !ring_req_ready |=> ring_req_valid && $stable(
-      ring_req_func
-  ) && $stable(
-      ring_req_addr
-  ) && $stable(
-      ring_req_tag
-  ) && $stable(
-      ring_req_cookie
-  ));
+      ring_req_valid && !ring_req_ready |=> ring_req_valid && $stable(ring_req_func)
+      && $stable(ring_req_addr) && $stable(ring_req_tag) && $stable(ring_req_cookie));
 
   a_wr_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(
-      wr_req_func
-  ) && $stable(
-      wr_req_addr
-  ) && $stable(
-      wr_req_len
-  ) && $stable(
-      wr_req_cookie
-  ));
+      wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(wr_req_func)
+      && $stable(wr_req_addr) && $stable(wr_req_len) && $stable(wr_req_cookie));
 
   a_wr_data_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -446,16 +423,11 @@ module ebl_inval_chk
 
   a_irq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      irq_valid && !irq_ready |=> irq_valid && $stable(
-      irq_func
-  ) && $stable(
-      irq_vector
-  ));
+      irq_valid && !irq_ready |=> irq_valid && $stable(irq_func) && $stable(irq_vector));
 
   a_ring_gnt_rdy :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_gnt |-> bit_of(
-      ring_rdy, ring_gnt_func
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) ring_gnt
+      |-> bit_of(ring_rdy, ring_gnt_func));
 
   a_wr_gnt_rdy :
   assert property (@(posedge clk) disable iff (!rst_n) wr_gnt |-> bit_of(wr_rdy, wr_gnt_func));
@@ -466,7 +438,7 @@ module ebl_inval_chk
   a_fault_not_ready_in_reset :
   assert property (@(posedge clk) !rst_n |=> !fault_ready);
 
-  // one response per accepted register request
+  // One response per request
   logic reg_open;
 
   always_ff @(posedge clk) begin
@@ -508,7 +480,8 @@ module ebl_inval_chk
 endmodule
 
 bind ebl_inval ebl_inval_chk #(
-    .NF(NF)
+    .NF   (NF),
+    .IDX_W(IDX_W)
 ) u_inval_chk (
     .clk            (clk),
     .rst_n          (rst_n),

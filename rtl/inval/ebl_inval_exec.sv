@@ -36,7 +36,7 @@ module ebl_inval_exec
     output logic                      wait_valid,
     output logic         [FUNC_W-1:0] wait_func,
     output logic         [  PA_W-1:0] wait_addr,
-    output logic         [      31:0] wait_value,
+    output logic         [  DW_W-1:0] wait_value,
     output logic                      wait_irq,
     output logic         [ VEC_W-1:0] wait_vector,
     input  logic         [    NF-1:0] wait_end,
@@ -49,16 +49,16 @@ module ebl_inval_exec
   // The first sample of noncur_idle that is trusted is therefore taken
   // EPOCH_SETTLE cycles after the flip, one cycle later than needed.
   localparam int EPOCH_SETTLE = 4;
-  localparam int SETTLE_W = $clog2(EPOCH_SETTLE + 1);
-  localparam int CMD_W = $bits(ebl_cmd_t);
-  localparam int CMD_SLOT_W = 2;
-  localparam int ORDER_W = 6;
+  localparam int SETTLE_W     = $clog2(EPOCH_SETTLE + 1);
+  localparam int CMD_W        = $bits(ebl_cmd_t);
+  localparam int CMD_SLOT_W   = 2;
+  localparam int ORDER_W      = 6;
 
   // ==========================================================================
   // Selection by function
   // ==========================================================================
 
-  // selects by compare, so an index past NF-1 reads zero
+  // Bit of a function vector
   function automatic logic bit_of(input logic [NF-1:0] vec, input logic [FUNC_W-1:0] idx);
     logic value;
     value = 1'b0;
@@ -246,11 +246,8 @@ module ebl_inval_exec
   end
 
   // The ring may have been stopped or flushed while the command was read.
-  assign still_ok = bit_of(
-      cmd_live & line_ready & cmd_pending, FUNC_W'(decode_func)
-  ) && (slot_of(
-      head_slot, FUNC_W'(decode_func)
-  ) == decode_slot);
+  assign still_ok = bit_of(cmd_live & line_ready & cmd_pending, FUNC_W'(decode_func))
+      && (slot_of(head_slot, FUNC_W'(decode_func)) == decode_slot);
 
   always_comb begin
     action = ACT_NONE;

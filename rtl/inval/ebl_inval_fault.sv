@@ -37,17 +37,17 @@ module ebl_inval_fault
   // Each function queues up to QUEUE records inside the block. A record that
   // finds its function's queue full is dropped as an overflow, because
   // holding fault.ready low would stall the faults of every function.
-  localparam int QUEUE = 4;
-  localparam int PTR_W = $clog2(QUEUE);
+  localparam int QUEUE   = 4;
+  localparam int PTR_W   = $clog2(QUEUE);
   localparam int COUNT_W = $clog2(QUEUE + 1);
-  localparam int CNT_W = 16;
-  localparam int ROW_W = $clog2(MAX_FUNCS * QUEUE);
+  localparam int CNT_W   = 16;
+  localparam int ROW_W   = $clog2(MAX_FUNCS * QUEUE);
 
   // ==========================================================================
   // Selection by function
   // ==========================================================================
 
-  // selects by compare, so an index past NF-1 reads zero
+  // Bit of a function vector
   function automatic logic bit_of(input logic [NF-1:0] vec, input logic [FUNC_W-1:0] idx);
     logic value;
     value = 1'b0;
@@ -109,7 +109,7 @@ module ebl_inval_fault
     end
   end
 
-  // the write count is recorded in the cycle the fault is taken
+  // Arrival stage
   always_ff @(posedge clk) begin
     arrive_func   <= fault.func;
     arrive_record <= {fault.va, fault.pasid, fault.write, fault.code};

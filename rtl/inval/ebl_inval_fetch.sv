@@ -40,19 +40,19 @@ module ebl_inval_fetch
     output logic [    NF-1:0] fetch_idle
 );
 
-  localparam int LINE_IDX_W = IDX_W - 2;
-  localparam int ROW_W = $clog2(MAX_FUNCS);
-  localparam int SEND_W = FUNC_W + TAG_W + BASE_W;
-  localparam logic [LEN_W-1:0] LINE_DW = LEN_W'(BLK_BYTES / 4);
-  localparam int GNT_LATENCY = 4;
-  localparam int ITAG_W = $clog2(int_pool(NF));
-  localparam int QUIET_W = $clog2(GNT_LATENCY + 1);
+  localparam int               LINE_IDX_W  = IDX_W - 2;
+  localparam int               ROW_W       = $clog2(MAX_FUNCS);
+  localparam int               SEND_W      = FUNC_W + TAG_W + BASE_W;
+  localparam logic [LEN_W-1:0] LINE_DW     = LEN_W'(BLK_BYTES / 4);
+  localparam int               GNT_LATENCY = 4;
+  localparam int               ITAG_W      = $clog2(int_pool(NF));
+  localparam int               QUIET_W     = $clog2(GNT_LATENCY + 1);
 
   // ==========================================================================
   // Selection by function
   // ==========================================================================
 
-  // selects by compare, so an index past NF-1 reads zero
+  // Bit of a function vector
   function automatic logic bit_of(input logic [NF-1:0] vec, input logic [FUNC_W-1:0] idx);
     logic value;
     value = 1'b0;
@@ -140,7 +140,7 @@ module ebl_inval_fetch
     end
   end
 
-  // slots of the head's line that software had posted when the fetch began
+  // Slots posted at fetch start
   function automatic logic [SLOTS-1:0] posted_slots(input logic [1:0] first,
                                                     input logic [IDX_W-1:0] count);
     logic [SLOTS-1:0] slots;
@@ -202,11 +202,8 @@ module ebl_inval_fetch
   assign req_held = bit_of(itag.func_full, FUNC_W'(req_func));
   assign req_taken = (req_state == TAGREQ_WAIT) && itag.gnt;
   assign req_head = index_of(cmd_head, FUNC_W'(req_func));
-  assign req_count = (index_of(
-      cmd_tail, FUNC_W'(req_func)
-  ) - req_head) & index_of(
-      cmd_mask, FUNC_W'(req_func)
-  );
+  assign req_count = (index_of(cmd_tail, FUNC_W'(req_func)) - req_head)
+      & index_of(cmd_mask, FUNC_W'(req_func));
 
   // A withdrawn request is not raised again for GNT_LATENCY cycles, because
   // the manager may grant some cycles after taking a request and a late grant
@@ -329,7 +326,7 @@ module ebl_inval_fetch
     sum_line  <= line_of(head_line, FUNC_W'(send_func));
   end
 
-  // grants outstanding are capped at GNT_DEPTH, so the queue never fills
+  // Grants outstanding are capped at GNT_DEPTH, so the queue never fills.
   ebl_sync_fifo #(
       .WIDTH(SEND_W),
       .DEPTH(GNT_DEPTH)
@@ -348,7 +345,7 @@ module ebl_inval_fetch
 
   assign {out_func, out_tag, out_addr} = out_head;
 
-  // grant report, two cycles after the grant
+  // Grant report
   assign itag.tx_gnt_valid             = sum_valid;
   assign itag.tx_gnt_tag               = sum_tag;
 
@@ -357,8 +354,8 @@ module ebl_inval_fetch
   assign tx.req_func                   = out_func;
   assign tx.req_addr                   = {out_addr, BLK_SHIFT'(0)};
   assign tx.req_len                    = LINE_DW;
-  assign tx.req_first_be               = 4'hF;
-  assign tx.req_last_be                = 4'hF;
+  assign tx.req_first_be               = {BE_W{1'b1}};
+  assign tx.req_last_be                = {BE_W{1'b1}};
   assign tx.req_tag                    = out_tag;
   assign tx.req_ns                     = 1'b0;
   assign tx.req_cookie                 = {out_tag, out_func};
@@ -483,7 +480,7 @@ module ebl_inval_fetch
     end
   end
 
-  // a grant with no request waiting is given back at once
+  // Unwanted grant given back
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stale_valid <= 1'b0;
@@ -511,7 +508,8 @@ module ebl_inval_fetch
     for (int f = 0; f < NF; f++) begin
       tag_taken[f] = req_taken && (req_func == FIDX_W'(f));
       send_taken[f] = tx.gnt && (tx.gnt_func == FUNC_W'(f));
-      // a withdrawn request can still be granted, and that tag dropped
+      // A withdrawn request can still be granted, and that tag is then
+      // dropped.
       fetch_idle[f] = (state[f] == FETCH_IDLE) && !drop_pending[f] && (req_quiet == '0)
           && !stale_valid && !((req_state != TAGREQ_IDLE) && (req_func == FIDX_W'(f)));
     end

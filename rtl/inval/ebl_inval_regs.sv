@@ -47,21 +47,20 @@ module ebl_inval_regs
   // Field helpers
   // ==========================================================================
 
-  localparam int SIZE_W = 4;
-  localparam logic [SIZE_W-1:0] SIZE_MIN = 4'd2;
-  localparam logic [SIZE_W-1:0] SIZE_MAX = 4'd12;
-  localparam int REG_DATA_W = 32;
-  localparam int REG_LANES = REG_DATA_W / 8;
-  localparam int BASE_LO_W = REG_DATA_W - BLK_SHIFT;
+  localparam int                SIZE_W    = 4;
+  localparam logic [SIZE_W-1:0] SIZE_MIN  = 4'd2;
+  localparam logic [SIZE_W-1:0] SIZE_MAX  = 4'd12;
+  localparam int                REG_LANES = DW_W / 8;
+  localparam int                BASE_LO_W = DW_W - BLK_SHIFT;
 
-  // bit positions of the CMD_STATUS, CMD_CTRL and FLT_CTRL fields
-  localparam int CMD_STATUS_ERROR = 0;
-  localparam int CMD_STATUS_KIND = 1;
+  // Status and control fields
+  localparam int CMD_STATUS_ERROR  = 0;
+  localparam int CMD_STATUS_KIND   = 1;
   localparam int CMD_STATUS_PARKED = 8;
-  localparam int CMD_CTRL_ENABLE = 0;
-  localparam int FLT_CTRL_ENABLE = 0;
-  localparam int FLT_CTRL_IRQ_EN = 1;
-  localparam int FLT_CTRL_VECTOR = 8;
+  localparam int CMD_CTRL_ENABLE   = 0;
+  localparam int FLT_CTRL_ENABLE   = 0;
+  localparam int FLT_CTRL_IRQ_EN   = 1;
+  localparam int FLT_CTRL_VECTOR   = 8;
 
   function automatic logic [SIZE_W-1:0] size_clamp(input logic [SIZE_W-1:0] size);
     if (size < SIZE_MIN) begin
@@ -115,11 +114,11 @@ module ebl_inval_regs
   logic                        bus_write;
   logic       [    FUNC_W-1:0] bus_func;
   logic       [REG_ADDR_W-1:0] bus_addr;
-  logic       [REG_DATA_W-1:0] bus_wdata;
+  logic       [      DW_W-1:0] bus_wdata;
   logic       [ REG_LANES-1:0] bus_be;
   logic                        bus_func_ok;
   logic                        bus_quiesced;
-  logic       [REG_DATA_W-1:0] bus_mask;
+  logic       [      DW_W-1:0] bus_mask;
 
   assign regs.req_ready = rst_n && (bus_state == BUS_IDLE);
   assign bus_func_ok    = int'(bus_func) < NF;
@@ -232,10 +231,10 @@ module ebl_inval_regs
   // Decode and read data
   // ==========================================================================
 
-  logic [REG_DATA_W-1:0] read_value;
-  logic                  addr_hit;
-  logic [REG_DATA_W-1:0] merged;
-  logic                  write_ok;
+  logic [DW_W-1:0] read_value;
+  logic            addr_hit;
+  logic [DW_W-1:0] merged;
+  logic            write_ok;
 
   always_comb begin
     addr_hit   = 1'b1;
@@ -243,21 +242,21 @@ module ebl_inval_regs
     case (bus_addr)
       REG_CMD_BASE_LO: read_value = {view_cmd_base[BASE_LO_W-1:0], BLK_SHIFT'(0)};
       REG_CMD_BASE_HI: read_value = view_cmd_base[BASE_W-1:BASE_LO_W];
-      REG_CMD_SIZE:    read_value = REG_DATA_W'(view_cmd_size);
-      REG_CMD_HEAD:    read_value = REG_DATA_W'(view_cmd_head);
-      REG_CMD_TAIL:    read_value = REG_DATA_W'(view_cmd_tail);
+      REG_CMD_SIZE:    read_value = DW_W'(view_cmd_size);
+      REG_CMD_HEAD:    read_value = DW_W'(view_cmd_head);
+      REG_CMD_TAIL:    read_value = DW_W'(view_cmd_tail);
       REG_CMD_STATUS: begin
         read_value[CMD_STATUS_ERROR]                      = view_cmd_error;
         read_value[CMD_STATUS_KIND+:$bits(ebl_cmd_err_e)] = view_cmd_kind;
         read_value[CMD_STATUS_PARKED]                     = view_cmd_parked;
       end
-      REG_CMD_CTRL:    read_value = REG_DATA_W'(view_cmd_enable);
+      REG_CMD_CTRL:    read_value = DW_W'(view_cmd_enable);
       REG_FLT_BASE_LO: read_value = {view_flt_base[BASE_LO_W-1:0], BLK_SHIFT'(0)};
       REG_FLT_BASE_HI: read_value = view_flt_base[BASE_W-1:BASE_LO_W];
-      REG_FLT_SIZE:    read_value = REG_DATA_W'(view_flt_size);
-      REG_FLT_HEAD:    read_value = REG_DATA_W'(view_flt_head);
-      REG_FLT_TAIL:    read_value = REG_DATA_W'(view_flt_tail);
-      REG_FLT_STATUS:  read_value = REG_DATA_W'(view_flt_overflow);
+      REG_FLT_SIZE:    read_value = DW_W'(view_flt_size);
+      REG_FLT_HEAD:    read_value = DW_W'(view_flt_head);
+      REG_FLT_TAIL:    read_value = DW_W'(view_flt_tail);
+      REG_FLT_STATUS:  read_value = DW_W'(view_flt_overflow);
       REG_FLT_CTRL: begin
         read_value[FLT_CTRL_ENABLE]        = view_flt_enable;
         read_value[FLT_CTRL_IRQ_EN]        = view_flt_irq_en;
@@ -323,7 +322,7 @@ module ebl_inval_regs
         if (write_sel[f]) begin
           case (bus_addr)
             REG_CMD_BASE_LO: begin
-              cmd_base[f][BASE_LO_W-1:0] <= merged[REG_DATA_W-1:BLK_SHIFT];
+              cmd_base[f][BASE_LO_W-1:0] <= merged[DW_W-1:BLK_SHIFT];
               line_flush[f]              <= 1'b1;
             end
             REG_CMD_BASE_HI: begin
@@ -356,7 +355,7 @@ module ebl_inval_regs
           cmd_head[f] <= (cmd_head[f] + 1'b1) & cmd_mask[f];
         end
 
-        // a new error wins over a clear in the same cycle
+        // New error wins over clear
         if (exec_err_sel[f]) begin
           cmd_error[f] <= 1'b1;
           cmd_kind[f]  <= exec_err_kind;
@@ -383,7 +382,7 @@ module ebl_inval_regs
       end else begin
         if (write_sel[f]) begin
           case (bus_addr)
-            REG_FLT_BASE_LO: flt_base[f][BASE_LO_W-1:0] <= merged[REG_DATA_W-1:BLK_SHIFT];
+            REG_FLT_BASE_LO: flt_base[f][BASE_LO_W-1:0] <= merged[DW_W-1:BLK_SHIFT];
             REG_FLT_BASE_HI: flt_base[f][BASE_W-1:BASE_LO_W] <= merged;
             REG_FLT_SIZE:    flt_size[f] <= size_clamp(merged[SIZE_W-1:0]);
             REG_FLT_HEAD:    flt_head[f] <= merged[IDX_W-1:0] & flt_mask[f];

@@ -25,7 +25,7 @@ module ebl_inval_txwr
     input  logic              wait_valid,
     input  logic [FUNC_W-1:0] wait_func,
     input  logic [  PA_W-1:0] wait_addr,
-    input  logic [      31:0] wait_value,
+    input  logic [  DW_W-1:0] wait_value,
     input  logic              wait_irq,
     input  logic [ VEC_W-1:0] wait_vector,
     output logic [    NF-1:0] wait_advance,
@@ -46,25 +46,25 @@ module ebl_inval_txwr
     output logic [NF-1:0] txwr_idle
 );
 
-  localparam int STATUS_W = (PA_W - 2) + 32 + 1 + VEC_W;
-  localparam int ROW_W = $clog2(MAX_FUNCS);
+  localparam int STATUS_W  = (PA_W - 2) + 32 + 1 + VEC_W;
+  localparam int ROW_W     = $clog2(MAX_FUNCS);
   localparam int PAYLOAD_W = $bits(ebl_fault_rec_t);
-  localparam int ENTRY_W = FUNC_W + 1 + 1 + VEC_W + PA_W + PAYLOAD_W;
+  localparam int ENTRY_W   = FUNC_W + 1 + 1 + VEC_W + PA_W + PAYLOAD_W;
   localparam int IRQ_DEPTH = 8;
   localparam int IRQ_PTR_W = $clog2(IRQ_DEPTH);
   localparam int IRQ_CNT_W = $clog2(IRQ_DEPTH + 1);
-  localparam int OUT_W = $clog2(IRQ_DEPTH + 1);
-  localparam int IRQ_E_W = FUNC_W + VEC_W;
+  localparam int OUT_W     = $clog2(IRQ_DEPTH + 1);
+  localparam int IRQ_E_W   = FUNC_W + VEC_W;
 
-  // write kinds, carried in the cookie with the WAIT interrupt
+  // Write kinds
   localparam logic KIND_FAULT = 1'b0;
-  localparam logic KIND_WAIT = 1'b1;
+  localparam logic KIND_WAIT  = 1'b1;
 
   // ==========================================================================
   // Selection by function
   // ==========================================================================
 
-  // selects by compare, so an index past NF-1 reads zero
+  // Bit of a function vector
   function automatic logic bit_of(input logic [NF-1:0] vec, input logic [FUNC_W-1:0] idx);
     logic value;
     value = 1'b0;
@@ -157,13 +157,11 @@ module ebl_inval_txwr
   logic [    NF-1:0] grant_sel;
 
   assign grant_idx = FIDX_W'(tx.gnt_func);
-  assign grant_wait = bit_of(
-      wait_ok, tx.gnt_func
-  ) && !bit_of(
-      flt_ready & prefer_fault, tx.gnt_func
-  );
+  assign grant_wait = bit_of(wait_ok, tx.gnt_func)
+      && !bit_of(flt_ready & prefer_fault, tx.gnt_func);
+
   assign take_valid = tx.gnt && !grant_wait;
-  assign take_func = grant_idx;
+  assign take_func  = grant_idx;
 
   always_comb begin
     for (int f = 0; f < NF; f++) begin
@@ -188,7 +186,7 @@ module ebl_inval_txwr
   logic                           sum_irq;
   logic           [    VEC_W-1:0] sum_vector;
   logic           [     PA_W-1:0] sum_status_addr;
-  logic           [         31:0] sum_value;
+  logic           [     DW_W-1:0] sum_value;
   logic           [     PA_W-1:0] sum_addr;
   ebl_fault_rec_t                 sum_fault;
   logic           [PAYLOAD_W-1:0] sum_payload;
@@ -248,7 +246,7 @@ module ebl_inval_txwr
   logic                 req_done;
   logic                 data_done;
 
-  // grants outstanding are capped at GNT_DEPTH, so the queue never fills
+  // Grants outstanding are capped at GNT_DEPTH, so the queue never fills.
   ebl_sync_fifo #(
       .WIDTH(ENTRY_W),
       .DEPTH(GNT_DEPTH)
@@ -290,13 +288,13 @@ module ebl_inval_txwr
   assign tx.req_func = out_func;
   assign tx.req_addr = out_addr;
   assign tx.req_len = out_wait ? LEN_W'(1) : LEN_W'(FLT_BYTES / 4);
-  assign tx.req_first_be = 4'hF;
-  assign tx.req_last_be = out_wait ? 4'h0 : 4'hF;
+  assign tx.req_first_be = {BE_W{1'b1}};
+  assign tx.req_last_be = out_wait ? {BE_W{1'b0}} : {BE_W{1'b1}};
   assign tx.req_tag = '0;
   assign tx.req_ns = 1'b0;
   assign tx.req_cookie = {out_wait, out_irq, out_vector, 4'b0, out_func};
   assign tx.data_valid = !out_empty && !data_sent;
-  assign tx.data         = out_wait ? {(BEAT_W / 32) {out_payload[31:0]}}
+  assign tx.data         = out_wait ? {(BEAT_W / DW_W) {out_payload[DW_W-1:0]}}
       : {(BEAT_W / PAYLOAD_W) {out_payload}};
   assign tx.data_last = 1'b1;
 
@@ -332,7 +330,7 @@ module ebl_inval_txwr
     end
   end
 
-  // interrupts of finished writes, at most one per segment
+  // Interrupts of finished writes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       push <= '0;
