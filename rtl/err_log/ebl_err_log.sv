@@ -29,16 +29,16 @@ module ebl_err_log
   // Sizes
   // ==========================================================================
 
-  localparam int SOURCES = 6;
-  localparam int SRC_W = $clog2(SOURCES);
-  localparam int SRC_SLOTS = 1 << SRC_W;
-  localparam logic [FUNC_W:0] FUNC_LIMIT = (FUNC_W + 1)'(NF);
-  localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
-  localparam int CODE_W = ERR_CODE_W;
-  localparam int EVENT_W = FUNC_W + CODE_W + HDR_W;
-  localparam int QUEUE_DEPTH = 4;
-  // at least two rows, so the address has a bit
-  localparam int HDR_DEPTH = (NF > 1) ? (1 << $clog2(NF)) : 2;
+  localparam int              SOURCES     = 6;
+  localparam int              SRC_W       = $clog2(SOURCES);
+  localparam int              SRC_SLOTS   = 1 << SRC_W;
+  localparam logic [FUNC_W:0] FUNC_LIMIT  = (FUNC_W + 1)'(NF);
+  localparam int              FIDX_W      = (NF > 1) ? $clog2(NF) : 1;
+  localparam int              CODE_W      = ERR_CODE_W;
+  localparam int              EVENT_W     = FUNC_W + CODE_W + HDR_W;
+  localparam int              QUEUE_DEPTH = 4;
+  // At least two rows are kept, so the address has a bit.
+  localparam int HDR_DEPTH  = (NF > 1) ? (1 << $clog2(NF)) : 2;
   localparam int HDR_ADDR_W = (HDR_DEPTH > 1) ? $clog2(HDR_DEPTH) : 1;
 
   // register fields
@@ -141,7 +141,8 @@ module ebl_err_log
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      req_busy <= 1'b1;  // no request is taken in reset
+      // Busy in reset, so no request is taken.
+      req_busy <= 1'b1;
       req_step <= 1'b0;
     end else begin
       req_step <= req_start;
@@ -180,7 +181,7 @@ module ebl_err_log
     end
   end
 
-  // byte enables as a bit mask
+  // Byte enable mask
   logic [DW_W-1:0] req_mask;
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -188,9 +189,9 @@ module ebl_err_log
     end
   end
 
-  logic req_func_ok;
-  logic wr_status;
-  logic wr_lost;
+  logic                 req_func_ok;
+  logic                 wr_status;
+  logic                 wr_lost;
   logic [ERR_CODES-1:0] clear_bits;
 
   assign req_func_ok = {1'b0, req_func} < FUNC_LIMIT;
@@ -212,14 +213,14 @@ module ebl_err_log
     end
   end
 
-  // quiesced functions keep their reset state
+  // Drop events of quiesced functions
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
       src_live[s] = src_valid[s] && src_code_ok[s] && !(|(src_onehot[s] & func.quiesce));
     end
   end
 
-  // first source in priority order captures for its function
+  // Capture in priority order
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
       capture[s] = src_live[s] && |(src_onehot[s] & armed);
@@ -272,7 +273,7 @@ module ebl_err_log
         end
       end
 
-      // at most one capture per function and cycle
+      // One capture per function
       for (int s = 0; s < SOURCES; s++) begin
         if (capture[s]) begin
           first_valid[src_owner[s][FIDX_W-1:0]] <= 1'b1;
@@ -448,7 +449,7 @@ module ebl_err_log
   assign out_load  = pick_valid && (!out_valid_q || err_ready);
   assign queue_pop = out_load ? pick[QUEUES-1:0] : '0;
 
-  // the arbiter is padded to a power of two
+  // Arbiter padding
   logic unused_pick;
   assign unused_pick = ^pick[SRC_SLOTS-1:QUEUES];
 

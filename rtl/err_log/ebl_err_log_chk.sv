@@ -5,7 +5,9 @@
 module ebl_err_log_chk
   import ebl_pkg::*;
 #(
-    parameter int NF = 33
+    parameter  int NF      = 33,
+    parameter  int SOURCES = 6,
+    localparam int QUEUES  = SOURCES - 1
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -17,12 +19,12 @@ module ebl_err_log_chk
     input logic                                  req_valid,
     input logic                                  req_ready,
     input logic                                  rsp_valid,
-    input logic [           5:0]                 src_valid,
-    input logic [           5:0]                 src_live,
-    input logic [           5:0][    FUNC_W-1:0] src_owner,
-    input logic [           5:0]                 queue_full,
-    input logic [           4:0]                 queue_pop,
-    input logic [           4:0]                 queue_empty,
+    input logic [   SOURCES-1:0]                 src_valid,
+    input logic [   SOURCES-1:0]                 src_live,
+    input logic [   SOURCES-1:0][    FUNC_W-1:0] src_owner,
+    input logic [   SOURCES-1:0]                 queue_full,
+    input logic [    QUEUES-1:0]                 queue_pop,
+    input logic [    QUEUES-1:0]                 queue_empty,
     input logic [        NF-1:0]                 lost,
     input logic [        NF-1:0]                 rearm,
     input logic                                  err_valid,
@@ -38,9 +40,7 @@ module ebl_err_log_chk
 
   a_err_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    err_valid && !err_ready |=> err_valid && $stable(
-      {err_func, err_code, err_hdr}
-  ));
+    err_valid && !err_ready |=> err_valid && $stable({err_func, err_code, err_hdr}));
 
   a_err_code :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -62,15 +62,13 @@ module ebl_err_log_chk
   a_one_pop :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_pop));
 
-  // every event is either queued or counted as lost
+  // Queued or lost
   localparam int FIDX_W = (NF > 1) ? $clog2(NF) : 1;
 
-  for (genvar s = 0; s < 6; s++) begin : g_src
+  for (genvar s = 0; s < SOURCES; s++) begin : g_src
     a_queued_or_lost :
     assert property (@(posedge clk) disable iff (!rst_n)
-      src_live[s] && queue_full[s] |=> lost[$past(
-        src_owner[s][FIDX_W-1:0]
-    )]);
+      src_live[s] && queue_full[s] |=> lost[$past(src_owner[s][FIDX_W-1:0])]);
   end
 
   // ==========================================================================
@@ -107,14 +105,12 @@ module ebl_err_log_chk
     a_ack_quiesced :
     assert property (@(posedge clk) disable iff (!rst_n) flr_ack[f] |-> $past(quiesce[f]));
 
-    // a capture is kept until its status bit is cleared or the function reset
+    // Capture kept until cleared
     a_first_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-      first_valid[f] && !rearm[f] && !quiesce[f] |=> first_valid[f] && $stable(
-        first_code[f]
-    ));
+      first_valid[f] && !rearm[f] && !quiesce[f] |=> first_valid[f] && $stable(first_code[f]));
 
-    // a captured code always has its status bit
+    // Captured code has status
     a_first_has_status :
     assert property (@(posedge clk) disable iff (!rst_n)
       first_valid[f] |-> |(status[f] & (ERR_CODES'(1) << first_code[f])));
@@ -126,7 +122,8 @@ module ebl_err_log_chk
 endmodule
 
 bind ebl_err_log ebl_err_log_chk #(
-    .NF(NF)
+    .NF     (NF),
+    .SOURCES(SOURCES)
 ) u_chk (
     .clk        (clk),
     .rst_n      (rst_n),
