@@ -85,8 +85,7 @@ module ebl_ctx_cache_chk
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(lookup_valid, 2))
   else failed("a_answer_requested");
 
-  // Nothing in scope of an invalidation survives it, including an install in
-  // the same cycle.
+  // Invalidation clears its scope
   a_inv_clears :
   assert property (@(posedge clk) disable iff (!rst_n) in_scope == '0)
   else failed("a_inv_clears");

@@ -335,7 +335,7 @@ module ebl_inval_chk
     end
   end
 
-  // A tag may be granted again in the cycle its answer arrives.
+  // Regrant in answer cycle
   a_gnt_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
       itag_gnt |-> !tag_owned[itag_gnt_tag[TAG_SLOT_W-1:0]] || (icpl_valid && (icpl_tag == itag_gnt_tag)));

@@ -109,8 +109,7 @@ module ebl_walker_leaf
     return pick;
   endfunction
 
-  // An invalidation covers all eight pages of a line when it covers any of
-  // them.
+  // Invalidation covers whole line
   function automatic logic covers(input logic [FUNC_W-1:0] func, input logic [PASID_W-1:0] pasid,
                                   input logic [LINE_W-1:0] line_number);
     logic match;

@@ -280,8 +280,7 @@ module ebl_walker_neighbour
     install_vpn[ENTRY_INDEX_W-1:0] = pte_index;
   end
 
-  // An install of a function is held back in the cycle the function is
-  // invalidated.
+  // Hold installs on invalidation
   assign install_valid = pick_valid && pte_found && !cleared(install_func);
   assign install_size  = pte[PTE_SIZE64K] ? PAGE_64K : PAGE_4K;
   assign install_pfn   = pte[PTE_ADDR_HI:PTE_ADDR_LO];

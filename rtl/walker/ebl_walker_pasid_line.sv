@@ -66,7 +66,7 @@ module ebl_walker_pasid_line
     end
   end
 
-  // The base and PASID are registered ahead of the 58-bit add.
+  // Register ahead of 58-bit add
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       line_valid <= 1'b0;

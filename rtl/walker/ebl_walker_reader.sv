@@ -349,8 +349,7 @@ module ebl_walker_reader
   assign itag.drop_valid = drop_found;
   assign itag.drop_tag   = drop_tag;
 
-  // An early answer of a granted read is passed on once the read has been
-  // sent, in a cycle without a completion.
+  // Early answers after send
   ebl_ffs2 #(
       .N(SLOTS)
   ) u_late_ffs (
