@@ -48,10 +48,10 @@ module ebl_walker_neighbour
 
     // checker signals
     output logic [ENTRY_W-1:0] install_pte,
-    output logic [NF-1:0] held
+    output logic [   NF-1:0] held
 );
 
-  localparam int PTES   = SEG_W / 64;
+  localparam int PTES   = SEG_W / ENTRY_W;
   localparam int LINE_W = VPN_W - 3;
   localparam int IDX_W  = (LINES > 1) ? $clog2(LINES) : 1;
 
@@ -78,14 +78,14 @@ module ebl_walker_neighbour
   logic                                            hit_keep;
   logic    [PTES-1:0]                              done_mask;
   logic    [PTES-1:0]                              hit_mask;
-  logic    [ENTRY_W-1:0]                              done_demand;
-  logic    [ENTRY_W-1:0]                              hit_demand;
+  logic    [ENTRY_W-1:0]                           done_demand;
+  logic    [ENTRY_W-1:0]                           hit_demand;
 
   // queued lines
-  logic    [LINES-1:0][           PTES-1:0]        mask_q;
-  logic    [LINES-1:0][         FUNC_W-1:0]        func_q;
-  logic    [LINES-1:0][        PASID_W-1:0]        pasid_q;
-  logic    [LINES-1:0][         LINE_W-1:0]        line_q;
+  logic    [LINES-1:0][           PTES-1:0]              mask_q;
+  logic    [LINES-1:0][         FUNC_W-1:0]              func_q;
+  logic    [LINES-1:0][        PASID_W-1:0]              pasid_q;
+  logic    [LINES-1:0][         LINE_W-1:0]              line_q;
   logic    [LINES-1:0][           PTES-1:0][ENTRY_W-1:0] pte_q;
 
   logic    [LINES-1:0]                             live;
@@ -108,8 +108,8 @@ module ebl_walker_neighbour
   logic    [IDX_W-1:0]                             pick_index;
   logic    [PTES-1:0]                              pick_mask;
   logic                                            pte_found;
-  logic    [ENTRY_INDEX_W-1:0]                             pte_index;
-  logic    [  ENTRY_W-1:0]                             pte;
+  logic    [ENTRY_INDEX_W-1:0]                     pte_index;
+  logic    [      ENTRY_W-1:0]                     pte;
   logic                                            take;
 
   function automatic logic func_bit(input logic [NF-1:0] vec, input logic [FUNC_W-1:0] index);
@@ -167,10 +167,10 @@ module ebl_walker_neighbour
     hit_demand  = '0;
     for (int p = 0; p < PTES; p++) begin
       if (done_q.vpn[ENTRY_INDEX_W-1:0] == ENTRY_INDEX_W'(p)) begin
-        done_demand = done_q.line[64*p+:64];
+        done_demand = done_q.line[ENTRY_W*p+:ENTRY_W];
       end
       if (hit_q.vpn[ENTRY_INDEX_W-1:0] == ENTRY_INDEX_W'(p)) begin
-        hit_demand = hit_q.line[64*p+:64];
+        hit_demand = hit_q.line[ENTRY_W*p+:ENTRY_W];
       end
     end
   end
@@ -185,23 +185,25 @@ module ebl_walker_neighbour
     /* verilator lint_off PINCONNECTEMPTY */
     ebl_walker_check u_done_check (
         .level(LEVEL_1),
-        .entry(done_q.line[64*p+:64]),
+        .entry(done_q.line[ENTRY_W*p+:ENTRY_W]),
         .fault(done_fault),
         .size ()
     );
 
     ebl_walker_check u_hit_check (
         .level(LEVEL_1),
-        .entry(hit_q.line[64*p+:64]),
+        .entry(hit_q.line[ENTRY_W*p+:ENTRY_W]),
         .fault(hit_fault),
         .size ()
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
-    assign done_mask[p] = done_fault == FLT_NONE && done_q.vpn[ENTRY_INDEX_W-1:0] != ENTRY_INDEX_W'(p)
-        && !(done_demand[PTE_SIZE64K] && done_q.line[64*p+PTE_SIZE64K]);
-    assign hit_mask[p] = hit_fault == FLT_NONE && hit_q.vpn[ENTRY_INDEX_W-1:0] != ENTRY_INDEX_W'(p)
-        && !(hit_demand[PTE_SIZE64K] && hit_q.line[64*p+PTE_SIZE64K]);
+    assign done_mask[p] = done_fault == FLT_NONE
+        && done_q.vpn[ENTRY_INDEX_W-1:0] != ENTRY_INDEX_W'(p)
+        && !(done_demand[PTE_SIZE64K] && done_q.line[ENTRY_W*p+PTE_SIZE64K]);
+    assign hit_mask[p] = hit_fault == FLT_NONE
+        && hit_q.vpn[ENTRY_INDEX_W-1:0] != ENTRY_INDEX_W'(p)
+        && !(hit_demand[PTE_SIZE64K] && hit_q.line[ENTRY_W*p+PTE_SIZE64K]);
   end
 
   // A line already queued under the same key installs the same PTEs, so a
@@ -347,7 +349,7 @@ module ebl_walker_neighbour
         pasid_q[i] <= done_q.pasid;
         line_q[i]  <= done_q.vpn[VPN_W-1:3];
         for (int p = 0; p < PTES; p++) begin
-          pte_q[i][p] <= done_q.line[64*p+:64];
+          pte_q[i][p] <= done_q.line[ENTRY_W*p+:ENTRY_W];
         end
       end
       if (hit_write && hit_slot == IDX_W'(i)) begin
@@ -355,7 +357,7 @@ module ebl_walker_neighbour
         pasid_q[i] <= hit_q.pasid;
         line_q[i]  <= hit_q.vpn[VPN_W-1:3];
         for (int p = 0; p < PTES; p++) begin
-          pte_q[i][p] <= hit_q.line[64*p+:64];
+          pte_q[i][p] <= hit_q.line[ENTRY_W*p+:ENTRY_W];
         end
       end
     end
