@@ -14,6 +14,7 @@ module ebl_test;
   localparam bit [31:0] TIMEOUT   = 32'h0000_2000;
   localparam int        READ_LEN  = 3;
   localparam int        WRITE_LEN = 7;
+  localparam int        HEAD_W    = 12;
 
   // completion latency of the held read, all below the 8192-cycle timeout
   localparam int HOLD_CYCLES[11] = '{48, 120, 160, 200, 240, 280, 320, 400, 700, 1500, 3500};
@@ -22,7 +23,6 @@ module ebl_test;
   localparam int RING_DELAYS[6] = '{0, 100, 250, 450, 700, 1000};
   localparam int CREDIT_GAP     = 250;
 
-  string case_name;
   int    func_a;
   addr_t phys;
   int    base_latency_min;
@@ -32,7 +32,7 @@ module ebl_test;
   // Port monitor
   // ==========================================================================
 
-  // transmitted headers, stamped as the completions of the receive port are
+  // transmitted headers and their edges
   typedef struct {
     longint    at;
     ebl_tlp    tlp;
@@ -43,6 +43,7 @@ module ebl_test;
   port_tlp_t sent[$];
 
   `include "ebl_cpl_monitor.svh"
+  `include "ebl_case_common.svh"
 
   always @(posedge tb_top.clk) begin
     if (watching && tb_top.rst_n && tb_top.tx_valid && tb_top.tx_ready) begin
@@ -78,7 +79,7 @@ module ebl_test;
         tlp.first_byte() < high;
   endfunction
 
-  // log index of the status write carrying value, -1 if none
+  // log index of a status write
   function automatic int status_index(bit [31:0] value);
     for (int i = tx_log.size() - 1; i >= 0; i--)
       if (to_status(tx_log[i]) && tx_log[i].payload.size() != 0 && tx_log[i].payload[0] == value)
@@ -86,7 +87,7 @@ module ebl_test;
     return -1;
   endfunction
 
-  // edge at which the controller took the status write carrying value
+  // edge of a status write
   function automatic longint status_edge(bit [31:0] value, longint from);
     foreach (sent[i])
       if (sent[i].at >= from && to_status(sent[i].tlp) && sent[i].first_dw == value)
@@ -129,7 +130,7 @@ module ebl_test;
     return found;
   endfunction
 
-  // one status write a WAIT, each with RO and IDO clear
+  // status write count and attributes
   function automatic void check_status_writes(int waits);
     int count;
     count = 0;
@@ -145,6 +146,24 @@ module ebl_test;
     ebl_axi_req req;
     req = tb_top.dma.read(0, va_of(page), 0, func_a, PASID);
     tb_top.dma.wait_done(req);
+  endtask
+
+  // run pages and command ring
+  task automatic map_runs(int runs);
+    for (int p = 0; p < runs; p++)
+      tb_top.drv.map_page(func_a, PASID, va_of(p), pa_of(p), PAGE_4K);
+    tb_top.drv.cmd_ring_setup(func_a, 64);
+    tb_top.drv.sync(func_a);
+  endtask
+
+  // warm-up and log mark
+  task automatic start_run(int run, output addr_t old_pa, output int mark,
+                           output longint start_edge);
+    old_pa = pa_of(run);
+    warm(run);
+    tb_top.idle(100);
+    mark       = tx_log.size();
+    start_edge = clock_edges;
   endtask
 
   // ==========================================================================
@@ -174,16 +193,12 @@ module ebl_test;
     int         index;
     string      outcome;
 
-    value  = 32'h5E20_0000 + run;
-    old_pa = pa_of(run);
-    warm(run);
-    tb_top.idle(100);
+    value          = 32'h5E20_0000 + run;
     inv_while_open = 0;
+    start_run(run, old_pa, mark, start_edge);
 
     // read with its completion held
-    mark       = tx_log.size();
-    start_edge = clock_edges;
-    dma_reads  = tb_top.rc.dma_reads;
+    dma_reads   = tb_top.rc.dma_reads;
     latency_min = hold;
     latency_max = hold;
     read = tb_top.dma.read(5, va_of(run), READ_LEN, func_a, PASID);
@@ -201,7 +216,7 @@ module ebl_test;
     latency_min = base_latency_min;
     latency_max = base_latency_max;
 
-    // new frame, then INV, INV and WAIT on one doorbell
+    // remap, INV, INV and WAIT
     tb_top.drv.map_page(func_a, PASID, va_of(run), old_pa + MOVED, PAGE_4K);
     tb_top.drv.cmd_push(func_a, tb_top.drv.make_cmd(CMD_INV_RANGE, PASID, va_of(run), 0), 0);
     second = next_slot();
@@ -213,11 +228,11 @@ module ebl_test;
     while (!read.done) begin
       tb_top.drv.reg_read(func_a, REG_CMD_HEAD, data);
       if (read.done || first_cpl_edge(tags, start_edge) >= 0) break;
-      if (data[11:0] == second) begin
+      if (data[HEAD_W-1:0] == second) begin
         inv_while_open = 1;
-      end else if (data[11:0] != second - 1) begin
+      end else if (data[HEAD_W-1:0] != second - 1) begin
         fail($sformatf("hold %0d: CMD_HEAD %0d with the read outstanding, second INV at %0d",
-                       hold, data[11:0], second));
+                       hold, data[HEAD_W-1:0], second));
         break;
       end
     end
@@ -227,7 +242,7 @@ module ebl_test;
     tb_top.drv.wait_status_is(func_a, value, took, 4 * timeout_cycles);
     tb_top.idle(200);
 
-    // status write against the last completion taken
+    // status write after last completion
     cpl_edge   = last_cpl_edge(tags, start_edge, done_edge);
     write_edge = status_edge(value, start_edge);
     index      = status_index(value);
@@ -249,7 +264,7 @@ module ebl_test;
                          tx_log[i].sprint()));
     end
 
-    // the page now reads from its new frame
+    // read from the new frame
     after = tb_top.dma.read(6, va_of(run), 0, func_a, PASID);
     tb_top.dma.wait_done(after);
   endtask
@@ -257,10 +272,8 @@ module ebl_test;
   task automatic test_cex_status_behind_read();
     bit open;
     int open_runs;
-    for (int p = 0; p < $size(HOLD_CYCLES); p++)
-      tb_top.drv.map_page(func_a, PASID, va_of(p), pa_of(p), PAGE_4K);
-    tb_top.drv.cmd_ring_setup(func_a, 64);
-    tb_top.drv.sync(func_a);
+
+    map_runs($size(HOLD_CYCLES));
 
     open_runs = 0;
     foreach (HOLD_CYCLES[i]) begin
@@ -298,33 +311,29 @@ module ebl_test;
     int         before_ring;
     string      outcome;
 
-    value  = 32'h5E40_0000 + run;
-    old_pa = pa_of(run);
-    warm(run);
-    tb_top.idle(100);
+    value          = 32'h5E40_0000 + run;
     inv_while_open = 0;
+    start_run(run, old_pa, mark, start_edge);
 
-    mark       = tx_log.size();
-    start_edge = clock_edges;
     write = tb_top.dma.write(7, va_of(run), WRITE_LEN, func_a, PASID, -1, 40 + run);
     while (!write.accepted) @(posedge tb_top.clk);
     tb_top.idle(delay);
 
-    // new frame, then INV and WAIT on one doorbell
+    // remap, INV and WAIT
     tb_top.drv.map_page(func_a, PASID, va_of(run), old_pa + MOVED, PAGE_4K);
     tb_top.drv.cmd_push(func_a, tb_top.drv.make_cmd(CMD_INV_RANGE, PASID, va_of(run), 0), 0);
     wait_index = next_slot();
     tb_top.drv.cmd_wait(func_a, value, 0);
 
-    // WAIT must hold while the write has MWrs left to send
+    // WAIT held behind unsent MWrs
     while (write.sent_bytes < write.total_bytes) begin
       tb_top.drv.reg_read(func_a, REG_CMD_HEAD, data);
       if (write.sent_bytes >= write.total_bytes) break;
-      if (data[11:0] == wait_index) begin
+      if (data[HEAD_W-1:0] == wait_index) begin
         inv_while_open = 1;
-      end else if (data[11:0] != wait_index - 1) begin
+      end else if (data[HEAD_W-1:0] != wait_index - 1) begin
         fail($sformatf("delay %0d: CMD_HEAD %0d with %0d bytes of the write unsent, WAIT at %0d",
-                       delay, data[11:0], write.total_bytes - write.sent_bytes, wait_index));
+                       delay, data[HEAD_W-1:0], write.total_bytes - write.sent_bytes, wait_index));
         break;
       end
     end
@@ -333,7 +342,7 @@ module ebl_test;
     tb_top.dma.wait_done(write);
     tb_top.idle(200);
 
-    // every MWr of the write leaves ahead of the status write
+    // MWrs ahead of the status write
     index = status_index(value);
     write_edge = status_edge(value, start_edge);
     if (index < 0 || write_edge < 0) begin
@@ -382,10 +391,8 @@ module ebl_test;
   task automatic test_cex_status_after_write();
     bit open;
     int open_runs;
-    for (int p = 0; p < $size(RING_DELAYS); p++)
-      tb_top.drv.map_page(func_a, PASID, va_of(p), pa_of(p), PAGE_4K);
-    tb_top.drv.cmd_ring_setup(func_a, 64);
-    tb_top.drv.sync(func_a);
+
+    map_runs($size(RING_DELAYS));
     credit_delay_min = CREDIT_GAP;
     credit_delay_max = CREDIT_GAP;
 
@@ -405,8 +412,7 @@ module ebl_test;
   // ==========================================================================
 
   initial begin
-    if (!$value$plusargs("case=%s", case_name)) case_name = "test_cex_status_behind_read";
-    tb_top.test_name = case_name;
+    case_select("test_cex_status_behind_read");
 
     // posted data credits for one 256-byte MWr at a time
     if (case_name == "test_cex_status_after_write") tb_top.ctl.set_credits(FC_POSTED, 32, 16, 0);
