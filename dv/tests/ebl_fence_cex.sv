@@ -26,6 +26,7 @@ module ebl_test;
   localparam int        SPACING      = 64;
 
   `include "ebl_cpl_monitor.svh"
+  `include "ebl_case_common.svh"
 
   typedef struct {
     longint at;
@@ -40,7 +41,6 @@ module ebl_test;
     bit     walked;
   } run_t;
 
-  string    case_name;
   int       func;
   addr_t    phys;
   seen_t    sent[$];
@@ -51,7 +51,7 @@ module ebl_test;
   // Port monitors
   // ==========================================================================
 
-  // request headers taken at the transmit port
+  // transmitted request headers
   always @(posedge tb_top.clk) begin
     if (tb_top.rst_n && tb_top.tx_valid && tb_top.tx_ready) begin
       for (int s = 0; s < SEGS; s++) begin
@@ -98,7 +98,7 @@ module ebl_test;
     return old ? "old" : "new";
   endfunction
 
-  // old mapping, same bytes in the new frame
+  // old mapping, copied new frame
   function automatic void prepare_page(int run);
     tb_top.drv.map_page(func, PASID, va_of(run), old_frame(run), PAGE_4K);
     for (int i = 0; i < 4096; i++)
@@ -113,7 +113,7 @@ module ebl_test;
     return left < 0 ? left + (1 << FC_HDR_W) : left;
   endfunction
 
-  // first request from index first into [low, low + bytes)
+  // first request into a range
   function automatic int sent_into(int first, addr_t low, addr_t bytes);
     for (int i = first; i < sent.size(); i++)
       if (in_range(sent[i].tlp.addr, low, bytes)) return i;
@@ -126,7 +126,7 @@ module ebl_test;
     return sent.size();
   endfunction
 
-  // last completion of the request at index
+  // last completion of a request
   function automatic longint done_edge(int index);
     if (index < 0) return -1;
     foreach (received[i])
@@ -163,7 +163,7 @@ module ebl_test;
     tb_top.drv.cmd_push(func, tb_top.drv.make_cmd(CMD_INV_PASID, IDLE_PASID), 0);
   endtask
 
-  // ring read of the line just rung
+  // ring read of the line
   task automatic wait_ring_read(int first, output int index);
     addr_t  base;
     longint begun;
@@ -268,7 +268,7 @@ module ebl_test;
     tb_top.drv.wait_status_is(func, value, took, 20000);
     tb_top.idle(300);
 
-    // what the read used, and when the status left
+    // frame used and status edge
     accept = ar_edge(sent[ring].at, va, 5);
     mrd    = -1;
     for (int i = sent_after(accept); i < sent.size() && mrd < 0; i++)
@@ -341,7 +341,7 @@ module ebl_test;
     prepare_page(run);
     line  = leaf_line(va);
 
-    // upper levels answered, old leaf line held
+    // old leaf line held
     tb_top.rc.hold_tables[func] = 1;
     mark  = sent.size();
     first = tb_top.dma.read(1, va, 0, func, PASID);
@@ -545,8 +545,7 @@ module ebl_test;
   initial begin
     longint took;
 
-    if (!$value$plusargs("case=%s", case_name)) case_name = "test_cex_flip_lookup";
-    tb_top.test_name = case_name;
+    case_select("test_cex_flip_lookup");
     tb_top.start(100, 300, TIMEOUT);
     func = tb_top.NF > 1 ? 1 : 0;
     phys = tb_top.drv.alloc_data(64'h40_0000);

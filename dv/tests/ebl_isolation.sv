@@ -26,7 +26,6 @@ module ebl_test;
   localparam int        RING_ROUNDS  = 16;
   localparam bit [31:0] STATUS_BASE  = 32'h5A5A_0000;
 
-  string     case_name;
   int        func_a;
   int        func_b;
   addr_t     base[MAX_FUNCS];
@@ -41,17 +40,13 @@ module ebl_test;
   bit [31:0] stuck_data;
   longint    stuck_end;
 
+  `include "ebl_case_common.svh"
+
   // ==========================================================================
   // Helpers
   // ==========================================================================
 
-  function automatic bit all_resp(ebl_axi_req req, bit [1:0] want);
-    if (req.resp.size() == 0) return 0;
-    foreach (req.resp[i]) if (req.resp[i] != want) return 0;
-    return 1;
-  endfunction
-
-  // the bound on a latency beside the stalled function
+  // latency bound beside a stall
   function automatic longint usual_bound(longint alone);
     return alone + alone / 2 + 50;
   endfunction
@@ -62,7 +57,7 @@ module ebl_test;
     tb_top.drv.setup_identity(f, PASID, base[f], WINDOW);
   endtask
 
-  // reads of f over its window, FEED_OPEN at a time, until stopped
+  // background reads of f
   task automatic feed(int f);
     ebl_axi_req open[$];
     int         count;
@@ -101,13 +96,9 @@ module ebl_test;
   // Quarantine kept after the driver lowers the timeout
   // ==========================================================================
 
-  // A read of func_b, issued under TIMEOUT, is retired by a reset of func_b while func_a
-  // reads. The driver then lowers the timeout to LOW_TIMEOUT, and both
-  // functions read over every tag while the completion of the retired read
-  // is on its way. It arrives 2 TIMEOUT - 200 cycles after the issue, far
-  // past 2 LOW_TIMEOUT. The tag must not be issued again before it arrives,
-  // the completion is dropped and logged as unexpected, and every other read
-  // ends OKAY with its own data.
+  // A read of func_b is retired by a reset of func_b, and the timeout is then
+  // lowered to LOW_TIMEOUT. Its completion arrives 2 TIMEOUT - 200 cycles after
+  // the issue, far past 2 LOW_TIMEOUT, and its tag must stay unused until then.
   task automatic test_quarantine_low_timeout();
     ebl_axi_req held;
     longint     took;
@@ -159,7 +150,7 @@ module ebl_test;
     tb_top.dma.wait_done(held);
     if (!all_resp(held, AXI_SLVERR)) fail("read retired by the function reset not answered SLVERR");
 
-    // the driver lowers the timeout, and both functions read on
+    // lowered timeout, both functions reading
     tb_top.drv.reg_write(0, REG_CPL_TIMEOUT, LOW_TIMEOUT);
     tb_top.drv.sync(0);
     identity(func_b);
@@ -170,7 +161,7 @@ module ebl_test;
     stop_feeding(func_b);
     tb_top.dma.wait_idle();
 
-    // the tag stays out of use until its completion has arrived
+    // tag unused until its completion
     early = 0;
     later = 0;
     foreach (tx_log[i]) begin
@@ -194,7 +185,7 @@ module ebl_test;
   // Window write never answered
   // ==========================================================================
 
-  // cycles until the GPU unit takes a posted write of f with the value
+  // posted write latency of f
   task automatic posted(int f, int bar, int offset, int target, bit [31:0] value,
                         output longint took);
     longint begun;
@@ -227,8 +218,7 @@ module ebl_test;
     took = cycle - begun;
   endtask
 
-  // Rounds of a doorbell, a window write and a window read of what was
-  // written, each waited for. The worst latency of each kind is returned.
+  // worst doorbell, write and read latencies
   task automatic window_rounds(int f, int rounds, int salt, output longint worst[3]);
     worst = '{0, 0, 0};
     for (int i = 0; i < rounds; i++) begin
@@ -266,14 +256,9 @@ module ebl_test;
     stuck_done = 1;
   endtask
 
-  // The GPU unit never answers a window write of func_a, and func_a then reads its
-  // window. func_b's doorbells, window writes and window reads keep their
-  // latency without func_a (bound: 1.5 times the worst alone plus 50 cycles).
-  // func_a's posted writes are not held behind its read. At the write timeout
-  // func_a's writes are given up with one WIN_WR_TIMEOUT event of zero header,
-  // and its read gets CA with CA_SENT. Until the late B responses arrive,
-  // func_a's window writes are dropped and logged, its doorbells dropped and its
-  // reads answered CA at once. After them func_a is served again.
+  // The GPU unit never answers a window write of func_a, which then reads its
+  // window. The timed-out writes log one WIN_WR_TIMEOUT event of zero header,
+  // and func_a is served again only after the late B responses have arrived.
   task automatic test_win_write_hung();
     localparam int HUNG   = WIN_BASE + 16'h040;
     localparam int QUEUED = WIN_BASE + 16'h048;
@@ -295,7 +280,7 @@ module ebl_test;
     window_rounds(func_a, 4, 1, own);
     window_rounds(func_b, 16, 2, alone);
 
-    // the write of func_a that gets no B response, then a read behind it
+    // unanswered write, then a read
     tb_top.gpu.set_write_hang(func_a, HUNG, 1);
     from = tb_top.gpu.write_log.size();
     tb_top.drv.mmio_write(func_a, 0, HUNG, 32'hDEAD_0001);
@@ -318,14 +303,14 @@ module ebl_test;
     join_none
     tb_top.idle(20);
 
-    // a later doorbell of func_a is not held behind its read
+    // doorbell not held behind the read
     posted(func_a, 2, 4 * 15, DOORBELL_ADDR + 4 * 15, 32'hDEAD_0002, took);
     $display("EBL_MEASURE win_hung_own_doorbell %0d cycles, %0d without the stall", took, own[0]);
     if (took > usual_bound(own[0]))
       fail($sformatf("doorbell of function %0d took %0d cycles behind its read, %0d before", func_a,
                      took, own[0]));
 
-    // the other function keeps its latency
+    // func_b latency unchanged
     window_rounds(func_b, 16, 3, beside);
     if (cycle >= hung_issue + WIN_TIMEOUT_SET)
       fail("the other function's rounds outlasted the write timeout, so they were not measured beside the stall");
@@ -338,7 +323,7 @@ module ebl_test;
     end
     if (stuck_done) fail("window read answered while an earlier write of its function had no B");
 
-    // the write timeout gives up the writes and answers the read CA
+    // write timeout, read answered CA
     limit = hung_issue + WIN_TIMEOUT_SET * 9 / 8 + own[2] + 100;
     while (!stuck_done && cycle < limit + POSTED_LIMIT) @(posedge tb_top.clk);
     if (!stuck_done) begin
@@ -355,8 +340,7 @@ module ebl_test;
       fail($sformatf("read behind the unanswered write answered %0d cycles after the write, timeout %0d",
                      stuck_end - hung_issue, WIN_TIMEOUT_SET));
 
-    // given-up writes outstanding: writes dropped and logged, doorbells
-    // dropped, reads answered CA at once
+    // given-up writes outstanding
     from = tb_top.gpu.write_log.size();
     dropped = tb_top.drv.host_request(1'b1, func_a, 0, WIN_BASE + 16'h050, 4);
     dropped.first_be = 4'hF;
@@ -375,7 +359,7 @@ module ebl_test;
         fail($sformatf("write of function %0d to %h forwarded while its writes were given up",
                        func_a, tb_top.gpu.write_log[i].addr));
 
-    // the late B responses are dropped, then func_a is served again
+    // late B responses dropped
     tb_top.gpu.set_write_hang(func_a, HUNG, 0);
     tb_top.gpu.release_hung_writes(func_a, 20);
     tb_top.idle(500);
@@ -391,7 +375,7 @@ module ebl_test;
   // Ring reads beside a function at its internal tag cap
   // ==========================================================================
 
-  // cycles from each WAIT's tail write to its status, the worst of rounds
+  // worst WAIT latency of rounds
   task automatic ring_latency(int f, int rounds, int salt, output longint worst);
     worst = 0;
     for (int i = 0; i < rounds; i++) begin
@@ -404,7 +388,7 @@ module ebl_test;
     end
   endtask
 
-  // four walks of func_a on PASIDs of their own lines, with their table reads held
+  // four held walks of func_a
   task automatic held_walks(int round);
     longint reads;
     reads = tb_top.rc.table_reads_func[func_a];
@@ -430,12 +414,8 @@ module ebl_test;
                      tb_top.rc.table_reads_func[func_a] - reads, func_a));
   endtask
 
-  // func_a fills its internal tags: four walks whose table reads the host never
-  // answers are retired by a reset of func_a and stay quarantined, and four more
-  // are held the same way. A WAIT of func_a then needs a command line that func_a
-  // cannot take a tag for. func_b's command ring is read meanwhile, and its WAIT
-  // commands complete within 1.5 times their worst latency with func_a idle
-  // plus 50 cycles. func_a's WAIT completes once its walks end.
+  // func_a fills its internal tags with quarantined and held walks, so its
+  // WAIT gets no tag for its command line until the walks end.
   task automatic test_ring_beside_itags();
     localparam bit [31:0] HELD_STATUS = STATUS_BASE | 32'h0000_F000;
     longint alone;
@@ -474,7 +454,7 @@ module ebl_test;
       fail($sformatf("WAIT of function %0d took up to %0d cycles beside function %0d's held walks, %0d alone",
                      func_b, beside, func_a, alone));
 
-    // the host answers, func_a's walks end and its WAIT completes
+    // host answers, func_a recovers
     tb_top.rc.hold_tables[func_a] = 0;
     tb_top.rc.release_held(20);
     tb_top.dma.wait_idle();
@@ -488,9 +468,8 @@ module ebl_test;
     return (2 * tb_top.NF > 64) ? (1 << $clog2(2 * tb_top.NF)) : 64;
   endfunction
 
-  // Two walks on each function of a group, on PASIDs of their own lines,
-  // with table reads the host answers only after the timeout. The group is
-  // then reset, so that the tags stay quarantined.
+  // Table reads of these walks are answered only after the timeout, and the
+  // group is then reset, so that their tags stay quarantined.
   task automatic pile_group(int first, int last, int round);
     for (int f = first; f <= last; f++) begin
       tb_top.drv.setup_pasid_table(f, 128);
@@ -526,10 +505,8 @@ module ebl_test;
     wait fork;
   endtask
 
-  // POOL / 8 + 1 functions pile quarantined tags until each is at its cap
-  // or held off by the reservation, and each then has a WAIT whose command
-  // line needs a tag. A function that holds none keeps its ring latency
-  // (bound: 1.5 times its worst with the others idle plus 50 cycles).
+  // POOL / 8 + 1 functions pile quarantined tags until each is at its cap or
+  // held off by the reservation. A function that holds none keeps its latency.
   task automatic test_ring_beside_reserve();
     int     faulty;
     int     observer;
@@ -557,7 +534,7 @@ module ebl_test;
       for (int first = 1; first <= faulty; first += 4)
         pile_group(first, first + 3 < faulty ? first + 3 : faulty, round);
 
-    // every piling function asks for a command line
+    // piling functions need a line
     for (int f = 1; f <= faulty; f++) begin
       tb_top.drv.cmd_ring_setup(f, RING_ENTRIES);
       tb_top.drv.cmd_wait(f, STATUS_BASE | 32'h0000_E000 | f);
@@ -579,7 +556,7 @@ module ebl_test;
       fail($sformatf("WAIT of function %0d took up to %0d cycles beside a full pool, %0d alone",
                      observer, beside, alone));
 
-    // the piling rings are switched off, which drops their WAITs
+    // piling rings off
     for (int f = 1; f <= faulty; f++) begin
       tb_top.drv.reg_write(f, REG_CMD_CTRL, 32'h0);
       tb_top.rc.table_delay[f] = 0;
@@ -592,8 +569,7 @@ module ebl_test;
   // ==========================================================================
 
   initial begin
-    if (!$value$plusargs("case=%s", case_name)) case_name = "test_quarantine_low_timeout";
-    tb_top.test_name = case_name;
+    case_select("test_quarantine_low_timeout");
     tb_top.start(100, 300, TIMEOUT);
     func_a = tb_top.NF > 1 ? 1 : 0;
     func_b = tb_top.NF > 2 ? 2 : 0;

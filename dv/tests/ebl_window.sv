@@ -10,9 +10,10 @@ module ebl_test;
 
   localparam bit [31:0] TIMEOUT = 32'h0000_2000;
 
-  string case_name;
-  int    fa;
-  int    fb;
+  int    func_a;
+  int    func_b;
+
+  `include "ebl_case_common.svh"
 
   // Kept at module level because Verilator copies a task local that forked
   // threads only read into each thread as it forks, and the later write of
@@ -33,7 +34,7 @@ module ebl_test;
     took = cycle - begun;
   endtask
 
-  // the longest of count window reads of f one after another
+  // worst of serial window reads
   task automatic window_latency(int f, int count, output longint worst, input int offset = WIN_BASE);
     int        status;
     bit [31:0] data;
@@ -73,26 +74,26 @@ module ebl_test;
     bit        slow_done;
 
     set_win_timeout(32'h0000_8000);
-    window_latency(fb, 32, alone);
-    tb_top.gpu.set_read_delay(fa, SLOW, 20000);
+    window_latency(func_b, 32, alone);
+    tb_top.gpu.set_read_delay(func_a, SLOW, 20000);
     slow_done = 0;
     fork
       begin
-        window_read(fa, SLOW, status, data, took);
+        window_read(func_a, SLOW, status, data, took);
         slow_done = 1;
       end
     join_none
     tb_top.idle(200);
-    window_latency(fb, 64, beside);
-    $display("EBL_MEASURE win_latency_f%0d %0d cycles beside a slow read, %0d alone", fb, beside,
-             alone);
+    window_latency(func_b, 64, beside);
+    $display("EBL_MEASURE win_latency_f%0d %0d cycles beside a slow read, %0d alone", func_b,
+             beside, alone);
     if (slow_done) fail("the slow window read finished before its register answered");
     if (beside > usual_bound(alone))
       fail($sformatf("window reads of function %0d took up to %0d cycles beside a slow read, %0d alone",
-                     fb, beside, alone));
+                     func_b, beside, alone));
     while (!slow_done) @(posedge tb_top.clk);
-    note($sformatf("slow window read of function %0d answered after %0d cycles", fa, took));
-    if (status != CPL_SC || data != 32'(tb_top.gpu.read_reg(fa, SLOW)))
+    note($sformatf("slow window read of function %0d answered after %0d cycles", func_a, took));
+    if (status != CPL_SC || data != 32'(tb_top.gpu.read_reg(func_a, SLOW)))
       fail($sformatf("slow window read answered status %0d data %h", status, data));
     if (took < 20000) fail($sformatf("slow window read answered after %0d cycles", took));
   endtask
@@ -108,13 +109,13 @@ module ebl_test;
     longint    after;
 
     set_win_timeout(WIN_TIMEOUT_SET);
-    window_latency(fa, 16, alone);
+    window_latency(func_a, 16, alone);
 
-    // one read that is never answered gets CA at the timeout
-    tb_top.gpu.set_read_hang(fa, LOST, 1);
-    tb_top.gpu.set_read_hang(fa, LOST2, 1);
-    expect_event(fa, ERR_CA_SENT);
-    window_read(fa, LOST, status[0], data, took[0]);
+    // unanswered read gets CA
+    tb_top.gpu.set_read_hang(func_a, LOST, 1);
+    tb_top.gpu.set_read_hang(func_a, LOST2, 1);
+    expect_event(func_a, ERR_CA_SENT);
+    window_read(func_a, LOST, status[0], data, took[0]);
     $display("EBL_MEASURE win_timeout_ca %0d cycles for a timeout of %0d", took[0],
              WIN_TIMEOUT_SET);
     if (status[0] != CPL_CA) fail($sformatf("lost window read answered status %0d", status[0]));
@@ -122,27 +123,27 @@ module ebl_test;
       fail($sformatf("lost window read answered after %0d cycles, timeout %0d", took[0],
                      WIN_TIMEOUT_SET));
 
-    // both IDs of the function held: the next read is answered CA at once
-    expect_event(fa, ERR_CA_SENT);
-    window_read(fa, LOST2, status[1], data, took[1]);
+    // both IDs held, immediate CA
+    expect_event(func_a, ERR_CA_SENT);
+    window_read(func_a, LOST2, status[1], data, took[1]);
     if (status[1] != CPL_CA) fail($sformatf("second lost window read answered status %0d", status[1]));
-    expect_event(fa, ERR_CA_SENT);
-    window_read(fa, WIN_BASE, status[2], data, took[2]);
+    expect_event(func_a, ERR_CA_SENT);
+    window_read(func_a, WIN_BASE, status[2], data, took[2]);
     $display("EBL_MEASURE win_both_ids_held_ca %0d cycles", took[2]);
     if (status[2] != CPL_CA || took[2] > alone + 100)
       fail($sformatf("read with both IDs held answered status %0d after %0d cycles", status[2],
                      took[2]));
 
-    // the late answers are dropped, and the IDs serve again
-    tb_top.gpu.set_read_hang(fa, LOST, 0);
-    tb_top.gpu.set_read_hang(fa, LOST2, 0);
-    tb_top.gpu.release_hung(fa, 50);
+    // late answers dropped, IDs reused
+    tb_top.gpu.set_read_hang(func_a, LOST, 0);
+    tb_top.gpu.set_read_hang(func_a, LOST2, 0);
+    tb_top.gpu.release_hung(func_a, 50);
     tb_top.idle(500);
     if (tb_top.gpu.hung_count() != 0) fail("late window answers not taken by the block");
     foreach (host_replies[tag])
       if (host_replies[tag].size() != 0)
         fail($sformatf("a late window answer reached the host: %s", host_replies[tag][0].sprint()));
-    window_latency(fa, 16, after);
+    window_latency(func_a, 16, after);
     if (after > usual_bound(alone))
       fail($sformatf("window reads after the late answers took %0d cycles, %0d before", after,
                      alone));
@@ -156,13 +157,13 @@ module ebl_test;
     int     retries;
     int     answered_ca;
 
-    others = '{0, fb};
+    others = '{0, func_b};
     set_win_timeout(WIN_TIMEOUT_SET);
     foreach (others[i]) window_latency(others[i], 32, alone[i]);
 
-    // every window register of the VF hangs, and its driver keeps retrying
-    for (int i = 0; i < 64; i++) tb_top.gpu.set_read_hang(fa, WIN_BASE + 8 * i, 1);
-    allow_event_of(fa, ERR_CA_SENT);
+    // VF hung, driver retrying
+    for (int i = 0; i < 64; i++) tb_top.gpu.set_read_hang(func_a, WIN_BASE + 8 * i, 1);
+    allow_event_of(func_a, ERR_CA_SENT);
     stop_retry = 0;
     retries    = 0;
     answered_ca = 0;
@@ -172,7 +173,7 @@ module ebl_test;
           int        status;
           bit [31:0] data;
           longint    took;
-          window_read(fa, WIN_BASE + 8 * (retries % 64), status, data, took);
+          window_read(func_a, WIN_BASE + 8 * (retries % 64), status, data, took);
           retries++;
           if (status == CPL_CA) answered_ca++;
           else fail($sformatf("hung window read answered status %0d", status));
@@ -192,14 +193,14 @@ module ebl_test;
                        others[i], beside[i], alone[i]));
     end
     while (tb_top.drv.reads_open != 0) @(posedge tb_top.clk);
-    note($sformatf("hung function %0d retried %0d window reads, %0d answered CA", fa, retries,
+    note($sformatf("hung function %0d retried %0d window reads, %0d answered CA", func_a, retries,
                    answered_ca));
 
-    // the GPU unit recovers; its late answers are dropped
-    for (int i = 0; i < 64; i++) tb_top.gpu.set_read_hang(fa, WIN_BASE + 8 * i, 0);
-    tb_top.gpu.release_hung(fa, 20);
+    // GPU unit recovers
+    for (int i = 0; i < 64; i++) tb_top.gpu.set_read_hang(func_a, WIN_BASE + 8 * i, 0);
+    tb_top.gpu.release_hung(func_a, 20);
     tb_top.idle(500);
-    window_latency(fa, 8, beside[0], WIN_BASE + 16'h600);
+    window_latency(func_a, 8, beside[0], WIN_BASE + 16'h600);
   endtask
 
   // ==========================================================================
@@ -207,12 +208,11 @@ module ebl_test;
   // ==========================================================================
 
   initial begin
-    if (!$value$plusargs("case=%s", case_name)) case_name = "test_win_slow_vf";
-    tb_top.test_name = case_name;
+    case_select("test_win_slow_vf");
     tb_top.start(100, 300, TIMEOUT);
-    fa = tb_top.NF > 1 ? 1 : 0;
-    fb = tb_top.NF > 2 ? 2 : 0;
-    if (fb == fa) fail($sformatf("%s needs two VFs", case_name));
+    func_a = tb_top.NF > 1 ? 1 : 0;
+    func_b = tb_top.NF > 2 ? 2 : 0;
+    if (func_b == func_a) fail($sformatf("%s needs two VFs", case_name));
 
     case (case_name)
       "test_win_slow_vf":      test_win_slow_vf();
