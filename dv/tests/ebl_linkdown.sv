@@ -1,5 +1,5 @@
 // ============================================================================
-// ebl_linkdown.sv : link down with held TLPs, new credits and first cycles
+// ebl_linkdown.sv : link down with held TLPs, credits and first cycles
 // ============================================================================
 
 module ebl_test;
@@ -44,7 +44,7 @@ module ebl_test;
   // Transmit side while the link is down
   // ==========================================================================
 
-  // a TLP of the transmit stream has started and not ended
+  // transmit TLP in progress
   bit     tx_open;
   longint link_low_beats;
   bit     link_was_up = 1'b1;
@@ -66,7 +66,7 @@ module ebl_test;
     end
   end
 
-  // TLPs of func to [low, high) with a sequence number of first or later
+  // later TLPs of func into a range
   function automatic int tlps_to(longint first, int func, addr_t low, addr_t high, bit write);
     int count;
     count = 0;
@@ -123,7 +123,7 @@ module ebl_test;
                      rd.resp.size() ? rd.resp[0] : -1, wr.resp.size() ? wr.resp[0] : -1));
   endtask
 
-  // interrupt, fault record, WAIT and DMA of one function after the link is back
+  // function service after link up
   task automatic serve_all(int f, string what);
     longint     took;
     bit [31:0]  value;
@@ -253,7 +253,7 @@ module ebl_test;
                      rd.done, wr.done, walk.done));
     if (tb_top.irq.queue.size() != 0) fail("testbench: interrupt request not taken");
 
-    // what was prepared and not taken ends with the link
+    // untaken requests end in error
     lost = '{rd, wr, walk};
     foreach (lost[i]) begin
       lost[i].exp_error = 1;
@@ -277,7 +277,7 @@ module ebl_test;
     foreach (fillers[i]) tb_top.dma.wait_done(fillers[i]);
     tb_top.idle(2000);
 
-    // nothing of the old work leaves after the link went down
+    // no old work after link down
     if (tlps_to(mark, F_MSI, MSI_BASE, MSI_BASE + 64'h1_0000, 1) != 0)
       fail("MSI-X message of a request taken before the link down sent after it");
     if (tlps_to(mark, F_FAULT, tb_top.drv.flt_base[F_FAULT],
@@ -302,7 +302,7 @@ module ebl_test;
   // Smaller credit limits loaded at a link down while TLPs are ready
   // ==========================================================================
 
-  // reads anywhere in the window, writes each in a 1 KB slot of its own
+  // window reads and slotted writes
   task automatic traffic(int funcs[$], int count, int max_len, bit irqs);
     for (int i = 0; i < count; i++) begin
       int f;
