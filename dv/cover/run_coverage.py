@@ -2,18 +2,7 @@
 # ============================================================================
 # run_coverage.py : line, branch and cover point coverage
 # ============================================================================
-"""Runs the test list under Verilator with coverage and reports the figures.
-
-The top-level tests of one build share one binary: each test file is copied
-into the build folder with its module renamed, and a +suite plusarg picks the
-one that runs. Every unit testbench line gets a binary of its own. The runs
-are merged with verilator_coverage and read back from the merged database.
-
-Verilation, C++ compiles and runs share one pool of job slots, handed to the
-compiles' make through its jobserver, so --jobs is the whole run's load.
-Under make ci the pool is make's own, shared with the other steps. Runs
-start longest first, by the table of test durations.
-"""
+"""Runs the test list under Verilator with coverage and reports the figures."""
 import argparse
 import collections
 import concurrent.futures
@@ -56,6 +45,9 @@ CONTROL_FILE = "dv/cover/coverage.vlt"
 # ----------------------------------------------------------------------------
 # Job slots
 # ----------------------------------------------------------------------------
+# Verilation, C++ compiles and runs take their slots from one pool, which the
+# compiles' make reaches through its jobserver, so --jobs bounds the whole
+# load. Under make ci the pool is make's own.
 @contextlib.contextmanager
 def slot(slots):
     token = slots.acquire()
@@ -118,6 +110,8 @@ def declared_modules(lists, sources):
     return names
 
 
+# Top-level tests of one build share a binary, in which +suite picks the test
+# that runs. Every unit testbench line gets a binary of its own.
 def plan(tests, out):
     """Groups the tests into binaries; returns binaries and (test, binary, plusargs)."""
     binaries = collections.OrderedDict()

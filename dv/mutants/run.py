@@ -2,20 +2,7 @@
 # ============================================================================
 # run.py : runs the mutant table against the tests
 # ============================================================================
-"""Applies each mutant of the table to a copy of the tree and runs its test.
-
-A mutant is killed when its test fails by the testbench's own checks
-(EBL_TEST_FAIL, an assertion, $error or the cycle watchdog), also when the
-run reaches its wall-clock limit after the testbench reported the failure.
-A copy that does not build, a wall-clock time-out with no failure reported
-or a test that already fails on the unchanged tree kills nothing. The named test is run, or else the unit's
-tests in turn until one kills the mutant.
-
-A run on a mutant ends at its first failure line, because that line already
-decides the verdict. The runs on the unchanged tree go first and the mutants
-follow without waiting for them, longest first. A mutant's result is read
-only once the unchanged run of its test has ended.
-"""
+"""Applies each mutant of the table to a copy of the tree and runs its test."""
 import argparse
 import os
 import shutil
@@ -79,6 +66,11 @@ class Baseline:
         return self.results[name].passed
 
 
+# A mutant is killed only by a failure that the testbench reports (EBL_TEST_FAIL,
+# an assertion, $error or the cycle watchdog), even if the run then reaches its
+# wall-clock limit. A copy that does not build, a time-out with no failure and
+# a test that fails on the unchanged tree kill nothing. The named test runs, or
+# else the tests of the unit in turn until one kills the mutant.
 def run_mutant(row, tests, baseline, root, out):
     """Returns (verdict, detail, killing test or None)."""
     copy = os.path.join(out, row["id"])

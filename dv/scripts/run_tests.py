@@ -2,22 +2,7 @@
 # ============================================================================
 # run_tests.py : runs the simulation test list in parallel
 # ============================================================================
-"""Test list runner.
-
-Each line of the test list is
-
-    name  build  filelist  top  seed  [options]  [xfail: reason]
-
-build is a shipped build (rtl/build_<build>.f and the checkers are read
-before the test's file list) or '-' for a test whose file list is whole.
-Options are random=MODULE (random start state of that module's instances),
-timeout=SECONDS, unit=UNIT, extra .sv sources, +plusargs and -D defines.
-
-The simulator command comes from the environment (EBL_SIM and friends, set
-by the make include of the tools). A test passes only if the simulator
-exits 0 and the log holds the pass line and no failure text. With --cache,
-tests that read the same sources share their compiled design in that folder.
-"""
+"""Runs the simulation test list in parallel."""
 import argparse
 import atexit
 import os
@@ -44,6 +29,10 @@ POLL_S = 2.0
 # ----------------------------------------------------------------------------
 # Test list
 # ----------------------------------------------------------------------------
+# A line holds: name build filelist top seed [options] [xfail: reason]. The
+# build is read as rtl/build_<build>.f with the checkers ahead of the file
+# list, or is '-' where the file list is whole. random=MODULE starts that
+# module's instances from a random state.
 class Test:
     def __init__(self, fields, xfail, origin):
         self.name, self.build, self.filelist, self.top, self.seed = fields[:5]
@@ -147,6 +136,7 @@ def declares(root, test, module):
     return False
 
 
+# The simulator command is taken from the EBL_SIM variables of the make include.
 def command_of(test, build_only=False, cache=None):
     template = os.environ.get("EBL_SIM")
     if not template:
