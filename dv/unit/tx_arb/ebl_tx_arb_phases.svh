@@ -102,7 +102,7 @@
   endtask
 
   // Posted data credits for one maximum TLP only, as a root port with MPS
-  // 256 bytes may advertise: writes must still go, one at a time.
+  // 256 bytes may advertise. Writes must still go, one at a time.
   task automatic phase_one_posted();
     limit_hdr  = '{8, 8, 8};
     limit_data = '{16, 0, 8};
@@ -122,7 +122,7 @@
     end
   endtask
 
-  // A single posted header credit.
+  // one posted header credit
   task automatic phase_one_posted_header();
     limit_hdr  = '{1, 8, 8};
     limit_data = '{64, 0, 8};
@@ -140,7 +140,7 @@
     end
   endtask
 
-  // Data credits for one and a half maximum TLPs.
+  // data credits for 1.5 TLPs
   task automatic phase_between_posted();
     limit_hdr  = '{8, 8, 8};
     limit_data = '{24, 0, 8};
@@ -155,7 +155,7 @@
     finish_phase("one and a half posted TLPs of data credit");
   endtask
 
-  // A single non-posted header credit: reads go one at a time.
+  // one non-posted header credit
   task automatic phase_one_nonposted();
     limit_hdr  = '{8, 1, 8};
     limit_data = '{256, 0, 8};
@@ -174,7 +174,7 @@
     end
   endtask
 
-  // Room for exactly two maximum TLPs: both may be in flight, never a third.
+  // room for two maximum TLPs
   task automatic phase_two_posted();
     limit_hdr  = '{16, 8, 8};
     limit_data = '{32, 0, 8};
@@ -193,7 +193,7 @@
     end
   endtask
 
-  // Completions with one header and one data credit.
+  // one completion credit each
   task automatic phase_one_completion();
     limit_hdr  = '{8, 8, 1};
     limit_data = '{64, 0, 1};
@@ -211,7 +211,7 @@
     end
   endtask
 
-  // Infinite credits with zero limits.
+  // infinite credits, zero limits
   task automatic phase_infinite();
     limit_hdr  = '{0, 0, 0};
     limit_data = '{0, 0, 0};
@@ -226,7 +226,7 @@
     finish_phase("infinite credits");
   endtask
 
-  // Mixed traffic near small limits, with backpressure and offsets.
+  // mixed traffic near small limits
   task automatic phase_mixed();
     int kind;
     limit_hdr  = '{4, 3, 2};
@@ -255,7 +255,7 @@
     finish_phase("mixed traffic at small limits");
   endtask
 
-  // Large credits and no backpressure: two TLPs start in one beat.
+  // two TLPs in one beat
   task automatic phase_full_rate();
     limit_hdr  = '{64, 64, 64};
     limit_data = '{1024, 0, 64};
@@ -276,7 +276,7 @@
     end
   endtask
 
-  // BME clear holds a function back until it is set.
+  // BME clear holds a function
   task automatic phase_bme();
     limit_hdr  = '{16, 16, 8};
     limit_data = '{256, 0, 8};
@@ -299,7 +299,7 @@
     finish_phase("bus master enable");
   endtask
 
-  // Function reset: no grant while quiesced, acknowledge once drained.
+  // function reset and drain
   task automatic phase_function_reset();
     int granted_before;
     limit_hdr  = '{16, 16, 8};
