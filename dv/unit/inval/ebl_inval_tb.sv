@@ -215,15 +215,15 @@ module ebl_inval_tb;
 
   typedef struct {
     int op;
-    logic [19:0] pasid;
+    logic [PASID_W-1:0] pasid;
     logic [63:0] addr;
     logic [31:0] dw1;
     bit irq;
     logic [3:0] vec;
   } cmd_t;
   cmd_t expect_cmds[NF][$];
-  int wait_done_cnt[NF];
-  int inv_cnt[NF];
+  int wait_done_count[NF];
+  int inv_count[NF];
   typedef struct {
     int f;
     logic [3:0] vec;
@@ -242,13 +242,13 @@ module ebl_inval_tb;
   int cmd_tail_sw[NF];
   int cmd_size_sw[NF];
 
-  task automatic put_cmd(int f, cmd_t c, bit expect_ok = 1);
-    logic [63:0] a = ring_base(f) + 16 * cmd_tail_sw[f];
-    memory_write32(a, {c.pasid, c.vec, 3'b0, c.irq, 4'(c.op)});
-    memory_write32(a + 4, c.dw1);
-    memory_write32(a + 8, c.addr[31:0]);
-    memory_write32(a + 12, c.addr[63:32]);
-    if (expect_ok) expect_cmds[f].push_back(c);
+  task automatic put_cmd(int f, cmd_t command, bit expect_ok = 1);
+    logic [63:0] address = ring_base(f) + 16 * cmd_tail_sw[f];
+    memory_write32(address, {command.pasid, command.vec, 3'b0, command.irq, 4'(command.op)});
+    memory_write32(address + 4, command.dw1);
+    memory_write32(address + 8, command.addr[31:0]);
+    memory_write32(address + 12, command.addr[63:32]);
+    if (expect_ok) expect_cmds[f].push_back(command);
     cmd_tail_sw[f] = (cmd_tail_sw[f] + 1) % (1 << cmd_size_sw[f]);
   endtask
   task automatic ring_kick(int f);
@@ -265,42 +265,45 @@ module ebl_inval_tb;
     write_register(f, REG_CMD_CTRL, 1);
   endtask
 
-  function automatic cmd_t mk_inv(int op, logic [19:0] pasid, logic [63:0] addr = 0, int order = 0);
-    cmd_t c;
-    c.op = op;
-    c.pasid = pasid;
-    c.addr = addr;
-    c.dw1 = order;
-    c.irq = 0;
-    c.vec = 0;
-    return c;
+  function automatic cmd_t make_inv(int op, logic [PASID_W-1:0] pasid, logic [63:0] addr = 0,
+                                    int order = 0);
+    cmd_t command;
+    command.op = op;
+    command.pasid = pasid;
+    command.addr = addr;
+    command.dw1 = order;
+    command.irq = 0;
+    command.vec = 0;
+    return command;
   endfunction
-  function automatic cmd_t mk_wait(int f, int n, bit irq_on, logic [3:0] vec);
-    cmd_t c;
-    c.op = CMD_WAIT;
-    c.pasid = 0;
-    c.addr = ring_base(f) + 64'h8000 + 4 * n;
-    c.dw1 = 32'hA500_0000 | (f << 16) | n;
-    c.irq = irq_on;
-    c.vec = vec;
-    return c;
+  function automatic cmd_t make_wait(int f, int n, bit irq_on, logic [3:0] vec);
+    cmd_t command;
+    command.op = CMD_WAIT;
+    command.pasid = 0;
+    command.addr = ring_base(f) + 64'h8000 + 4 * n;
+    command.dw1 = 32'hA500_0000 | (f << 16) | n;
+    command.irq = irq_on;
+    command.vec = vec;
+    return command;
   endfunction
 
   function automatic void inv_seen();
     int   f = inv.func;
-    cmd_t c;
-    inv_cnt[f]++;
+    cmd_t command;
+    inv_count[f]++;
     if (expect_cmds[f].size() == 0) begin
       errors++;
       $display("ERROR t=%0d: unexpected invalidation of f%0d", cycle, f);
       return;
     end
-    c = expect_cmds[f].pop_front();
-    `CHECK(c.op != CMD_WAIT, $sformatf("f%0d invalidation where a WAIT was due", f))
-    `CHECK(int'(inv.kind) == c.op - 1, $sformatf("f%0d kind %0d for op %0d", f, inv.kind, c.op))
-    if (c.op != CMD_INV_FUNC) `CHECK(inv.pasid == c.pasid, "pasid")
-    if (c.op == CMD_INV_RANGE) begin
-      `CHECK(inv.vpn == c.addr[47:12] && inv.order == c.dw1[5:0], "range fields")
+    command = expect_cmds[f].pop_front();
+    `CHECK(command.op != CMD_WAIT, $sformatf("f%0d invalidation where a WAIT was due", f))
+    `CHECK(int'(inv.kind) == command.op - 1,
+           $sformatf("f%0d kind %0d for op %0d", f, inv.kind, command.op))
+    if (command.op != CMD_INV_FUNC) `CHECK(inv.pasid == command.pasid, "pasid")
+    if (command.op == CMD_INV_RANGE) begin
+      `CHECK(inv.vpn == command.addr[VA_W-1:PAGE_SHIFT] &&
+             inv.order == command.dw1[INV_ORDER_W-1:0], "range fields")
     end
   endfunction
 
@@ -308,47 +311,48 @@ module ebl_inval_tb;
   bit flt_irq_on[NF];
   logic [3:0] flt_vec[NF];
 
-  function automatic void write_seen(wlog_t l);
-    if (flr_active[l.f]) return;
-    if (l.is_wait) begin
-      cmd_t c;
-      if (expect_cmds[l.f].size() == 0 || expect_cmds[l.f][0].op != CMD_WAIT) begin
+  function automatic void write_seen(wlog_t logged);
+    if (flr_active[logged.f]) return;
+    if (logged.is_wait) begin
+      cmd_t command;
+      if (expect_cmds[logged.f].size() == 0 || expect_cmds[logged.f][0].op != CMD_WAIT) begin
         errors++;
-        $display("ERROR t=%0d: unexpected WAIT write of f%0d", cycle, l.f);
+        $display("ERROR t=%0d: unexpected WAIT write of f%0d", cycle, logged.f);
         return;
       end
-      c = expect_cmds[l.f].pop_front();
-      `CHECK(l.len == 1 && l.addr == c.addr && l.dw[0] == c.dw1,
-             $sformatf("f%0d WAIT write %h=%h, want %h=%h", l.f, l.addr, l.dw[0], c.addr, c.dw1))
+      command = expect_cmds[logged.f].pop_front();
+      `CHECK(logged.len == 1 && logged.addr == command.addr && logged.dw[0] == command.dw1,
+             $sformatf("f%0d WAIT write %h=%h, want %h=%h", logged.f, logged.addr, logged.dw[0],
+                       command.addr, command.dw1))
       // the fence: nothing translated before the last invalidation may be in flight
       foreach (lookups[i])
-      if (lookups[i].f == l.f)
-        `CHECK(lookups[i].gen == gen[l.f], $sformatf(
+      if (lookups[i].f == logged.f)
+        `CHECK(lookups[i].gen == gen[logged.f], $sformatf(
                "WAIT of f%0d with a request of gen %0d in flight (now %0d)",
-               l.f,
+               logged.f,
                lookups[i].gen,
-               gen[l.f]
+               gen[logged.f]
                ))
-      wait_done_cnt[l.f]++;
+      wait_done_count[logged.f]++;
     end else begin
-      fault_write_seen(l);
+      fault_write_seen(logged);
     end
   endfunction
 
   function automatic void wr_done_seen(logic [COOKIE_W-1:0] cookie);
     int f = cookie[FUNC_W-1:0];
     if (cookie[COOKIE_W-1] && cookie[COOKIE_W-2]) begin
-      irq_exp_t e;
-      e.f = f;
-      e.vec = cookie[COOKIE_W-3-:4];
-      e.done_at = cycle;
-      irq_expect.push_back(e);
+      irq_exp_t expected;
+      expected.f = f;
+      expected.vec = cookie[COOKIE_W-3-:4];
+      expected.done_at = cycle;
+      irq_expect.push_back(expected);
     end else if (!cookie[COOKIE_W-1] && flt_irq_on[f]) begin
-      irq_exp_t e;
-      e.f = f;
-      e.vec = flt_vec[f];
-      e.done_at = cycle;
-      irq_expect.push_back(e);
+      irq_exp_t expected;
+      expected.f = f;
+      expected.vec = flt_vec[f];
+      expected.done_at = cycle;
+      irq_expect.push_back(expected);
     end
   endfunction
 
@@ -402,8 +406,8 @@ module ebl_inval_tb;
   typedef struct {
     logic [3:0] code;
     bit write;
-    logic [19:0] pasid;
-    logic [47:0] va;
+    logic [PASID_W-1:0] pasid;
+    logic [VA_W-1:0] va;
     logic [15:0] rec;
   } flt_t;
   flt_t flt_expect [NF] [$];
@@ -411,40 +415,42 @@ module ebl_inval_tb;
   int   flt_tail_sw[NF];
   int   flt_size_sw[NF];
 
-  task automatic send_fault(int f, flt_t x, bit expect_kept = 1);
+  task automatic send_fault(int f, flt_t record, bit expect_kept = 1);
     @(negedge clk);
     fault.valid = 1;
     fault.func = 6'(f);
-    fault.code = ebl_fault_e'(x.code);
-    fault.write = x.write;
-    fault.pasid = x.pasid;
-    fault.va = x.va;
+    fault.code = ebl_fault_e'(record.code);
+    fault.write = record.write;
+    fault.pasid = record.pasid;
+    fault.va = record.va;
     do @(posedge clk); while (!fault.ready);
-    x.rec = accepted[f];
-    if (expect_kept) flt_expect[f].push_back(x);
+    record.rec = accepted[f];
+    if (expect_kept) flt_expect[f].push_back(record);
     @(negedge clk);
     fault.valid = 0;
   endtask
   initial fault.valid = 0;
 
-  function automatic void fault_write_seen(wlog_t l);
-    flt_t x;
-    logic [63:0] want_addr = flt_ring_base(l.f) + 16 * flt_tail_sw[l.f];
-    `CHECK(l.len == 4, "fault record length")
-    `CHECK(l.addr == want_addr, $sformatf(
-           "fault record of f%0d at %h, want %h", l.f, l.addr, want_addr))
-    if (flt_expect[l.f].size() == 0) begin
+  function automatic void fault_write_seen(wlog_t logged);
+    flt_t record;
+    logic [63:0] want_addr = flt_ring_base(logged.f) + 16 * flt_tail_sw[logged.f];
+    `CHECK(logged.len == 4, "fault record length")
+    `CHECK(logged.addr == want_addr, $sformatf(
+           "fault record of f%0d at %h, want %h", logged.f, logged.addr, want_addr))
+    if (flt_expect[logged.f].size() == 0) begin
       errors++;
-      $display("ERROR t=%0d: unexpected fault record of f%0d", cycle, l.f);
+      $display("ERROR t=%0d: unexpected fault record of f%0d", cycle, logged.f);
       return;
     end
-    x = flt_expect[l.f].pop_front();
-    `CHECK(l.dw[0] == {18'b0, 6'(l.f), 3'b0, x.write, x.code}, $sformatf("record DW0 %h", l.dw[0]))
-    `CHECK(l.dw[1] == {12'b0, x.pasid}, "record DW1")
-    `CHECK({l.dw[3], l.dw[2]} == {16'b0, x.va}, "record VA")
-    `CHECK($signed(16'(retired[l.f] - x.rec)) >= 0, "fault record passed the writes before it")
-    flt_written[l.f]++;
-    flt_tail_sw[l.f] = (flt_tail_sw[l.f] + 1) % (1 << flt_size_sw[l.f]);
+    record = flt_expect[logged.f].pop_front();
+    `CHECK(logged.dw[0] == 32'({FUNC_W'(logged.f), 3'b0, record.write, record.code}),
+           $sformatf("record DW0 %h", logged.dw[0]))
+    `CHECK(logged.dw[1] == 32'(record.pasid), "record DW1")
+    `CHECK({logged.dw[3], logged.dw[2]} == 64'(record.va), "record VA")
+    `CHECK($signed(16'(retired[logged.f] - record.rec)) >= 0,
+           "fault record passed the writes before it")
+    flt_written[logged.f]++;
+    flt_tail_sw[logged.f] = (flt_tail_sw[logged.f] + 1) % (1 << flt_size_sw[logged.f]);
   endfunction
 
   // ==========================================================================
@@ -455,16 +461,16 @@ module ebl_inval_tb;
     repeat (n) @(posedge clk);
   endtask
   task automatic wait_empty(int f, int limit);
-    int t0 = cycle;
-    while (expect_cmds[f].size() != 0 && cycle - t0 < limit) @(posedge clk);
+    int start = cycle;
+    while (expect_cmds[f].size() != 0 && cycle - start < limit) @(posedge clk);
     `CHECK(expect_cmds[f].size() == 0, $sformatf("f%0d: %0d commands still due after %0d cycles",
                                                  f, expect_cmds[f].size(), limit))
   endtask
   task automatic check_head(int f);
-    logic [31:0] d;
+    logic [31:0] data;
     wait_cycles(8);
-    read_register(f, REG_CMD_HEAD, d);
-    `CHECK(d == cmd_tail_sw[f], $sformatf("f%0d CMD_HEAD %0d want %0d", f, d, cmd_tail_sw[f]))
+    read_register(f, REG_CMD_HEAD, data);
+    `CHECK(data == cmd_tail_sw[f], $sformatf("f%0d CMD_HEAD %0d want %0d", f, data, cmd_tail_sw[f]))
   endtask
 
   `include "ebl_inval_tests.svh"

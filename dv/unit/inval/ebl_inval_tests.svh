@@ -2,167 +2,170 @@
 // ebl_inval_tests.svh : directed and random cases of the invalidation testbench
 // ============================================================================
 
-  // --------------------------------------------------------------------------
-  // directed and random tests
-  // --------------------------------------------------------------------------
-  task automatic put_cmd_at(int f, int idx, cmd_t c);
-    logic [63:0] a = ring_base(f) + 16 * idx;
-    memory_write32(a, {c.pasid, c.vec, 3'b0, c.irq, 4'(c.op)});
-    memory_write32(a + 4, c.dw1);
-    memory_write32(a + 8, c.addr[31:0]);
-    memory_write32(a + 12, c.addr[63:32]);
+  // ==========================================================================
+  // Directed and random tests
+  // ==========================================================================
+
+  task automatic put_cmd_at(int f, int index, cmd_t command);
+    logic [63:0] address = ring_base(f) + 16 * index;
+    memory_write32(address, {command.pasid, command.vec, 3'b0, command.irq, 4'(command.op)});
+    memory_write32(address + 4, command.dw1);
+    memory_write32(address + 8, command.addr[31:0]);
+    memory_write32(address + 12, command.addr[63:32]);
   endtask
 
   task automatic expect_error(int f, int kind, int head);
-    logic [31:0] d;
+    logic [31:0] data;
     wait_cycles(150);
-    read_register(f, REG_CMD_STATUS, d);
-    `CHECK(d[0] == 1 && d[3:1] == kind, $sformatf("f%0d CMD_STATUS %h, want kind %0d", f, d, kind))
-    read_register(f, REG_CMD_HEAD, d);
-    `CHECK(d == head, $sformatf("f%0d CMD_HEAD %0d at error, want %0d", f, d, head))
+    read_register(f, REG_CMD_STATUS, data);
+    `CHECK(data[0] == 1 && data[3:1] == kind,
+           $sformatf("f%0d CMD_STATUS %h, want kind %0d", f, data, kind))
+    read_register(f, REG_CMD_HEAD, data);
+    `CHECK(data == head, $sformatf("f%0d CMD_HEAD %0d at error, want %0d", f, data, head))
   endtask
 
   task automatic test_basic();
-    int mrd0;
+    int reads_before;
     $display("[%0d] basic", cycle);
     ring_setup(1, 4);
-    mrd0 = mrd_count[1];
-    put_cmd(1, mk_inv(CMD_INV_PASID, 20'h5));
-    put_cmd(1, mk_inv(CMD_INV_RANGE, 20'h5, 64'h1234_0000, 4));
-    put_cmd(1, mk_inv(CMD_INV_FUNC, 20'h0));
-    put_cmd(1, mk_wait(1, 0, 1, 4'd3));
+    reads_before = mrd_count[1];
+    put_cmd(1, make_inv(CMD_INV_PASID, PASID_W'('h5)));
+    put_cmd(1, make_inv(CMD_INV_RANGE, PASID_W'('h5), 64'h1234_0000, 4));
+    put_cmd(1, make_inv(CMD_INV_FUNC, PASID_W'('h0)));
+    put_cmd(1, make_wait(1, 0, 1, 4'd3));
     ring_kick(1);
     wait_empty(1, 400);
     check_head(1);
-    `CHECK(mrd_count[1] - mrd0 == 1, $sformatf("one line, %0d reads", mrd_count[1] - mrd0))
+    `CHECK(mrd_count[1] - reads_before == 1,
+           $sformatf("one line, %0d reads", mrd_count[1] - reads_before))
   endtask
 
   task automatic test_line_reuse();
     $display("[%0d] line reuse and wrap", cycle);
     ring_setup(2, 2);
     for (int i = 0; i < 7; i++) begin
-      put_cmd(2, (i % 3 == 2) ? mk_wait(2, i, 0, 0) : mk_inv(CMD_INV_PASID, 20'(i)));
+      put_cmd(2, (i % 3 == 2) ? make_wait(2, i, 0, 0) : make_inv(CMD_INV_PASID, PASID_W'(i)));
       ring_kick(2);
       wait_empty(2, 400);
     end
     check_head(2);
     // three commands posted at once across the wrap
-    put_cmd(2, mk_inv(CMD_INV_FUNC, 0));
-    put_cmd(2, mk_inv(CMD_INV_FUNC, 0));
-    put_cmd(2, mk_wait(2, 9, 1, 4'd1));
+    put_cmd(2, make_inv(CMD_INV_FUNC, 0));
+    put_cmd(2, make_inv(CMD_INV_FUNC, 0));
+    put_cmd(2, make_wait(2, 9, 1, 4'd1));
     ring_kick(2);
     wait_empty(2, 400);
     check_head(2);
   endtask
 
   task automatic test_r2();
-    logic [31:0] d;
-    int t0;
+    logic [31:0] data;
+    int start;
     $display("[%0d] INV, INV, WAIT with a held request", cycle);
     ring_setup(0, 4);
     lookup_percent = 0;
     wait_cycles(hold_max + 10);
     stale_request(0, 500);
     wait_cycles(4);
-    t0 = cycle;
-    put_cmd(0, mk_inv(CMD_INV_PASID, 20'h11));
-    put_cmd(0, mk_inv(CMD_INV_PASID, 20'h22));
-    put_cmd(0, mk_wait(0, 1, 1, 4'd7));
+    start = cycle;
+    put_cmd(0, make_inv(CMD_INV_PASID, PASID_W'('h11)));
+    put_cmd(0, make_inv(CMD_INV_PASID, PASID_W'('h22)));
+    put_cmd(0, make_wait(0, 1, 1, 4'd7));
     ring_kick(0);
     wait_cycles(200);
-    `CHECK(inv_cnt[0] >= 1 && expect_cmds[0].size() == 2, "second INV did not wait for the fence")
-    read_register(0, REG_CMD_STATUS, d);
-    `CHECK(d[8] == 1, "ring not shown parked")
+    `CHECK(inv_count[0] >= 1 && expect_cmds[0].size() == 2, "second INV did not wait for the fence")
+    read_register(0, REG_CMD_STATUS, data);
+    `CHECK(data[8] == 1, "ring not shown parked")
     wait_empty(0, 1000);
-    `CHECK(cycle - t0 >= 500, "WAIT finished before the held request retired")
+    `CHECK(cycle - start >= 500, "WAIT finished before the held request retired")
     check_head(0);
     lookup_percent = 10;
   endtask
 
   task automatic test_r3();
-    int t0;
+    int start;
     $display("[%0d] one function's WAIT while another holds a request", cycle);
     ring_setup(1, 4);
     cmd_tail_sw[1] = 0;
     stale_request(1, 3000);
     wait_cycles(4);
-    put_cmd(1, mk_inv(CMD_INV_FUNC, 0));
-    put_cmd(1, mk_wait(1, 2, 0, 0));
+    put_cmd(1, make_inv(CMD_INV_FUNC, 0));
+    put_cmd(1, make_wait(1, 2, 0, 0));
     ring_kick(1);
     wait_cycles(20);
-    t0 = cycle;
-    put_cmd(2, mk_inv(CMD_INV_FUNC, 0));
-    put_cmd(2, mk_wait(2, 20, 1, 4'd2));
+    start = cycle;
+    put_cmd(2, make_inv(CMD_INV_FUNC, 0));
+    put_cmd(2, make_wait(2, 20, 1, 4'd2));
     ring_kick(2);
     wait_empty(2, 400);
     `CHECK(expect_cmds[1].size() == 1, "f1 WAIT did not wait for its own request")
-    $display("[%0d] f2 done in %0d cycles", cycle, cycle - t0);
+    $display("[%0d] f2 done in %0d cycles", cycle, cycle - start);
     wait_empty(1, 4000);
     check_head(1);
     check_head(2);
   endtask
 
   task automatic test_errors();
-    cmd_t c;
-    logic [31:0] d;
+    cmd_t command;
+    logic [31:0] data;
     int at;
     $display("[%0d] command errors", cycle);
     ring_setup(3, 3);
-    put_cmd(3, mk_inv(CMD_INV_PASID, 1));
+    put_cmd(3, make_inv(CMD_INV_PASID, 1));
     // unknown opcode
     at = cmd_tail_sw[3];
-    c = mk_inv(7, 0);
-    put_cmd(3, c, 0);
+    command = make_inv(7, 0);
+    put_cmd(3, command, 0);
     ring_kick(3);
     expect_error(3, 1, at);
-    put_cmd_at(3, at, mk_inv(CMD_INV_FUNC, 0));
-    expect_cmds[3].push_back(mk_inv(CMD_INV_FUNC, 0));
+    put_cmd_at(3, at, make_inv(CMD_INV_FUNC, 0));
+    expect_cmds[3].push_back(make_inv(CMD_INV_FUNC, 0));
     write_register(3, REG_CMD_STATUS, 1);
     wait_empty(3, 300);
     // reserved bit
     at = cmd_tail_sw[3];
-    c = mk_inv(CMD_INV_PASID, 3);
-    put_cmd(3, c, 0);
+    command = make_inv(CMD_INV_PASID, 3);
+    put_cmd(3, command, 0);
     memory_write32(ring_base(3) + 16 * at, memory_read32(ring_base(3) + 16 * at) | 32'h20);
     ring_kick(3);
     expect_error(3, 2, at);
-    put_cmd_at(3, at, c);
-    expect_cmds[3].push_back(c);
+    put_cmd_at(3, at, command);
+    expect_cmds[3].push_back(command);
     write_register(3, REG_CMD_STATUS, 1);
     wait_empty(3, 300);
     // misaligned range
     at = cmd_tail_sw[3];
-    put_cmd(3, mk_inv(CMD_INV_RANGE, 3, 64'h0000_3000, 2), 0);
+    put_cmd(3, make_inv(CMD_INV_RANGE, 3, 64'h0000_3000, 2), 0);
     ring_kick(3);
     expect_error(3, 4, at);
-    c = mk_inv(CMD_INV_RANGE, 3, 64'h0000_4000, 2);
-    put_cmd_at(3, at, c);
-    expect_cmds[3].push_back(c);
+    command = make_inv(CMD_INV_RANGE, 3, 64'h0000_4000, 2);
+    put_cmd_at(3, at, command);
+    expect_cmds[3].push_back(command);
     write_register(3, REG_CMD_STATUS, 1);
     wait_empty(3, 300);
     // misaligned WAIT address
     at = cmd_tail_sw[3];
-    c = mk_wait(3, 30, 0, 0);
-    c.addr[0] = 1'b1;
-    put_cmd(3, c, 0);
+    command = make_wait(3, 30, 0, 0);
+    command.addr[0] = 1'b1;
+    put_cmd(3, command, 0);
     ring_kick(3);
     expect_error(3, 4, at);
-    c.addr[0] = 1'b0;
-    put_cmd_at(3, at, c);
-    expect_cmds[3].push_back(c);
+    command.addr[0] = 1'b0;
+    put_cmd_at(3, at, command);
+    expect_cmds[3].push_back(command);
     write_register(3, REG_CMD_STATUS, 1);
     wait_empty(3, 300);
     // failed line read
     at = cmd_tail_sw[3];
     bad_line = ring_base(3) + 64 * (at / 4);
-    put_cmd(3, mk_inv(CMD_INV_PASID, 9));
+    put_cmd(3, make_inv(CMD_INV_PASID, 9));
     ring_kick(3);
     expect_error(3, 3, at);
     bad_line = '1;
     write_register(3, REG_CMD_STATUS, 1);
     wait_empty(3, 300);
-    read_register(3, REG_CMD_STATUS, d);
-    `CHECK(d == 0, $sformatf("CMD_STATUS %h after recovery", d))
+    read_register(3, REG_CMD_STATUS, data);
+    `CHECK(data == 0, $sformatf("CMD_STATUS %h after recovery", data))
     check_head(3);
   endtask
 
@@ -172,48 +175,51 @@
     write_register(f, REG_FLT_BASE_HI, flt_ring_base(f)[63:32]);
     write_register(f, REG_FLT_SIZE, size);
     flt_size_sw[f] = size;
-    write_register(f, REG_FLT_CTRL, {20'b0, vec, 6'b0, irq_on, 1'b1});
+    write_register(f, REG_FLT_CTRL, 32'({vec, 6'b0, irq_on, 1'b1}));
     flt_irq_on[f] = irq_on;
     flt_vec[f] = vec;
     read_register(f, REG_FLT_TAIL, tail);
     flt_tail_sw[f] = tail;
   endtask
 
-  function automatic flt_t mk_fault(int n);
-    flt_t x;
-    x.code = 4'(1 + n % 10); x.write = n[0]; x.pasid = 20'(n * 7); x.va = 48'h7000_0000_0000 + n;
-    x.rec = 0;
-    return x;
+  function automatic flt_t make_fault(int n);
+    flt_t record;
+    record.code  = 4'(1 + n % 10);
+    record.write = n[0];
+    record.pasid = PASID_W'(n * 7);
+    record.va    = 48'h7000_0000_0000 + n;
+    record.rec = 0;
+    return record;
   endfunction
 
   task automatic test_faults();
-    logic [31:0] d;
+    logic [31:0] data;
     $display("[%0d] fault records", cycle);
     flt_setup(1, 2, 1, 4'd5);
-    for (int i = 0; i < 3; i++) send_fault(1, mk_fault(i));
+    for (int i = 0; i < 3; i++) send_fault(1, make_fault(i));
     wait_cycles(200);
     `CHECK(flt_written[1] == 3, $sformatf("%0d records written", flt_written[1]))
     // ring full: tail 3, head 0, with the write gate open
     accept_hold[1] = 1;
     while (accepted[1] != retired[1]) @(posedge clk);
-    send_fault(1, mk_fault(3), 0);
+    send_fault(1, make_fault(3), 0);
     accept_hold[1] = 0;
     flt_tail_sw[1] = 3;
     wait_cycles(100);
-    read_register(1, REG_FLT_STATUS, d);
-    `CHECK(d[0] == 1, "full ring did not set overflow")
-    read_register(1, REG_FLT_TAIL, d);
-    `CHECK(d == 3, $sformatf("FLT_TAIL %0d", d))
+    read_register(1, REG_FLT_STATUS, data);
+    `CHECK(data[0] == 1, "full ring did not set overflow")
+    read_register(1, REG_FLT_TAIL, data);
+    `CHECK(data == 3, $sformatf("FLT_TAIL %0d", data))
     write_register(1, REG_FLT_STATUS, 1);
     write_register(1, REG_FLT_HEAD, 3);
-    send_fault(1, mk_fault(4));
+    send_fault(1, make_fault(4));
     wait_cycles(100);
-    read_register(1, REG_FLT_TAIL, d);
-    `CHECK(d == 0, $sformatf("FLT_TAIL %0d after wrap", d))
+    read_register(1, REG_FLT_TAIL, data);
+    `CHECK(data == 0, $sformatf("FLT_TAIL %0d after wrap", data))
     // ordering gate
     retire_hold[1] = 1;
     while (accepted[1] == retired[1]) @(posedge clk);
-    send_fault(1, mk_fault(5));
+    send_fault(1, make_fault(5));
     wait_cycles(200);
     `CHECK(flt_expect[1].size() == 1, "record passed the write gate")
     retire_hold[1] = 0;
@@ -224,42 +230,42 @@
     write_register(1, REG_FLT_SIZE, 4);
     flt_size_sw[1] = 4;
     flt_tail_sw[1] = 1;
-    read_register(1, REG_FLT_TAIL, d);
-    `CHECK(d == 1, $sformatf("FLT_TAIL %0d", d))
+    read_register(1, REG_FLT_TAIL, data);
+    `CHECK(data == 1, $sformatf("FLT_TAIL %0d", data))
     write_register(1, REG_FLT_HEAD, 1);
     retire_hold[1] = 1;
     while (accepted[1] == retired[1]) @(posedge clk);
-    for (int i = 0; i < 5; i++) send_fault(1, mk_fault(10 + i), i < 4);
+    for (int i = 0; i < 5; i++) send_fault(1, make_fault(10 + i), i < 4);
     wait_cycles(50);
-    read_register(1, REG_FLT_STATUS, d);
-    `CHECK(d[0] == 1, "queue overflow not flagged")
+    read_register(1, REG_FLT_STATUS, data);
+    `CHECK(data[0] == 1, "queue overflow not flagged")
     retire_hold[1] = 0;
     wait_cycles(600);
     `CHECK(flt_expect[1].size() == 0, "queued records not written")
     // disabled ring
     flt_setup(2, 3, 0, 0);
     write_register(2, REG_FLT_CTRL, 0);
-    send_fault(2, mk_fault(20), 0);
+    send_fault(2, make_fault(20), 0);
     wait_cycles(50);
-    read_register(2, REG_FLT_STATUS, d);
-    `CHECK(d[0] == 1, "disabled ring did not set overflow")
+    read_register(2, REG_FLT_STATUS, data);
+    `CHECK(data[0] == 1, "disabled ring did not set overflow")
     write_register(2, REG_FLT_STATUS, 1);
-    read_register(2, REG_FLT_STATUS, d);
-    `CHECK(d[0] == 0, "overflow did not clear")
+    read_register(2, REG_FLT_STATUS, data);
+    `CHECK(data[0] == 0, "overflow did not clear")
   endtask
 
   task automatic test_bme();
-    int mrd0;
+    int reads_before;
     $display("[%0d] BME clear", cycle);
     bme[2] = 0;
-    mrd0 = mrd_count[2];
-    put_cmd(2, mk_inv(CMD_INV_PASID, 2));
-    put_cmd(2, mk_wait(2, 40, 1, 4'd4));
+    reads_before = mrd_count[2];
+    put_cmd(2, make_inv(CMD_INV_PASID, 2));
+    put_cmd(2, make_wait(2, 40, 1, 4'd4));
     ring_kick(2);
     flt_setup(2, 3, 1, 4'd6);
-    send_fault(2, mk_fault(30));
+    send_fault(2, make_fault(30));
     wait_cycles(300);
-    `CHECK(mrd_count[2] == mrd0 && expect_cmds[2].size() == 2, "ring ran with BME clear")
+    `CHECK(mrd_count[2] == reads_before && expect_cmds[2].size() == 2, "ring ran with BME clear")
     `CHECK(flt_expect[2].size() == 1, "record sent with BME clear")
     bme[2] = 1;
     wait_empty(2, 400);
@@ -270,7 +276,7 @@
   task automatic test_func_full();
     $display("[%0d] internal tag cap", cycle);
     force_full[3] = 1;
-    put_cmd(3, mk_inv(CMD_INV_PASID, 33));
+    put_cmd(3, make_inv(CMD_INV_PASID, 33));
     ring_kick(3);
     wait_cycles(200);
     `CHECK(expect_cmds[3].size() == 1, "ring ran while its function was at the tag cap")
@@ -280,15 +286,15 @@
 
   // cycles from a ring kick until the function's line read leaves
   task automatic read_latency(int f, output int took);
-    int mrd0;
-    int t0;
-    mrd0 = mrd_count[f];
-    put_cmd(f, mk_inv(CMD_INV_PASID, 20'h44));
-    put_cmd(f, mk_wait(f, 80, 0, 0));
-    t0 = cycle;
+    int reads_before;
+    int start;
+    reads_before = mrd_count[f];
+    put_cmd(f, make_inv(CMD_INV_PASID, PASID_W'('h44)));
+    put_cmd(f, make_wait(f, 80, 0, 0));
+    start = cycle;
     ring_kick(f);
-    while (mrd_count[f] == mrd0 && cycle - t0 < 2000) @(posedge clk);
-    took = cycle - t0;
+    while (mrd_count[f] == reads_before && cycle - start < 2000) @(posedge clk);
+    took = cycle - start;
   endtask
 
   // One function is held off the tag pool after its ring read was picked.
@@ -298,8 +304,8 @@
     localparam int OTHER = 2;
     int alone;
     int beside;
-    int mrd0;
-    int t0;
+    int reads_before;
+    int start;
     $display("[%0d] ring read beside a function held off the tag pool", cycle);
     busy_percent = 0;
     ring_setup(HELD, 4);
@@ -308,11 +314,11 @@
 
     // the held function's read is picked and waits for its tag
     take_hold = 1'b1;
-    mrd0 = mrd_count[HELD];
-    put_cmd(HELD, mk_inv(CMD_INV_PASID, 20'h45));
+    reads_before = mrd_count[HELD];
+    put_cmd(HELD, make_inv(CMD_INV_PASID, PASID_W'('h45)));
     ring_kick(HELD);
-    t0 = cycle;
-    while (!(dut.u_fetch.req_state == 3 && dut.u_fetch.req_func == HELD) && cycle - t0 < 400)
+    start = cycle;
+    while (!(dut.u_fetch.req_state == 3 && dut.u_fetch.req_func == HELD) && cycle - start < 400)
       @(posedge clk);
     `CHECK(dut.u_fetch.req_state == 3, "the held function's read never asked for a tag")
     @(negedge clk);
@@ -325,7 +331,7 @@
     `CHECK(beside <= alone, $sformatf("ring read after %0d cycles beside the held function, %0d alone",
                                       beside, alone))
     wait_empty(OTHER, 400);
-    `CHECK(mrd_count[HELD] == mrd0, "ring read of the held function left")
+    `CHECK(mrd_count[HELD] == reads_before, "ring read of the held function left")
 
     force_full[HELD] = 1'b0;
     wait_empty(HELD, 400);
@@ -335,11 +341,11 @@
   endtask
 
   task automatic do_flr(int f);
-    int t0 = cycle;
+    int start = cycle;
     @(negedge clk);
     quiesce[f] = 1;
     flr_active[f] = 1;
-    while (!flr_ack[f] && cycle - t0 < 3000) @(posedge clk);
+    while (!flr_ack[f] && cycle - start < 3000) @(posedge clk);
     `CHECK(flr_ack[f], $sformatf("no flr_ack for f%0d", f))
     @(negedge clk);
     quiesce[f] = 0;
@@ -355,45 +361,45 @@
   endtask
 
   task automatic test_flr();
-    logic [31:0] d;
+    logic [31:0] data;
     $display("[%0d] function reset in mid-traffic", cycle);
     ring_setup(0, 5);
     flt_setup(0, 3, 1, 4'd9);
     stale_request(0, 2000);
     wait_cycles(4);
-    put_cmd(0, mk_inv(CMD_INV_FUNC, 0));
-    put_cmd(0, mk_wait(0, 50, 1, 4'd1));
-    for (int i = 0; i < 6; i++) put_cmd(0, mk_inv(CMD_INV_PASID, 20'(i)));
+    put_cmd(0, make_inv(CMD_INV_FUNC, 0));
+    put_cmd(0, make_wait(0, 50, 1, 4'd1));
+    for (int i = 0; i < 6; i++) put_cmd(0, make_inv(CMD_INV_PASID, PASID_W'(i)));
     ring_kick(0);
     retire_hold[0] = 1;
     wait_cycles(30);
-    send_fault(0, mk_fault(40));
-    send_fault(0, mk_fault(41));
+    send_fault(0, make_fault(40));
+    send_fault(0, make_fault(41));
     // traffic on another function meanwhile
-    put_cmd(1, mk_inv(CMD_INV_PASID, 77));
-    put_cmd(1, mk_wait(1, 60, 1, 4'd8));
+    put_cmd(1, make_inv(CMD_INV_PASID, 77));
+    put_cmd(1, make_wait(1, 60, 1, 4'd8));
     ring_kick(1);
     wait_cycles(40);
     do_flr(0);
     retire_hold[0] = 0;
     wait_empty(1, 600);
-    read_register(0, REG_CMD_SIZE, d);
-    `CHECK(d == 2, "CMD_SIZE not reset")
-    read_register(0, REG_CMD_CTRL, d);
-    `CHECK(d == 0, "CMD_CTRL not reset")
-    read_register(0, REG_CMD_TAIL, d);
-    `CHECK(d == 0, "CMD_TAIL not reset")
-    read_register(0, REG_FLT_CTRL, d);
-    `CHECK(d == 0, "FLT_CTRL not reset")
+    read_register(0, REG_CMD_SIZE, data);
+    `CHECK(data == 2, "CMD_SIZE not reset")
+    read_register(0, REG_CMD_CTRL, data);
+    `CHECK(data == 0, "CMD_CTRL not reset")
+    read_register(0, REG_CMD_TAIL, data);
+    `CHECK(data == 0, "CMD_TAIL not reset")
+    read_register(0, REG_FLT_CTRL, data);
+    `CHECK(data == 0, "FLT_CTRL not reset")
     // the function works again
     wait_cycles(2100);
     ring_setup(0, 4);
-    put_cmd(0, mk_inv(CMD_INV_FUNC, 0));
-    put_cmd(0, mk_wait(0, 70, 1, 4'd2));
+    put_cmd(0, make_inv(CMD_INV_FUNC, 0));
+    put_cmd(0, make_wait(0, 70, 1, 4'd2));
     ring_kick(0);
     wait_empty(0, 400);
     // reset with a fetch in flight
-    put_cmd(0, mk_inv(CMD_INV_PASID, 5));
+    put_cmd(0, make_inv(CMD_INV_PASID, 5));
     ring_kick(0);
     wait_cycles($urandom_range(2, 12));
     do_flr(0);
@@ -404,15 +410,15 @@
   // error reads the line again on a new tag.
   task automatic test_unsent_timeout();
     localparam int F = 3;
-    int      mrd0;
+    int      reads_before;
     int      expired;
     cpl_ev_t answer;
     $display("[%0d] tag timeout before the grant", cycle);
     ring_setup(F, 4);
     ring_held[F] = 1'b1;
-    mrd0 = mrd_count[F];
-    put_cmd(F, mk_inv(CMD_INV_PASID, 20'h33));
-    put_cmd(F, mk_wait(F, 7, 0, 0));
+    reads_before = mrd_count[F];
+    put_cmd(F, make_inv(CMD_INV_PASID, PASID_W'('h33)));
+    put_cmd(F, make_wait(F, 7, 0, 0));
     ring_kick(F);
 
     // the tag is granted and the read waits
@@ -437,13 +443,14 @@
     // the read of the timed-out tag never leaves
     ring_held[F] = 1'b0;
     wait_cycles(200);
-    `CHECK(mrd_count[F] == mrd0, $sformatf("%0d ring reads after the timeout", mrd_count[F] - mrd0))
+    `CHECK(mrd_count[F] == reads_before,
+           $sformatf("%0d ring reads after the timeout", mrd_count[F] - reads_before))
 
     write_register(F, REG_CMD_STATUS, 32'h1);
     wait_empty(F, 1000);
     check_head(F);
-    `CHECK(mrd_count[F] - mrd0 == 1, $sformatf("%0d ring reads after the error was cleared",
-                                               mrd_count[F] - mrd0))
+    `CHECK(mrd_count[F] - reads_before == 1, $sformatf("%0d ring reads after the error was cleared",
+                                               mrd_count[F] - reads_before))
   endtask
 
   task automatic test_random(int rounds);
@@ -461,10 +468,10 @@
       if (expect_cmds[f].size() + n < (1 << cmd_size_sw[f]) - 1) begin
         for (int i = 0; i < n; i++) begin
           case ($urandom_range(3))
-            0: put_cmd(f, mk_inv(CMD_INV_PASID, 20'($urandom)));
-            1: put_cmd(f, mk_inv(CMD_INV_RANGE, 20'($urandom), 64'h0010_0000, 8));
-            2: put_cmd(f, mk_inv(CMD_INV_FUNC, 0));
-            default: put_cmd(f, mk_wait(f, 100 + r, $urandom_range(1), 4'($urandom_range(15))));
+            0: put_cmd(f, make_inv(CMD_INV_PASID, PASID_W'($urandom)));
+            1: put_cmd(f, make_inv(CMD_INV_RANGE, PASID_W'($urandom), 64'h0010_0000, 8));
+            2: put_cmd(f, make_inv(CMD_INV_FUNC, 0));
+            default: put_cmd(f, make_wait(f, 100 + r, $urandom_range(1), 4'($urandom_range(15))));
           endcase
         end
         ring_kick(f);
@@ -476,7 +483,7 @@
         read_register(f, REG_FLT_TAIL, tail);
         // software consumes everything written so far, so the ring never fills
         write_register(f, REG_FLT_HEAD, tail);
-        if (flt_expect[f].size() < 2) send_fault(f, mk_fault(r));
+        if (flt_expect[f].size() < 2) send_fault(f, make_fault(r));
       end
       wait_cycles($urandom_range(0, 40));
       if (used < 0) $display("unreachable");
@@ -495,8 +502,17 @@
     if (!$value$plusargs("seed=%d", seed)) seed = SEED_RUN;
     void'($urandom(seed));
     for (int f = 0; f < NF; f++) begin
-      retire_hold[f] = 0; accept_hold[f] = 0; flt_irq_on[f] = 0; flt_vec[f] = 0; held[f] = 0; gen[f] = 0;
-      cnt[f][0] = 0; cnt[f][1] = 0; flr_active[f] = 0; cmd_size_sw[f] = 2; flt_size_sw[f] = 2;
+      retire_hold[f]  = 0;
+      accept_hold[f]  = 0;
+      flt_irq_on[f]   = 0;
+      flt_vec[f]      = 0;
+      held[f]         = 0;
+      gen[f]          = 0;
+      in_flight[f][0] = 0;
+      in_flight[f][1] = 0;
+      flr_active[f]   = 0;
+      cmd_size_sw[f]  = 2;
+      flt_size_sw[f]  = 2;
     end
     rst_n = 0;
     repeat (5) @(posedge clk);

@@ -94,55 +94,55 @@
 
     // ring reads
     if (tx_ring.req_valid && tx_ring.req_ready) begin
-      cpl_ev_t  c;
-      done_ev_t d;
+      cpl_ev_t  completion;
+      done_ev_t done_event;
       `CHECK(!tx_ring.req_write && tx_ring.req_len == 16 && tx_ring.req_addr[5:0] == 0,
              "bad ring read form")
-      d.at = cycle + $urandom_range(1, 3);
-      d.cookie = tx_ring.req_cookie;
-      ring_done_q.push_back(d);
-      c.at   = cycle + $urandom_range(8, 40);
-      c.tag  = tx_ring.req_tag;
-      c.addr = tx_ring.req_addr;
-      for (int i = 0; i < 64; i++) c.data[8*i+:8] = memory_read(tx_ring.req_addr + i);
-      c.status = (tx_ring.req_addr == bad_line) ? ICPL_UR : ICPL_OK;
-      cpl_q.push_back(c);
+      done_event.at = cycle + $urandom_range(1, 3);
+      done_event.cookie = tx_ring.req_cookie;
+      ring_done_q.push_back(done_event);
+      completion.at   = cycle + $urandom_range(8, 40);
+      completion.tag  = tx_ring.req_tag;
+      completion.addr = tx_ring.req_addr;
+      for (int i = 0; i < 64; i++) completion.data[8*i+:8] = memory_read(tx_ring.req_addr + i);
+      completion.status = (tx_ring.req_addr == bad_line) ? ICPL_UR : ICPL_OK;
+      cpl_q.push_back(completion);
       mrd_count[tx_ring.req_func]++;
     end
 
     // writes
     if (tx_wr.req_valid && tx_wr.req_ready) begin
-      wreq_t w;
-      w.f = tx_wr.req_func;
-      w.addr = tx_wr.req_addr;
-      w.len = tx_wr.req_len;
-      w.cookie = tx_wr.req_cookie;
+      wreq_t request;
+      request.f = tx_wr.req_func;
+      request.addr = tx_wr.req_addr;
+      request.len = tx_wr.req_len;
+      request.cookie = tx_wr.req_cookie;
       `CHECK(tx_wr.req_write, "write source sent a read")
-      wreq_q.push_back(w);
+      wreq_q.push_back(request);
     end
     if (tx_wr.data_valid && tx_wr.data_ready) begin
       `CHECK(tx_wr.data_last, "data_last missing")
       wdata_q.push_back(tx_wr.data);
     end
     if (wreq_q.size() > 0 && wdata_q.size() > 0) begin
-      automatic wreq_t w = wreq_q.pop_front();
+      automatic wreq_t request = wreq_q.pop_front();
       automatic logic [BEAT_W-1:0] line = wdata_q.pop_front();
-      done_ev_t d;
-      wlog_t l;
-      l.f = w.f;
-      l.addr = w.addr;
-      l.len = w.len;
-      l.is_wait = w.cookie[COOKIE_W-1];
-      for (int i = 0; i < w.len; i++) begin
-        automatic logic [63:0] a = w.addr + 4 * i;
-        l.dw[i] = line[32*a[6:2]+:32];
-        memory_write32(a, l.dw[i]);
+      done_ev_t done_event;
+      wlog_t logged;
+      logged.f = request.f;
+      logged.addr = request.addr;
+      logged.len = request.len;
+      logged.is_wait = request.cookie[COOKIE_W-1];
+      for (int i = 0; i < request.len; i++) begin
+        automatic logic [63:0] address = request.addr + 4 * i;
+        logged.dw[i] = line[32*address[6:2]+:32];
+        memory_write32(address, logged.dw[i]);
       end
-      link_writes.push_back(l);
-      write_seen(l);
-      d.at = cycle + $urandom_range(0, 3);
-      d.cookie = w.cookie;
-      wr_done_q.push_back(d);
+      link_writes.push_back(logged);
+      write_seen(logged);
+      done_event.at = cycle + $urandom_range(0, 3);
+      done_event.cookie = request.cookie;
+      wr_done_q.push_back(done_event);
     end
   end
 
