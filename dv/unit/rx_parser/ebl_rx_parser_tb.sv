@@ -170,27 +170,27 @@ module ebl_rx_parser_tb;
 
   // A completion passes with TC 0, a defined status, and data only when the
   // status is successful. Requests of any TC are accepted.
-  function automatic bit rx_legal(input tlp_vector_t v);
+  function automatic bit rx_legal(input tlp_vector_t vector);
     bit known_status;
-    if (!is_completion(v)) begin
-      return v.pkt_type == TYPE_MEM && !v.fmt[2];
+    if (!is_completion(vector)) begin
+      return vector.pkt_type == TYPE_MEM && !vector.fmt[2];
     end
-    known_status = v.status inside {CPL_SC, CPL_UR, CPL_CRS, CPL_CA};
-    return v.tc == '0 && known_status && (has_data(v) == (v.status == CPL_SC));
+    known_status = vector.status inside {CPL_SC, CPL_UR, CPL_CRS, CPL_CA};
+    return vector.tc == '0 && known_status && (has_data(vector) == (vector.status == CPL_SC));
   endfunction
 
   function automatic void add_tlp(input int index, input int position);
-    tlp_t     t;
+    tlp_t     tlp;
     segment_t s;
     int       dws;
     int       pieces;
 
-    t.vector   = index;
-    t.serial   = tlps.size();
-    t.func     = t.serial % NF;
-    t.position = position;
-    t.legal    = rx_legal(vectors[index]);
-    tlps.push_back(t);
+    tlp.vector   = index;
+    tlp.serial   = tlps.size();
+    tlp.func     = tlp.serial % NF;
+    tlp.position = position;
+    tlp.legal    = rx_legal(vectors[index]);
+    tlps.push_back(tlp);
 
     dws    = payload_dws(vectors[index]);
     pieces = (dws == 0) ? 1 : (dws + SEG_DW - 1) / SEG_DW;
@@ -203,23 +203,23 @@ module ebl_rx_parser_tb;
       s.sop       = p == 0;
       s.eop       = p == pieces - 1;
       s.nonposted = p == 0 && !is_completion(vectors[index]) && !has_data(vectors[index]);
-      s.illegal   = p == 0 && !t.legal;
+      s.illegal   = p == 0 && !tlp.legal;
       s.last_dw   = (s.eop && dws != 0) ? DWIDX_W'((dws - 1) % SEG_DW) : '0;
       s.hdr       = s.sop ? vectors[index].header : '0;
-      s.func      = FUNC_W'(t.func);
+      s.func      = FUNC_W'(tlp.func);
       s.data      = '0;
       for (int i = 0; i < SEG_DW && SEG_DW * p + i < dws; i++) begin
-        s.data[32*i+:32] = payload_dw(t.serial, SEG_DW * p + i);
+        s.data[32*i+:32] = payload_dw(tlp.serial, SEG_DW * p + i);
       end
       segments.push_back(s);
     end
 
-    if (!t.legal) begin
-      want_event.push_back(t.serial);
+    if (!tlp.legal) begin
+      want_event.push_back(tlp.serial);
     end else if (is_completion(vectors[index])) begin
-      want_cpl.push_back(t.serial);
+      want_cpl.push_back(tlp.serial);
     end else begin
-      want_req.push_back(t.serial);
+      want_req.push_back(tlp.serial);
     end
   endfunction
 

@@ -22,26 +22,26 @@
     end
   end
 
-  function automatic ebl_req_hdr_t expected_req(input tlp_vector_t v);
-    ebl_req_hdr_t h;
-    h.fmt       = v.fmt;
-    h.pkt_type  = v.pkt_type;
-    h.tc        = v.tc;
-    h.attr      = v.attr;
-    h.td        = v.td;
-    h.ep        = v.ep;
-    h.length    = v.length;
-    h.requester = v.requester;
-    h.tag       = v.tag;
-    h.last_be   = v.last_be;
-    h.first_be  = v.first_be;
-    h.addr      = v.addr;
-    return h;
+  function automatic ebl_req_hdr_t expected_req(input tlp_vector_t vector);
+    ebl_req_hdr_t header;
+    header.fmt       = vector.fmt;
+    header.pkt_type  = vector.pkt_type;
+    header.tc        = vector.tc;
+    header.attr      = vector.attr;
+    header.td        = vector.td;
+    header.ep        = vector.ep;
+    header.length    = vector.length;
+    header.requester = vector.requester;
+    header.tag       = vector.tag;
+    header.last_be   = vector.last_be;
+    header.first_be  = vector.first_be;
+    header.addr      = vector.addr;
+    return header;
   endfunction
 
   function automatic void check_request();
-    tlp_t           t;
-    tlp_vector_t    v;
+    tlp_t           tlp;
+    tlp_vector_t    vector;
     ebl_req_hdr_t   want;
     ebl_hreq_kind_e kind;
     int             dws;
@@ -58,44 +58,44 @@
       return;
     end
 
-    t    = tlps[want_req.pop_front()];
-    v    = vectors[t.vector];
-    want = expected_req(v);
-    kind = has_data(v) ? HREQ_MWR : HREQ_MRD;
+    tlp    = tlps[want_req.pop_front()];
+    vector = vectors[tlp.vector];
+    want   = expected_req(vector);
+    kind   = has_data(vector) ? HREQ_MWR : HREQ_MRD;
     seen_req++;
-    if (v.ep) begin
+    if (vector.ep) begin
       poisoned_forwarded++;
     end
 
     if (hreq.hdr != want) begin
       fail($sformatf(
            "%s segment %0d decoded request %p, expected %p",
-           v.label,
-           t.position % SEGS,
+           vector.label,
+           tlp.position % SEGS,
            hreq.hdr,
            want
            ));
     end
-    if (hreq.raw_hdr != v.header) begin
-      fail($sformatf("%s raw header %h, expected %h", v.label, hreq.raw_hdr, v.header));
+    if (hreq.raw_hdr != vector.header) begin
+      fail($sformatf("%s raw header %h, expected %h", vector.label, hreq.raw_hdr, vector.header));
     end
     if (hreq.kind != kind) begin
-      fail($sformatf("%s kind %s, expected %s", v.label, hreq.kind.name(), kind.name()));
+      fail($sformatf("%s kind %s, expected %s", vector.label, hreq.kind.name(), kind.name()));
     end
-    if (hreq.func != FUNC_W'(t.func) || hreq.bar != '0) begin
-      fail($sformatf(
-           "%s function %0d bar %0d, expected %0d and 0", v.label, hreq.func, hreq.bar, t.func));
+    if (hreq.func != FUNC_W'(tlp.func) || hreq.bar != '0) begin
+      fail($sformatf("%s function %0d bar %0d, expected %0d and 0", vector.label, hreq.func,
+                     hreq.bar, tlp.func));
     end
-    dws = payload_dws(v);
+    dws = payload_dws(vector);
     for (int i = 0; i < 2 && i < dws; i++) begin
-      if (hreq.data[32*i+:32] != payload_dw(t.serial, i)) begin
+      if (hreq.data[32*i+:32] != payload_dw(tlp.serial, i)) begin
         fail($sformatf(
              "%s data DW %0d is %h, expected %h",
-             v.label,
+             vector.label,
              i,
              hreq.data[32*i+:32],
              payload_dw(
-                 t.serial, i
+                 tlp.serial, i
              )
              ));
       end
@@ -114,25 +114,25 @@
 
   int piece_index;
 
-  function automatic ebl_cpl_hdr_t expected_cpl(input tlp_vector_t v);
-    ebl_cpl_hdr_t h;
-    h.completer  = v.completer;
-    h.status     = v.status;
-    h.bcm        = v.header[44];
-    h.byte_count = v.byte_count;
-    h.requester  = v.requester;
-    h.tag        = v.tag;
-    h.lower_addr = v.lower_addr;
-    h.length     = v.length;
-    h.ep         = v.ep;
-    h.tc         = v.tc;
-    h.attr       = v.attr;
-    return h;
+  function automatic ebl_cpl_hdr_t expected_cpl(input tlp_vector_t vector);
+    ebl_cpl_hdr_t header;
+    header.completer  = vector.completer;
+    header.status     = vector.status;
+    header.bcm        = vector.header[44];
+    header.byte_count = vector.byte_count;
+    header.requester  = vector.requester;
+    header.tag        = vector.tag;
+    header.lower_addr = vector.lower_addr;
+    header.length     = vector.length;
+    header.ep         = vector.ep;
+    header.tc         = vector.tc;
+    header.attr       = vector.attr;
+    return header;
   endfunction
 
   function automatic void check_piece(input int lane);
-    tlp_t         t;
-    tlp_vector_t  v;
+    tlp_t         tlp;
+    tlp_vector_t  vector;
     ebl_cpl_hdr_t want;
     int           dws;
     int           pieces;
@@ -142,30 +142,31 @@
       fail($sformatf("completion piece with header %h was not sent", cpl.raw_hdr[lane]));
       return;
     end
-    t      = tlps[want_cpl[0]];
-    v      = vectors[t.vector];
-    want   = expected_cpl(v);
-    dws    = payload_dws(v);
+    tlp    = tlps[want_cpl[0]];
+    vector = vectors[tlp.vector];
+    want   = expected_cpl(vector);
+    dws    = payload_dws(vector);
     pieces = (dws == 0) ? 1 : (dws + SEG_DW - 1) / SEG_DW;
 
     if (cpl.hdr[lane] != want) begin
       fail($sformatf(
            "%s segment %0d piece %0d decoded completion %p, expected %p",
-           v.label,
-           t.position % SEGS,
+           vector.label,
+           tlp.position % SEGS,
            piece_index,
            cpl.hdr[lane],
            want
            ));
     end
-    if (cpl.raw_hdr[lane] != v.header) begin
-      fail($sformatf("%s raw header %h, expected %h", v.label, cpl.raw_hdr[lane], v.header));
+    if (cpl.raw_hdr[lane] != vector.header) begin
+      fail($sformatf("%s raw header %h, expected %h", vector.label, cpl.raw_hdr[lane],
+                     vector.header));
     end
     if (cpl.piece[lane] != 4'(piece_index) || cpl.first[lane] != (piece_index == 0)
         || cpl.last[lane] != (piece_index == pieces - 1)) begin
       fail($sformatf(
            "%s piece %0d first %0d last %0d, expected piece %0d of %0d",
-           v.label,
+           vector.label,
            cpl.piece[lane],
            cpl.first[lane],
            cpl.last[lane],
@@ -174,23 +175,23 @@
            ));
     end
     if (cpl.malformed[lane]) begin
-      fail($sformatf("%s marked malformed", v.label));
+      fail($sformatf("%s marked malformed", vector.label));
     end
 
     count = dws - SEG_DW * piece_index;
     count = (count > SEG_DW) ? SEG_DW : count;
     if (cpl.last[lane] && dws != 0 && cpl.last_dw[lane] != DWIDX_W'(count - 1)) begin
-      fail($sformatf("%s last DW %0d, expected %0d", v.label, cpl.last_dw[lane], count - 1));
+      fail($sformatf("%s last DW %0d, expected %0d", vector.label, cpl.last_dw[lane], count - 1));
     end
     for (int i = 0; i < count; i++) begin
-      if (cpl.data[lane][32*i+:32] != payload_dw(t.serial, SEG_DW * piece_index + i)) begin
+      if (cpl.data[lane][32*i+:32] != payload_dw(tlp.serial, SEG_DW * piece_index + i)) begin
         fail($sformatf(
              "%s payload DW %0d is %h, expected %h",
-             v.label,
+             vector.label,
              SEG_DW * piece_index + i,
              cpl.data[lane][32*i+:32],
              payload_dw(
-                 t.serial, SEG_DW * piece_index + i
+                 tlp.serial, SEG_DW * piece_index + i
              )
              ));
         break;

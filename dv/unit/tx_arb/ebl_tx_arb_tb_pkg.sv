@@ -11,16 +11,16 @@ package ebl_tx_arb_tb_pkg;
   // ==========================================================================
 
   typedef struct {
-    int          source;
-    int          func;
-    bit          write;
-    logic [63:0] addr;
-    int          dws;
-    logic [3:0]  first_be;
-    logic [3:0]  last_be;
-    logic [9:0]  tag;
-    bit          ns;
-    logic [15:0] cookie;
+    int                  source;
+    int                  func;
+    bit                  write;
+    logic [63:0]         addr;
+    int                  dws;
+    logic [BE_W-1:0]     first_be;
+    logic [BE_W-1:0]     last_be;
+    logic [TAG_W-1:0]    tag;
+    bit                  ns;
+    logic [COOKIE_W-1:0] cookie;
   } request_t;
 
   typedef struct {
@@ -136,8 +136,8 @@ package ebl_tx_arb_tb_pkg;
     return hdr[30] ? int'(FC_POSTED) : int'(FC_NONPOSTED);
   endfunction
 
-  function automatic int header_dws(input logic [127:0] hdr);
-    return (hdr[9:0] == '0) ? 1024 : int'(hdr[9:0]);
+  function automatic int header_dws(input logic [HDR_W-1:0] hdr);
+    return (hdr[LEN_W-1:0] == '0) ? 1 << LEN_W : int'(hdr[LEN_W-1:0]);
   endfunction
 
   function automatic int data_credits(input logic [127:0] hdr);

@@ -47,16 +47,16 @@ module ebl_tx_vectors_tb;
   // ==========================================================================
 
   typedef struct {
-    int          vector;
-    int          func;
-    bit          write;
-    logic [63:0] addr;
-    int          dws;
-    logic [3:0]  first_be;
-    logic [3:0]  last_be;
-    logic [9:0]  tag;
-    bit          ns;
-    logic [15:0] cookie;
+    int                  vector;
+    int                  func;
+    bit                  write;
+    logic [63:0]         addr;
+    int                  dws;
+    logic [BE_W-1:0]     first_be;
+    logic [BE_W-1:0]     last_be;
+    logic [TAG_W-1:0]    tag;
+    bit                  ns;
+    logic [COOKIE_W-1:0] cookie;
   } request_t;
 
   request_t pending    [TX_SOURCES][NF] [$];
