@@ -124,7 +124,7 @@
     end
   endtask
 
-  // the lane 0 miss of the second lookup in the cycle of the delivery
+  // R12 same-cycle miss
 
   assign r12_same_cycle = rst_n && walk.rsp_valid && walk.rsp_vpn == r12_first
       && xlate.rsp_valid[0] && xlate.rsp_status[0] == XLATE_PARK && xlate.rsp_desc[0] == 8'd31;
@@ -138,7 +138,7 @@
   c_r12_same_cycle :
   cover property (@(posedge clk) r12_same_cycle);
 
-  // replacement order against the reference tree
+  // PLRU replacement order
   task automatic test_plru();
     plru_model             model;
     int                    page_at   [int];
@@ -198,7 +198,7 @@
     end
   endtask
 
-  // every kind of invalidation against 4 KB, 64 KB and 2 MB entries
+  // invalidation kinds by page size
   typedef struct {
     ebl_inv_kind_e      kind;
     int                 func;
@@ -261,7 +261,7 @@
       foreach (pages[p]) begin
         bit gone;
         translate(50, pages[p].func, pages[p].pasid, pages[p].vpn, 0);
-        // compare with the entry that was cached before the change
+        // against the entry cached before
         gone = covers(
             cases[c].kind,
             cases[c].func,
@@ -281,7 +281,7 @@
     end
   endtask
 
-  // the forced layouts of this test give each page its cached size
+  // cached size of a page
   function automatic ebl_page_size_e cached_size(page_t page);
     int index;
     index = int'(page.vpn >> REGION_SHIFT);
@@ -335,7 +335,7 @@
     force_layout(6, 1, 48, LAYOUT_4K);
     u_walker.hold = 1;
 
-    // in the request cycle and in the compare cycle
+    // request and compare cycles
     issue(70, 6, 1, region(48) + 1, 0);
     drive_cancel(70);
     issue(71, 6, 1, region(48) + 2, 0);
@@ -343,14 +343,14 @@
     drive_cancel(71);
     idle(4);
 
-    // in the answer cycle, then nothing on lane 1
+    // answer cycle, lane 1 idle
     issue(72, 6, 1, region(48) + 3, 0);
     idle(1);
     @(negedge clk);
     drive_cancel(72);
     idle(2);
 
-    // a parked miss frees its entry
+    // parked miss frees its entry
     for (int i = 0; i < MISS_CAP; i++) begin
       issue(73 + i, 6, 1, region(48) + 10 + VPN_W'(i), 0);
     end
@@ -369,7 +369,7 @@
       await(73 + i);
     end
 
-    // cancel in each cycle around a walk delivery
+    // cancel around a walk delivery
     for (int offset = -1; offset <= 3; offset++) begin
       u_walker.hold = 1;
       idle(2);
@@ -415,7 +415,7 @@
     expect_first(desc + MISS_CAP, XLATE_RETRY, "past the cap");
     expect_first(other, XLATE_PARK, "other function at the cap of one");
 
-    // the rest of the buffer, filled by further functions below their caps
+    // rest of the buffer
     remaining = MISS_ENTRIES - MISS_CAP - 1;
     filler = 110;
     func = 3;

@@ -31,13 +31,13 @@ package ebl_tlb_ref_pkg;
 
   localparam int REGION_SHIFT = 9;
 
-  // generations, bumped by the changes that an invalidation announces
+  // change generations
   int unsigned func_gen[int unsigned];
   int unsigned pasid_gen[longint unsigned];
   int unsigned region_gen[longint unsigned];
   int unsigned page_ver[longint unsigned];
 
-  // a layout that a test wants for one region, ahead of the hashed one
+  // forced region layouts
   int forced[longint unsigned];
 
   function automatic longint unsigned mix(longint unsigned value);
@@ -48,7 +48,7 @@ package ebl_tlb_ref_pkg;
     return z ^ (z >> 31);
   endfunction
 
-  // keys pack the function, PASID and region without overlap
+  // lookup keys
   function automatic longint unsigned pasid_key(int func, logic [PASID_W-1:0] pasid);
     return (longint'(func) << PASID_W) | longint'(pasid);
   endfunction
@@ -103,7 +103,7 @@ package ebl_tlb_ref_pkg;
     endcase
   endfunction
 
-  // the translation the tables hold now for one 4 KB page
+  // current translation of a page
   function automatic xlate_t lookup(int func, logic [PASID_W-1:0] pasid, logic [VPN_W-1:0] vpn);
     xlate_t          result;
     layout_e         layout;
