@@ -799,7 +799,8 @@ The receive checks follow the base specification's rules for malformed TLPs.
 A TLP is malformed when it has any of the following:
 
 * an unknown format or type
-* a length that does not match the payload or exceeds the function's MPS
+* a length that does not match the payload or exceeds the function's MPS,
+  which for a completion is the function named by its requester ID
 * a memory request that crosses 4 KB
 * illegal byte enables, a digest or address translation bits
 * a processing hint outside a memory request
