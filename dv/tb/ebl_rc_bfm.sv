@@ -138,6 +138,21 @@ module ebl_rc_bfm
     return pieces;
   endfunction
 
+  // a piece cut back to at most limit bytes, ending at a 64-byte boundary
+  function automatic ebl_tlp trim_piece(ebl_tlp request, ebl_tlp piece, int limit);
+    addr_t stop;
+    addr_t start;
+    addr_t piece_end;
+    addr_t cap;
+    stop      = request.first_byte() + request.req_bytes();
+    start     = stop - piece.bc_bytes();
+    piece_end = (start & ~addr_t'(3)) + 4 * piece.len_dw();
+    if (piece_end > stop) piece_end = stop;
+    cap = (((start & ~addr_t'(3)) + limit) >> 6) << 6;
+    if (piece_end <= cap) return piece.copy();
+    return new_cpl(request, start, int'(cap - start), int'(stop - start), 1'b1);
+  endfunction
+
   function automatic int free_bogus_tag();
     return NUM_TAGS + INT_TAGS + $urandom_range(1023 - NUM_TAGS - INT_TAGS, 0);
   endfunction
@@ -296,12 +311,14 @@ module ebl_rc_bfm
       INJ_BAD_TAG, INJ_BAD_RID: begin
         ebl_tlp bogus;
         int     owner;
-        bogus = pieces[0].copy();
+        owner = kind == INJ_BAD_TAG ? func : (func + 1) % NF;
+
+        // A completion longer than the MPS of its requester ID's function is
+        // malformed, so the copy is cut to the owner's MPS to stay unexpected.
+        bogus = trim_piece(request, pieces[0], func_mps[owner]);
         if (kind == INJ_BAD_TAG) begin
           bogus.tag = 10'(free_bogus_tag());
-          owner = func;
         end else begin
-          owner = (func + 1) % NF;
           bogus.requester = func_rid(owner);
           bogus.func      = owner;
         end
