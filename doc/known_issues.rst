@@ -215,6 +215,18 @@ and none loses, duplicates or corrupts a response.
   its last beat is sent, not when its first is, so a write cut off between
   the two would be reported as a memory write owned by no live write. No
   committed test reaches that case (Eboli-HIF Design Review Record, C12).
+* A function holds at most eight internal tags, quarantined ones included
+  (Eboli-HIF Host Interface Specification, section 11.3). A function whose
+  table reads are in flight at several link downs in a row can have all eight
+  in quarantine, each until seventeen quarantine ticks after its issue. Its
+  walks then wait for the first tag to leave quarantine, and a DMA request
+  that waits for such a walk ends SLVERR at its own deadline. Other functions
+  are not delayed. ``test_link_wr_pick`` takes the link down four times about
+  3,300 cycles apart and expects every request of the other functions to end
+  OKAY. It passes on its listed seed, and with the simulator on seeds 2 to 12
+  it failed on six (2, 4, 5, 9, 11 and 12) for this reason, with each failing
+  request answered at its deadline tick. With the link up held back by 18,500
+  cycles in each round, the failing seeds 2, 4 and 5 pass.
 * The reference model takes an interrupt request raised more than 20 TLPs
   before a message of its vector as served by it. The specification gives
   no such bound, so the link-down cases raise one request per function and
