@@ -77,8 +77,11 @@ PNR_SETTINGS_ebl_tx_arb ?= CORE_UTILIZATION=25
 # with most of them keep 20 um, and the two largest also keep their macros
 # 25 um inside the core edge. The descriptor store's logic crowds round its
 # register files at 35% utilization, so the DMA requester is laid out at 25%.
+# Its register files are then moved onto the routing tracks, and the
+# invalidation unit places its own by hand.
 PNR_SETTINGS_ebl_dma_req ?= CORE_UTILIZATION=25 PLACE_DENSITY=0.55 SETUP_SLACK_MARGIN=30 \
-                            EBL_MACRO_HALO=20 EBL_MACRO_INSET=25
+                            EBL_MACRO_HALO=20 EBL_MACRO_INSET=25 \
+                            POST_MACRO_PLACE_TCL=$(abspath syn/ebl_dma_req_tracks.tcl)
 PNR_SETTINGS_ebl_cpl_buf ?= CORE_UTILIZATION=35 PLACE_DENSITY=0.55 SETUP_SLACK_MARGIN=30 \
                             EBL_MACRO_HALO=20 EBL_MACRO_INSET=25
 PNR_SETTINGS_ebl_inval  ?= CORE_UTILIZATION=20 EBL_MACRO_HALO=20 \
