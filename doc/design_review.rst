@@ -437,8 +437,8 @@ it, the fix now in the design or the testbench, and the test that covers it.
      - ``dma_urgent_hit``, ``dma_rd_rate``, ``ebl_dma_basic``,
        ``perf_read_bw``, ``test_fairness_bad_vf``, proof
        ``ebl_xfence_desc``, and ``make synth``, in which no path of the
-       descriptor store fails. The whole block still misses the clock by
-       15 ps on another path (Eboli-HIF Known Issues, section 3).
+       descriptor store fails. The whole block then missed the clock by
+       15 ps on another path (C13).
    * - C10
      - Low
      - ``dma_quar_lowered`` reaches its watchdog under Verilator only. The
@@ -486,8 +486,9 @@ it, the fix now in the design or the testbench, and the test that covers it.
        issue lists of the DMA requester. The grant pops a function's issue
        list and reads its next link from the link RAM in the same cycle,
        49 cells deep. Each unit meets the clock alone.
-     - Not fixed in this release. The third entry of each issue list can be
-       held in flops as the second already is, or the open flags of the
-       functions can be registered a cycle ahead. The miss is listed with
-       its figure (Eboli-HIF Known Issues, section 3).
-     - ``make synth``
+     - The whole block is synthesized at high effort, which keeps the
+       better of two builds, and then meets the clock by 14 ps with this
+       path inside it. The RTL is unchanged. Holding the third entry of each
+       issue list in flops would take the link RAM read off the grant if a
+       later change makes the path fail again.
+     - ``make synth`` (Eboli-HIF Verification Report, section 7)
