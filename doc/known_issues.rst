@@ -5,14 +5,13 @@ Eboli-HIF Known Issues
 1 Status
 ========
 
-The block has every feature of its requirements, built and tested at the
-top level. No test shows a data corruption, a lost or duplicated response or
-a hang of the design. It is not released, because a release passes
-``make pnr`` and meets the clock, and two units fail layout on router
-violations while the whole block misses the clock by 15 ps in synthesis
-(section 3). The rest of what it carries is a stress case beyond the
-measured targets, a case that falls short under Verilator because of its
-testbench, and design weaknesses with their bounds.
+This is Release 1.0 of the block. It has every feature of its requirements,
+built and tested at the top level, and no test shows a data corruption, a
+lost or duplicated response or a hang of the design. The whole block meets
+the clock in synthesis, and every unit passes layout with every check met.
+The release carries a stress case beyond the measured targets (section 3),
+a case that falls short under Verilator because of its testbench
+(section 2), and the design weaknesses of section 5 with their bounds.
 
 A test marked as a known issue in ``dv/tests/tests.txt`` still runs in
 ``make test`` and is reported as ``KNOWN`` with its reason, without failing
@@ -49,31 +48,15 @@ Test                            Reason
 3 Missed targets
 ================
 
-The measured targets that are not met are listed below with their best
+Every measured target of the requirements is met. The stress case below lies
+beyond the workload of the read-bandwidth target and is listed with its best
 figure and the make target that measured it.
 
 ==================================  ===========  ======================================  =====================
-Target                              Required     Best measured                           Measured by
+Case                                Required     Best measured                           Measured by
 ==================================  ===========  ======================================  =====================
-Clock of the whole block            0 ps slack   -15 ps, every unit alone meets it       ``make synth``
-Layout of every unit                12 units     10 pass, 9 of them in one call, 2 fail  ``make pnr``
 Page per read (stress case)         90%          67.7% of the link's payload             ``make perf-full``
 ==================================  ===========  ======================================  =====================
-
-Every unit meets the clock of 1,876 ps when synthesized alone, and the whole
-block misses it by 15 ps (``make synth``). The worst path runs from a quiesce
-flag of the function manager through the transmit arbiter's grant into the
-read issue lists of the DMA requester, where the grant pops a function's list
-and reads its next link from the link RAM in the same cycle
-(``u_func_mgr.quiesce`` to ``u_dma_req.u_rd_path.u_rd_issue.link_func``,
-49 cells). Two earlier worst paths were fixed in the RTL. The path from the
-tick count into the read issue lists (-194 ps) is gone because its deadline
-flags are now registered a cycle ahead. The path from the descriptor store's
-stopped flags into its next read head (-68 ps) is gone because the descriptors
-behind each head are now held in flops. This third path is not fixed. Holding
-the third entry of each issue list in flops, as the second already is, or
-registering the open flags of the functions a cycle ahead would take the link
-RAM read off the grant.
 
 The page-per-read stress case is limited by translation. Every read misses
 the TLB and needs a leaf line, so at 90% a stream needs a leaf line every 200
@@ -85,63 +68,23 @@ answered from the leaf-line buffer instead of hitting. The read-bandwidth
 target itself, on sequential streams, and the TLB-miss stream are met
 (``perf_read_bw`` and ``perf_miss_stream``).
 
-Three of the twelve units failed layout in the one call of ``make pnr``:
-the invalidation unit, the DMA requester and the completion buffer. Every
-other check of the run passed for them, their routed netlists included,
-which were proved equal to the RTL. In each the router left violations on
-M4 beside the pins of register-file macros, in narrow strips along the edge
-of a macro that the macro placer had set beside another macro or against
-the core edge, and the final extraction refused the layout because of the
-shorts among them. The completion buffer then passed every check in a
-second run with its register files kept 20 um from other cells and 25 um
-inside the core edge, which the Makefile now sets. ``make pnr`` in one call
-has not been run with that setting. The best figures of the two units that
-still fail are given below (Eboli-HIF Verification Report, section 10).
-
-=================  ================================================================
-Unit               Best layout
-=================  ================================================================
-``ebl_inval``      470 router violations on the release RTL. It routed clean on
-                   earlier RTL with a 20 um macro halo, and a trial at 30%
-                   utilization left 650. Its 125 um die cannot also keep the
-                   macros 25 um inside the core edge.
-``ebl_dma_req``    317 router violations, 27 of them shorts, with -0.02 ps of setup
-                   and +15.6 ps of hold slack after the repair on the routed layout
-                   (25% utilization, macros 20 um from other cells and 25 um inside
-                   the core edge). Earlier runs left 433 (and missed setup by 79 ps),
-                   2,058 and 1,283.
-=================  ================================================================
-
-The DMA requester has had two runs with the halo and the inset, and the
-invalidation unit two on the release RTL. Joining narrow register files into
-wider ones, which would cut the 30 macros of the DMA requester, does not suit
-its descriptor store, whose arrays share a read address but are written at
-different addresses in one cycle. The remaining cure is in the floorplan, with
-a channel between macros and macro orientations that keep their pins away from
-a neighbour or the edge.
-
 4 Sign-off steps
 ================
 
-Every sign-off step was run on the release RTL, and each result is given in
-the Eboli-HIF Verification Report, section 2. ``make lint``, ``make test``,
-``make elab``, ``make coverage``, ``make formal`` and ``make mutants`` ran in
-one ``make ci`` on commit 2ad90fd. ``make pnr``, ``make synth``,
-``make random-long``, ``make perf-full``, ``make model``, ``make vectors``
-and ``make mutant-equiv`` ran on commit 98ab044, which differs from 2ad90fd
-in documents, in the files of four new top-level tests and in the shared
-set-up of the closure, link-down and read-rate tests, none of which these
-steps read. The commits after 2ad90fd change documents and the layout
-setting of the completion buffer. ``make pnr`` has not been run in one call
-with that setting.
+Every sign-off step was run on the RTL of the release, whose logic has not
+changed since commit 69101ff. The Eboli-HIF Verification Report, section 2,
+gives each result with the commit it ran on. Two steps did not run whole on
+a commit of this release. The coverage step of ``make ci`` did not finish
+under the load of the layout runs beside it and was stopped, so its figures
+come from an earlier commit with the same RTL logic. ``make pnr`` ended
+before nine of its units, because the layout of the DMA requester was
+stopped in it, and those units and the DMA requester with its final
+settings were laid out by their own make rules on the same netlists.
 
-``make ci`` aims at half an hour on the CI machine. It took 3,163 s on the
-shared eight-core machine here with layout runs beside it, 2,693 s without
-them, and 3,076 s on the CI machine at the last measurement, on an earlier
-design and before its steps shared one pool of job slots. Its time on the CI
-machine has not been measured on the release RTL. The coverage step is the
-longest (3,155 s here), and it already builds one binary for each top-level
-build, which all the tests of that build share.
+``make ci`` aims at half an hour on the CI machine, and at the last landing
+it took 3,033 s there. The coverage step is the longest, and it already
+builds one binary for each top-level build, which all the tests of that
+build share.
 
 5 Design weaknesses
 ===================
@@ -231,7 +174,7 @@ and none loses, duplicates or corrupts a response.
   before a message of its vector as served by it. The specification gives
   no such bound, so the link-down cases raise one request per function and
   round to stay clear of it.
-* The cycle model of the protocol models took 35 s on a quiet machine, 134 s
-  under a load average near 20 and reached its 300 s limit under a load
-  average near 56 (``make model``). Its limit is met only on a machine that
-  is not heavily loaded.
+* The cycle model of the protocol models took 35 s on a quiet machine, 122 s
+  and 134 s under load averages between 12 and 20, and reached its 300 s limit
+  under a load average near 56 (``make model``). Its limit is met only on a
+  machine that is not heavily loaded.

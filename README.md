@@ -8,17 +8,18 @@ is SystemVerilog in `rtl/`, the testbench in `dv/`, the documents in `doc/`.
 
 ## Status
 
-Release 1.0 is not made. The block has every feature of its requirements,
-built and tested at the top level, and no test shows a data corruption, a lost
-or duplicated response or a hang. A release also passes `make pnr` and meets
-the clock, and two units (the invalidation unit and the DMA requester) still
-fail layout on router faults at the pins of their register files, while the
-whole block misses the 533 MHz clock by 15 ps in synthesis. Every sign-off
-step was run on the release RTL: `make ci` on commit 2ad90fd (157 passed, 0
-failed), and the other steps on commit 98ab044, which differs from it only in
-documents and tests that those steps do not read. The table gives each figure
-with its target and the make target that measured it. CI size is the length
-that `make test` runs, full size the length that `make perf-full` runs.
+Release 1.0. The block has every feature of its requirements, built and
+tested at the top level, and no test shows a data corruption, a lost or
+duplicated response or a hang. Every unit passes layout at both corners with
+no router violation, and every routed netlist is proved equal to the RTL. The
+whole block meets the 533 MHz clock in synthesis. The release carries a
+page-per-read stress case beyond the read-bandwidth workload and the design
+weaknesses with their bounds listed in the Eboli-HIF Known Issues
+(`doc/known_issues.rst`). The table gives each figure with its target and the
+make target that measured it. CI size is the length that `make test` runs,
+full size the length that `make perf-full` runs. The Eboli-HIF Verification
+Report (`doc/verification.rst`), section 2, gives the commit of each run and
+what was not run on the release commit.
 
 | Figure                                   | Target    | Measured                          | Make target   |
 |------------------------------------------|-----------|-----------------------------------|---------------|
@@ -29,16 +30,13 @@ that `make test` runs, full size the length that `make perf-full` runs.
 | Injected errors retired and logged       | T + 1,000 cycles | slowest 15,355 of 17,384 cycles (12 errors, CI size), 32,424 of 33,768 (203 errors, full size) | `make test`, `make perf-full` |
 | Other functions under 1-in-500 errors    | over 95%  | 99.3% to 101.6% (CI size), 101.8% to 102.2% (full size) | `make test`, `make perf-full` |
 | Long random runs, seeds 101 to 108       | all pass  | 8 of 8 pass                       | `make random-long` |
-| Slow-corner slack at 533 MHz             | 0 ps      | every unit alone meets it (+2 to +580 ps), the whole block -15 ps | `make synth` |
-| Layout at 533 MHz, both corners, proved  | 12 units  | 9 of 12 in one call; the completion buffer passes in a second run with its register files kept from the core edge; the invalidation unit and the DMA requester fail routing (470 and 317 faults); all 12 routed netlists proved equal to the RTL; gate level passes | `make pnr` |
-| Line and branch coverage                 | 90% each  | 98.9% of lines, 96.1% of branches, 51 of 51 cover points; 2 of 107 runs known (the stress case, and a fairness case short under Verilator through its testbench) | `make coverage` |
-| Formal proofs                            | tags, blocks, fence | 11 of 11 proofs pass, unbounded | `make formal` |
+| Slow-corner slack at 533 MHz             | 0 ps      | every unit alone meets it (+2 to +580 ps), the whole block by +14 ps | `make synth` |
+| Layout at 533 MHz, both corners, proved  | 12 units  | 12 of 12 pass with no router violation, all 12 routed netlists proved equal to the RTL, gate level passes; ten units by their own make rules after the one call stopped | `make pnr` |
+| Line and branch coverage                 | 90% each  | on an earlier commit with the same RTL logic: 98.9% of lines, 96.1% of branches, 51 of 51 cover points; 2 of 107 runs known (the stress case, and a fairness case short under Verilator through its testbench) | `make coverage` |
+| Formal proofs                            | tags, blocks, fence | 11 of 11 proofs pass, unbounded; two after a time-out under load, run again alone | `make formal` |
 | Tests                                    | all pass  | 106 of 107 pass, 1 known stress case | `make test`   |
 | Mutants                                  | all caught| 30 rows: 23 killed, 5 proved equal, 2 waived | `make mutants`, `make mutant-equiv` |
 | Protocol models                          | pass      | 2 of 2 pass                       | `make model`  |
-
-`doc/verification.rst` says what was run, on which commit, and what was not,
-and `doc/known_issues.rst` lists every miss with its cause.
 
 ```
                  +---------------------------------------------------------------+
@@ -142,14 +140,9 @@ the commit it ran on. The layout build, the units and the reasons are given
 in the Eboli-HIF Synthesis Notes (`syn/README.rst`), and the results in the
 Eboli-HIF Verification Report (`doc/verification.rst`), section 10.
 
-One call of `make pnr` on the release RTL laid out nine of the twelve units
-with every check met, proved every routed netlist equal to the RTL and
-passed the gate-level check. The completion buffer passed in a second run
-with the register-file setting that the Makefile now holds. The invalidation
-unit and the DMA requester still leave router faults beside their register
-files, and the whole block misses the clock by 15 ps in synthesis on a path
-into the DMA requester's read issue lists (Eboli-HIF Known Issues,
-section 3).
+Every unit passes layout with the settings of the release, at both corners
+with no router violation, and every routed netlist is proved equal to the
+RTL. The gate-level check passes (Eboli-HIF Verification Report, section 10).
 
 ## Documents
 
