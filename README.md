@@ -33,7 +33,7 @@ what was not run on the release commit.
 | Slow-corner slack at 533 MHz             | 0 ps      | every unit alone meets it (+2 to +580 ps), the whole block by +14 ps | `make synth` |
 | Layout at 533 MHz, both corners, proved  | 12 units  | 12 of 12 pass with no router violation, all 12 routed netlists proved equal to the RTL, gate level passes; ten units by their own make rules after the one call stopped | `make pnr` |
 | Line and branch coverage                 | 90% each  | on an earlier commit with the same RTL logic: 98.9% of lines, 96.1% of branches, 51 of 51 cover points; 2 of 107 runs known (the stress case, and a fairness case short under Verilator through its testbench) | `make coverage` |
-| Formal proofs                            | tags, blocks, fence | 11 of 11 proofs pass, unbounded; two after a time-out under load, run again alone | `make formal` |
+| Formal proofs                            | tags, blocks, fence | 11 of 11 proofs pass, unbounded | `make formal` |
 | Tests                                    | all pass  | 106 of 107 pass, 1 known stress case | `make test`   |
 | Mutants                                  | all caught| 30 rows: 23 killed, 5 proved equal, 2 waived | `make mutants`, `make mutant-equiv` |
 | Protocol models                          | pass      | 2 of 2 pass                       | `make model`  |
