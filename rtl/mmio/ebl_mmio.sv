@@ -184,7 +184,10 @@ module ebl_mmio
   // ==========================================================================
 
   // Events of register writes come first, then a finished register read,
-  // then a window read that lost the port before, then the dispatcher.
+  // then a window read that lost the port before, then the dispatcher. A
+  // finished register read takes the completion stage whole, with or without
+  // an error, so the dispatcher sends neither a completion nor an event in
+  // that cycle.
   logic reg_rd_cpl;
   logic err_free;
   logic cpl_open;
@@ -192,8 +195,8 @@ module ebl_mmio
   assign reg_rd_quiesced = func_flag(func.quiesce, reg_rd_entry.func);
   assign reg_rd_cpl = reg_rd_done && !reg_rd_quiesced && cpl_free && !win_first && !reg_evt_valid;
   assign reg_rd_take = reg_rd_done && (reg_rd_quiesced || reg_rd_cpl);
-  assign err_free = !reg_evt_valid && !win_first && !(reg_rd_cpl && reg_rd_error);
-  assign cpl_open = cpl_free && err_free && !reg_rd_cpl;
+  assign err_free = !reg_evt_valid && !win_first && !reg_rd_cpl;
+  assign cpl_open = cpl_free && err_free;
 
   // ==========================================================================
   // Posted candidates

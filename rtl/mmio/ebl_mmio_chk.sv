@@ -101,6 +101,8 @@ module ebl_mmio_chk
     input ebl_cpl_status_e                               cpl_status,
     input logic                                          reg_evt_valid,
     input logic                                          cpl_head_err,
+    input logic                                          reg_rd_cpl,
+    input logic                                          reg_rd_error,
     input logic                                          win_load,
     input logic                                          win_failed,
     input logic           [        NF-1:0]               live_any,
@@ -202,6 +204,16 @@ module ebl_mmio_chk
   a_one_event :
   assert property (@(posedge clk) disable iff (!rst_n)
     $onehot0({reg_evt_valid, cpl_head_err, win_load && win_failed}));
+
+  // A finished register read takes the completion stage whole, so the
+  // dispatcher loads neither a completion nor an event in its cycle.
+  a_read_cpl_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_rd_cpl |-> !cpl_load && !err_load);
+
+  // Every event offered to the stage reaches it.
+  a_event_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_load || (reg_rd_cpl && reg_rd_error) |-> cpl_head_err);
 
   // Posted requests of a function and the heads of the lists
   int heads_per_func  [NF+1];
@@ -530,6 +542,8 @@ bind ebl_mmio ebl_mmio_chk #(
     .cpl_status      (cpl_status),
     .reg_evt_valid   (reg_evt_valid),
     .cpl_head_err    (cpl_head_err),
+    .reg_rd_cpl      (reg_rd_cpl),
+    .reg_rd_error    (reg_rd_error),
     .win_load        (win_load),
     .win_failed      (win_out_failed),
     .live_any     (live_any),
