@@ -338,7 +338,10 @@ leaves, and as busy while a two-DW register write is held for dispatch, so
 64-bit writes also leave one DW a cycle. The read job starts when no write
 is in the job, in the request register or in the answer stage, and no
 write is taken while it runs. It reads its DWs one at a time and hands its
-completion to ``ebl_mmio_cpl`` ahead of the dispatcher. ``ebl_mmio_regbus``
+completion to ``ebl_mmio_cpl`` ahead of the dispatcher. A finished read takes
+the completion stage and the error event register together, with or without
+an error of its own, so in that cycle every request that would send a
+completion or log an event stays in its list. ``ebl_mmio_regbus``
 fans the bus out to the six unit ports. The MMIO target's own registers are
 FUNC_ID, GLOBAL_STATUS and WIN_TIMEOUT. ``ebl_mmio_cpl`` holds the completion
 stage, which takes one completion a cycle, and the error event register.
@@ -436,6 +439,9 @@ The checker ``ebl_mmio_chk`` asserts the following:
 * one register bus is used at a time
 * every unit bus keeps the rules of the register bus, in ``ebl_reg_bus_chk``
 * no event carries ``ERR_NONE`` and one source loads the error stage a cycle
+* the dispatcher loads no completion and no event while a finished register
+  read takes the completion stage, and every event offered to the stage is
+  loaded
 * each doorbell ring holds at most 16 entries, and a ring is picked only with
   room for the write or while its function is quiesced
 * the acknowledge follows quiesce
