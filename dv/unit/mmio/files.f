@@ -27,3 +27,4 @@
 ../../../dv/unit/mmio/ebl_mmio_tb.sv
 ../../../dv/unit/mmio/ebl_reg_unit_model.sv
 ../../../dv/unit/mmio/ebl_mmio_reg_tb.sv
+../../../dv/unit/mmio/ebl_mmio_race_tb.sv

@@ -1,0 +1,322 @@
+// ============================================================================
+// ebl_mmio_race_tb.sv : MMIO register reads against posted error requests
+// ============================================================================
+
+module ebl_mmio_race_tb;
+  import ebl_pkg::*;
+
+  localparam int NF = 33;
+  localparam int HDR_TAG = DW_W + 8;
+  localparam int FUNC_READ = 1;
+  localparam int FUNC_POST = 2;
+  localparam int GAPS = 16;
+  localparam int SETTLE = 40;
+
+  // register offsets of the reads
+  localparam int OFFSET_BUS = int'(REG_PASID_BASE_LO);
+  localparam int OFFSET_LOCAL = int'(REG_FUNC_ID);
+  localparam int OFFSET_UNNAMED = 'h008;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   errors = 0;
+  int   cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(input string text);
+    errors++;
+    $display("EBL_TEST_FAIL %s", text);
+  endfunction
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  ebl_func_if #(.NF(NF)) func ();
+  ebl_hreq_if hreq ();
+  ebl_axi_mmio_if axi ();
+  ebl_tx_cpl_if cpl ();
+  ebl_reg_if reg_err ();
+  ebl_reg_if reg_dma ();
+  ebl_reg_if reg_walk ();
+  ebl_reg_if reg_inval ();
+  ebl_reg_if reg_tx ();
+  ebl_reg_if reg_msix ();
+  ebl_err_ev_if err ();
+
+  logic [NF-1:0] flr_ack;
+
+  ebl_mmio #(
+      .NF     (NF),
+      .NUM_VFS(NF - 1)
+  ) u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .func     (func),
+      .flr_ack  (flr_ack),
+      .hreq     (hreq),
+      .axi      (axi),
+      .cpl      (cpl),
+      .reg_err  (reg_err),
+      .reg_dma  (reg_dma),
+      .reg_walk (reg_walk),
+      .reg_inval(reg_inval),
+      .reg_tx   (reg_tx),
+      .reg_msix (reg_msix),
+      .err      (err)
+  );
+
+  // ==========================================================================
+  // Function state, register units and GPU side
+  // ==========================================================================
+
+  initial begin
+    func.link_up   = 1'b1;
+    func.bme       = '1;
+    func.mps       = '0;
+    func.mrrs      = '0;
+    func.msix_en   = '0;
+    func.msix_mask = '0;
+    func.quiesce   = '0;
+    for (int f = 0; f < NF; f++) func.rid[f] = RID_W'(f);
+  end
+
+  // Every register unit answers one cycle after a request.
+  `define EBL_REG_DEV(bus)                                      \
+    assign bus.req_ready = 1'b1;                                \
+    always @(posedge clk) begin                                 \
+      bus.rsp_valid <= rst_n && bus.req_valid;                  \
+      bus.rsp_rdata <= 32'h0;                                   \
+      bus.rsp_err   <= 1'b0;                                    \
+    end
+
+  `EBL_REG_DEV(reg_err)
+  `EBL_REG_DEV(reg_dma)
+  `EBL_REG_DEV(reg_walk)
+  `EBL_REG_DEV(reg_inval)
+  `EBL_REG_DEV(reg_tx)
+  `EBL_REG_DEV(reg_msix)
+
+  // No window traffic is sent.
+  assign axi.awready = rst_n;
+  assign axi.wready  = rst_n;
+  assign axi.arready = rst_n;
+
+  initial begin
+    axi.bvalid = 1'b0;
+    axi.bid    = '0;
+    axi.bresp  = '0;
+    axi.rvalid = 1'b0;
+    axi.rid    = '0;
+    axi.rdata  = '0;
+    axi.rresp  = '0;
+    axi.rlast  = 1'b1;
+  end
+
+  // ==========================================================================
+  // Completions and events
+  // ==========================================================================
+
+  int answers[256];
+  int answer_status[256];
+  int events[NF][ERR_CODES];
+  int events_total = 0;
+
+  assign cpl.ready = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n && cpl.valid && cpl.ready) begin
+      int tag;
+      tag = int'(cpl.hdr.tag[7:0]);
+      answers[tag]++;
+      answer_status[tag] = int'(cpl.hdr.status);
+    end
+    if (rst_n && err.valid) begin
+      events[int'(err.func)][int'(err.code)]++;
+      events_total++;
+    end
+  end
+
+  // The read takes the completion stage while the posted request waits at
+  // the dispatch stage.
+  int meetings = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.reg_rd_cpl && u_dut.held_valid && !u_dut.held_np
+        && (int'(u_dut.head.func) == FUNC_POST)) begin
+      meetings++;
+    end
+  end
+
+  task automatic clear_counts();
+    foreach (answers[t]) answers[t] = 0;
+    foreach (events[f, c]) events[f][c] = 0;
+    events_total = 0;
+  endtask
+
+  // ==========================================================================
+  // Host requests
+  // ==========================================================================
+
+  initial begin
+    hreq.valid     = 1'b0;
+    hreq.kind      = HREQ_MRD;
+    hreq.hdr       = '0;
+    hreq.raw_hdr   = '0;
+    hreq.func      = '0;
+    hreq.bar       = '0;
+    hreq.data      = '0;
+    hreq.region    = REGION_REG;
+    hreq.offset    = '0;
+    hreq.seen      = '0;
+    hreq.seen_func = '0;
+    hreq.gone      = '0;
+    hreq.gone_func = '0;
+  end
+
+  task automatic send(input ebl_hreq_kind_e kind, input ebl_region_e region, input int f,
+                      input int offset, input int length, input logic [BE_W-1:0] first_be,
+                      input logic poisoned, input int tag);
+    if (kind == HREQ_MRD || kind == HREQ_NP_UR) begin
+      while (!hreq.np_ready) @(negedge clk);
+    end
+    hreq.valid                       = 1'b1;
+    hreq.kind                        = kind;
+    hreq.region                      = region;
+    hreq.func                        = FUNC_W'(f);
+    hreq.offset                      = BAR0_W'(offset);
+    hreq.hdr                         = '0;
+    hreq.hdr.length                  = LEN_W'(length);
+    hreq.hdr.first_be                = first_be;
+    hreq.hdr.last_be                 = (length > 1) ? 4'hf : 4'h0;
+    hreq.hdr.ep                      = poisoned;
+    hreq.raw_hdr                     = '0;
+    hreq.raw_hdr[0+:LEN_W]           = LEN_W'(length);
+    hreq.raw_hdr[HDR_TAG+:HDR_TAG_W] = HDR_TAG_W'(tag);
+    hreq.data                        = MM_DATA_W'(tag);
+    @(posedge clk);
+    while (!hreq.ready) @(posedge clk);
+    @(negedge clk);
+    hreq.valid = 1'b0;
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // ==========================================================================
+  // Posted requests that only log an error
+  // ==========================================================================
+
+  typedef enum int {
+    POST_OVERSIZE,
+    POST_UNMAPPED,
+    POST_MESSAGE,
+    POST_POISONED,
+    POST_DB_PARTIAL,
+    POST_KINDS
+  } post_e;
+
+  function automatic ebl_err_code_e post_code(input post_e kind);
+    case (kind)
+      POST_OVERSIZE:   return ERR_CA_SENT;
+      POST_UNMAPPED:   return ERR_UNMAPPED_WR;
+      POST_MESSAGE:    return ERR_UR_REQUEST;
+      POST_POISONED:   return ERR_POISONED_REQ;
+      default:         return ERR_UNMAPPED_WR;
+    endcase
+  endfunction
+
+  task automatic send_post(input post_e kind, input int tag);
+    case (kind)
+      // two DWs across the aligned 8-byte word
+      POST_OVERSIZE:
+      send(HREQ_MWR, REGION_REG, FUNC_POST, int'(REG_PASID_BASE_HI), 2, 4'hf, 1'b0, tag);
+      POST_UNMAPPED:   send(HREQ_MWR, REGION_NONE, FUNC_POST, 'h6000, 1, 4'hf, 1'b0, tag);
+      POST_MESSAGE:    send(HREQ_P_UR, REGION_NONE, FUNC_POST, 0, 1, 4'hf, 1'b0, tag);
+      POST_POISONED:   send(HREQ_MWR, REGION_REG, FUNC_POST, OFFSET_BUS, 1, 4'hf, 1'b1, tag);
+      default:         send(HREQ_MWR, REGION_DOORBELL, FUNC_POST, 'h1000, 1, 4'h3, 1'b0, tag);
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Cases
+  // ==========================================================================
+
+  // A register read of one function, then after a gap a posted request of
+  // another function that only logs an error. Over the gaps the read's
+  // completion meets the posted request at the completion stage.
+  int trials = 0;
+  int met = 0;
+  int offsets[3] = '{OFFSET_BUS, OFFSET_LOCAL, OFFSET_UNNAMED};
+
+  initial begin
+    wait_cycles(8);
+    rst_n = 1'b1;
+    wait_cycles(8);
+
+    foreach (offsets[r]) begin
+      for (int p = 0; p < int'(POST_KINDS); p++) begin
+        post_e kind;
+        kind = post_e'(p);
+        met  = meetings;
+        for (int gap = 0; gap < GAPS; gap++) begin
+          logic          read_error;
+          int            tag;
+          ebl_err_code_e code;
+
+          read_error = offsets[r] == OFFSET_UNNAMED;
+          tag        = trials % 256;
+          code       = post_code(kind);
+          clear_counts();
+
+          send(HREQ_MRD, REGION_REG, FUNC_READ, offsets[r], 1, 4'hf, 1'b0, tag);
+          wait_cycles(gap);
+          send_post(kind, 255 - tag);
+          wait_cycles(SETTLE);
+
+          if (answers[tag] != 1) begin
+            fail($sformatf("read at 0x%03h, %s, gap %0d: %0d completions", offsets[r],
+                           kind.name(), gap, answers[tag]));
+          end else if (answer_status[tag] != int'(read_error ? CPL_UR : CPL_SC)) begin
+            fail($sformatf("read at 0x%03h, %s, gap %0d: completion status %0d", offsets[r],
+                           kind.name(), gap, answer_status[tag]));
+          end
+          if (events[FUNC_POST][code] != 1) begin
+            fail($sformatf("read at 0x%03h, %s, gap %0d: %0d events of code %0d", offsets[r],
+                           kind.name(), gap, events[FUNC_POST][code], code));
+          end
+          if (events[FUNC_READ][ERR_UR_REQUEST] != int'(read_error)) begin
+            fail($sformatf("read at 0x%03h, %s, gap %0d: %0d UR_REQUEST events of the read",
+                           offsets[r], kind.name(), gap, events[FUNC_READ][ERR_UR_REQUEST]));
+          end
+          if (events_total != 1 + int'(read_error)) begin
+            fail($sformatf("read at 0x%03h, %s, gap %0d: %0d events", offsets[r], kind.name(),
+                           gap, events_total));
+          end
+          trials++;
+        end
+        if (meetings == met) begin
+          fail($sformatf("read at 0x%03h never met a posted %s request", offsets[r],
+                         kind.name()));
+        end
+      end
+    end
+
+    $display("%0d reads with a posted error request 0 to %0d cycles behind, %0d meetings",
+             trials, GAPS - 1, meetings);
+    if (errors == 0) $display("EBL_TEST_PASS");
+    $finish;
+  end
+
+  initial begin
+    repeat (40000) @(posedge clk);
+    $display("EBL_TEST_FAIL watchdog");
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule
