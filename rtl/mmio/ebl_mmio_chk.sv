@@ -105,6 +105,11 @@ module ebl_mmio_chk
     input logic                                          reg_rd_error,
     input logic                                          win_load,
     input logic                                          win_failed,
+    input logic                                          cpl_free,
+    input logic                                          db_store,
+    input logic                                          db_second_store,
+    input logic                                          reg_ans_raise,
+    input logic                                          reg_job_evt,
     input logic           [        NF-1:0]               live_any,
     input logic                                          db_push,
     input logic           [        NF-1:0][  RING_W-1:0] db_ring_wr,
@@ -214,6 +219,22 @@ module ebl_mmio_chk
   a_event_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     err_load || (reg_rd_cpl && reg_rd_error) |-> cpl_head_err);
+
+  // Completion sources
+  a_one_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({reg_rd_cpl, cpl_load, win_load}));
+
+  a_completion_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reg_rd_cpl || cpl_load || win_load |-> cpl_free);
+
+  // The second DW of a doorbell write shares the store with the dispatcher.
+  a_db_store_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(db_store && db_second_store));
+
+  // A write answer and a write without a DW on the bus share the event register.
+  a_reg_event_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(reg_ans_raise && reg_job_evt));
 
   // Posted requests of a function and the heads of the lists
   int heads_per_func  [NF+1];
@@ -546,6 +567,11 @@ bind ebl_mmio ebl_mmio_chk #(
     .reg_rd_error    (reg_rd_error),
     .win_load        (win_load),
     .win_failed      (win_out_failed),
+    .cpl_free        (cpl_free),
+    .db_store        (db_store),
+    .db_second_store (db_second_store),
+    .reg_ans_raise   (u_reg.ans_raise),
+    .reg_job_evt     (u_reg.job_evt),
     .live_any     (live_any),
     .db_push      (u_db.push),
     .db_ring_wr   (u_db.ring_wr),
