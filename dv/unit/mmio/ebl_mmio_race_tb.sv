@@ -1,5 +1,5 @@
 // ============================================================================
-// ebl_mmio_race_tb.sv : MMIO register reads against posted error requests
+// ebl_mmio_race_tb.sv : MMIO sources that meet at a shared stage
 // ============================================================================
 
 module ebl_mmio_race_tb;
@@ -100,20 +100,66 @@ module ebl_mmio_race_tb;
   `EBL_REG_DEV(reg_tx)
   `EBL_REG_DEV(reg_msix)
 
-  // No window traffic is sent.
+  // Only doorbells are forwarded. Each write is answered two cycles after
+  // its address.
+  localparam int DB_ADDR = 'h10000;
+  localparam int DOORBELLS = 16;
+
+  int          aw_ids[$];
+  int          aw_due[$];
+  int          aw_addr[$];
+  int          aw_func[$];
+  logic [63:0] w_data[$];
+  int          forwarded[NF][DOORBELLS];
+  int          forward_value[NF][DOORBELLS];
+
   assign axi.awready = rst_n;
   assign axi.wready  = rst_n;
   assign axi.arready = rst_n;
 
   initial begin
-    axi.bvalid = 1'b0;
-    axi.bid    = '0;
-    axi.bresp  = '0;
     axi.rvalid = 1'b0;
     axi.rid    = '0;
     axi.rdata  = '0;
     axi.rresp  = '0;
     axi.rlast  = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    axi.bvalid <= 1'b0;
+    axi.bresp  <= '0;
+    if (rst_n && axi.awvalid && axi.awready) begin
+      aw_ids.push_back(int'(axi.awid));
+      aw_due.push_back(cycle + 2);
+      aw_addr.push_back(int'(axi.awaddr));
+      aw_func.push_back(int'(axi.awid) >> 1);
+    end
+    if (rst_n && axi.wvalid && axi.wready) w_data.push_back(axi.wdata);
+    if (aw_ids.size() > 0 && aw_due[0] <= cycle) begin
+      void'(aw_due.pop_front());
+      axi.bvalid <= 1'b1;
+      axi.bid    <= MM_ID_W'(aw_ids.pop_front());
+    end
+  end
+
+  // Address and data of each forward, paired in order
+  always @(negedge clk) begin
+    while (aw_addr.size() > 0 && w_data.size() > 0) begin
+      int          addr;
+      int          f;
+      int          index;
+      logic [63:0] data;
+      addr  = aw_addr.pop_front();
+      f     = aw_func.pop_front();
+      data  = w_data.pop_front();
+      index = (addr - DB_ADDR) / 4;
+      if (addr < DB_ADDR || index >= DOORBELLS || f >= NF) begin
+        fail($sformatf("write to 0x%05h of function %0d", addr, f));
+      end else begin
+        forwarded[f][index]++;
+        forward_value[f][index] = int'(data[32*index[0]+:32]);
+      end
+    end
   end
 
   // ==========================================================================
@@ -125,7 +171,11 @@ module ebl_mmio_race_tb;
   int events[NF][ERR_CODES];
   int events_total = 0;
 
-  assign cpl.ready = 1'b1;
+  // Under back-pressure the transmit side takes a completion every third
+  // cycle.
+  logic stall = 1'b0;
+
+  assign cpl.ready = !stall || (cycle % 3 == 0);
 
   always @(posedge clk) begin
     if (rst_n && cpl.valid && cpl.ready) begin
@@ -179,7 +229,8 @@ module ebl_mmio_race_tb;
 
   task automatic send(input ebl_hreq_kind_e kind, input ebl_region_e region, input int f,
                       input int offset, input int length, input logic [BE_W-1:0] first_be,
-                      input logic poisoned, input int tag);
+                      input logic poisoned, input int tag,
+                      input logic data_override = 1'b0, input logic [63:0] data = '0);
     if (kind == HREQ_MRD || kind == HREQ_NP_UR) begin
       while (!hreq.np_ready) @(negedge clk);
     end
@@ -196,7 +247,7 @@ module ebl_mmio_race_tb;
     hreq.raw_hdr                     = '0;
     hreq.raw_hdr[0+:LEN_W]           = LEN_W'(length);
     hreq.raw_hdr[HDR_TAG+:HDR_TAG_W] = HDR_TAG_W'(tag);
-    hreq.data                        = MM_DATA_W'(tag);
+    hreq.data                        = data_override ? data : MM_DATA_W'(tag);
     @(posedge clk);
     while (!hreq.ready) @(posedge clk);
     @(negedge clk);
@@ -239,6 +290,42 @@ module ebl_mmio_race_tb;
       POST_MESSAGE:    send(HREQ_P_UR, REGION_NONE, FUNC_POST, 0, 1, 4'hf, 1'b0, tag);
       POST_POISONED:   send(HREQ_MWR, REGION_REG, FUNC_POST, OFFSET_BUS, 1, 4'hf, 1'b1, tag);
       default:         send(HREQ_MWR, REGION_DOORBELL, FUNC_POST, 'h1000, 1, 4'h3, 1'b0, tag);
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Non-posted requests answered by the dispatcher
+  // ==========================================================================
+
+  typedef enum int {
+    NP_UNSUPPORTED,
+    NP_OVERSIZE,
+    NP_DOORBELL,
+    NP_KINDS
+  } np_e;
+
+  function automatic int np_status(input np_e kind);
+    case (kind)
+      NP_UNSUPPORTED: return int'(CPL_UR);
+      NP_OVERSIZE:    return int'(CPL_CA);
+      default:        return int'(CPL_SC);
+    endcase
+  endfunction
+
+  function automatic ebl_err_code_e np_code(input np_e kind);
+    case (kind)
+      NP_UNSUPPORTED: return ERR_UR_REQUEST;
+      NP_OVERSIZE:    return ERR_CA_SENT;
+      default:        return ERR_NONE;
+    endcase
+  endfunction
+
+  task automatic send_np(input np_e kind, input int tag);
+    case (kind)
+      NP_UNSUPPORTED: send(HREQ_NP_UR, REGION_NONE, FUNC_POST, 0, 1, 4'hf, 1'b0, tag);
+      NP_OVERSIZE:
+      send(HREQ_MRD, REGION_REG, FUNC_POST, int'(REG_PASID_BASE_HI), 2, 4'hf, 1'b0, tag);
+      default:        send(HREQ_MRD, REGION_DOORBELL, FUNC_POST, 'h1000, 1, 4'hf, 1'b0, tag);
     endcase
   endtask
 
@@ -308,6 +395,85 @@ module ebl_mmio_race_tb;
 
     $display("%0d reads with a posted error request 0 to %0d cycles behind, %0d meetings",
              trials, GAPS - 1, meetings);
+
+    // A register read, then after a gap a non-posted request that the
+    // dispatcher answers, while completions leave slowly.
+    stall = 1'b1;
+    foreach (offsets[r]) begin
+      for (int n = 0; n < int'(NP_KINDS); n++) begin
+        np_e kind;
+        kind = np_e'(n);
+        for (int gap = 0; gap < GAPS; gap++) begin
+          logic          read_error;
+          int            tag;
+          ebl_err_code_e code;
+
+          read_error = offsets[r] == OFFSET_UNNAMED;
+          tag        = trials % 128;
+          code       = np_code(kind);
+          clear_counts();
+
+          send(HREQ_MRD, REGION_REG, FUNC_READ, offsets[r], 1, 4'hf, 1'b0, tag);
+          wait_cycles(gap);
+          send_np(kind, 128 + tag);
+          wait_cycles(SETTLE);
+
+          if (answers[tag] != 1 || answer_status[tag] != int'(read_error ? CPL_UR : CPL_SC)) begin
+            fail($sformatf("read at 0x%03h, %s, gap %0d: %0d completions, status %0d",
+                           offsets[r], kind.name(), gap, answers[tag], answer_status[tag]));
+          end
+          if (answers[128+tag] != 1 || answer_status[128+tag] != np_status(kind)) begin
+            fail($sformatf("%s behind a read at 0x%03h, gap %0d: %0d completions, status %0d",
+                           kind.name(), offsets[r], gap, answers[128+tag],
+                           answer_status[128+tag]));
+          end
+          if (events_total != int'(code != ERR_NONE) + int'(read_error)
+              || (code != ERR_NONE && events[FUNC_POST][code] != 1)) begin
+            fail($sformatf("%s behind a read at 0x%03h, gap %0d: %0d events", kind.name(),
+                           offsets[r], gap, events_total));
+          end
+          trials++;
+        end
+      end
+    end
+    stall = 1'b0;
+
+    // A two-DW doorbell write, then after a gap a one-DW doorbell write of
+    // another function. The second DW is stored in the cycle after the
+    // first, so a write right behind it must wait.
+    for (int gap = 0; gap < 4; gap++) begin
+      int          pair_index;
+      int          single_index;
+      logic [63:0] pair;
+      logic [31:0] single;
+      pair_index   = 4 * gap;
+      single_index = 4 * gap + 2;
+      pair         = {16'hd0b1, 8'(gap), 8'h01, 16'hd0b0, 8'(gap), 8'h00};
+      single       = {16'hd0b2, 8'(gap), 8'h02};
+      foreach (forwarded[f, i]) forwarded[f][i] = 0;
+
+      send(HREQ_MWR, REGION_DOORBELL, FUNC_READ, 4 * pair_index, 2, 4'hf, 1'b0, 0, 1'b1, pair);
+      wait_cycles(gap);
+      send(HREQ_MWR, REGION_DOORBELL, FUNC_POST, 4 * single_index, 1, 4'hf, 1'b0, 0, 1'b1,
+           {32'h0, single});
+      wait_cycles(SETTLE);
+
+      for (int d = 0; d < 2; d++) begin
+        if (forwarded[FUNC_READ][pair_index+d] == 0
+            || forward_value[FUNC_READ][pair_index+d] != pair[32*d+:32]) begin
+          fail($sformatf("gap %0d: doorbell %0d of the pair forwarded %0d times, last 0x%08h",
+                         gap, pair_index + d, forwarded[FUNC_READ][pair_index+d],
+                         forward_value[FUNC_READ][pair_index+d]));
+        end
+      end
+      if (forwarded[FUNC_POST][single_index] == 0
+          || forward_value[FUNC_POST][single_index] != single) begin
+        fail($sformatf("gap %0d: doorbell %0d of the single write forwarded %0d times, last 0x%08h",
+                       gap, single_index, forwarded[FUNC_POST][single_index],
+                       forward_value[FUNC_POST][single_index]));
+      end
+    end
+    $display("%0d requests and 4 doorbell pairs in %0d cycles", trials, cycle);
     if (errors == 0) $display("EBL_TEST_PASS");
     $finish;
   end
