@@ -29,7 +29,8 @@ module ebl_rx_hdr_check
   localparam int DWS_W                         = LEN_W + 1;
   localparam int PAGE_DWS                      = 1024;
   localparam int MPS_MIN_DWS                   = SIZE_MIN_BYTES * 8 / DW_W;
-  localparam ebl_size_code_t MPS_CODE_MAX      = ebl_size_code_t'(5);
+  localparam int MPS_CODES                     = 6;
+  localparam ebl_size_code_t MPS_CODE_MAX      = ebl_size_code_t'(MPS_CODES - 1);
 
   ebl_req_raw_t                    req_view;
   ebl_cpl_raw_t                    cpl_view;
@@ -49,7 +50,7 @@ module ebl_rx_hdr_check
   logic         [CPL_STATUS_W-1:0] status;
   logic                            cpl_rsvd;
   logic         [       DWS_W-1:0] dws;
-  logic         [       DWS_W-1:0] max_dws;
+  logic         [   MPS_CODES-1:0] over_mps;
 
   assign req_view = hdr;
   assign cpl_view = hdr;
@@ -77,8 +78,13 @@ module ebl_rx_hdr_check
                            cpl_view};
 
   assign dws      = (length == '0) ? DWS_W'(PAGE_DWS) : DWS_W'(length);
-  assign max_dws  = DWS_W'(MPS_MIN_DWS) << ((mps > MPS_CODE_MAX) ? MPS_CODE_MAX : mps);
   assign has_data = fmt[1];
+
+  always_comb begin
+    for (int c = 0; c < MPS_CODES; c++) begin
+      over_mps[c] = dws > DWS_W'(MPS_MIN_DWS << c);
+    end
+  end
 
   // ==========================================================================
   // Format and type
@@ -157,7 +163,9 @@ module ebl_rx_hdr_check
   // requests.
   assign bad_common = td || (at != '0) || ln || (th && !(memory || atomic));
 
-  assign bad_length = has_data && (dws > max_dws);
+  // The length is compared with every MPS and the code only selects the
+  // result, because a completion's code comes late from its requester ID.
+  assign bad_length = has_data && over_mps[(mps > MPS_CODE_MAX) ? MPS_CODE_MAX : mps];
 
   // 4 KB crossing, 64-bit form below 4 GB and reserved address bits.
   assign bad_memory = memory && (

@@ -169,23 +169,60 @@ module ebl_rx_parser
   // Header checks
   // ==========================================================================
 
-  // A completion has no target function, so its errors are logged against
-  // the function whose requester ID it carries, or the PF.
-  ebl_cpl_raw_t   [SEGS-1:0] in_cpl_view;
-  logic           [SEGS-1:0] seg_cpl_type;
-  ebl_size_code_t [SEGS-1:0] seg_rid_mps;
+  localparam int MPS_W = $bits(ebl_size_code_t);
+
+  // Functions whose number has each bit set
+  function automatic logic [FUNC_W-1:0][NF-1:0] number_planes();
+    logic [FUNC_W-1:0][NF-1:0] planes;
+    for (int f = 0; f < NF; f++) begin
+      for (int b = 0; b < FUNC_W; b++) begin
+        planes[b][f] = f[b];
+      end
+    end
+    return planes;
+  endfunction
+
+  localparam logic [FUNC_W-1:0][NF-1:0] FUNC_PLANES = number_planes();
+
+  ebl_cpl_raw_t   [ SEGS-1:0]         in_cpl_view;
+  logic           [ SEGS-1:0]         seg_cpl_type;
+  ebl_size_code_t [ SEGS-1:0]         seg_rid_mps;
+  logic           [ SEGS-1:0][NF-1:0] rid_match;
+  logic           [ SEGS-1:0][NF-1:0] rid_first;
+  logic           [MPS_W-1:0][NF-1:0] mps_planes;
 
   assign in_cpl_view = in_hdr_q;
 
+  // MPS codes by bit
+  always_comb begin
+    for (int f = 0; f < NF; f++) begin
+      for (int b = 0; b < MPS_W; b++) begin
+        mps_planes[b][f] = func.mps[f][b];
+      end
+    end
+  end
+
+  // A completion has no target function, so its errors are logged against
+  // the function whose requester ID it carries, or the PF. The lowest
+  // matching function wins and function 0 stands for no match. Each match is
+  // masked by an OR of the lower ones and then selects with an AND-OR, to
+  // keep a priority chain over every function off this critical path.
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
-      seg_rid_func[s] = '0;
-      seg_rid_mps[s]  = func.mps[0];
-      for (int f = NF - 1; f >= 0; f--) begin
-        if (in_cpl_view[s].dw2.requester == func.rid[f]) begin
-          seg_rid_func[s] = FUNC_W'(f);
-          seg_rid_mps[s]  = func.mps[f];
-        end
+      for (int f = 0; f < NF; f++) begin
+        rid_match[s][f] = in_cpl_view[s].dw2.requester == func.rid[f];
+      end
+
+      for (int f = 0; f < NF; f++) begin
+        rid_first[s][f] = rid_match[s][f] && !(|(rid_match[s] & ((NF'(1) << f) - NF'(1))));
+      end
+      rid_first[s][0] = rid_match[s][0] || (rid_match[s] == '0);
+
+      for (int b = 0; b < FUNC_W; b++) begin
+        seg_rid_func[s][b] = |(rid_first[s] & FUNC_PLANES[b]);
+      end
+      for (int b = 0; b < MPS_W; b++) begin
+        seg_rid_mps[s][b] = |(rid_first[s] & mps_planes[b]);
       end
     end
   end
