@@ -210,7 +210,10 @@ A completion whose header fails is dropped whole. One whose payload does not
 match its header is passed on and marked ``malformed`` on its last piece.
 The length of a completion is checked against the MPS of the function whose
 requester ID it carries, or the PF's, and its errors are logged against that
-function. Requests are checked against the MPS of ``rx_func``. A TLP left
+function. The lowest-numbered function wins where several carry the ID. The
+header check compares the length with all six MPS sizes while the ID is
+looked up, and the looked-up code then selects one result, because the code
+arrives late. Requests are checked against the MPS of ``rx_func``. A TLP left
 open when the link goes down is closed, because the controller abandons it.
 
 Requests go to ``u_req_queue``, an ``ebl_rx_pair_queue`` of two FIFO banks

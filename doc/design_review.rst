@@ -585,8 +585,27 @@ it, the fix now in the design or the testbench, and the test that covers it.
      - The busy flags are registered. A flag is set from the walks held in
        the last cycle and the walk taken in it, so it is set no later than
        the walks reach the cap and clears at most one cycle late. The walks
-       of a function never exceed the cap. The whole block meets the clock
-       by 1 ps at the default effort (Eboli-HIF Synthesis Notes, section 4).
+       of a function never exceed the cap. The whole block then met the
+       clock at the default effort (Eboli-HIF Synthesis Notes, section 4).
      - ``make synth``, ``a_walk_cap`` and ``a_walk_not_busy`` of
        ``ebl_walker_chk``, ``perf_miss_stream`` (94.4% of the baseline),
        ``test_walk_slots_own_cap``, ``ebl_xlate`` and ``xlate_unit``
+   * - C18
+     - Medium
+     - The whole block misses the clock by 4 ps in synthesis on a path from
+       a completion's requester ID to the ``malformed`` flag of the receive
+       parser's route stage, 50 cells deep. The requester ID is looked up
+       over every function with a priority chain, and the MPS code found
+       then sets the limit of a shift and compare of the length. The
+       receive parser meets the clock alone.
+     - The lookup masks each match with an OR of the lower ones and selects
+       the function number and MPS code with an AND-OR, so the lowest
+       matching function still wins. The header check compares the length
+       with all six MPS sizes at once, and the code only selects the
+       result. The cycle timing is unchanged. The whole block meets the
+       clock by 6 ps and the receive parser by 151 ps at the default effort
+       (Eboli-HIF Synthesis Notes, section 4).
+     - ``make synth``, ``ebl_cpl_errors``, ``test_cpl_mps_requester`` and
+       ``test_cpl_mps_requester_over``, each also at 128 tags,
+       ``rx_parser_vectors``, ``ebl_malformed``, and ``ebl_smoke`` at 0 and
+       63 VFs
