@@ -4,7 +4,8 @@
 # ============================================================================
 """Runs one step of the layout flow and exits 0 only if it passed.
 
-  synth   gatesyn on ebl_hif at the layout build, units kept with their ports
+  synth   gatesyn on ebl_hif at the layout build, units kept with their ports,
+          twice where a unit keeps all its registers
   layout  the stock flow on laypnr for one unit
   equiv   eqcheck of one routed unit against the RTL
   gate    Poppy on the flat netlist with one top-level test
@@ -108,35 +109,67 @@ def write_references(args):
     return True
 
 
-def step_synth(args):
-    os.makedirs(args.out, exist_ok=True)
-    if not write_references(args):
-        return 1
-    record_path = os.path.join(args.out, "run.json")
+def synthesize(args, out, keep_units, borders):
+    """One gatesyn run of the script; the modules of its netlist, or None."""
+    os.makedirs(out, exist_ok=True)
+    record_path = os.path.join(out, "run.json")
     if os.path.exists(record_path):
         os.remove(record_path)
-    command = ["gatesyn", "--run-record", record_path, SYNTH_SCRIPT, args.filelist, args.out,
-               args.sdc, " ".join(args.parameters), " ".join(args.units)]
-    code = run(command, os.path.join(args.out, "synth.log"), args.limit)
+    command = ["gatesyn", "--run-record", record_path, SYNTH_SCRIPT, args.filelist, out,
+               args.sdc, " ".join(args.parameters), " ".join(args.units), " ".join(keep_units),
+               borders]
+    code = run(command, os.path.join(out, "synth.log"), args.limit)
     if code != 0:
-        print(f"FAIL layout synthesis: exit code {code}")
-        return 1
+        print(f"FAIL layout synthesis: exit code {code} ({out}/synth.log)")
+        return None
     with open(record_path) as handle:
         record = json.load(handle)
     if record.get("end") != "pass":
         print(f"FAIL layout synthesis: run record ends '{record.get('end')}'")
-        return 1
+        return None
     print(record.get("native", ""))
-
-    with open(os.path.join(args.out, "netlist.v")) as handle:
+    with open(os.path.join(out, "netlist.v")) as handle:
         modules = split_modules(handle.read())
-    os.makedirs(os.path.join(args.out, "units"), exist_ok=True)
     for unit in args.units:
         if unit not in modules:
             print(f"FAIL layout synthesis: no module {unit} in the netlist")
+            return None
+    return modules
+
+
+def step_synth(args):
+    os.makedirs(args.out, exist_ok=True)
+    if not write_references(args):
+        return 1
+
+    # Kept registers shift the port times of every unit. The second run takes
+    # those of a first run without them, so that the other units come out as
+    # they would with no kept registers at all.
+    borders = ""
+    free = None
+    if args.keep_registers:
+        free_out = os.path.join(args.out, "free")
+        free = synthesize(args, free_out, [], "")
+        if free is None:
             return 1
+        borders = os.path.abspath(os.path.join(free_out, "borders.txt"))
+        os.remove(os.path.join(free_out, "netlist_flat.v"))
+    modules = synthesize(args, args.out, args.keep_registers, borders)
+    if modules is None:
+        return 1
+
+    os.makedirs(os.path.join(args.out, "units"), exist_ok=True)
+    changed = []
+    for unit in args.units:
+        text = unit_text(modules, unit)
         with open(os.path.join(args.out, "units", unit + ".v"), "w") as handle:
-            handle.write(unit_text(modules, unit))
+            handle.write(text)
+        if free is not None and unit not in args.keep_registers and text != unit_text(free, unit):
+            changed.append(unit)
+    if free is not None:
+        # for the record only; each unit is laid out and proved from this run
+        print(f"registers kept in {' '.join(args.keep_registers)}; other units that differ from "
+              f"the run without them: {' '.join(changed) or 'none'}")
     print(f"PASS layout synthesis: {len(args.units)} unit netlists in {args.out}/units")
     return 0
 
@@ -373,6 +406,8 @@ def main():
     parser.add_argument("--config")
     parser.add_argument("--unit")
     parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--keep-registers", nargs="*", default=[],
+                        help="units whose registers all stay in synthesis")
     parser.add_argument("--parameters", nargs="*", default=[])
     parser.add_argument("--settings", nargs="*", default=[], help="extra flow variables")
     parser.add_argument("--sources", nargs="*", default=[], help="testbench sources, one string")
