@@ -97,8 +97,14 @@ PNR_SETTINGS_ebl_cpl_buf ?= CORE_UTILIZATION=35 PLACE_DENSITY=0.55 SETUP_SLACK_M
 PNR_SETTINGS_ebl_msix   ?= POST_MACRO_PLACE_TCL=$(abspath syn/macro_tracks.tcl)
 PNR_SETTINGS_ebl_inval  ?= CORE_UTILIZATION=20 EBL_MACRO_HALO=20 \
                            MACRO_PLACEMENT_TCL=$(abspath syn/ebl_inval_macros.tcl)
-# The MMIO target's synthesis drops registers that are constant from reset
-# on, so its proof against the RTL starts from the reset.
+# The MMIO target keeps every register in the layout synthesis, also those
+# that are constant from reset on or that nothing reads, so that its proof
+# against the RTL finds a partner for each. Its layout holds them through
+# the floorplan step, which would remove the unread ones. The proof still
+# starts from the reset.
+PNR_KEEP_REGISTERS      ?= ebl_mmio
+PNR_SETTINGS_ebl_mmio   ?= PRE_FLOORPLAN_TCL=$(abspath syn/keep_registers.tcl) \
+                           POST_FLOORPLAN_TCL=$(abspath syn/keep_registers.tcl)
 PNR_EQUIV_ARGS_ebl_mmio ?= --reset rst_n=0 --reset-cycles 2
 PNR_LIMIT_S_ebl_dma_req  ?= 9000
 PNR_LIMIT_S_ebl_cpl_buf  ?= 14400
@@ -351,7 +357,8 @@ synth:
 build/pnr/synth.result: FORCE
 	@$(call check,layout synthesis,build/pnr/synth.log,$(PNR_RUN) synth \
 	  --filelist rtl/ebl_hif.f --sdc $(SYNTH_SDC) --out build/pnr/synth \
-	  --parameters $(PNR_PARAMETERS) --units $(PNR_UNITS) --limit $(SYNTH_LIMIT_S))
+	  --parameters $(PNR_PARAMETERS) --units $(PNR_UNITS) \
+	  --keep-registers $(PNR_KEEP_REGISTERS) --limit $(SYNTH_LIMIT_S))
 
 build/pnr/%.layout.result: FORCE
 	@$(call check,layout $*,build/pnr/$*.layout.log,$(PNR_RUN) layout --unit $* \
