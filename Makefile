@@ -80,17 +80,19 @@ PNR_SETTINGS_ebl_tx_arb ?= CORE_UTILIZATION=25
 # Hold padding at flops fed from ports needs room, and the padding must not
 # use up the setup slack that extraction takes later. Register files against
 # the core edge leave M4 faults at their pins with a 10 um halo, so the units
-# with most of them keep 20 um (the DMA requester 24 um, because 20 left three
-# faults at one register file; 24 still leaves three on M5 elsewhere), and the
-# two largest also keep their macros
-# 25 um inside the core edge. The descriptor store's logic crowds round its
-# register files at 35% utilization, so the DMA requester is laid out at 25%.
-# The register files of the units that let the macro placer set them are
-# then moved onto the routing tracks, and the invalidation unit places its
-# own by hand.
+# with most of them keep 20 um (the DMA requester 24 um, because 20 left M4
+# faults at one of its register files), and the two largest also keep their
+# macros 25 um inside the core edge. The descriptor store's logic crowds
+# round its register files at 35% utilization, so the DMA requester is laid
+# out at 25%. The register files of the units that let the macro placer set
+# them are then moved onto the routing tracks, and the invalidation unit
+# places its own by hand. The DMA requester also keeps M5 off the pin columns
+# of its register files, because the router left end-of-line faults between
+# the M5 stubs of two neighbouring pins there.
 PNR_SETTINGS_ebl_dma_req ?= CORE_UTILIZATION=25 PLACE_DENSITY=0.55 SETUP_SLACK_MARGIN=30 \
                             EBL_MACRO_HALO=24 EBL_MACRO_INSET=25 \
-                            POST_MACRO_PLACE_TCL=$(abspath syn/macro_tracks.tcl)
+                            POST_MACRO_PLACE_TCL=$(abspath syn/macro_tracks.tcl) \
+                            PRE_GLOBAL_ROUTE_TCL=$(abspath syn/pin_strips.tcl)
 PNR_SETTINGS_ebl_cpl_buf ?= CORE_UTILIZATION=35 PLACE_DENSITY=0.55 SETUP_SLACK_MARGIN=30 \
                             EBL_MACRO_HALO=20 EBL_MACRO_INSET=25 \
                             POST_MACRO_PLACE_TCL=$(abspath syn/macro_tracks.tcl)
