@@ -1,3 +1,4 @@
++incdir+.
 ../../../rtl/pkg/ebl_pkg.sv
 ../../../rtl/if/ebl_axi_mmio_if.sv
 ../../../rtl/if/ebl_err_ev_if.sv
