@@ -31,6 +31,9 @@ TARGET = 90.0
 ERROR_PATTERN = re.compile(r"^%(Error|Fatal)", re.MULTILINE)
 TEST_MODULE = re.compile(r"^module\s+ebl_test\s*;", re.MULTILINE)
 TEST_INITIAL = re.compile(r"^  initial begin$", re.MULTILINE)
+# Any other process that a test starts at time 0, such as a checking engine
+# started apart so that the test's random streams stay as they are.
+TEST_OTHER_INITIAL = re.compile(r"^  initial (?!begin$)(.+)$", re.MULTILINE)
 BIND_TARGET = re.compile(r"^\s*bind\s+(\w+)", re.MULTILINE)
 # The model's evaluation code is compiled at -O1 and its set-up code without
 # optimization. A unit testbench runs for a second or two, so all of its
@@ -163,6 +166,8 @@ def write_suite(binary, folder):
             raise RuntimeError(f"{source}: expected one 'module ebl_test;' and one "
                                f"'  initial begin' to place it in the suite")
         text = TEST_MODULE.sub(f"module ebl_test_{stem};", text)
+        text = TEST_OTHER_INITIAL.sub(
+            lambda match: f"  initial if (ebl_suite_pkg::picked(\"{stem}\")) {match.group(1)}", text)
         text = TEST_INITIAL.sub(f"  initial if (ebl_suite_pkg::picked(\"{stem}\")) begin", text)
         path = os.path.join(folder, f"ebl_test_{stem}.sv")
         with open(path, "w") as handle:
