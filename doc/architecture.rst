@@ -445,6 +445,11 @@ The checker ``ebl_mmio_chk`` asserts the following:
 * the dispatcher loads no completion and no event while a finished register
   read takes the completion stage, and every event offered to the stage is
   loaded
+* one completion is loaded a cycle, from the register read, the dispatcher
+  or the window reads, and only into a free stage
+* the event of a write answer and that of a write with no DW on the bus
+  never meet in one cycle
+* a doorbell write is never stored beside the second DW of another
 * each doorbell ring holds at most 16 entries, and a ring is picked only with
   room for the write or while its function is quiesced
 * the acknowledge follows quiesce
