@@ -13,9 +13,10 @@ its bus master enable, the DMA requester holds acceptance by each function's
 backlog and holds the heads of its read issue lists in flops, the walker parks
 walks that wait for an internal tag, internal tags quarantined by a link down
 count against no function's cap, and a completion's length is checked against
-its requester's MPS. Every unit and the whole block meet the clock in
-synthesis at the default effort. Ten of the twelve units pass layout and its
-proof, and two miss one check each (section 3). No test shows a data
+its requester's MPS. Every error event of a host request is sent or counted
+in ERR_LOST, also when a register read completes beside it. Every unit and
+the whole block meet the clock in synthesis at the default effort, and every
+unit passes layout and its proof. No test shows a data
 corruption, a lost or duplicated response or a hang of the design. The block
 carries a stress case beyond the measured targets (sections 2 and 3) and the
 design weaknesses of section 5 with their bounds.
@@ -46,31 +47,14 @@ Test                                  Reason
 ================
 
 Every measured target of the requirements is met. The stress case below lies
-beyond the workload of the read-bandwidth target, and two checks of layout
-are missed. Each is listed with its best figure and the make target that
-measured it.
+beyond the workload of the read-bandwidth target. It is listed with its best
+figure and the make target that measured it.
 
 ==================================  ===========  ======================================  =====================
 Case                                Required     Best measured                           Measured by
 ==================================  ===========  ======================================  =====================
 Page per read (stress case)         90%          68.2% of the link's payload             ``make perf-full``
-Layout of the DMA requester         no router    3 faults after the router's last        ``make pnr``
-                                    fault        iteration, timing met at both corners
-Proof of the MMIO target's routed   proved       equal to its synthesized module, no     ``make pnr``
-netlist against the RTL                          answer against the RTL
 ==================================  ===========  ======================================  =====================
-
-Each layout miss was tried twice in ``make pnr``. The DMA requester left
-three faults on M4 at the pin of one register file of the descriptor store
-with a 20 um macro halo, and three on M5 between two signal nets with a
-24 um halo. Two trial layouts outside ``make pnr``, with the 24 um halo and
-with a second placement seed, routed without a fault on the netlist of the
-first try. The MMIO target's synthesis drops registers that are constant or
-equal from reset on, and 353 registers of the RTL have no partner in its
-proof. The proof gave no answer without a reset and again from ``rst_n`` low
-for two cycles, when it used up its budget at 3,574 s. The gate-level test
-of the whole block, the MMIO target included, passes. The Eboli-HIF
-Verification Report, section 10, gives both calls.
 
 The page-per-read stress case is limited by translation. Every read misses
 the TLB and needs a leaf line, so at 90% a stream needs a leaf line every 200
@@ -91,17 +75,18 @@ this RTL, against 68.6% at Release 1.0.
 Every step of ``make ci``, and ``make synth``, ``make mutant-equiv``,
 ``make random-long``, ``make perf-full``, ``make vectors`` and
 ``make model``, was run on the RTL of this commit (Eboli-HIF Verification
-Report, section 2). ``make pnr`` ran whole in one call on commit 9122199,
+Report, section 2). ``make pnr`` ran whole in one call on the same RTL and layout settings,
 with the equivalence proofs of the routed netlists, the gate-level test and
-the start-from-X check. Two of its checks fail (section 3).
+the start-from-X check, and every check passes.
 
 ``make ci`` aims at half an hour on the CI machine. On the RTL of this
-commit it took 3,287 s on an eight-core machine shared with a layout run, so
-it misses that aim. The coverage step is the longest, and it already builds
-one binary for each top-level build, which all the tests of that build
-share. By the durations of its tests, the test step alone would take about
-8,500 s on two job slots, so on a machine with two cores ``make ci`` would
-pass the two-hour limit of CI.
+commit it took 2,788 s on an eight-core machine with no other job, and it
+took 2,575 s on the CI machine at the last landing, so it misses that aim.
+The coverage step is the longest, and it already builds one binary for each
+top-level build, which all the tests of that build share. The test step
+took 1,646 s on eight job slots and would take about four times as long on
+two, and the coverage step built its binaries in 4,809 CPU seconds, so on a
+machine with two cores ``make ci`` would pass the two-hour limit of CI.
 
 5 Design weaknesses
 ===================
@@ -208,6 +193,27 @@ and none loses, duplicates or corrupts a response.
 * The register dispatch pairs each write with the answer of the next cycle.
   A unit that answered a write late would have its answer taken for another
   write. Only the bus checker (``ebl_reg_bus_chk``) would show it.
+* A finished register read takes the MMIO completion stage and the error
+  event register in one cycle, so in that cycle posted requests that only
+  log an error, and requests that send a completion, stay in their lists.
+  Each such request waits one cycle more for every register read that
+  finishes ahead of it.
+* The layout of the MMIO target keeps every register of its RTL, also those
+  that are constant from reset on and about 200 that nothing reads, so that
+  its proof pairs each register. This costs about 25,500 cells and 2,700
+  square micrometres at the layout build. The proof still starts from
+  ``rst_n`` low for two cycles, and gives no answer without a reset.
+* The whole block meets the clock in synthesis by 6 ps at the default
+  effort. Paths in units that a change does not touch have moved by up to
+  about 40 ps between synthesis runs, so a later change anywhere can make
+  the whole block miss again.
+* Two faults planted in copies of the MMIO target, a completion loaded while
+  the stage is busy and a doorbell stored beside the second DW of another,
+  are caught by ``mmio_read_race`` and the MMIO checker, but not by the
+  top-level tests ``ebl_regs``, ``test_doorbell_then_read`` and
+  ``closure_mmio_doorbells``.
+* ``test_reg_err_mix`` checks ERR_FIRST only for being valid and one of the
+  codes logged, and does not check ERR_HDR0 to ERR_HDR3.
 * The reference model takes an interrupt request raised more than 20 TLPs
   before a message of its vector as served by it. The specification gives
   no such bound, so the link-down cases raise one request per function and

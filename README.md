@@ -26,11 +26,10 @@ ERR_LOST, also when a register read completes beside it. The block has every fea
 tested at the top level, and no test shows a data corruption, a lost or
 duplicated response or a hang. Every top meets the 533 MHz clock in synthesis
 at the default effort. In one call of `make pnr` every unit meets timing at
-both corners after layout, ten of the twelve pass every check, the DMA
-requester leaves three router faults, and the proof of the MMIO target's
-routed netlist against the RTL gives no answer. The stress case, the two
-layout misses and the design weaknesses with their bounds are listed in the
-Eboli-HIF Known Issues (`doc/known_issues.rst`).
+both corners after layout, routes without a fault and has its routed netlist
+proved equal to the RTL. The stress case and the design weaknesses with
+their bounds are listed in the Eboli-HIF Known Issues
+(`doc/known_issues.rst`).
 
 The table gives each figure with its target and the make target that
 measured it. CI size is the length that `make test` runs, full size the
@@ -50,8 +49,8 @@ section 2, gives the commit of each run.
 | Other functions beside one function's host requests | 95%  | 99.2% with 16 window writes of a VF unanswered; 101.6% and 102.9% beside a VF's register writes, to three units in turn and to each of ERR_STATUS, FLT_HEAD and an MSI-X vector control word alone; 95.9% beside a VF's non-posted requests held behind its unanswered writes; doorbells forwarded within 29 cycles and reads answered within 39 beside the unanswered writes | `make test` |
 | Long random runs, seeds 101 to 108       | all pass  | 8 of 8 pass                       | `make random-long` |
 | Slow-corner slack at 533 MHz             | 0 ps      | every top at the default effort: each unit alone +1 to +608 ps, the whole block +6 ps, for an ideal clock because the constraints set no clock uncertainty | `make synth` |
-| Layout at 533 MHz, both corners, proved  | 12 units  | 10 of 12 pass; every unit meets setup and hold at both corners; the DMA requester leaves 3 router faults; 11 of 12 routed netlists proved equal to the RTL, the MMIO target's proof gives no answer; gate level passes | `make pnr` |
-| Line and branch coverage                 | 90% each  | 98.8% of lines, 96.6% of branches, 51 of 51 cover points; 1 of 158 runs known (the stress case) | `make coverage` |
+| Layout at 533 MHz, both corners, proved  | 12 units  | 12 of 12 pass: setup and hold met at both corners, no router fault, no open net, every routed netlist proved equal to the RTL; gate level passes | `make pnr` |
+| Line and branch coverage                 | 90% each  | 98.8% of lines, 96.6% of branches, 51 of 51 cover points; 1 of 177 runs known (the stress case) | `make coverage` |
 | Formal proofs                            | tags, blocks, fence | 11 of 11 proofs pass, unbounded | `make formal` |
 | Tests                                    | all pass  | 176 of 177 pass, 1 known (the page-per-read stress case) | `make test`   |
 | Mutants                                  | all caught| 30 rows: 23 killed, 5 proved equal, 2 waived | `make mutants`, `make mutant-equiv` |
@@ -169,13 +168,11 @@ the commit it ran on. The layout build, the units and the reasons are given
 in the Eboli-HIF Synthesis Notes (`syn/README.rst`), and the results in the
 Eboli-HIF Verification Report (`doc/verification.rst`), section 10.
 
-On the RTL of this commit one call of `make pnr` laid out every unit, and
-every unit meets setup and hold at both corners. Ten units route without a
-fault and are proved equal to the RTL. The DMA requester leaves three router
-faults, and the proof of the MMIO target against the RTL gives no answer,
-each after two tries (Eboli-HIF Known Issues, section 3). The gate-level
-check passes (Eboli-HIF Verification Report, section 10). No ECO or metal
-patch is used.
+On the code of this commit one call of `make pnr` laid out every unit. Every
+unit meets setup and hold at both corners, routes without a fault and is
+proved equal to the RTL, and the gate-level check passes (Eboli-HIF
+Verification Report, section 10). No ECO or metal patch is used, and none is
+in the tree.
 
 ## Documents
 
