@@ -22,9 +22,9 @@ an internal tag leave the walker's slots, internal tags quarantined by a link
 down count against no function's cap, an internal tag is never answered to a
 unit that has dropped it, and a completion's length is checked against its
 requester's MPS. Every error event of a host request is sent or counted in
-ERR_LOST, also when a register read completes beside it. The block has every feature of its requirements, built and
-tested at the top level, and no test shows a data corruption, a lost or
-duplicated response or a hang. Every top meets the 533 MHz clock in synthesis
+ERR_LOST, also when a register read completes beside it. The block has every
+feature of its requirements, built and tested at the top level, and no test
+shows a data corruption, a lost or duplicated response or a hang. Every top meets the 533 MHz clock in synthesis
 at the default effort. In one call of `make pnr` every unit meets timing at
 both corners after layout, routes without a fault and has its routed netlist
 proved equal to the RTL. The stress case and the design weaknesses with
