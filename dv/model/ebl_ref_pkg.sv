@@ -323,6 +323,27 @@ package ebl_ref_pkg;
   localparam addr_t DATA_BASE    = 64'h0000_0010_0000_0000;
   localparam bit [15:0] HOST_RID = 16'h0000;
 
+  // message routing in the type field, message codes as {last_be, first_be}
+  localparam logic [4:0] TYPE_MSG_LOCAL     = 5'b10100;
+  localparam logic [4:0] TYPE_MSG_BROADCAST = 5'b10011;
+  localparam bit [7:0]   MSG_VENDOR0        = 8'h7E;
+  localparam bit [7:0]   MSG_VENDOR1        = 8'h7F;
+  localparam bit [7:0]   MSG_PME_TURN_OFF   = 8'h19;
+
+  // A host message of a function without its payload, 4DW as every message
+  function automatic ebl_tlp host_message(int func, logic [4:0] kind, bit [7:0] code, int words);
+    ebl_tlp tlp;
+    tlp = new();
+    tlp.fmt       = words == 0 ? FMT_4DW_NODATA : FMT_4DW_DATA;
+    tlp.pkt_type  = kind;
+    tlp.length    = 10'(words);
+    tlp.first_be  = code[3:0];
+    tlp.last_be   = code[7:4];
+    tlp.requester = HOST_RID;
+    tlp.func      = func;
+    return tlp;
+  endfunction
+
   function automatic addr_t bar0_addr(int func, int offset);
     return BAR0_BASE + addr_t'(func) * 64'h1_0000 + offset;
   endfunction

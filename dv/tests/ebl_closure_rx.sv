@@ -8,13 +8,6 @@ module ebl_test;
   import ebl_ref_pkg::*;
   import ebl_tb_pkg::*;
 
-  // message codes as {last_be, first_be}, routing in the type field
-  localparam logic [4:0] TYPE_MSG_LOCAL     = 5'b10100;
-  localparam logic [4:0] TYPE_MSG_BROADCAST = 5'b10011;
-  localparam bit [7:0]   MSG_VENDOR0        = 8'h7E;
-  localparam bit [7:0]   MSG_VENDOR1        = 8'h7F;
-  localparam bit [7:0]   MSG_PME_TURN_OFF   = 8'h19;
-
   localparam logic [4:0] TYPE_FETCH_ADD = 5'b01100;
   localparam logic [4:0] TYPE_SWAP      = 5'b01101;
   localparam logic [4:0] TYPE_CAS       = 5'b01110;
@@ -60,14 +53,7 @@ module ebl_test;
 
   function automatic ebl_tlp message(logic [4:0] kind, bit [7:0] code, int words);
     ebl_tlp tlp;
-    tlp = new();
-    tlp.fmt       = words == 0 ? FMT_4DW_NODATA : FMT_4DW_DATA;
-    tlp.pkt_type  = kind;
-    tlp.length    = 10'(words);
-    tlp.first_be  = code[3:0];
-    tlp.last_be   = code[7:4];
-    tlp.requester = HOST_RID;
-    tlp.func      = func;
+    tlp = host_message(func, kind, code, words);
     for (int i = 0; i < words; i++) tlp.payload.push_back(GUARD | i);
     return tlp;
   endfunction

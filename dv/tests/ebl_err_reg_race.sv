@@ -23,12 +23,6 @@ module ebl_test;
   localparam bit [31:0] WIN_TIMEOUT_SET = 32'h0000_0400;
   localparam bit [31:0] ALL_ONES        = 32'hFFFF_FFFF;
 
-  // message codes as {last_be, first_be}, routing in the type field
-  localparam logic [4:0] TYPE_MSG_LOCAL     = 5'b10100;
-  localparam logic [4:0] TYPE_MSG_BROADCAST = 5'b10011;
-  localparam bit [7:0]   MSG_VENDOR0        = 8'h7E;
-  localparam bit [7:0]   MSG_PME_TURN_OFF   = 8'h19;
-
   `include "ebl_case_common.svh"
 
   typedef enum int {
@@ -153,15 +147,8 @@ module ebl_test;
   function automatic ebl_tlp message(int f, logic [4:0] kind, bit [7:0] code, int words,
                                       int index);
     ebl_tlp tlp;
-    tlp = new();
-    tlp.fmt       = words == 0 ? FMT_4DW_NODATA : FMT_4DW_DATA;
-    tlp.pkt_type  = kind;
-    tlp.length    = 10'(words);
-    tlp.first_be  = code[3:0];
-    tlp.last_be   = code[7:4];
-    tlp.requester = HOST_RID;
-    tlp.tag       = 10'(index % 256);
-    tlp.func      = f;
+    tlp     = host_message(f, kind, code, words);
+    tlp.tag = 10'(index % 256);
     for (int i = 0; i < words; i++) tlp.payload.push_back(32'hE000_0000 | index);
     return tlp;
   endfunction

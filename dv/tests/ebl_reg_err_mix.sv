@@ -14,52 +14,14 @@ module ebl_test;
   localparam int        STALL       = 1000;
   localparam int        WIN_BASE    = 'h2000;
   localparam int        WIN_DWS     = 16;
-  localparam int        MSIX_CTRL   = 12;
   localparam bit [31:0] ALL_ONES    = 32'hFFFF_FFFF;
 
-  // message routing in the type field, message code as {last_be, first_be}
-  localparam logic [4:0] TYPE_MSG_LOCAL     = 5'b10100;
-  localparam logic [4:0] TYPE_MSG_BROADCAST = 5'b10011;
-  localparam bit [7:0]   MSG_VENDOR0        = 8'h7E;
-  localparam bit [7:0]   MSG_VENDOR1        = 8'h7F;
-  localparam bit [7:0]   MSG_PME_TURN_OFF   = 8'h19;
-
   `include "ebl_case_common.svh"
+  `include "ebl_reg_table.svh"
 
   // ==========================================================================
   // Register table
   // ==========================================================================
-
-  typedef enum int {
-    ACC_RW,
-    ACC_RO
-  } access_e;
-
-  typedef struct {
-    string     name;
-    int        offset;
-    access_e   access;
-    bit [31:0] mask;
-    bit [31:0] reset;
-    int        low;
-    int        high;
-    bit        clamped;
-  } reg_t;
-
-  function automatic reg_t make_reg(string name, int offset, access_e access, bit [31:0] mask,
-                                    bit [31:0] reset, int low = 0, int high = -1,
-                                    bit clamped = 0);
-    reg_t r;
-    r.name    = name;
-    r.offset  = offset;
-    r.access  = access;
-    r.mask    = mask;
-    r.reset   = reset;
-    r.low     = low;
-    r.high    = high;
-    r.clamped = clamped;
-    return r;
-  endfunction
 
   // Rings stay disabled, so their registers take any value and none moves
   // by itself.
@@ -78,16 +40,7 @@ module ebl_test;
     list.push_back(make_reg("FLT_SIZE", REG_FLT_SIZE, ACC_RW, 32'h0000_000F, 2, 2, 12, 1));
     list.push_back(make_reg("FLT_HEAD", REG_FLT_HEAD, ACC_RW, 32'h0000_0FFF, 0));
     list.push_back(make_reg("FLT_TAIL", REG_FLT_TAIL, ACC_RO, 32'h0, 0));
-    for (int v = 0; v < VECTORS; v++) begin
-      int at;
-      at = int'(REG_MSIX_TABLE) + 16 * v;
-      list.push_back(make_reg($sformatf("MSIX%0d_ADDR_LO", v), at, ACC_RW, 32'hFFFF_FFFC, 0));
-      list.push_back(make_reg($sformatf("MSIX%0d_ADDR_HI", v), at + 4, ACC_RW, ALL_ONES, 0));
-      list.push_back(make_reg($sformatf("MSIX%0d_DATA", v), at + 8, ACC_RW, ALL_ONES, 0));
-      list.push_back(make_reg($sformatf("MSIX%0d_CTRL", v), at + MSIX_CTRL, ACC_RW, 32'h1, 1));
-    end
-    list.push_back(make_reg("MSIX_PBA_LO", REG_MSIX_PBA, ACC_RO, 32'h0, 0));
-    list.push_back(make_reg("MSIX_PBA_HI", int'(REG_MSIX_PBA) + 4, ACC_RO, 32'h0, 0));
+    push_msix_regs(list);
     if (func == 0) begin
       foreach (funcs[i]) begin
         int f;
@@ -153,12 +106,6 @@ module ebl_test;
   // ==========================================================================
   // Register model
   // ==========================================================================
-
-  function automatic bit [31:0] byte_mask(bit [3:0] be);
-    bit [31:0] mask;
-    for (int b = 0; b < 4; b++) mask[8 * b +: 8] = be[b] ? 8'hFF : 8'h00;
-    return mask;
-  endfunction
 
   // The clamp applies to the field after the byte enables, and FLT_HEAD is
   // masked with the ring size in force when it is written.
@@ -443,14 +390,7 @@ module ebl_test;
 
   function automatic ebl_tlp message(int func, logic [4:0] kind, bit [7:0] code, int words);
     ebl_tlp tlp;
-    tlp = new();
-    tlp.fmt       = words == 0 ? FMT_4DW_NODATA : FMT_4DW_DATA;
-    tlp.pkt_type  = kind;
-    tlp.length    = 10'(words);
-    tlp.first_be  = code[3:0];
-    tlp.last_be   = code[7:4];
-    tlp.requester = HOST_RID;
-    tlp.func      = func;
+    tlp = host_message(func, kind, code, words);
     for (int i = 0; i < words; i++) tlp.payload.push_back($urandom());
     return tlp;
   endfunction

@@ -21,27 +21,9 @@ module ebl_test;
   localparam int        FLR_ROUNDS   = 3;
   localparam int        RATE_WRITES  = 256;
   localparam int        RATE_START   = 8;
-  localparam int        MSIX_CTRL    = 12;
 
   `include "ebl_case_common.svh"
-
-  typedef enum int {
-    ACC_RW,
-    ACC_RO,
-    ACC_W1C
-  } access_e;
-
-  // writable or clearable bits, reset value, range of values
-  typedef struct {
-    string     name;
-    int        offset;
-    access_e   access;
-    bit [31:0] mask;
-    bit [31:0] reset;
-    int        low;
-    int        high;
-    bit        clamped;
-  } reg_t;
+  `include "ebl_reg_table.svh"
 
   // A read in flight and the values it may return. Posted writes may pass a
   // read, so the state after each later write of its register is allowed
@@ -66,21 +48,6 @@ module ebl_test;
   // ==========================================================================
   // Register tables
   // ==========================================================================
-
-  function automatic reg_t make_reg(string name, int offset, access_e access, bit [31:0] mask,
-                                    bit [31:0] reset, int low = 0, int high = -1,
-                                    bit clamped = 0);
-    reg_t r;
-    r.name    = name;
-    r.offset  = offset;
-    r.access  = access;
-    r.mask    = mask;
-    r.reset   = reset;
-    r.low     = low;
-    r.high    = high;
-    r.clamped = clamped;
-    return r;
-  endfunction
 
   // CMD_CTRL is left out, because a ring enabled by a stream fetches from
   // whatever base the stream wrote last.
@@ -112,16 +79,7 @@ module ebl_test;
 
   function automatic void msix_regs(ref reg_t list[$]);
     list.delete();
-    for (int v = 0; v < VECTORS; v++) begin
-      int at;
-      at = int'(REG_MSIX_TABLE) + 16 * v;
-      list.push_back(make_reg($sformatf("MSIX%0d_ADDR_LO", v), at, ACC_RW, 32'hFFFF_FFFC, 0));
-      list.push_back(make_reg($sformatf("MSIX%0d_ADDR_HI", v), at + 4, ACC_RW, 32'hFFFF_FFFF, 0));
-      list.push_back(make_reg($sformatf("MSIX%0d_DATA", v), at + 8, ACC_RW, 32'hFFFF_FFFF, 0));
-      list.push_back(make_reg($sformatf("MSIX%0d_CTRL", v), at + MSIX_CTRL, ACC_RW, 32'h1, 1));
-    end
-    list.push_back(make_reg("MSIX_PBA_LO", REG_MSIX_PBA, ACC_RO, 32'h0, 0));
-    list.push_back(make_reg("MSIX_PBA_HI", int'(REG_MSIX_PBA) + 4, ACC_RO, 32'h0, 0));
+    push_msix_regs(list);
   endfunction
 
   // CPL_TIMEOUT stays at or below 0x4000, so the quarantine timeout that
@@ -173,12 +131,6 @@ module ebl_test;
   // ==========================================================================
   // Register model
   // ==========================================================================
-
-  function automatic bit [31:0] byte_mask(bit [3:0] be);
-    bit [31:0] mask;
-    for (int b = 0; b < 4; b++) mask[8 * b +: 8] = be[b] ? 8'hFF : 8'h00;
-    return mask;
-  endfunction
 
   // The clamp applies to the field after the byte enables, and ring indices
   // are masked with the ring size in force when they are written.
