@@ -157,10 +157,10 @@ module ebl_dma_itags
   // ==========================================================================
 
   // A tag is granted two cycles after the take, once its context is written,
-  // and only if the request stayed raised the whole time. A withdrawn
-  // request leaves its tag to be cancelled, which returns it to the pool
-  // through the buffer without quarantine, as no read was ever sent. A tag
-  // that a function reset retired meanwhile is not granted either.
+  // and only if the request stayed raised the whole time and the tag is
+  // still live. A tag whose grant is withheld is cancelled, whatever marked
+  // it pending meanwhile, and the buffer returns it to the pool silently and
+  // without quarantine, as no unit holds it and no read was ever sent.
   always_comb begin
     for (int u = 0; u < ITAG_USERS; u++) begin
       gnt[u] = gnt_due[u] && req_valid[u] && !withdrawn[u] && busy_live[u];
