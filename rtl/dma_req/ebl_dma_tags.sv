@@ -492,7 +492,8 @@ module ebl_dma_tags
       // A withheld grant cancels its tag even when a sweep, flush or drop has
       // marked it pending first, because no unit holds the tag. The cancel
       // comes before the tag is settled, so its reason is the one retired.
-      if (int_cancel && !retired[ti(int_cancel_tag)]) begin
+      if (int_cancel && state[ti(int_cancel_tag)] == TS_SENT &&
+          !retired[ti(int_cancel_tag)]) begin
         pending[ti(int_cancel_tag)] <= 1'b1;
         reason[ti(int_cancel_tag)]  <= RET_CANCEL;
       end
