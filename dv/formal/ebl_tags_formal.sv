@@ -95,23 +95,87 @@ module ebl_tags_formal
   assert property (@(posedge clk) !(rst_n && started) || h_uncount);
 
   // ==========================================================================
+  // Grant and cancel of internal tags
+  // ==========================================================================
+
+  logic              int_retire;
+  logic [TIDX_W-1:0] retire_index;
+
+  assign int_retire   = retire_valid && int'(retire_tag) >= NUM_TAGS && int'(retire_tag) < TAGS;
+  assign retire_index = retire_tag[TIDX_W-1:0];
+
+  // A retire that reaches a unit names a tag granted to it since its take,
+  // and a cancel names a tag never granted.
+  retire_after_grant :
+  assert property (@(posedge clk) !(rst_n && started && int_retire) ||
+      retire_reason == RET_CANCEL || retire_reason == RET_STALE || granted[retire_index]);
+
+  cancel_before_grant :
+  assert property (@(posedge clk) !(rst_n && started && int_retire && retire_reason == RET_CANCEL)
+      || !granted[retire_index]);
+
+  // A tag taken and never granted keeps its cancel pending, off the issue
+  // list, until the cancel leaves, whatever marked the tag first. It leaves
+  // only once.
+  logic [TAGS-1:0] cancel_held;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      cancel_held[t] = !owed[t] ||
+          (dut.pending[t] && dut.reason[t] == RET_CANCEL && !dut.listed[t]) ||
+          (retire_valid && retire_tag == TAG_W'(t) && retire_reason == RET_CANCEL);
+    end
+  end
+
+  cancel_pending :
+  assert property (@(posedge clk) !(rst_n && started) || &cancel_held);
+
+  cancel_once :
+  assert property (@(posedge clk) !(rst_n && started && int_retire) ||
+      granted[retire_index] || !retired_once[retire_index]);
+
+  // A grant names the tag taken for its user two cycles before, which has
+  // no retire pending, picked or sent.
+  for (genvar u = 0; u < 2; u++) begin : g_grant
+    grant_live :
+    assert property (@(posedge clk) !(rst_n && started && int_gnt[u]) ||
+        (window_valid[GRANT_LATENCY-1] && window_user[GRANT_LATENCY-1] == u[0] &&
+         int_gnt_tag == window_tag[GRANT_LATENCY-1] && !dut.pending[int_gnt_tag[TIDX_W-1:0]] &&
+         !dut.retired[int_gnt_tag[TIDX_W-1:0]] && !retired_once[int_gnt_tag[TIDX_W-1:0]]));
+  end
+
+  // ==========================================================================
   // Cover
   // ==========================================================================
 
-  // The cover task runs on DMA tag 0 alone with a tick every cycle, to reach
-  // the end of a quarantine in few solver steps. Its trace is also a trace of
-  // the proof's inputs.
+  // The solver picks one of two modes at the start. The first runs on DMA
+  // tag 0 alone with a tick every cycle, to reach the end of a quarantine in
+  // few solver steps. The second runs the internal tags of function 0 alone,
+  // with resets and withdrawn requests. A trace of either mode is also a
+  // trace of the proof's inputs.
 `ifdef COVER
+  logic itag_mode;
+
+  always_ff @(posedge clk) begin
+    itag_mode <= itag_mode;
+  end
+
   always_comb begin
     if (started) begin
       assume (rst_n);
     end
-    if (rst_n && started) begin
+    if (rst_n && started && !itag_mode) begin
       assume (int_req_valid == '0 && int_drop_valid == '0 && quiesce == '0);
       assume (!flush_valid && issue_valid == '0 && issue_drop == '0 && !release_valid[1]);
       assume (tick_step && quar_step && rsv_tags == 6'd1 && alloc_stamp == tick_count);
       assume (rsv_func == '0 && alloc_func == '0 && rsv_blocks == '0 && alloc_blocks == '0);
       assume (!alloc_epoch && sent_tag == '0 && release_tag[0] == '0 && release_quar[0]);
+    end
+    if (rst_n && started && itag_mode) begin
+      assume (!rsv_commit && !alloc_valid && !sent_valid && !flush_valid && !push_valid);
+      assume (issue_valid == '0 && issue_drop == '0 && tx_grant_valid == '0);
+      assume (int_drop_valid == '0 && release_valid == '0 && tick_step && quar_step && link_up);
+      assume (int_req_prefetch == '0 && int_req_addr == '0 && int_req_func == '0);
     end
   end
 `endif
@@ -130,5 +194,45 @@ module ebl_tags_formal
 
   requar_reached :
   cover property (@(posedge clk) rst_n && started && requar);
+
+  // reached: a reset sweep marking an internal tag in the cycle after its
+  // take, the cancel of such a tag, and its cancel retire
+  logic [TAGS-1:0] swept_early;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      swept_early <= '0;
+    end else begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (taken[t]) begin
+          swept_early[t] <= 1'b0;
+        end else if (dut.swept[t] && window_valid[0] && window_tag[0] == TAG_W'(t)) begin
+          swept_early[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  logic sweep_after_take;
+
+  always_comb begin
+    sweep_after_take = 1'b0;
+    for (int t = NUM_TAGS; t < TAGS; t++) begin
+      if (dut.swept[t] && window_valid[0] && window_tag[0] == TAG_W'(t)) begin
+        sweep_after_take = 1'b1;
+      end
+    end
+  end
+
+  sweep_after_take_reached :
+  cover property (@(posedge clk) rst_n && started && sweep_after_take);
+
+  swept_cancel_reached :
+  cover property (@(posedge clk) rst_n && started && dut.int_cancel &&
+      int'(dut.int_cancel_tag) < TAGS && swept_early[dut.int_cancel_tag[TIDX_W-1:0]]);
+
+  swept_cancel_retire_reached :
+  cover property (@(posedge clk) rst_n && started && int_retire && retire_reason == RET_CANCEL &&
+      swept_early[retire_index]);
 
 endmodule

@@ -374,6 +374,135 @@
   end
 
   // ==========================================================================
+  // Grant window of the internal tags
+  // ==========================================================================
+
+  // A tag taken for a user is granted to it two cycles later or never.
+  // window: taken one or two cycles ago, the grant cycle last
+  // granted: granted to its user since its last take
+  // retired_once: retired other than as stale since its last take
+  // owed: taken, past its grant cycle without a grant, and not yet retired
+  localparam int GRANT_LATENCY = 2;
+
+  logic [GRANT_LATENCY-1:0]            window_valid;
+  logic [GRANT_LATENCY-1:0][TAG_W-1:0] window_tag;
+  logic [GRANT_LATENCY-1:0]            window_user;
+  logic [         TAGS-1:0]            in_window;
+  logic [         TAGS-1:0]            granted;
+  logic [         TAGS-1:0]            retired_once;
+  logic [         TAGS-1:0]            owed;
+
+  always_comb begin
+    in_window = '0;
+    for (int k = 0; k < GRANT_LATENCY; k++) begin
+      if (window_valid[k] && int'(window_tag[k]) < TAGS) begin
+        in_window[window_tag[k][TIDX_W-1:0]] = 1'b1;
+      end
+    end
+    for (int t = 0; t < TAGS; t++) begin
+      owed[t] = (t >= NUM_TAGS) && out[t] && !in_window[t] && !granted[t] && !retired_once[t];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_valid <= '0;
+      granted      <= '0;
+      retired_once <= '0;
+    end else begin
+      window_valid <= {window_valid[GRANT_LATENCY-2:0], dut.int_take};
+      for (int t = 0; t < TAGS; t++) begin
+        if (taken[t]) begin
+          granted[t]      <= 1'b0;
+          retired_once[t] <= 1'b0;
+        end else begin
+          if (|int_gnt && int_gnt_tag == TAG_W'(t)) begin
+            granted[t] <= 1'b1;
+          end
+          if (retire_valid && retire_tag == TAG_W'(t) && retire_reason != RET_STALE) begin
+            retired_once[t] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    window_tag  <= {window_tag[GRANT_LATENCY-2:0], dut.int_tag};
+    window_user <= {window_user[GRANT_LATENCY-2:0], dut.u_itags.user};
+  end
+
+  // A user asks for a transmit grant only on a tag granted to it. The buffer
+  // learns of an internal tag from its context and frees it after its read
+  // or its retire, so it never releases a tag inside its window.
+  always_comb begin
+    if (rst_n && started) begin
+      for (int u = 0; u < 2; u++) begin
+        assume (!tx_grant_valid[u] || int'(tx_grant_tag[u]) >= TAGS ||
+                granted[tx_grant_tag[u][TIDX_W-1:0]]);
+      end
+      for (int s = 0; s < SEGS; s++) begin
+        assume (!release_valid[s] || int'(release_tag[s]) >= TAGS ||
+                !in_window[release_tag[s][TIDX_W-1:0]]);
+      end
+    end
+  end
+
+  // The window follows the allocator's grant pipeline. A tag in its window
+  // has no retire picked, a cancelled tag stays retired until the buffer
+  // releases it, and a granted tag is never marked for a cancel. A read is
+  // sent only on a granted tag.
+  logic h_window;
+
+  always_comb begin
+    h_window = (dut.u_itags.ctx_valid == window_valid[0]) &&
+        (!window_valid[0] || dut.u_itags.ctx_tag == window_tag[0]) &&
+        (!window_valid[1] || dut.u_itags.gnt_tag == window_tag[1]) &&
+        !(&window_valid && (window_tag[0] == window_tag[1] || window_user[0] == window_user[1]));
+    for (int u = 0; u < 2; u++) begin
+      logic first;
+      logic second;
+      first  = window_valid[0] && window_user[0] == u[0];
+      second = window_valid[1] && window_user[1] == u[0];
+      if (dut.u_itags.ctx_due[u] != first || dut.u_itags.gnt_due[u] != second ||
+          dut.u_itags.busy[u] != (first || second) ||
+          (first && dut.u_itags.busy_tag[u] != window_tag[0]) ||
+          (second && dut.u_itags.busy_tag[u] != window_tag[1])) begin
+        h_window = 1'b0;
+      end
+    end
+    for (int k = 0; k < GRANT_LATENCY; k++) begin
+      if (window_valid[k]) begin
+        if (int'(window_tag[k]) < NUM_TAGS || int'(window_tag[k]) >= TAGS) begin
+          h_window = 1'b0;
+        end else begin
+          logic [TIDX_W-1:0] t;
+          t = window_tag[k][TIDX_W-1:0];
+          if (!out[t] || dut.state[t] != TS_SENT || dut.retired[t] || granted[t] ||
+              retired_once[t] || dut.settle[TIDX_W'(t) - TIDX_W'(NUM_TAGS)] != '0 ||
+              (k == 0 && dut.pending[t])) begin
+            h_window = 1'b0;
+          end
+        end
+      end
+    end
+    for (int t = NUM_TAGS; t < TAGS; t++) begin
+      if (out[t] && retired_once[t] && !granted[t] && (!dut.retired[t] || dut.pending[t])) begin
+        h_window = 1'b0;
+      end
+      if (out[t] && granted[t] && dut.pending[t] && dut.reason[t] == RET_CANCEL) begin
+        h_window = 1'b0;
+      end
+      if (granted_read[t] && !granted[t]) begin
+        h_window = 1'b0;
+      end
+    end
+  end
+
+  h_grant_window :
+  assert property (@(posedge clk) !(rst_n && started) || h_window);
+
+  // ==========================================================================
   // Contracts of the read path, the controller and the buffer
   // ==========================================================================
 
