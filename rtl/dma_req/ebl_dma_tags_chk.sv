@@ -43,8 +43,16 @@ module ebl_dma_tags_chk
     input logic [    ICNT_W-1:0] take_held,
     input logic [ITAG_USERS-1:0] req_valid,
     input logic [ITAG_USERS-1:0] gnt,
+    input logic [     TAG_W-1:0] gnt_tag,
     input logic                  gnt_live,
     input logic                  gnt_due,
+
+    // cancels of withheld grants
+    input logic             cancel_valid,
+    input logic [TAG_W-1:0] cancel_tag,
+    input logic             cancel_taken,
+    input logic             cancel_retired,
+    input logic             cancel_settled,
 
     // drops of granted internal tags
     input logic [ITAG_USERS-1:0] drop_valid,
@@ -150,20 +158,24 @@ module ebl_dma_tags_chk
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic tag_clear(input logic [TAG_W-1:0] tag);
-    logic              in_lane;
-    logic [TIDX_W-1:0] index;
-    index   = ti(tag);
+  function automatic logic on_lane(input logic [TAG_W-1:0] tag);
+    logic in_lane;
     in_lane = retire_valid && retire_tag == tag;
     for (int k = 0; k < RETIRE_LATENCY; k++) begin
       if (lane_valid[k] && lane_tag[k] == tag) begin
         in_lane = 1'b1;
       end
     end
+    return in_lane;
+  endfunction
+
+  function automatic logic tag_clear(input logic [TAG_W-1:0] tag);
+    logic [TIDX_W-1:0] index;
+    index = ti(tag);
     if (int'(tag) >= TAGS) begin
       return 1'b0;
     end
-    return !shadow_out[index] && !in_lane && !reset_quar &&
+    return !shadow_out[index] && !on_lane(tag) && !reset_quar &&
         !(shadow_quar[index] && tick_total - issue_tick[index] < QUAR_TICKS);
   endfunction
 
@@ -220,6 +232,60 @@ module ebl_dma_tags_chk
   a_tag_reuse_int :
   assert property (take |-> take_clear)
   else $error("internal tag %0d reused while outstanding or quarantined", take_tag);
+
+  // ==========================================================================
+  // Withheld grants
+  // ==========================================================================
+
+  // A cancel comes in the grant cycle, two cycles after the take, and a
+  // pending internal tag settles only after three cycles. The cancel thus
+  // always finds its tag taken and sets the reason before any retire of the
+  // tag is picked.
+  localparam int ITAG_W = $clog2(ITAGS);
+
+  logic cancel_internal;
+  logic cancel_lane;
+
+  assign cancel_internal = int'(cancel_tag) >= NUM_TAGS && int'(cancel_tag) < TAGS;
+  assign cancel_lane     = on_lane(cancel_tag);
+
+  a_cancel_taken :
+  assert property (cancel_valid |-> cancel_internal && cancel_taken)
+  else $error("internal tag %0d cancelled while not taken", cancel_tag);
+  a_cancel_unretired :
+  assert property (cancel_valid |-> !cancel_retired && !cancel_lane)
+  else $error("internal tag %0d cancelled after its retire was sent", cancel_tag);
+  a_cancel_unsettled :
+  assert property (cancel_valid |-> !cancel_settled)
+  else $error("internal tag %0d cancelled after it settled for retire", cancel_tag);
+
+  // Granted since take, per internal tag
+  logic [ITAGS-1:0] granted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      granted <= '0;
+    end else begin
+      if (|gnt && int'(gnt_tag) >= NUM_TAGS) begin
+        granted[gnt_tag[ITAG_W-1:0]] <= 1'b1;
+      end
+      if (take) begin
+        granted[take_tag[ITAG_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  a_cancel_ungranted :
+  assert property (cancel_valid |-> !granted[cancel_tag[ITAG_W-1:0]])
+  else $error("internal tag %0d cancelled after its grant", cancel_tag);
+
+  // No unit holds a tag that was never granted, so the buffer must end it
+  // silently and without quarantine.
+  a_ungranted_cancel :
+  assert property (retire_valid && int'(retire_tag) >= NUM_TAGS &&
+      !granted[retire_tag[ITAG_W-1:0]] |-> retire_reason == RET_CANCEL)
+  else $error("internal tag %0d retired as %s although never granted", retire_tag,
+              retire_reason.name());
 
   // ==========================================================================
   // Internal reads between transmit grant and issue
@@ -443,52 +509,58 @@ bind ebl_dma_tags ebl_dma_tags_chk #(
     .NUM_TAGS(NUM_TAGS),
     .ITAGS   (ITAGS)
 ) u_tags_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .quar_count   (quar_count),
-    .cpl_timeout  (u_regs.timeout),
-    .reset_quar   (reset_quar),
-    .alloc_valid  (alloc_valid),
-    .alloc_tag    (alloc_tag),
-    .take_tag     (int_tag),
-    .sent_valid   (sent_valid),
-    .sent_tag     (sent_tag),
-    .issue_valid  (issue_valid),
-    .issue_drop   (issue_drop),
-    .issue_tag    (issue_tag),
-    .release_valid(release_valid),
-    .release_tag  (release_tag),
-    .release_quar (release_quar),
-    .retire_valid (retire_valid),
-    .retire_tag   (retire_tag),
-    .retire_reason(retire_reason),
-    .take         (int_take),
-    .take_free    (int_free[int_index]),
-    .take_in_lane (retire_lane[ti(int_tag)]),
-    .take_prefetch(int_req_prefetch[u_itags.user]),
-    .take_held    (int_used[fi(int_take_func)]),
-    .req_valid    (int_req_valid),
-    .gnt          (int_gnt),
-    .gnt_live     (state[ti(int_gnt_tag)] == TS_SENT && !retired[ti(int_gnt_tag)]),
-    .gnt_due      (int_due[int_gnt_tag[ITAG_W-1:0]]),
-    .drop_valid   (int_drop_valid),
-    .drop_live    ({live[ti(int_drop_tag[1])] && !dropped[ti(int_drop_tag[1])],
-                    live[ti(int_drop_tag[0])] && !dropped[ti(int_drop_tag[0])]}),
-    .drop_due     ({int_due[int_drop_tag[1][ITAG_W-1:0]], int_due[int_drop_tag[0][ITAG_W-1:0]]}),
-    .tx_gnt_valid (int_tx_gnt_valid),
-    .tx_gnt_tag   (int_tx_gnt_tag),
-    .tag_live     (live | pending),
-    .tag_listed   (listed),
-    .tag_owner    (owner),
-    .quiesce      (quiesce),
-    .int_used     (int_used),
-    .int_held     (u_itags.int_held),
-    .free_count   (u_itags.free_count),
-    .empty_funcs  (u_itags.empty_funcs),
-    .int_free     (int_free),
-    .uncounted    (uncounted),
-    .uncount_valid(int_uncount),
-    .uncount_func (int_uncount_func),
-    .qexit_q      (qexit_q),
-    .qexit_tag_q  (qexit_tag_q)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .quar_count    (quar_count),
+    .cpl_timeout   (u_regs.timeout),
+    .reset_quar    (reset_quar),
+    .alloc_valid   (alloc_valid),
+    .alloc_tag     (alloc_tag),
+    .take_tag      (int_tag),
+    .sent_valid    (sent_valid),
+    .sent_tag      (sent_tag),
+    .issue_valid   (issue_valid),
+    .issue_drop    (issue_drop),
+    .issue_tag     (issue_tag),
+    .release_valid (release_valid),
+    .release_tag   (release_tag),
+    .release_quar  (release_quar),
+    .retire_valid  (retire_valid),
+    .retire_tag    (retire_tag),
+    .retire_reason (retire_reason),
+    .take          (int_take),
+    .take_free     (int_free[int_index]),
+    .take_in_lane  (retire_lane[ti(int_tag)]),
+    .take_prefetch (int_req_prefetch[u_itags.user]),
+    .take_held     (int_used[fi(int_take_func)]),
+    .req_valid     (int_req_valid),
+    .gnt           (int_gnt),
+    .gnt_tag       (int_gnt_tag),
+    .cancel_valid  (int_cancel),
+    .cancel_tag    (int_cancel_tag),
+    .cancel_taken  (state[ti(int_cancel_tag)] == TS_SENT),
+    .cancel_retired(retired[ti(int_cancel_tag)]),
+    .cancel_settled(settled[ti(int_cancel_tag)]),
+    .gnt_live      (state[ti(int_gnt_tag)] == TS_SENT && !retired[ti(int_gnt_tag)]),
+    .gnt_due       (int_due[int_gnt_tag[ITAG_W-1:0]]),
+    .drop_valid    (int_drop_valid),
+    .drop_live     ({live[ti(int_drop_tag[1])] && !dropped[ti(int_drop_tag[1])],
+                     live[ti(int_drop_tag[0])] && !dropped[ti(int_drop_tag[0])]}),
+    .drop_due      ({int_due[int_drop_tag[1][ITAG_W-1:0]], int_due[int_drop_tag[0][ITAG_W-1:0]]}),
+    .tx_gnt_valid  (int_tx_gnt_valid),
+    .tx_gnt_tag    (int_tx_gnt_tag),
+    .tag_live      (live | pending),
+    .tag_listed    (listed),
+    .tag_owner     (owner),
+    .quiesce       (quiesce),
+    .int_used      (int_used),
+    .int_held      (u_itags.int_held),
+    .free_count    (u_itags.free_count),
+    .empty_funcs   (u_itags.empty_funcs),
+    .int_free      (int_free),
+    .uncounted     (uncounted),
+    .uncount_valid (int_uncount),
+    .uncount_func  (int_uncount_func),
+    .qexit_q       (qexit_q),
+    .qexit_tag_q   (qexit_tag_q)
 );
