@@ -37,7 +37,7 @@ module ebl_dma_itags
     output logic [ITAG_USERS-1:0][TAG_W-1:0] busy_tag,
     input  logic [ITAG_USERS-1:0]            busy_live,
 
-    // Withdrawn request
+    // Withheld grant
     output logic             cancel_valid,
     output logic [TAG_W-1:0] cancel_tag,
 

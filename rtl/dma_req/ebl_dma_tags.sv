@@ -489,8 +489,8 @@ module ebl_dma_tags
           reason[ti(int_drop_tag[u])]  <= RET_STALE;
         end
       end
-      // A withheld grant cancels its tag even when a sweep, flush or drop has
-      // marked it pending first, because no unit holds the tag. The cancel
+      // A withheld grant cancels its tag even when the reset sweep marked it
+      // pending a cycle earlier, because no unit holds the tag. The cancel
       // comes before the tag is settled, so its reason is the one retired.
       if (int_cancel && state[ti(int_cancel_tag)] == TS_SENT &&
           !retired[ti(int_cancel_tag)]) begin
