@@ -813,10 +813,11 @@ state changes.
 
 **Internal tags.** ``ebl_dma_itags`` takes one request a cycle, the walker
 and the invalidation unit in turn, writes the tag's context in the next cycle
-and grants it in the cycle after, provided the request stayed raised. A
-withdrawn request's tag is cancelled through the retire lane. A function may
-hold eight tags, quarantined ones included, and seven for prefetches. A
-function reset retire (``RET_FLR``) made while ``link_up`` is low, or while
+and grants it in the cycle after, provided the request stayed raised and no
+function reset has marked the tag. A tag whose grant is withheld is cancelled
+through the retire lane, also when the reset sweep marked it first, so it is
+answered to no unit. A function may hold eight tags, quarantined ones
+included, and seven for prefetches. A function reset retire (``RET_FLR``) made while ``link_up`` is low, or while
 the function is in the reset that a link down started, is marked on the tag.
 When its retire leaves on the lane, the tag leaves the function's cap count
 and is flagged uncounted, and the put at the end of its quarantine lowers
@@ -943,6 +944,9 @@ The checker ``ebl_dma_tags_chk`` asserts the following:
   seven
 * a grant goes only to a raised request, never twice in a row, and with a tag
   still live
+* a withheld grant is cancelled in its grant cycle, while its tag is taken,
+  never granted, not yet settled for retire and not on the retire lane
+* an internal tag that was never granted is retired only as a cancel
 * a drop names a live tag that is not due and was not dropped before
 * an internal read is reported granted only on a tag with no retire, is
   accepted by the controller only once reported, and its tag is retired only

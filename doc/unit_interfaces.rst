@@ -269,12 +269,12 @@ The walker and the invalidation unit request a tag with the function and the
 64-byte line address. The manager takes a request when a tag is free and the
 function is below its cap, and ``gnt`` pulses with the tag two cycles later,
 once its static context is written. ``gnt`` is given only in a cycle where
-``req_valid`` is high and only if it stayed high since the take. A request
-withdrawn in between gets no grant, and its tag is cancelled on the retire
-lane (``RET_CANCEL``) and returns to the pool without quarantine, because no
-read was sent with it. A taken tag that a function reset retires before its
-grant is not granted either. A request may be withdrawn when ``func_full``
-or ``quiesce`` rises or ``bme`` falls for its function.
+``req_valid`` is high and only if it stayed high since the take, and only
+while the tag is not marked for a function reset. A tag whose grant is
+withheld for either cause is cancelled on the retire lane (``RET_CANCEL``).
+It is answered to no unit and returns to the pool without quarantine,
+because no read was sent with it. A request may be withdrawn when
+``func_full`` or ``quiesce`` rises or ``bme`` falls for its function.
 
 ``func_full[f]`` is set while *f* holds eight internal tags
 (``INT_TAG_CAP``), quarantined ones included, and ``func_pf_full[f]`` while
