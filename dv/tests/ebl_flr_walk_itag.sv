@@ -154,8 +154,9 @@ module ebl_test;
     req.may_error = 1;
     while (!req.accepted) @(posedge tb_top.clk);
     at = req.accept_cycle + offset;
-    what = $sformatf("function %0d %s, %s %0d cycles after acceptance%s", f,
-                     write ? "write" : "read", link ? "link down" : "reset", offset,
+    what = $sformatf("function %0d %s accepted at phase %0d, %s %0d cycles later%s", f,
+                     write ? "write" : "read", req.accept_cycle % tb_top.NF,
+                     link ? "link down" : "reset", offset,
                      with_bme ? $sformatf(", BME fall at %0d", bme_lead) : "");
 
     if (link) begin
