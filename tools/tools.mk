@@ -47,6 +47,12 @@ export SYNTH_DEFINES     = $(SYNTH_RTL_DEFINES)
 export SYNTH_THREADS
 export SYNTH_EFFORT      ?= medium
 
+# The whole block misses the clock by a few picoseconds at the default
+# effort. It is built at high effort, which keeps the better of two builds
+# and takes about five times as long, so its limit is longer.
+$(SYNTH_WHOLE:%=build/synth/%.result): export SYNTH_EFFORT = high
+$(SYNTH_WHOLE:%=build/synth/%.result): SYNTH_LIMIT_S = 7200
+
 # ----------------------------------------------------------------------------
 # Versions
 # ----------------------------------------------------------------------------
