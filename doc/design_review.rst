@@ -609,3 +609,24 @@ it, the fix now in the design or the testbench, and the test that covers it.
        ``test_cpl_mps_requester_over``, each also at 128 tags,
        ``rx_parser_vectors``, ``ebl_malformed``, and ``ebl_smoke`` at 0 and
        63 VFs
+   * - C19
+     - Medium
+     - A VF's command ring asks for an internal tag in the cycle of the VF's
+       function reset request, and the tag is taken. The reset sweep reaches
+       the VF in the next cycle and marks the tag for a reset retire. The
+       grant is then withheld, and its cancel is ignored because the tag is
+       no longer live, so the retire answers the ring unit, which never
+       held the tag, and quarantines the tag. The walker's tag requests take
+       the same path.
+     - A withheld grant cancels its tag whenever the tag is taken and not
+       yet retired, whatever marked it first. The cancel comes two cycles
+       after the take, and a marked internal tag settles for three cycles
+       before its retire can be picked, so the cancel's reason is always the
+       one retired. Such a tag is answered to no unit and freed without
+       quarantine. No other path can mark a tag between its take and its
+       grant.
+     - ``test_flr_ring_itag``, ``test_flr_walk_itag`` and
+       ``test_link_walk_itag``, each also at 128 tags,
+       ``test_itag_storm_*``, ``a_ungranted_cancel`` and the cancel
+       assertions of ``ebl_dma_tags_chk``, proof ``ebl_tags``, mutant
+       ``m038``

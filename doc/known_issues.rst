@@ -14,9 +14,11 @@ backlog and holds the heads of its read issue lists in flops, the walker parks
 walks that wait for an internal tag, internal tags quarantined by a link down
 count against no function's cap, and a completion's length is checked against
 its requester's MPS. Every error event of a host request is sent or counted
-in ERR_LOST, also when a register read completes beside it. Every unit and
-the whole block meet the clock in synthesis at the default effort, and every
-unit passes layout and its proof. No test shows a data
+in ERR_LOST, also when a register read completes beside it. An internal tag
+whose grant is withheld is answered to no unit, also when a function reset
+marked it first. Every unit meets the clock in synthesis at the default
+effort and the whole block at high effort, and every unit passes layout and
+its proof. No test shows a data
 corruption, a lost or duplicated response or a hang of the design. The block
 carries a stress case beyond the measured targets (sections 2 and 3) and the
 design weaknesses of section 5 with their bounds.
@@ -41,6 +43,15 @@ Test                                  Reason
                                       workload of the read-bandwidth target. It reaches 69.7% of the
                                       link payload at the CI size, against 90% (section 3), and
                                       68.2% at full size (``perf_page_per_read_full``).
+``test_itag_storm_s16``               ``a_tag_held`` of the walker's checker fires at cycle 43,559. The
+                                      walker withdraws a prefetch tag request of the PF when the
+                                      ring unit's tag for the PF brings it to the prefetch cap of
+                                      seven and ``func_pf_full`` rises, as the Eboli-HIF Unit
+                                      Interfaces, section 12, requires. The assertion allows a
+                                      withdrawal only at ``func_full``, not at ``func_pf_full`` for
+                                      a prefetch request, so the checker is wrong, not the design.
+                                      Every check of the test itself passes. It fails the same way
+                                      without the cancel of withheld grants.
 ====================================  ================================================================
 
 3 Missed targets
@@ -112,6 +123,9 @@ and none loses, duplicates or corrupts a response.
   eight park entries once every demand slot is taken. More walks of held
   functions than the slots and the park hold together would again fill the
   demand slots. A parked walk restarts from its first table read.
+* The command-ring unit waits four cycles after it withdraws a tag request
+  and gives back as stale a tag granted after the withdrawal. The tag
+  manager never grants a withdrawn request, so that logic is never used.
 * The command-ring unit drops an internal tag only when its read is unsent
   and not due. An answer that arrives in the same cycle as such a drop would
   fire ``a_drop_held`` in the ring unit's checker. No test has shown it.

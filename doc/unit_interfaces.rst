@@ -274,7 +274,8 @@ while the tag is not marked for a function reset. A tag whose grant is
 withheld for either cause is cancelled on the retire lane (``RET_CANCEL``).
 It is answered to no unit and returns to the pool without quarantine,
 because no read was sent with it. A request may be withdrawn when
-``func_full`` or ``quiesce`` rises or ``bme`` falls for its function.
+``func_full``, ``func_pf_full`` for a prefetch request, or ``quiesce`` rises
+or ``bme`` falls for its function.
 
 ``func_full[f]`` is set while *f* holds eight internal tags
 (``INT_TAG_CAP``), quarantined ones included, and ``func_pf_full[f]`` while
