@@ -84,13 +84,7 @@ module ebl_test;
   // Helpers
   // ==========================================================================
 
-  function automatic addr_t va_of(int f, int page);
-    return VA + addr_t'(f) * 64'h10_0000_0000 + addr_t'(page) * 64'h20_0000;
-  endfunction
-
-  function automatic addr_t pa_of(int f, int page);
-    return phys + addr_t'(f) * 64'h4_0000 + addr_t'(page % 64) * 4096;
-  endfunction
+  `include "ebl_walk_pages.svh"
 
   function automatic longint quarantine_tick();
     return quarantine_timeout() / TIMEOUT_TICKS;
