@@ -31,8 +31,8 @@ way by ``make coverage``.
 2 Failing tests
 ===============
 
-The tests below fail on the design as it stands. They stay in their test
-lists, ``dv/tests/tests.txt`` for ``make test`` and
+The tests below fail on the design and testbench as they stand. They stay
+in their test lists, ``dv/tests/tests.txt`` for ``make test`` and
 ``dv/tests/tests_full.txt`` for ``make perf-full``, or in
 ``dv/cover/known.txt`` for ``make coverage``.
 
@@ -52,6 +52,20 @@ Test                                  Reason
                                       a prefetch request, so the checker is wrong, not the design.
                                       Every check of the test itself passes. It fails the same way
                                       without the cancel of withheld grants.
+``test_itag_storm_s5``,               Under Verilator, in ``make coverage`` only, each stops on an
+``test_itag_storm_s9_tag128``,        UNMAPPED_WR event of a VF's CMD_TAIL write in a round where
+``test_itag_storm_s14_tag128``        the test gives that VF only a BME fall (seed 5: function 27 at
+                                      cycle 34,660). The fault is in the test. Its task ``hit`` reads
+                                      its arguments after a wait, and Verilator shares the task's
+                                      storage among the lanes that call it at once, so a BME fall or
+                                      a reset goes to another lane's function. That function's
+                                      write then meets its reset and is logged UNMAPPED_WR, as the
+                                      Eboli-HIF Host Interface Specification, sections 9 and 10.2,
+                                      requires. Copying the arguments into locals of each branch
+                                      before the wait made all five storm lines pass under Verilator
+                                      in a trial. The fix is not in the test, and the other tasks of
+                                      the testbench that wait inside a fork were not checked for the
+                                      same fault. The same lines pass in the simulator.
 ====================================  ================================================================
 
 3 Missed targets
