@@ -105,13 +105,13 @@ with the equivalence proofs of the routed netlists, the gate-level test and
 the start-from-X check, and every check passes.
 
 ``make ci`` aims at half an hour on the CI machine. On the RTL of this
-commit it took 2,788 s on an eight-core machine with no other job, and it
-took 2,575 s on the CI machine at the last landing, so it misses that aim.
-The coverage step is the longest, and it already builds one binary for each
-top-level build, which all the tests of that build share. The test step
-took 1,646 s on eight job slots and would take about four times as long on
-two, and the coverage step built its binaries in 4,809 CPU seconds, so on a
-machine with two cores ``make ci`` would pass the two-hour limit of CI.
+commit it took 3,369 s on an eight-core machine with one diagnosis run of
+two jobs beside it, and it took 2,274 s on the CI machine at the last
+landing, so it misses that aim. The coverage step is the longest, and it
+already builds one binary for each top-level build, which all the tests of
+that build share. The test step took 2,614 s on eight job slots and would
+take about four times as long on two, so on a machine with two cores
+``make ci`` would pass the two-hour limit of CI.
 
 5 Design weaknesses
 ===================
@@ -231,10 +231,16 @@ and none loses, duplicates or corrupts a response.
   its proof pairs each register. This costs about 25,500 cells and 2,700
   square micrometres at the layout build. The proof still starts from
   ``rst_n`` low for two cycles, and gives no answer without a reset.
-* The whole block meets the clock in synthesis by 6 ps at the default
-  effort. Paths in units that a change does not touch have moved by up to
-  about 40 ps between synthesis runs, so a later change anywhere can make
-  the whole block miss again.
+* The whole block meets the clock in synthesis by 5 ps at high effort and
+  misses it by 2 ps at the default effort. Paths in units that a change does
+  not touch have moved by up to about 40 ps between synthesis runs, so a
+  later change anywhere can make the whole block miss again. A build at high
+  effort takes about five times as long.
+* The reset-sweep and grant-window tests reach the fault of a tag marked in
+  the cycle after its take only at one phase of the sweep, so they step the
+  cycle of each request through every phase. The top-level tests show each
+  function's internal tags back only through its own cap or through
+  internal signals, not through a register.
 * Two faults planted in copies of the MMIO target, a completion loaded while
   the stage is busy and a doorbell stored beside the second DW of another,
   are caught by ``mmio_read_race`` and the MMIO checker, but not by the

@@ -52,9 +52,9 @@ section 2, gives the commit of each run.
 | Long random runs, seeds 101 to 108       | all pass  | 8 of 8 pass                       | `make random-long` |
 | Slow-corner slack at 533 MHz             | 0 ps      | each unit alone at the default effort +1 to +608 ps, the whole block at high effort +5 ps (-2 ps at the default effort), for an ideal clock because the constraints set no clock uncertainty | `make synth` |
 | Layout at 533 MHz, both corners, proved  | 12 units  | 12 of 12 pass: setup and hold met at both corners, no router fault, no open net, every routed netlist proved equal to the RTL; gate level passes | `make pnr` |
-| Line and branch coverage                 | 90% each  | 98.8% of lines, 96.6% of branches, 51 of 51 cover points; 1 of 177 runs known (the stress case) | `make coverage` |
+| Line and branch coverage                 | 90% each  | 98.8% of lines, 96.7% of branches, 51 of 51 cover points; 5 of 188 runs known (the stress case and four storm seeds, Known Issues section 2) | `make coverage` |
 | Formal proofs                            | tags, blocks, fence | 11 of 11 proofs pass, unbounded | `make formal` |
-| Tests                                    | all pass  | 176 of 177 pass, 1 known (the page-per-read stress case) | `make test`   |
+| Tests                                    | all pass  | 186 of 188 pass, 2 known (the page-per-read stress case, and a storm seed on which the walker checker's `a_tag_held` is wrong) | `make test`   |
 | Mutants                                  | all caught| 31 rows: 24 killed, 5 proved equal, 2 waived | `make mutants`, `make mutant-equiv` |
 | Protocol models                          | pass      | 2 of 2 pass                       | `make model`  |
 
