@@ -197,35 +197,25 @@ module ebl_tags_formal
 
   // reached: a reset sweep marking an internal tag in the cycle after its
   // take, the cancel of such a tag, and its cancel retire
+  logic [TAGS-1:0] swept_at_take;
   logic [TAGS-1:0] swept_early;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      swept_at_take[t] = dut.swept[t] && window_valid[0] && window_tag[0] == TAG_W'(t);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       swept_early <= '0;
     end else begin
-      for (int t = 0; t < TAGS; t++) begin
-        if (taken[t]) begin
-          swept_early[t] <= 1'b0;
-        end else if (dut.swept[t] && window_valid[0] && window_tag[0] == TAG_W'(t)) begin
-          swept_early[t] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  logic sweep_after_take;
-
-  always_comb begin
-    sweep_after_take = 1'b0;
-    for (int t = NUM_TAGS; t < TAGS; t++) begin
-      if (dut.swept[t] && window_valid[0] && window_tag[0] == TAG_W'(t)) begin
-        sweep_after_take = 1'b1;
-      end
+      swept_early <= (swept_early | swept_at_take) & ~taken;
     end
   end
 
   sweep_after_take_reached :
-  cover property (@(posedge clk) rst_n && started && sweep_after_take);
+  cover property (@(posedge clk) rst_n && started && |swept_at_take[TAGS-1:NUM_TAGS]);
 
   swept_cancel_reached :
   cover property (@(posedge clk) rst_n && started && dut.int_cancel &&

@@ -141,6 +141,7 @@ module ebl_dma_tags_chk
   localparam int TAGS           = NUM_TAGS + ITAGS;
   localparam int RETIRE_LATENCY = 3;
   localparam int TIDX_W         = $clog2(TAGS);
+  localparam int ITAG_W         = $clog2(ITAGS);
 
   logic        [          TAGS-1:0]            shadow_out;
   logic        [          TAGS-1:0]            shadow_quar;
@@ -241,8 +242,6 @@ module ebl_dma_tags_chk
   // pending internal tag settles only after three cycles. The cancel thus
   // always finds its tag taken and sets the reason before any retire of the
   // tag is picked.
-  localparam int ITAG_W = $clog2(ITAGS);
-
   logic cancel_internal;
   logic cancel_lane;
 
@@ -415,7 +414,7 @@ module ebl_dma_tags_chk
 
   a_uncount_link :
   assert property (uncount_valid |-> int'(retire_tag) >= NUM_TAGS && retire_reason == RET_FLR &&
-      !uncounted[retire_tag[$clog2(ITAGS)-1:0]] && uncount_func == tag_owner[ti(retire_tag)] &&
+      !uncounted[retire_tag[ITAG_W-1:0]] && uncount_func == tag_owner[ti(retire_tag)] &&
       int'(uncount_func) < NF && quiesce[FIDX_W'(uncount_func)])
   else $error("internal tag %0d taken off the cap of function %0d outside a link down",
               retire_tag, uncount_func);
