@@ -384,6 +384,8 @@ module ebl_mmio
   logic   head_room;
   logic   queue_pop;
 
+  logic [2**LIDX_W-1:0] mark_slot;
+
   assign pick_np     = np_found && (np_turn || !posted_found);
   assign pick_posted = posted_found && !pick_np;
 
@@ -455,7 +457,10 @@ module ebl_mmio
                           && (!head.two_dw || (head.last_be == '0) || (head.last_be == '1));
   assign head_refused = func_flag(win_refuse, head.func);
   assign head_wr_failed = func_flag(wr_failed, head.func);
-  assign head_marked = np_mark[({1'b0, head.func} < FUNC_LIMIT) ? LIDX_W'(head.func) : LIDX_W'(NF)];
+  // The marks are read through a copy padded with zeros up to a power of
+  // two, so that no list number reads past the end.
+  assign mark_slot = (2 ** LIDX_W)'(np_mark);
+  assign head_marked = mark_slot[({1'b0, head.func} < FUNC_LIMIT) ? LIDX_W'(head.func) : LIDX_W'(NF)];
 
   always_comb begin
     queue_pop   = 1'b0;

@@ -54,9 +54,20 @@ module ebl_mmio_lists
   logic [LIDX_W-1:0]            pop_list;
   logic                         join_head;
 
+  // Reads by list number go through copies padded with zeros up to a power
+  // of two, so that no list number reads past the end of the array, even
+  // from a stale entry.
+  localparam int SLOTS = 2 ** LIDX_W;
+
+  logic [SLOTS-1:0][CAP_W-1:0] count_slot;
+  logic [SLOTS-1:0][IDX_W-1:0] tail_slot;
+
+  assign count_slot = (SLOTS * CAP_W)'(count);
+  assign tail_slot  = (SLOTS * IDX_W)'(tail);
+
   assign pop_list  = list[pop_idx];
-  assign pop_last  = count[pop_list] == CAP_W'(1);
-  assign join_head = (count[push_list] == '0) || (pop && (pop_list == push_list) && pop_last);
+  assign pop_last  = count_slot[pop_list] == CAP_W'(1);
+  assign join_head = (count_slot[push_list] == '0) || (pop && (pop_list == push_list) && pop_last);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -82,7 +93,7 @@ module ebl_mmio_lists
       entry[free_idx] <= push_entry;
       list[free_idx]  <= push_list;
       if (!join_head) begin
-        next[tail[push_list]] <= free_idx;
+        next[tail_slot[push_list]] <= free_idx;
       end
     end
   end

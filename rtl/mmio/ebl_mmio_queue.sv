@@ -48,6 +48,9 @@ module ebl_mmio_queue
   // One list per function and one for the function numbers above NF.
   localparam int LISTS = NF + 1;
   localparam int LIDX_W = $clog2(LISTS);
+  // Reads by list number go through copies padded with zeros up to a power
+  // of two, so that no list number reads past the end of an array.
+  localparam int SLOTS = 2 ** LIDX_W;
   localparam int CAP_W = $clog2(POSTED_CAP + 1);
   localparam int NP_COUNT_W = $clog2(NP_DEPTH + 1);
   // Non-posted requests that can still arrive after np_ready falls: those
@@ -109,10 +112,15 @@ module ebl_mmio_queue
   // the other functions once, for HOLD_LIMIT cycles.
   localparam int HOLD_W = $clog2(HOLD_LIMIT + 1);
 
-  logic [ LISTS-1:0] dropping;
-  logic [HOLD_W-1:0] hold_count;
-  logic              held;
-  logic              hold_over;
+  logic [ LISTS-1:0]            dropping;
+  logic [ SLOTS-1:0]            dropping_slot;
+  logic [ SLOTS-1:0][CAP_W-1:0] count_slot;
+  logic [HOLD_W-1:0]            hold_count;
+  logic                         held;
+  logic                         hold_over;
+
+  assign dropping_slot = SLOTS'(dropping);
+  assign count_slot    = (SLOTS * CAP_W)'(list_count);
 
   always_comb begin
     in_stuck = 1'b0;
@@ -123,12 +131,12 @@ module ebl_mmio_queue
     end
   end
 
-  assign at_cap = list_count[in_list] == CAP_W'(POSTED_CAP);
+  assign at_cap = count_slot[in_list] == CAP_W'(POSTED_CAP);
   assign store_full = !free_found;
-  assign held = hreq.valid && !in_np && at_cap && in_stuck && !dropping[in_list];
+  assign held = hreq.valid && !in_np && at_cap && in_stuck && !dropping_slot[in_list];
   assign hold_over = hold_count == HOLD_W'(HOLD_LIMIT);
   assign hreq.ready   = run && (in_np ? !np_full
-                                      : (at_cap ? (in_stuck && (dropping[in_list] || hold_over))
+                                      : (at_cap ? (in_stuck && (dropping_slot[in_list] || hold_over))
                                                 : !store_full));
   assign posted_store = hreq.valid && hreq.ready && !in_np && !at_cap;
   assign arrive_drop = hreq.valid && hreq.ready && !in_np && at_cap;
@@ -297,6 +305,9 @@ module ebl_mmio_queue
   logic [NP_DEPTH-1:0]            np_marked;
   logic [   LISTS-1:0]            mark_set;
   logic [   LISTS-1:0]            mark_clear;
+  logic [   SLOTS-1:0]            mark_slot;
+
+  assign mark_slot = SLOTS'(np_mark);
 
   assign np_crowded = (NP_DEPTH - int'(np_count)) <= NP_UPSTREAM;
 
@@ -363,9 +374,9 @@ module ebl_mmio_queue
     end else begin
       for (int n = 0; n < NP_DEPTH; n++) begin
         if (np_push && (np_free_idx == NP_IDX_W'(n))) begin
-          np_marked[n] <= np_mark[in_list];
+          np_marked[n] <= mark_slot[in_list];
         end else begin
-          np_marked[n] <= np_mark[np_list[n]] || np_due[n];
+          np_marked[n] <= mark_slot[np_list[n]] || np_due[n];
         end
       end
     end
