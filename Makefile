@@ -102,12 +102,10 @@ PNR_SETTINGS_ebl_inval  ?= CORE_UTILIZATION=20 EBL_MACRO_HALO=20 \
 # The MMIO target keeps every register in the layout synthesis, also those
 # that are constant from reset on or that nothing reads, so that its proof
 # against the RTL finds a partner for each. Its layout holds them through
-# the floorplan step, which would remove the unread ones. The proof still
-# starts from the reset.
+# the floorplan step, which would remove the unread ones.
 PNR_KEEP_REGISTERS      ?= ebl_mmio
 PNR_SETTINGS_ebl_mmio   ?= PRE_FLOORPLAN_TCL=$(abspath syn/keep_registers.tcl) \
                            POST_FLOORPLAN_TCL=$(abspath syn/keep_registers.tcl)
-PNR_EQUIV_ARGS_ebl_mmio ?= --reset rst_n=0 --reset-cycles 2
 PNR_LIMIT_S_ebl_dma_req  ?= 9000
 PNR_LIMIT_S_ebl_cpl_buf  ?= 14400
 PNR_EQUIV_LIMIT_S_ebl_dma_req ?= 7200
