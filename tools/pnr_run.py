@@ -253,9 +253,25 @@ def eqcheck(work, entries, limit, cores):
     code = run(["eqcheck", "--config", "job.yaml"], os.path.join(work, "run.log"),
                limit + 120, cwd=work)
     verdict = {0: "equivalent", 1: "not equivalent", 2: "no answer"}.get(code, f"refused ({code})")
+    if code != 0:
+        verdict += f": {report_reason(work)}"
     with open(os.path.join(work, "verdict.txt"), "w") as handle:
         handle.write(verdict + "\n")
     return code, verdict
+
+
+def report_reason(work):
+    """Why eqcheck gave no pass, with the resources it had used, from its report."""
+    try:
+        with open(os.path.join(work, "report.json")) as handle:
+            report = json.load(handle)
+    except (OSError, ValueError) as error:
+        return f"no readable report ({error})"
+    codes = ", ".join(reason.get("code", "?") for reason in report.get("reasons", [])) or "none"
+    used = report.get("resources") or {}
+    return (f"{report.get('why') or 'no reason given'} [reasons: {codes}; "
+            f"{used.get('wall_s', 0):.0f} s, {used.get('peak_rss_mb', '?')} MB, "
+            f"{used.get('hardware_threads', '?')} threads]")
 
 
 def reset_entries(args):
