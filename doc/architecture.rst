@@ -273,7 +273,11 @@ The checker ``ebl_func_mgr_chk`` asserts the following:
 linked into one list per function and one for function numbers above the
 build. A function holds at most four entries. The store and its links are
 ``ebl_mmio_lists``, which the queue also uses for the non-posted requests. Each entry has a flag that marks
-the head of its list and a link to the next entry of the list. A request of a
+the head of its list and a link to the next entry of the list. The list
+numbers of free entries are not reset, so every array indexed by a list
+number (counts, tails, drop modes and marks) is read through a copy padded
+with zeros to a power of two entries. No read can then pass the end of an
+array, and synthesis has no undefined value to choose. A request of a
 function at its cap waits at the input while the head of its list drains, and
 every request waits while the store is full. If the head is a window write
 without room for another write on the master, the waiting request is dropped

@@ -105,13 +105,23 @@ with the equivalence proofs of the routed netlists, the gate-level test and
 the start-from-X check, and every check passes.
 
 ``make ci`` aims at half an hour on the CI machine. On the RTL of this
-commit it took 3,369 s on an eight-core machine with one diagnosis run of
-two jobs beside it, and it took 2,274 s on the CI machine at the last
-landing, so it misses that aim. The coverage step is the longest, and it
+commit it took 3,836 s on an eight-core machine with ``make pnr`` and the
+steps outside CI beside it, and it took 3,656 s on the CI machine at the
+last landing, so it misses that aim. The coverage step is the longest, and it
 already builds one binary for each top-level build, which all the tests of
-that build share. The test step took 2,614 s on eight job slots and would
+that build share. The test step took 2,618 s on eight job slots and would
 take about four times as long on two, so on a machine with two cores
 ``make ci`` would pass the two-hour limit of CI.
+
+On commit 8dfb1a8 the proof of the MMIO target's layout against the RTL
+ended with no answer in ``make pnr`` on two other machines. That failure was
+not reproduced here in 38 runs of the same proof on the same layout (one to
+eight cores, a CPU quota of 30%, memory limits down to 3 GB, 130 MB of free
+disk and an empty environment), so its cause on those machines is not known.
+The unit's RTL now reads no array past its end, so its proof needs no search
+for invariants and passes in 16 s with 647 MB without a reset (Eboli-HIF
+Verification Report, section 10). It has not been run on those machines. A
+proof that fails prints the checker's reason with the time and memory used.
 
 5 Design weaknesses
 ===================
@@ -228,11 +238,26 @@ and none loses, duplicates or corrupts a response.
   finishes ahead of it.
 * The layout of the MMIO target keeps every register of its RTL, also those
   that are constant from reset on and about 200 that nothing reads, so that
-  its proof pairs each register. This costs about 25,500 cells and 2,700
-  square micrometres at the layout build. The proof still starts from
-  ``rst_n`` low for two cycles, and gives no answer without a reset.
-* The whole block meets the clock in synthesis by 5 ps at high effort and
-  misses it by 2 ps at the default effort. Paths in units that a change does
+  its proof pairs each register. This cost about 25,500 cells and 2,700
+  square micrometres at the layout build, as measured on commit ffcfc04.
+  Whether the proof still needs the kept registers, now that the unit reads
+  no array past its end, was not tried.
+* The references of the walker, the DMA requester and the transmit arbiter
+  still read arrays past their end at the layout build (four, one and two
+  reads), so each holds an ``x`` that its proof takes as any value that
+  serves. Their proofs pass, but they rest on the equivalence search
+  finding the invariants that keep those indices in range, which another
+  machine or tool build may not find in the same way. In the
+  ``make pnr`` run of the Eboli-HIF Verification Report, section 10, the
+  walker's proof took 1,076 s and the DMA requester's 579 s, against 16 s
+  for the MMIO target.
+* The simulator warns that the bind of the DMA requester's checker names
+  ``TS_FREE``, which the bound module does not import
+  (``ebl_dma_req_chk.sv``, input ``retire_free``). Whether that input
+  carries the intended value in every simulator was not checked.
+* The whole block meets the clock in synthesis by 1 ps at high effort. At
+  the default effort it missed by 2 ps on commit 8ed18eb, and that effort
+  was not run on this RTL. Paths in units that a change does
   not touch have moved by up to about 40 ps between synthesis runs, so a
   later change anywhere can make the whole block miss again. A build at high
   effort takes about five times as long.

@@ -50,8 +50,8 @@ section 2, gives the commit of each run.
 | Shares of saturating functions by weight | 95% of weight, no SLVERR | every share at 99.8% of its weight or more, 0 SLVERR (weights 512, 1,024 and 2,048, and 512 and 65,535 at the least timeout) | `make test` |
 | Other functions beside one function's host requests | 95%  | 99.2% with 16 window writes of a VF unanswered; 101.6% and 102.9% beside a VF's register writes, to three units in turn and to each of ERR_STATUS, FLT_HEAD and an MSI-X vector control word alone; 95.9% beside a VF's non-posted requests held behind its unanswered writes; doorbells forwarded within 29 cycles and reads answered within 39 beside the unanswered writes | `make test` |
 | Long random runs, seeds 101 to 108       | all pass  | 8 of 8 pass                       | `make random-long` |
-| Slow-corner slack at 533 MHz             | 0 ps      | each unit alone at the default effort +1 to +608 ps, the whole block at high effort +5 ps (-2 ps at the default effort), for an ideal clock because the constraints set no clock uncertainty | `make synth` |
-| Layout at 533 MHz, both corners, proved  | 12 units  | 12 of 12 pass: setup and hold met at both corners, no router fault, no open net, every routed netlist proved equal to the RTL; gate level passes | `make pnr` |
+| Slow-corner slack at 533 MHz             | 0 ps      | each unit alone at the default effort +1 to +608 ps, the whole block at high effort +1 ps (-2 ps at the default effort on commit 8ed18eb), for an ideal clock because the constraints set no clock uncertainty | `make synth` |
+| Layout at 533 MHz, both corners, proved  | 12 units  | 12 of 12 pass: setup and hold met at both corners, no router fault, no open net, every routed netlist proved equal to the RTL with no reset assumed; gate level passes | `make pnr` |
 | Line and branch coverage                 | 90% each  | 98.8% of lines, 96.7% of branches, 51 of 51 cover points; 5 of 188 runs known (the stress case and four storm seeds, Known Issues section 2) | `make coverage` |
 | Formal proofs                            | tags, blocks, fence | 11 of 11 proofs pass, unbounded | `make formal` |
 | Tests                                    | all pass  | 186 of 188 pass, 2 known (the page-per-read stress case, and a storm seed on which the walker checker's `a_tag_held` is wrong) | `make test`   |
