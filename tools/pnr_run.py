@@ -267,20 +267,15 @@ def report_reason(work):
             report = json.load(handle)
     except (OSError, ValueError) as error:
         return f"no readable report ({error})"
-    codes = ", ".join(reason.get("code", "?") for reason in report.get("reasons", [])) or "none"
+    reasons = report.get("reasons") or []
+    codes = ", ".join(str(reason.get("code", "?")) if isinstance(reason, dict) else str(reason)
+                      for reason in reasons) or "none"
     used = report.get("resources") or {}
+    wall = used.get("wall_s")
+    wall = f"{wall:.0f}" if isinstance(wall, (int, float)) else "?"
     return (f"{report.get('why') or 'no reason given'} [reasons: {codes}; "
-            f"{used.get('wall_s', 0):.0f} s, {used.get('peak_rss_mb', '?')} MB, "
+            f"{wall} s, {used.get('peak_rss_mb', '?')} MB, "
             f"{used.get('hardware_threads', '?')} threads]")
-
-
-def reset_entries(args):
-    """The reset held at the start of the proof, for a unit whose synthesis
-    drops registers that are constant from reset on."""
-    if not args.reset:
-        return []
-    pairs = ", ".join(item.replace("=", ": ") for item in args.reset)
-    return [("reset", "{" + pairs + "}"), ("reset_cycles", str(args.reset_cycles))]
 
 
 def step_equiv(args):
@@ -341,15 +336,13 @@ def step_equiv(args):
     code, verdict = eqcheck(work, [
         ("input_paths", [quoted(golden), quoted(candidate)]),
         ("verilog_design1_top", "'ebl_hif'"), ("verilog_design2_top", "'ebl_hif'"),
-        ("liberty_files", quoted(libs)), ("mode", "replace")] + reset_entries(args) + [
+        ("liberty_files", quoted(libs)), ("mode", "replace"),
         ("golden_x", "dont_care" if unknowns else "free"), ("coarse_cells", "true"),
         ("clock", "['clk']")], args.limit, args.cores)
     if code != 0:
         print(f"FAIL equivalence {args.unit}: routed against RTL {verdict} ({work}/run.log)")
         return 1
     note = ", an x of the RTL taken as any value" if unknowns else ""
-    if args.reset:
-        note += f", from {' '.join(args.reset)} held {args.reset_cycles} cycles"
     print(f"PASS equivalence {args.unit}: routed netlist equal to the RTL{note}")
     return 0
 
@@ -429,8 +422,6 @@ def main():
     parser.add_argument("--sources", nargs="*", default=[], help="testbench sources, one string")
     parser.add_argument("--top", default="tb_top")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--reset", nargs="*", default=[], help="NAME=VALUE held at the start")
-    parser.add_argument("--reset-cycles", type=int, default=2)
     parser.add_argument("--cores", type=int, default=4)
     parser.add_argument("--limit", type=int, default=3600)
     args = parser.parse_args()
