@@ -369,7 +369,7 @@ build/pnr/%.layout.result: FORCE
 build/pnr/%.equiv.result: FORCE
 	@$(call check,equivalence $*,build/pnr/$*.equiv.log,$(PNR_RUN) equiv --unit $* \
 	  --synth build/pnr/synth --layout build/pnr/$* --out build/pnr/equiv/$* \
-	  --cores $(PNR_CORES) --limit $(or $(PNR_EQUIV_LIMIT_S_$*),$(PNR_LIMIT_S)) $(PNR_EQUIV_ARGS_$*))
+	  --cores $(PNR_CORES) --limit $(or $(PNR_EQUIV_LIMIT_S_$*),$(PNR_LIMIT_S)))
 
 build/pnr/gate.result: FORCE
 	@$(call check,gate level,build/pnr/gate.log,$(PNR_RUN) gate --synth build/pnr/synth \
