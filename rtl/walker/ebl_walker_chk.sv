@@ -48,6 +48,7 @@ module ebl_walker_chk
     // internal tags
     input logic              tag_req_valid,
     input logic [FUNC_W-1:0] tag_req_func,
+    input logic              tag_req_prefetch,
     input logic [  PA_W-1:0] tag_req_addr,
     input logic              tag_gnt,
     input logic [ TAG_W-1:0] tag_gnt_tag,
@@ -277,9 +278,14 @@ module ebl_walker_chk
   // Internal tags
   // ==========================================================================
 
+  // cap of the request's kind
+  logic [NF-1:0] tag_cap_full;
+
+  assign tag_cap_full = tag_req_prefetch ? tag_func_pf_full : tag_func_full;
+
   a_tag_allowed :
   assert property (@(posedge clk) disable iff (!rst_n) tag_req_valid
-      |-> !func_bit(tag_func_full, tag_req_func) && !func_bit(quiesce, tag_req_func))
+      |-> !func_bit(tag_cap_full, tag_req_func) && !func_bit(quiesce, tag_req_func))
   else failed("a_tag_allowed");
 
   // The walker registers bus master enable, so a tag is asked for only if
@@ -299,9 +305,9 @@ module ebl_walker_chk
   a_tag_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       tag_req_valid && !tag_gnt
-      |=> (tag_req_valid && $stable({tag_req_func, tag_req_addr}))
-      || func_bit(tag_func_full, $past(tag_req_func)) || func_bit(quiesce, $past(tag_req_func))
-      || !func_bit(bme_q, $past(tag_req_func)))
+      |=> (tag_req_valid && $stable({tag_req_func, tag_req_prefetch, tag_req_addr}))
+      || func_bit($past(tag_req_prefetch) ? tag_func_pf_full : tag_func_full, $past(tag_req_func))
+      || func_bit(quiesce, $past(tag_req_func)) || !func_bit(bme_q, $past(tag_req_func)))
   else failed("a_tag_held");
 
   a_gnt_requested :
@@ -428,6 +434,7 @@ bind ebl_walker ebl_walker_chk #(
     .leaf_place_target (leaf_place_target),
     .tag_req_valid     (itag.req_valid),
     .tag_req_func      (itag.req_func),
+    .tag_req_prefetch  (itag.req_prefetch),
     .tag_req_addr      (itag.req_addr),
     .tag_gnt           (itag.gnt),
     .tag_gnt_tag       (itag.gnt_tag),
