@@ -36,6 +36,7 @@ module ebl_inval_chk
     // internal tags
     input logic              itag_req_valid,
     input logic [FUNC_W-1:0] itag_req_func,
+    input logic              itag_prefetch,
     input logic [  PA_W-1:0] itag_req_addr,
     input logic              itag_gnt,
     input logic [ TAG_W-1:0] itag_gnt_tag,
@@ -395,6 +396,10 @@ module ebl_inval_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ring_req_valid |-> u_tag_hold.held[ring_req_tag[TAG_SLOT_W-1:0]]);
 
+  // Ring reads are demand reads, held to the tag cap only.
+  a_req_demand :
+  assert property (@(posedge clk) disable iff (!rst_n) itag_req_valid |-> !itag_prefetch);
+
   a_req_not_full :
   assert property (@(posedge clk) disable iff (!rst_n) itag_req_valid
       |-> !bit_of(itag_func_full, itag_req_func));
@@ -591,6 +596,7 @@ bind ebl_inval ebl_inval_chk #(
     .cmd_tail       (cmd_tail),
     .itag_req_valid (itag.req_valid),
     .itag_req_func  (itag.req_func),
+    .itag_prefetch  (itag.req_prefetch),
     .itag_req_addr  (itag.req_addr),
     .itag_gnt       (itag.gnt),
     .itag_gnt_tag   (itag.gnt_tag),

@@ -305,8 +305,8 @@ module ebl_walker_chk
   a_tag_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       tag_req_valid && !tag_gnt
-      |=> (tag_req_valid && $stable({tag_req_func, tag_req_prefetch, tag_req_addr}))
-      || func_bit($past(tag_req_prefetch) ? tag_func_pf_full : tag_func_full, $past(tag_req_func))
+      |=> tag_req_valid ? $stable({tag_req_func, tag_req_prefetch, tag_req_addr})
+      : func_bit($past(tag_req_prefetch) ? tag_func_pf_full : tag_func_full, $past(tag_req_func))
       || func_bit(quiesce, $past(tag_req_func)) || !func_bit(bme_q, $past(tag_req_func)))
   else failed("a_tag_held");
 
