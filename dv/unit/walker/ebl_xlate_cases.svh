@@ -77,6 +77,121 @@
       $finish;
     end
 
+    // Prefetch cap reached through the other user of the pool. The ring
+    // unit's tags are modelled by ring_tags, which raises func_pf_full alone
+    // at seven tags of the function.
+    if (PREFETCH_CAP_CASE) begin
+      longint waited;
+      longint held_addr;
+      int     grants_then;
+      int     hits_then;
+      for (int i = 0; i < 64; i++) begin
+        map(0, 2, 64'h5000 + i, 64'h6000 + i, 0, 1, 1);
+        map(0, 3, 64'h7000 + i, 64'h8000 + i, 0, 1, 1);
+      end
+
+      // stream start with the prefetch grant held back
+      hold_prefetch_gnt[0] = 1;
+      translate(0, 0, 2, 64'h5000, 0);
+      translate(1, 0, 2, 64'h5008, 0);
+      waited = 0;
+      while (!(itag.req_valid && itag.req_prefetch && itag.req_func == 0) && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited >= 2000) fail("no prefetch tag request after two lines in a row");
+      held_addr = longint'(itag.req_addr);
+      repeat (20) @(negedge clk);
+      if (!(itag.req_valid && itag.req_prefetch && longint'(itag.req_addr) == held_addr))
+        fail("prefetch tag request not held while its grant waits");
+
+      // ring tag brings the function to seven
+      ring_tags[0] = INT_TAG_CAP - 1;
+      repeat (4) @(negedge clk);
+      if (!withdrawn.exists(held_addr))
+        fail($sformatf("prefetch tag request of line %h kept at the prefetch cap", held_addr));
+      if (itag.func_full[0] || !itag.func_pf_full[0])
+        fail("function not at the prefetch cap alone");
+
+      // The grant is released while the cap holds, so any prefetch request
+      // made now would be granted and caught.
+      hold_prefetch_gnt[0] = 0;
+      repeat (200) @(negedge clk);
+      ring_tags[0] = 0;
+      waited = 0;
+      while (!asked_again.exists(held_addr) && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!asked_again.exists(held_addr))
+        fail($sformatf("withdrawn prefetch of line %h not asked for again", held_addr));
+      repeat (4 * (RTT + RTT_JITTER)) @(negedge clk);
+      for (int line = 2; line < 2 + PREFETCH_AHEAD; line++) begin
+        hits_then = prefetch_hits.exists(0) ? prefetch_hits[0] : 0;
+        translate(line, 0, 2, 64'h5000 + 8 * line, 0);
+        if ((prefetch_hits.exists(0) ? prefetch_hits[0] : 0) == hits_then)
+          fail($sformatf("line %0d of the first stream was not prefetched", line));
+      end
+      $display("[%0d] prefetch withdrawn at the prefetch cap done, %0d withdrawn, reads %0d",
+               cycle, withdrawals, reads);
+
+      // demand walk at the prefetch cap
+      waited = 0;
+      while ((tags_held[0] != 0 || itag.req_valid) && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited >= 2000) fail("tags of the first stream not returned");
+      ring_tags[0] = INT_TAG_CAP - 1;
+      hold_demand_gnt[0] = 1;
+      grants_then = prefetch_grants.exists(0) ? prefetch_grants[0] : 0;
+      fork
+        translate(10, 0, 3, 64'h7000, 0);
+        begin
+          waited = 0;
+          while (!(itag.req_valid && !itag.req_prefetch && itag.req_func == 0) && waited < 2000)
+          begin
+            @(negedge clk);
+            waited++;
+          end
+          if (waited >= 2000) fail("no demand tag request at the prefetch cap");
+          repeat (50) @(negedge clk);
+          if (!(itag.req_valid && !itag.req_prefetch && itag.req_func == 0))
+            fail("demand tag request not held at the prefetch cap");
+          if (itag.func_full[0] || !itag.func_pf_full[0])
+            fail("function not at the prefetch cap alone while its demand request waits");
+          hold_demand_gnt[0] = 0;
+        end
+      join
+
+      // second stream waits at the cap
+      translate(11, 0, 3, 64'h7008, 0);
+      repeat (200) @(negedge clk);
+      if ((u_walker.u_reader.waiting >> WALKS) == 0)
+        fail("no prefetch waiting at the prefetch cap");
+      if ((prefetch_grants.exists(0) ? prefetch_grants[0] : 0) != grants_then)
+        fail("prefetch granted at the prefetch cap");
+      ring_tags[0] = 0;
+      repeat (4 * (RTT + RTT_JITTER)) @(negedge clk);
+      if ((prefetch_grants.exists(0) ? prefetch_grants[0] : 0) == grants_then)
+        fail("no prefetch after the prefetch cap fell");
+      for (int line = 2; line < 2 + PREFETCH_AHEAD; line++) begin
+        hits_then = prefetch_hits.exists(0) ? prefetch_hits[0] : 0;
+        translate(10 + line, 0, 3, 64'h7000 + 8 * line, 0);
+        if ((prefetch_hits.exists(0) ? prefetch_hits[0] : 0) == hits_then)
+          fail($sformatf("line %0d of the second stream was not prefetched", line));
+      end
+      $display("[%0d] demand walk at the prefetch cap done, %0d asked again, %0d prefetch grants",
+               cycle, asked_again.size(), prefetch_grants.exists(0) ? prefetch_grants[0] : 0);
+
+      repeat (20) @(negedge clk);
+      if (u_tlb.u_tlb_chk.failures != 0) fail("TLB checker");
+      if (u_walker.u_walker_chk.failures != 0) fail("walker checker");
+      if (u_ctx.u_ctx_cache_chk.failures != 0) fail("context checker");
+      if (errors == 0) $display("EBL_TEST_PASS");
+      $finish;
+    end
+
     // identity and non-identity pages of every size, faults
     for (int i = 0; i < 64; i++) map(0, 1, 64'h100 + i, 64'h100 + i, 0, 1, 1);
     map(0, 1, 64'h2000, 64'h7000, 1, 1, 1);
@@ -461,3 +576,47 @@
     if (errors == 0) $display("EBL_TEST_PASS");
     $finish;
   end
+
+  // ==========================================================================
+  // Tag requests at the prefetch cap
+  // ==========================================================================
+
+  // This process is declared after every other process that draws random
+  // numbers, because each static process takes its seed in declaration
+  // order and the runs of the other cases must stay as they were.
+  always @(posedge clk)
+    if (rst_n && PREFETCH_CAP_CASE) begin
+      automatic int f = int'(itag.req_func);
+      automatic longint address = longint'(itag.req_addr);
+
+      // request gone without its grant
+      if (asked_q && !(itag.req_valid && f == asked_func_q
+          && itag.req_prefetch == asked_prefetch_q && address == asked_addr_q)) begin
+        withdrawals++;
+        if (asked_prefetch_q) begin
+          if (!itag.func_pf_full[asked_func_q])
+            fail($sformatf("prefetch tag request of line %h withdrawn below the prefetch cap",
+                           asked_addr_q));
+          withdrawn[asked_addr_q] = 1;
+        end else if (!itag.func_full[asked_func_q] && !func_state.quiesce[asked_func_q]
+                     && func_state.bme[asked_func_q]) begin
+          fail($sformatf("demand tag request of line %h withdrawn below the tag cap",
+                         asked_addr_q));
+        end
+      end
+
+      // prefetch requests and grants
+      if (itag.req_valid && itag.req_prefetch && itag.func_pf_full[f])
+        fail($sformatf("prefetch tag asked for line %h at the prefetch cap", address));
+      if (itag.gnt && itag.req_prefetch) begin
+        if (itag.func_pf_full[f])
+          fail($sformatf("prefetch tag granted for line %h at the prefetch cap", address));
+        if (withdrawn.exists(address)) asked_again[address] = 1;
+        prefetch_grants[f] = prefetch_grants.exists(f) ? prefetch_grants[f] + 1 : 1;
+      end
+
+      asked_q          = itag.req_valid && !itag.gnt;
+      asked_prefetch_q = itag.req_prefetch;
+      asked_func_q     = f;
+      asked_addr_q     = address;
+    end

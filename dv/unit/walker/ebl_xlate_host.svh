@@ -148,16 +148,31 @@
   int gnt_delay = 0;
   // functions shown at their tag cap whatever they hold
   bit force_full[NF];
+  // tags held by the other user of the pool, counted against both caps
+  int ring_tags[NF];
+  // grants held back by request kind
+  bit hold_demand_gnt[NF];
+  bit hold_prefetch_gnt[NF];
+  // requests withdrawn and asked again, prefetch grants
+  bit     asked_q = 0;
+  bit     asked_prefetch_q;
+  int     asked_func_q;
+  longint asked_addr_q;
+  bit     withdrawn[longint];
+  bit     asked_again[longint];
+  int     prefetch_grants[int];
+  int     withdrawals = 0;
   // tags are answered here by their completions only, never by a deadline
   assign itag.due = '0;
   always @(negedge clk) begin
     itag.gnt = 0;
     for (int f = 0; f < NF; f++) begin
-      itag.func_full[f]    = tags_held[f] >= INT_TAG_CAP || force_full[f];
-      itag.func_pf_full[f] = tags_held[f] >= INT_TAG_CAP - 1 || force_full[f];
+      itag.func_full[f]    = tags_held[f] + ring_tags[f] >= INT_TAG_CAP || force_full[f];
+      itag.func_pf_full[f] = tags_held[f] + ring_tags[f] >= INT_TAG_CAP - 1 || force_full[f];
     end
     #0;
-    if (rst_n && itag.req_valid) begin
+    if (rst_n && itag.req_valid && !(itag.req_prefetch ? hold_prefetch_gnt[itag.req_func]
+                                                       : hold_demand_gnt[itag.req_func])) begin
       if (gnt_delay == 0) gnt_delay = $urandom_range(3, 1);
       else begin
         gnt_delay--;

@@ -11,6 +11,7 @@ module ebl_xlate_tb;
   parameter int RANDOM_STEPS = 3000;
   parameter int RTT_JITTER = RTT / 4;
   parameter int SCATTER = 0;
+  parameter bit PREFETCH_CAP_CASE = 0;
 
   logic   clk = 0;
   logic   rst_n = 0;
