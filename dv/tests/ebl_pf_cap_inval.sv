@@ -22,6 +22,7 @@ module ebl_test;
   localparam int        RING_HIGH    = 60;
   localparam int        TABLE_LOW    = 800;
   localparam int        TABLE_HIGH   = 1600;
+  localparam int        GAP_SHORT    = 10;
   localparam int        GAP_HIGH     = 40;
   localparam int        BATCHES      = 2;
   localparam int        INV_GAP_LOW  = 10000;
@@ -99,6 +100,8 @@ module ebl_test;
   int     int_open[MAX_FUNCS];
   int     int_open_max[MAX_FUNCS];
   int     int_tag_func[int];
+  addr_t  int_tag_addr[int];
+  longint int_tag_cycle[int];
   longint ring_reads_at[MAX_FUNCS][INT_TAG_CAP + 1];
   longint cycles_at[MAX_FUNCS][INT_TAG_CAP + 1];
 
@@ -125,7 +128,9 @@ module ebl_test;
         if (int_tag_func.exists(int'(tlp.tag)))
           fail($sformatf("internal tag %0d reissued before its completion: %s", tlp.tag,
                          tlp.sprint()));
-        int_tag_func[int'(tlp.tag)] = f;
+        int_tag_func[int'(tlp.tag)]  = f;
+        int_tag_addr[int'(tlp.tag)]  = tlp.addr;
+        int_tag_cycle[int'(tlp.tag)] = cycle;
         int_open[f]++;
         if (int_open[f] > int_open_max[f]) int_open_max[f] = int_open[f];
         if (int_open[f] > INT_TAG_CAP)
@@ -286,10 +291,15 @@ module ebl_test;
     return first;
   endfunction
 
+  // software delay, half of them short
+  task automatic pause();
+    tb_top.idle($urandom_range(1, 0) ? $urandom_range(GAP_SHORT, 0) : $urandom_range(GAP_HIGH, 0));
+  endtask
+
   task automatic push(int fi, ebl_cmd_t cmd, bit ring_now);
     tb_top.drv.cmd_push(funcs[fi], cmd, ring_now);
     count("tail writes", ring_now);
-    if (ring_now) tb_top.idle($urandom_range(GAP_HIGH, 0));
+    if (ring_now) pause();
   endtask
 
   // A WAIT, behind one or two invalidations of the function's streams every
@@ -368,7 +378,7 @@ module ebl_test;
                             open[0].value, limit));
         foreach (open[0].pages[i]) pending[fi][open[0].streams[i]][open[0].pages[i]] = 0;
         void'(open.pop_front());
-        tb_top.idle($urandom_range(GAP_HIGH, 0));
+        pause();
         continue;
       end
       @(posedge tb_top.clk);
@@ -379,25 +389,39 @@ module ebl_test;
   // End state
   // ==========================================================================
 
+  // every table or ring read of the function answered and DMA_STATUS idle
+  task automatic wait_idle(int fi, output bit [31:0] status);
+    longint begun;
+    int     f;
+    f     = funcs[fi];
+    begun = cycle;
+    forever begin
+      while (int_open[f] != 0 && cycle - begun < 2 * timeout_cycles) @(posedge tb_top.clk);
+      tb_top.drv.reg_read(f, REG_DMA_STATUS, status);
+      if (int_open[f] == 0 && status[30] || cycle - begun >= 2 * timeout_cycles) return;
+      tb_top.idle(100);
+    end
+  endtask
+
   task automatic check_idle();
-    longint    begun;
     bit [31:0] data;
     tb_top.settle();
-    begun = cycle;
-    for (int fi = 0; fi < FUNCS; fi++)
-      while (int_open[funcs[fi]] != 0 && cycle - begun < 2 * timeout_cycles) @(posedge tb_top.clk);
-    tb_top.idle(200);
     for (int fi = 0; fi < FUNCS; fi++) begin
       int f;
       f = funcs[fi];
-      if (int_open[f] != 0) fail($sformatf("function %0d: %0d table or ring reads unanswered", f,
-                                           int_open[f]));
+      wait_idle(fi, data);
+      if (int_open[f] != 0) begin
+        foreach (int_tag_func[tag])
+          if (int_tag_func[tag] == f)
+            note($sformatf("function %0d: read of %h on internal tag %0d open since cycle %0d", f,
+                           int_tag_addr[tag], tag, int_tag_cycle[tag]));
+        fail($sformatf("function %0d: %0d table or ring reads unanswered", f, int_open[f]));
+      end
+      if (data[8:0] != 0 || data[18:9] != 0 || data[28] || data[29] || !data[30])
+        fail($sformatf("function %0d: DMA_STATUS %h, expected idle with nothing held", f, data));
       if (waits_done[fi] != wait_serial[fi])
         fail($sformatf("function %0d: %0d of %0d WAITs wrote their status", f, waits_done[fi],
                        wait_serial[fi]));
-      tb_top.drv.reg_read(f, REG_DMA_STATUS, data);
-      if (data[8:0] != 0 || data[18:9] != 0 || data[28] || data[29] || !data[30])
-        fail($sformatf("function %0d: DMA_STATUS %h, expected idle with nothing held", f, data));
       tb_top.drv.reg_read(f, REG_CMD_HEAD, data);
       if (data[11:0] != 12'(tb_top.drv.cmd_tail[f]))
         fail($sformatf("function %0d: CMD_HEAD %0d, tail %0d", f, data[11:0],
