@@ -6,3 +6,4 @@ ebl_cover_tags.sv
 ebl_cover_mmio.sv
 ebl_cover_itags.sv
 ebl_cover_nbr.sv
+ebl_cover_tagreq.sv
