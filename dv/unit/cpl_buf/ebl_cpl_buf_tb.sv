@@ -227,21 +227,25 @@ module ebl_cpl_buf_tb
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
-    phase_same_tag();
-    phase_random(60, 100, "random");
-    phase_id_order();
-    phase_bad();
-    phase_drain_race();
-    phase_retire();
-    phase_internal();
-    phase_flr();
-    phase_drain_bound(0);
-    phase_drain_bound(3);
-    phase_random(300, 60, "random with backpressure");
+    if ($test$plusargs("dup_realloc")) begin
+      phase_dup_realloc();
+    end else begin
+      phase_same_tag();
+      phase_random(60, 100, "random");
+      phase_id_order();
+      phase_bad();
+      phase_drain_race();
+      phase_retire();
+      phase_internal();
+      phase_flr();
+      phase_drain_bound(0);
+      phase_drain_bound(3);
+      phase_random(300, 60, "random with backpressure");
 
-    $display("bank write queues: peak %0d entries, full in %0d cycles", write_queue_peak,
-             write_queue_full_cycles);
-    if (write_queue_full_cycles == 0) fail("no bank write queue filled");
+      $display("bank write queues: peak %0d entries, full in %0d cycles", write_queue_peak,
+               write_queue_full_cycles);
+      if (write_queue_full_cycles == 0) fail("no bank write queue filled");
+    end
     if (errors == 0) begin
       $display("EBL_TEST_PASS %0d bursts, %0d beats, %0d events, %0d internal answers",
                bursts_done, beats_seen, events_seen, icpl_seen);

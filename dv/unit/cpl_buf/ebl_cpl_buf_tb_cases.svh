@@ -548,6 +548,64 @@
     check_drained("internal");
   endtask
 
+  // A copy of a finished internal read's completion meets a new allocation
+  // of its tag. The copy's context is read in the cycle before the new
+  // context write, long before the new read could have been sent, so the
+  // copy is unexpected and the new owner is answered by its own completion.
+  task automatic phase_dup_realloc();
+    ordered_link = 1;
+    idle_percent = 0;
+    for (int round = 0; round < 4; round++) begin
+      int   tag;
+      int   again;
+      int   f;
+      cpl_t first[$];
+      cpl_t second[$];
+      cpl_t copy;
+
+      // first owner, the invalidation unit
+      f = (1 + round) % NF;
+      first.delete();
+      issue_internal(f, ITAG_INVAL, 64'hA000_0000 + round * 64, tag, first);
+      if (tag < 0) begin
+        fail("duplicate after reallocation: no internal tag");
+        return;
+      end
+      pool.push_back(first[0]);
+      wait_quiet(2000);
+      if (t_live[tag]) begin
+        fail($sformatf("duplicate after reallocation: tag %0d not released", tag));
+        return;
+      end
+
+      // the same tag is taken next
+      foreach (free_itags[i]) begin
+        if (free_itags[i] == tag) begin
+          free_itags.delete(i);
+          break;
+        end
+      end
+      free_itags.push_front(tag);
+
+      // The copy is driven, and the tag is given to the walker from the
+      // cycle after the copy is taken.
+      copy = first[0];
+      pool.push_back(copy);
+      wait (cpl.valid[0] === 1'b1);
+      @(posedge clk);
+      #1;
+      second.delete();
+      issue_internal(f, ITAG_WALK, 64'hB000_0000 + round * 64, again, second);
+      if (again != tag) fail($sformatf("duplicate after reallocation: took %0d, not %0d", again, tag));
+      repeat (10 + round) @(posedge clk);
+      pool.push_back(second[0]);
+      wait_quiet(2000);
+    end
+    ordered_link = 0;
+    idle_percent = 10;
+    check_drained("duplicate after reallocation");
+  endtask
+
   // function reset: retire the function's tags, ack once it has nothing left
   task automatic phase_flr();
     int f = 3;
