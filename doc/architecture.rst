@@ -1215,8 +1215,9 @@ holds back an install of it in that cycle. A used line that finds no free
 entry installs no neighbours.
 
 The reader requests one internal tag at a time, demand walks first, and
-withdraws the request when its function enters reset, reaches its tag cap or
-has BME clear. A read that waits for a tag its function cannot take, by the
+withdraws the request when its function enters reset or has BME clear, or
+when the full flag of the request's kind rises (``func_full`` for a demand
+walk, ``func_pf_full`` for a prefetch). A read that waits for a tag its function cannot take, by the
 cap or by the pool reservation (the tag manager's full flags registered in
 ``ebl_walker``), gives up its slot once every slot of its kind is taken, so
 that such functions never hold the slots that another function needs. While a
@@ -1274,9 +1275,10 @@ The checker ``ebl_walker_chk`` asserts the following:
 * a read waiting for a tag that its function cannot take gives up its slot
   within twelve cycles while every slot of its kind is taken and a park entry
   is free, and the park is never pushed when full
-* a tag request respects the cap, reset and BME, holds until its grant unless
-  withdrawn for those reasons, is granted only while requested and names an
-  aligned line
+* a tag request is raised only below the cap of its kind, outside reset and
+  with BME set, keeps its function, kind and address until its grant unless
+  withdrawn for one of those reasons, is granted only while requested and
+  names an aligned line
 * no answered tag is dropped, a tag is answered or dropped only while the
   walker holds it, and a dropped tag is not due
 * a grant hits a ready function with BME set
@@ -1346,6 +1348,7 @@ The checker ``ebl_inval_chk`` asserts the following:
   never dropped when answered in the same cycle or while due, and at most one
   per function
 * a ring read is granted only while its function owns a tag
+* an internal tag request is a demand request, raised only below the tag cap
 * no tag is owned when a reset is acknowledged
 * a register write is answered in the cycle after its take and a read in the
   third cycle, and ``req_ready`` is high whenever no read is open

@@ -1283,8 +1283,8 @@ numbered from ``NUM_TAGS``. P is the larger of 64 and twice the number of
 functions, rounded up to a power of two, so it is 64 with 0 VFs and 128 in
 every other shipped build. A function holds at most eight internal tags,
 quarantined ones included, and a prefetch read is issued only while the
-function holds fewer than seven, so a demand walk never waits for the
-function's own prefetches. A tag retired by a function reset or by the drop
+function holds fewer than seven, so its prefetches leave at least one of
+its tags to demand walks and command-ring reads. A tag retired by a function reset or by the drop
 of its read (section 9) while ``link_up`` is low, or during the reset that a
 link down starts, counts against no function's cap from its retire on,
 because no function controls the link. Until its quarantine ends it is still

@@ -18,10 +18,14 @@ in ERR_LOST, also when a register read completes beside it. An internal tag
 whose grant is withheld is answered to no unit, also when a function reset
 marked it first. Every unit meets the clock in synthesis at the default
 effort and the whole block at high effort, and every unit passes layout and
-its proof. No test shows a data
-corruption, a lost or duplicated response or a hang of the design. The block
-carries a stress case beyond the measured targets (sections 2 and 3) and the
-design weaknesses of section 5 with their bounds.
+its proof. One unit case of the completion buffer, ``cpl_buf_unit_dup``,
+shows a fault on a host's copy of a completion that arrives as its internal
+tag is allocated again (section 2). The copy is answered to the tag's old
+owner with the old line, and the new read's tag is freed while the read is
+outstanding. No other test shows a data corruption, a lost or duplicated
+response or a hang of the design. The block carries a stress case beyond the
+measured targets (sections 2 and 3) and the design weaknesses of section 5
+with their bounds.
 
 A test marked as a known issue in ``dv/tests/tests.txt`` still runs in
 ``make test`` and is reported as ``KNOWN`` with its reason, without failing
@@ -43,19 +47,29 @@ Test                                  Reason
                                       workload of the read-bandwidth target. It reaches 69.7% of the
                                       link payload at the CI size, against 90% (section 3), and
                                       68.2% at full size (``perf_page_per_read_full``).
-``test_itag_storm_s16``               ``a_tag_held`` of the walker's checker fires at cycle 43,559. The
-                                      walker withdraws a prefetch tag request of the PF when the
-                                      ring unit's tag for the PF brings it to the prefetch cap of
-                                      seven and ``func_pf_full`` rises, as the Eboli-HIF Unit
-                                      Interfaces, section 12, requires. The assertion allows a
-                                      withdrawal only at ``func_full``, not at ``func_pf_full`` for
-                                      a prefetch request, so the checker is wrong, not the design.
-                                      Every check of the test itself passes. It fails the same way
-                                      without the cancel of withheld grants.
+``cpl_buf_unit_dup``                  A copy of an internal read's last completion, sent after the
+                                      read has finished, is taken in the cycle before its tag's
+                                      context is written for a new owner. ``ebl_cpl_buf_check``
+                                      reads a tag's context two cycles before ``ebl_cpl_buf_tags``
+                                      reads its state, so the copy sees the old owner's context
+                                      with the new owner's state. The buffer answers the copy to the
+                                      old owner with the old line and frees the tag while the new
+                                      read is outstanding, and the new read's own completion is then
+                                      logged unexpected. The Eboli-HIF Host Interface
+                                      Specification, section 10.2, makes such a copy unexpected.
+                                      Found by reading, with no test: a copy that arrives after the
+                                      new context write but before the new read is sent is taken as
+                                      that read's answer, which section 10.2 does not allow either. A
+                                      trial change that drops a copy whose context read meets the
+                                      context write made the case pass, beside the completion
+                                      buffer's two other unit tests, the tag pool's unit test and
+                                      eight top-level tests, but it leaves the later window open.
+                                      The design is not changed.
 ``test_itag_storm_s5``,               Under Verilator, in ``make coverage`` only, each stops on an
-``test_itag_storm_s9_tag128``,        UNMAPPED_WR event of a VF's CMD_TAIL write in a round where
-``test_itag_storm_s14_tag128``        the test gives that VF only a BME fall (seed 5: function 27 at
-                                      cycle 34,660). The fault is in the test. Its task ``hit`` reads
+``test_itag_storm_s9_tag128``,        UNMAPPED_WR event of a VF's CMD_TAIL write (seed 5: function
+``test_itag_storm_s14_tag128``,       23 at cycle 2,541, seed 16: function 12 at cycle 57,746).
+``test_itag_storm_s16``               Where it was traced, the test gave that VF only a BME fall in
+                                      that round. The fault is in the test. Its task ``hit`` reads
                                       its arguments after a wait, and Verilator shares the task's
                                       storage among the lanes that call it at once, so a BME fall or
                                       a reset goes to another lane's function. That function's
@@ -67,6 +81,13 @@ Test                                  Reason
                                       the testbench that wait inside a fork were not checked for the
                                       same fault. The same lines pass in the simulator.
 ====================================  ================================================================
+
+One stop was seen once and not analysed. In a scratch run of
+``test_itag_storm_s16`` under Verilator, with the trial change above and with
+every ring read answered twice by a fault of the coverage build that is now
+mended, ``a_fence_read_held`` of the DMA requester's epoch checker fired for
+a DMA read of function 0 near cycle 47,543. The run had host completions
+that no test of the list sends, and it was not repeated.
 
 3 Missed targets
 ================
@@ -166,6 +187,14 @@ and none loses, duplicates or corrupts a response.
   requests go on, and the stall ends when the port takes the transfer.
 * A second window write timeout of a function before the event of the first
   has been sent is merged into that event.
+* The walker follows four streams at once and gives a new stream the next
+  of its four stream entries in turn, so more streams than that take entries
+  from one another. In ``test_pf_cap_ring_s1``, where two functions each
+  stream three PASIDs, the streams of one function read about 770 pages
+  each at a mean of about 610 cycles a read and those of the other about
+  150 at about 3,300, and with two PASIDs a function every stream was
+  prefetched at a like rate. No test measures the throughput of more than
+  four streams.
 * A leaf line is placed in the leaf-line buffer two cycles after its read
   returns. A walk of another page of the line that looks up the buffer in
   those two cycles reads the line again.
