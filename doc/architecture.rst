@@ -1215,32 +1215,32 @@ holds back an install of it in that cycle. A used line that finds no free
 entry installs no neighbours.
 
 The reader requests one internal tag at a time, demand walks first, and
-withdraws the request when its function enters reset or has BME clear, or
-when the full flag of the request's kind rises (``func_full`` for a demand
-walk, ``func_pf_full`` for a prefetch). A read that waits for a tag its function cannot take, by the
-cap or by the pool reservation (the tag manager's full flags registered in
-``ebl_walker``), gives up its slot once every slot of its kind is taken, so
-that such functions never hold the slots that another function needs. While a
-slot is free the walk keeps its place, so a function at its cap of live tags
-goes on as soon as one returns. A demand walk is parked in one of eight park
-entries of ``ebl_walker_entry``, one a cycle while an entry is free. It needs
-no invalidation tracking there, because it starts again from ``W_START`` when
-it returns. A parked walk returns to a free demand slot once its function can
-take a tag, taking turns with the walk in the entry register. A prefetch that
-waits the same way is freed without an answer. A function reset drops its
-parked walks. The slots register BME per slot, and a read that waits for its
-tag while BME is clear ends its walk with the BME fault (a prefetch slot is
-freed without an answer). A read that already holds its tag is sent once BME
-is set again, and its walk goes on. A read whose tag the pool shows due while
-it waits for its transmit grant, as happens when its deadline passes while
-non-posted credits are held, is held from the next cycle and ends its walk
-with READ_ERR when the timeout answer arrives. Every transmit grant is
-reported to the pool with its tag two cycles later. A read given up because
-its walk went stale keeps its tag. The read is still sent if the tag was
-granted, the slot lets go of it, and its completion matches no slot and is
-discarded. Only a function reset drops a tag, and only that of an unsent read
-that shows no due. A sent read of a function in reset keeps its slot until the
-answer that the reset's retire brings.
+withdraws the request when its function enters reset or has BME clear, or when
+the full flag of the request's kind rises (``func_full`` for a demand walk,
+``func_pf_full`` for a prefetch). A read that waits for a tag its function
+cannot take, by the cap or by the pool reservation (the tag manager's full
+flags registered in ``ebl_walker``), gives up its slot once every slot of its
+kind is taken, so that such functions never hold the slots that another
+function needs. While a slot is free the walk keeps its place, so a function
+at its cap of live tags goes on as soon as one returns. A demand walk is
+parked in one of eight park entries of ``ebl_walker_entry``, one a cycle while
+an entry is free. It needs no invalidation tracking there, because it starts
+again from ``W_START`` when it returns. A parked walk returns to a free demand
+slot once its function can take a tag, taking turns with the walk in the entry
+register. A prefetch that waits the same way is freed without an answer. A
+function reset drops its parked walks. The slots register BME per slot, and a
+read that waits for its tag while BME is clear ends its walk with the BME
+fault (a prefetch slot is freed without an answer). A read that already holds
+its tag is sent once BME is set again, and its walk goes on. A read whose tag
+the pool shows due while it waits for its transmit grant, as happens when its
+deadline passes while non-posted credits are held, is held from the next cycle
+and ends its walk with READ_ERR when the timeout answer arrives. Every
+transmit grant is reported to the pool with its tag two cycles later. A read
+given up because its walk went stale keeps its tag. The read is still sent if
+the tag was granted, the slot lets go of it, and its completion matches no
+slot and is discarded. Only a function reset drops a tag, and only that of an
+unsent read that shows no due. A sent read of a function in reset keeps its
+slot until the answer that the reset's retire brings.
 
 A miss on any page of a leaf line that another slot is already walking joins
 that walk, whatever level the walk has reached, and a function may hold four

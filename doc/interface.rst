@@ -1283,17 +1283,17 @@ numbered from ``NUM_TAGS``. P is the larger of 64 and twice the number of
 functions, rounded up to a power of two, so it is 64 with 0 VFs and 128 in
 every other shipped build. A function holds at most eight internal tags,
 quarantined ones included, and a prefetch read is issued only while the
-function holds fewer than seven, so its prefetches leave at least one of
-its tags to demand walks and command-ring reads. A tag retired by a function reset or by the drop
-of its read (section 9) while ``link_up`` is low, or during the reset that a
-link down starts, counts against no function's cap from its retire on,
-because no function controls the link. Until its quarantine ends it is still
-held by its function for the reservation. One free tag is kept for every
-function that holds none, so no set of functions can hold the whole pool. A
-function that cannot get a tag, because it is at its cap or held back by this
-reservation, delays neither the walks nor the command-ring reads of another
-function. Its walks give up their walk slots to other functions until it can
-get a tag.
+function holds fewer than seven, so its prefetches leave at least one of its
+tags to demand walks and command-ring reads. A tag retired by a function reset
+or by the drop of its read (section 9) while ``link_up`` is low, or during the
+reset that a link down starts, counts against no function's cap from its
+retire on, because no function controls the link. Until its quarantine ends it
+is still held by its function for the reservation. One free tag is kept for
+every function that holds none, so no set of functions can hold the whole
+pool. A function that cannot get a tag, because it is at its cap or held back
+by this reservation, delays neither the walks nor the command-ring reads of
+another function. Its walks give up their walk slots to other functions until
+it can get a tag.
 
 The eight ticks of a table or ring read count from the allocation of its tag,
 whether or not the read has been sent. A read still waiting for non-posted

@@ -56,19 +56,17 @@ Test                                  Reason
                                       old owner with the old line and frees the tag while the new
                                       read is outstanding, and the new read's own completion is then
                                       logged unexpected. The Eboli-HIF Host Interface
-                                      Specification, section 10.2, makes such a copy unexpected.
-                                      Found by reading, with no test: a copy that arrives after the
-                                      new context write but before the new read is sent is taken as
-                                      that read's answer, which section 10.2 does not allow either. A
-                                      trial change that drops a copy whose context read meets the
-                                      context write made the case pass, beside the completion
-                                      buffer's two other unit tests, the tag pool's unit test and
-                                      eight top-level tests, but it leaves the later window open.
+                                      Specification, section 10.2, makes such a copy unexpected. A
+                                      copy that arrives after the new context write but before the
+                                      new read is sent is also taken as that read's answer, which
+                                      section 10.2 does not allow either. No test sends such a copy.
                                       The design is not changed.
 ``test_itag_storm_s5``,               Under Verilator, in ``make coverage`` only, each stops on an
-``test_itag_storm_s9_tag128``,        UNMAPPED_WR event of a VF's CMD_TAIL write (seed 5: function
-``test_itag_storm_s14_tag128``,       23 at cycle 2,541, seed 16: function 12 at cycle 57,746).
-``test_itag_storm_s16``               Where it was traced, the test gave that VF only a BME fall in
+``test_itag_storm_s9_tag128``,        UNMAPPED_WR event of a VF's CMD_TAIL write (function 23 at
+``test_itag_storm_s14_tag128``,       cycle 2,541 at seed 5, and function 12 at cycle 57,746 at seed
+``test_itag_storm_s16``               16). These two stops were not traced. In the stops that were,
+                                      at seeds 5 and 16 before the coverage build ran each test's
+                                      processes alone, the test had given that VF only a BME fall in
                                       that round. The fault is in the test. Its task ``hit`` reads
                                       its arguments after a wait, and Verilator shares the task's
                                       storage among the lanes that call it at once, so a BME fall or
@@ -82,12 +80,13 @@ Test                                  Reason
                                       same fault. The same lines pass in the simulator.
 ====================================  ================================================================
 
-One stop was seen once and not analysed. In a scratch run of
-``test_itag_storm_s16`` under Verilator, with the trial change above and with
-every ring read answered twice by a fault of the coverage build that is now
-mended, ``a_fence_read_held`` of the DMA requester's epoch checker fired for
-a DMA read of function 0 near cycle 47,543. The run had host completions
-that no test of the list sends, and it was not repeated.
+A coverage run of ``test_itag_storm_s16`` in which every ring read was
+answered twice, by a fault of the coverage build that is now mended, and
+with the completion buffer changed to drop a copy that meets a context
+write, stopped once on ``a_fence_read_held`` of the DMA requester's epoch
+checker, for a DMA read of function 0 near cycle 47,543. The doubled
+completions may have met the completion copy fault above. The stop was not
+analysed.
 
 3 Missed targets
 ================
@@ -189,12 +188,12 @@ and none loses, duplicates or corrupts a response.
   has been sent is merged into that event.
 * The walker follows four streams at once and gives a new stream the next
   of its four stream entries in turn, so more streams than that take entries
-  from one another. In ``test_pf_cap_ring_s1``, where two functions each
-  stream three PASIDs, the streams of one function read about 770 pages
-  each at a mean of about 610 cycles a read and those of the other about
-  150 at about 3,300, and with two PASIDs a function every stream was
-  prefetched at a like rate. No test measures the throughput of more than
-  four streams.
+  from one another. In ``test_pf_cap_ring_s1``, where the PF and a VF each
+  stream three PASIDs, the VF's three streams read about 770 pages each at a
+  mean of about 610 cycles a read, and the PF's about 150 at about 3,300. In
+  ``test_pf_cap_inval``, with two PASIDs a function, the four streams read
+  520 to 664 pages each. No test measures the throughput of more than four
+  streams.
 * A leaf line is placed in the leaf-line buffer two cycles after its read
   returns. A walk of another page of the line that looks up the buffer in
   those two cycles reads the line again.

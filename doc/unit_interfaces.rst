@@ -275,25 +275,25 @@ withheld for either cause is cancelled on the retire lane (``RET_CANCEL``).
 It is answered to no unit and returns to the pool without quarantine,
 because no read was sent with it.
 
-A request keeps its function, kind and address until its grant or its
-withdrawal, and a withdrawn request leaves ``req_valid`` low. The walker
-withdraws a request when, for its function, ``quiesce`` rises, ``bme`` falls
-(seen one cycle later through a register) or the full flag of the request's
-kind rises, ``func_full`` for a demand request and ``func_pf_full`` for a
-prefetch request. The invalidation unit makes demand requests only. It
+A request keeps its function, kind and address until it is granted or
+withdrawn, and it is withdrawn by lowering ``req_valid`` before its grant. The
+walker withdraws a request when, for its function, ``quiesce`` rises, ``bme``
+falls (seen one cycle later through a register) or the full flag of the
+request's kind rises, ``func_full`` for a demand request and ``func_pf_full``
+for a prefetch request. The invalidation unit makes demand requests only. It
 withdraws one when ``func_full`` or ``quiesce`` rises, or when its function's
 command ring is disabled, stops on an error or has CMD_BASE, CMD_SIZE or
 CMD_CTRL written.
 
-``func_full[f]`` is set while *f* holds eight internal tags
-(``INT_TAG_CAP``), quarantined ones included, and ``func_pf_full[f]`` while
-it holds seven or more (``INT_TAG_PF_CAP``). A request with ``req_prefetch``
-set is made only while ``func_pf_full[f]`` is low, so the prefetches of *f*
-leave its last tag to demand walks and ring reads. Both flags are also set while *f*
-holds at least one tag and the pool has no tag to spare, because one free
-tag is kept for every function that holds none. A tag taken but not yet
-granted is not counted in either flag, and the manager holds back a request
-at the cap or the reservation itself.
+``func_full[f]`` is set while *f* holds eight internal tags (``INT_TAG_CAP``),
+quarantined ones included, and ``func_pf_full[f]`` while it holds seven or
+more (``INT_TAG_PF_CAP``). A request with ``req_prefetch`` set is made only
+while ``func_pf_full[f]`` is low, so the prefetches of *f* leave its last tag
+to demand walks and ring reads. Both flags are also set while *f* holds at
+least one tag and the pool has no tag to spare, because one free tag is kept
+for every function that holds none. A tag taken but not yet granted is not
+counted in either flag, and the manager holds back a request at the cap or the
+reservation itself.
 
 The user sends the read through its own transmit source with the granted tag
 and a length of 16 DWs. Each granted tag is answered by exactly one

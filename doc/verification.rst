@@ -46,7 +46,9 @@ Testbench               Contents
 ``dv/unit/tx_vectors``  every memory request form against the generated header vectors
 ``dv/unit/rx_parser``   every vector in both segment positions and across beats
 ``dv/unit/cpl_buf``     same-tag completions, every bad completion, random order, the
-                        drain race, retire, R order per ID, internal completions
+                        drain race, retire, R order per ID, internal completions, and a
+                        host's copy of a completion that meets a new allocation of its tag
+                        (a known issue)
 ``dv/unit/tlb``         hits, misses, misses around a walk delivery, replacement,
                         invalidation of every kind and size, cancel, miss cap
 ``dv/unit/walker``      TLB, context cache and walker on host tables: every level, size
@@ -318,12 +320,20 @@ Test                                What it shows
                                     model and the internal pool whole at the end, two seeds at 128
                                     tags
 ``test_pf_cap_ring_s1``             the PF and a VF each streaming one beat a page through three
-                                    PASIDs of 4 KB pages, eight reads open a stream, so that the
-                                    walker's prefetches hold each function near its prefetch cap,
-                                    while each ring keeps one WAIT in flight and its line reads take
-                                    the function's tags, for 60,000 cycles with every read's data,
-                                    every WAIT status and the idle end state checked, also at 128
-                                    tags
+                                    PASIDs of 4 KB pages with eight reads open in each stream,
+                                    while each ring keeps one WAIT in flight, for 60,000 cycles
+                                    with every read's data, every WAIT status and the idle end
+                                    state checked, also at 128 tags. Six streams share the
+                                    walker's four stream entries, so at seed 1 only the VF is held
+                                    at its prefetch cap with command-line reads open
+``test_pf_cap_inval``               the PF and a VF each streaming one beat a page through two
+                                    PASIDs at their prefetch cap, while software keeps two WAITs on
+                                    each ring and adds invalidations of ranges, PASIDs or the
+                                    function every 10,000 to 16,000 cycles, some after moving pages
+                                    ahead of a stream to new frames, with every read checked
+                                    against the mapping it was sent under and a command-line read
+                                    required of each function with six table or ring reads open,
+                                    also at 128 tags and at 63 VFs
 ==================================  ==================================================================
 
 The link-down cases require every AXI request to be answered exactly once,
@@ -819,9 +829,10 @@ name and picked at run time by a ``+suite`` plusarg, so the six top-level
 builds compile once each. Every process that a test starts at time 0 is
 placed behind its suite name, also one started apart from the test's main
 process, such as the lost-event engine of the random test, and so is the
-body of every ``always @(...)`` process of a test, so that no test runs a
-process of another. A test with any other form of module-level ``always``
-stops the build. Every unit testbench line is built on its own,
+body of every ``always @(...)`` process in a test's own file. A test with
+any other form of module-level ``always`` stops the build. The completion
+monitor that two fence tests include is not guarded, so it records
+completions in every run of its binary without changing any result. Every unit testbench line is built on its own,
 because its parameters and defines differ.
 
 Each top-level test is kept as a C++ class of its own, and its sequence code

@@ -26,9 +26,9 @@ ERR_LOST, also when a register read completes beside it. An internal tag
 whose grant is withheld is answered to no unit, also when a function reset
 marked it first. The block has every
 feature of its requirements, built and tested at the top level. One unit
-case shows a fault on a host's copy of a completion: a copy of an internal
+case shows a fault on a host's copy of a completion. A copy of an internal
 read's completion that arrives as its tag is allocated again is answered to
-the tag's old owner with the old line and frees the new read's tag. No other
+the tag's old owner with the old line, and it frees the new read's tag. No other
 test shows a data corruption, a lost or duplicated response or a hang. Every unit meets the 533 MHz clock in synthesis
 at the default effort, and the whole block at high effort. In one call of `make pnr` every unit meets timing at
 both corners after layout, routes without a fault and has its routed netlist
