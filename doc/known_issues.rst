@@ -62,22 +62,32 @@ Test                                  Reason
                                       section 10.2 does not allow either. No test sends such a copy.
                                       The design is not changed.
 ``test_itag_storm_s5``,               Under Verilator, in ``make coverage`` only, each stops on an
-``test_itag_storm_s9_tag128``,        UNMAPPED_WR event of a VF's CMD_TAIL write (function 23 at
-``test_itag_storm_s14_tag128``,       cycle 2,541 at seed 5, and function 12 at cycle 57,746 at seed
-``test_itag_storm_s16``               16). These two stops were not traced. In the stops that were,
-                                      at seeds 5 and 16 before the coverage build ran each test's
-                                      processes alone, the test had given that VF only a BME fall in
-                                      that round. The fault is in the test. Its task ``hit`` reads
-                                      its arguments after a wait, and Verilator shares the task's
-                                      storage among the lanes that call it at once, so a BME fall or
-                                      a reset goes to another lane's function. That function's
-                                      write then meets its reset and is logged UNMAPPED_WR, as the
-                                      Eboli-HIF Host Interface Specification, sections 9 and 10.2,
-                                      requires. Copying the arguments into locals of each branch
-                                      before the wait made all five storm lines pass under Verilator
-                                      in a trial. The fix is not in the test, and the other tasks of
-                                      the testbench that wait inside a fork were not checked for the
-                                      same fault. The same lines pass in the simulator.
+``test_itag_storm_s9``,               UNMAPPED_WR event of a VF's CMD_TAIL write (function 23 at cycle
+``test_itag_storm_s9_tag128``,        2,541 at seed 5, function 29 at cycle 7,878 at seed 9, and
+``test_itag_storm_s14_tag128``,       function 12 at cycle 57,746 at seed 16). These three stops were
+``test_itag_storm_s16``               not traced. In those that were, at seeds 5 and 16 before the
+                                      coverage build ran each test's processes alone, the test had
+                                      given that VF only a BME fall in that round. The fault is in the
+                                      test. Its task ``hit`` reads its arguments after a wait, and
+                                      Verilator shares the task's storage among the lanes that call it
+                                      at once, so a BME fall or a reset goes to another lane's
+                                      function. That function's write then meets its reset and is
+                                      logged UNMAPPED_WR, as the Eboli-HIF Host Interface
+                                      Specification, sections 9 and 10.2, requires. Copying the
+                                      arguments into locals of each branch before the wait made all
+                                      five storm lines pass under Verilator in a trial. The fix is not
+                                      in the test, and the other tasks of the testbench that wait
+                                      inside a fork were not checked for the same fault. The same
+                                      lines pass in the simulator. Seed 9 at the default build passed
+                                      under Verilator until each test's processes ran only in its own
+                                      coverage run and the tests of this build changed, which gave it
+                                      other random streams there.
+``ebl_random_s1``                     Under Verilator, in ``make coverage`` only, it stops at cycle
+                                      23,037 on the model's check that two writes of the testbench
+                                      do not overlap (W#95 of function 2, PASID 2). It passed under
+                                      Verilator until the same change of the coverage build and its
+                                      tests, and it passes in the simulator. The cause was not
+                                      analysed.
 ====================================  ================================================================
 
 A coverage run of ``test_itag_storm_s16`` in which every ring read was
@@ -120,16 +130,18 @@ this RTL, against 68.6% at Release 1.0.
 Every step of ``make ci``, and ``make synth``, ``make mutant-equiv``,
 ``make random-long``, ``make perf-full``, ``make vectors`` and
 ``make model``, was run on the RTL of this commit (Eboli-HIF Verification
-Report, section 2). ``make pnr`` ran whole in one call on the same RTL and layout settings,
-with the equivalence proofs of the routed netlists, the gate-level test and
-the start-from-X check, and every check passes.
+Report, section 2). ``make pnr`` ran whole in one call on RTL that differs
+only in the bound checkers of the walker and the ring unit, which synthesis
+does not read, with the same layout settings, the equivalence proofs of the
+routed netlists, the gate-level test and the start-from-X check, and every
+check passes. It was not run again on this commit.
 
 ``make ci`` aims at half an hour on the CI machine. On the RTL of this
-commit it took 3,836 s on an eight-core machine with ``make pnr`` and the
-steps outside CI beside it, and it took 3,656 s on the CI machine at the
-last landing, so it misses that aim. The coverage step is the longest, and it
+commit it took 2,972 s on an eight-core machine with nothing else running,
+and it took 3,276 s on the CI machine at the last landing, so it misses that
+aim. The coverage step is the longest, and it
 already builds one binary for each top-level build, which all the tests of
-that build share. The test step took 2,618 s on eight job slots and would
+that build share. The test step took 2,299 s on eight job slots and would
 take about four times as long on two, so on a machine with two cores
 ``make ci`` would pass the two-hour limit of CI.
 

@@ -38,8 +38,9 @@ listed in the Eboli-HIF Known Issues (`doc/known_issues.rst`).
 
 The table gives each figure with its target and the make target that
 measured it. CI size is the length that `make test` runs, full size the
-length that `make perf-full` runs. Every figure was measured on the RTL of
-this commit. The Eboli-HIF Verification Report (`doc/verification.rst`),
+length that `make perf-full` runs. Every figure but the layout's was
+measured on the RTL of this commit, and the layout's on RTL that differs
+only in two bound checkers, which synthesis does not read. The Eboli-HIF Verification Report (`doc/verification.rst`),
 section 2, gives the commit of each run.
 
 | Figure                                   | Target    | Measured                          | Make target   |
@@ -55,9 +56,9 @@ section 2, gives the commit of each run.
 | Long random runs, seeds 101 to 108       | all pass  | 8 of 8 pass                       | `make random-long` |
 | Slow-corner slack at 533 MHz             | 0 ps      | each unit alone at the default effort +1 to +608 ps, the whole block at high effort +1 ps (-2 ps at the default effort on commit 8ed18eb), for an ideal clock because the constraints set no clock uncertainty | `make synth` |
 | Layout at 533 MHz, both corners, proved  | 12 units  | 12 of 12 pass: setup and hold met at both corners, no router fault, no open net, every routed netlist proved equal to the RTL with no reset assumed; gate level passes | `make pnr` |
-| Line and branch coverage                 | 90% each  | 98.8% of lines, 96.7% of branches, 51 of 51 cover points; 5 of 188 runs known (the stress case and four storm seeds, Known Issues section 2) | `make coverage` |
+| Line and branch coverage                 | 90% each  | 98.8% of lines, 96.7% of branches, 52 of 52 cover points; 8 of 195 runs known (the stress case, the completion copy case, and five storm seeds and one random seed that stop under Verilator only, Known Issues section 2) | `make coverage` |
 | Formal proofs                            | tags, blocks, fence | 11 of 11 proofs pass, unbounded | `make formal` |
-| Tests                                    | all pass  | 186 of 188 pass, 2 known (the page-per-read stress case, and a storm seed on which the walker checker's `a_tag_held` is wrong) | `make test`   |
+| Tests                                    | all pass  | 193 of 195 pass, 2 known (the page-per-read stress case, and the completion buffer case of a host's completion copy that meets a new allocation of its tag) | `make test`   |
 | Mutants                                  | all caught| 31 rows: 24 killed, 5 proved equal, 2 waived | `make mutants`, `make mutant-equiv` |
 | Protocol models                          | pass      | 2 of 2 pass                       | `make model`  |
 
