@@ -32,9 +32,9 @@ the tag's old owner with the old line, and it frees the new read's tag. No other
 test shows a data corruption, a lost or duplicated response or a hang. Every unit meets the 533 MHz clock in synthesis
 at the default effort, and the whole block at high effort. In one call of `make pnr` every unit meets timing at
 both corners after layout, routes without a fault and has its routed netlist
-proved equal to the RTL. That fault, the stress case, the storm seeds that
-stop under Verilator only, and the design weaknesses with their bounds are
-listed in the Eboli-HIF Known Issues (`doc/known_issues.rst`).
+proved equal to the RTL. That fault, the stress case, the storm and random
+seeds that stop under Verilator only, and the design weaknesses with their
+bounds are listed in the Eboli-HIF Known Issues (`doc/known_issues.rst`).
 
 The table gives each figure with its target and the make target that
 measured it. CI size is the length that `make test` runs, full size the
