@@ -127,9 +127,9 @@
         fail($sformatf("withdrawn prefetch of line %h not asked for again", held_addr));
       repeat (4 * (RTT + RTT_JITTER)) @(negedge clk);
       for (int line = 2; line < 2 + PREFETCH_AHEAD; line++) begin
-        hits_then = prefetch_hits.exists(0) ? prefetch_hits[0] : 0;
+        hits_then = count_of(prefetch_hits, 0);
         translate(line, 0, 2, 64'h5000 + 8 * line, 0);
-        if ((prefetch_hits.exists(0) ? prefetch_hits[0] : 0) == hits_then)
+        if (count_of(prefetch_hits, 0) == hits_then)
           fail($sformatf("line %0d of the first stream was not prefetched", line));
       end
       $display("[%0d] prefetch withdrawn at the prefetch cap done, %0d withdrawn, reads %0d",
@@ -144,7 +144,7 @@
       if (waited >= 2000) fail("tags of the first stream not returned");
       ring_tags[0] = INT_TAG_CAP - 1;
       hold_demand_gnt[0] = 1;
-      grants_then = prefetch_grants.exists(0) ? prefetch_grants[0] : 0;
+      grants_then = count_of(prefetch_grants, 0);
       fork
         translate(10, 0, 3, 64'h7000, 0);
         begin
@@ -169,20 +169,20 @@
       repeat (200) @(negedge clk);
       if ((u_walker.u_reader.waiting >> WALKS) == 0)
         fail("no prefetch waiting at the prefetch cap");
-      if ((prefetch_grants.exists(0) ? prefetch_grants[0] : 0) != grants_then)
+      if (count_of(prefetch_grants, 0) != grants_then)
         fail("prefetch granted at the prefetch cap");
       ring_tags[0] = 0;
       repeat (4 * (RTT + RTT_JITTER)) @(negedge clk);
-      if ((prefetch_grants.exists(0) ? prefetch_grants[0] : 0) == grants_then)
+      if (count_of(prefetch_grants, 0) == grants_then)
         fail("no prefetch after the prefetch cap fell");
       for (int line = 2; line < 2 + PREFETCH_AHEAD; line++) begin
-        hits_then = prefetch_hits.exists(0) ? prefetch_hits[0] : 0;
+        hits_then = count_of(prefetch_hits, 0);
         translate(10 + line, 0, 3, 64'h7000 + 8 * line, 0);
-        if ((prefetch_hits.exists(0) ? prefetch_hits[0] : 0) == hits_then)
+        if (count_of(prefetch_hits, 0) == hits_then)
           fail($sformatf("line %0d of the second stream was not prefetched", line));
       end
       $display("[%0d] demand walk at the prefetch cap done, %0d asked again, %0d prefetch grants",
-               cycle, asked_again.size(), prefetch_grants.exists(0) ? prefetch_grants[0] : 0);
+               cycle, asked_again.size(), count_of(prefetch_grants, 0));
 
       repeat (20) @(negedge clk);
       if (u_tlb.u_tlb_chk.failures != 0) fail("TLB checker");
@@ -312,8 +312,8 @@
     prefetch_hits.delete();
     for (int i = 0; i < 128; i++) translate(67, 1, 4, 64'h20_0000 + i, 0);
     $display("[%0d] dead lines done, %0d of 16 lines of the stream were prefetched", cycle,
-             prefetch_hits.exists(1) ? prefetch_hits[1] : 0);
-    if (!prefetch_hits.exists(1) || prefetch_hits[1] < 12)
+             count_of(prefetch_hits, 1));
+    if (count_of(prefetch_hits, 1) < 12)
       fail("the stream after the dead lines was not prefetched");
 
     // many lookups at once across functions

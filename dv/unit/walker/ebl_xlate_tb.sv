@@ -266,6 +266,11 @@ module ebl_xlate_tb;
     return r.fault == FLT_NONE || r.fault == FLT_PERM_R;
   endfunction
 
+  // count of a key, zero where it was never counted
+  function automatic int count_of(ref int counts[int], input int key);
+    return counts.exists(key) ? counts[key] : 0;
+  endfunction
+
   int prefetch_hits[int];
   always @(posedge clk)
     if (rst_n && u_walker.u_slots.look_used) begin
